@@ -1,0 +1,232 @@
+package stg_regmap_pkg;
+
+  localparam int unsigned ADDR_W = 22;
+
+  // windows
+  localparam logic [ADDR_W-1:0] WIN_GLOBAL_BASE = 22'h00_0000;
+  localparam logic [ADDR_W-1:0] WIN_GLOBAL_SIZE = 22'h00_1000;
+  localparam logic [ADDR_W-1:0] WIN_PTC_BASE = 22'h00_1000;
+  localparam logic [ADDR_W-1:0] WIN_PTC_SIZE = 22'h00_1000;
+  localparam logic [ADDR_W-1:0] WIN_CAL_CTRL_BASE = 22'h00_2000;
+  localparam logic [ADDR_W-1:0] WIN_CAL_CTRL_SIZE = 22'h00_0400;
+  localparam logic [ADDR_W-1:0] WIN_BG_BASE = 22'h00_3000;
+  localparam logic [ADDR_W-1:0] WIN_BG_SIZE = 22'h00_0400;
+  localparam logic [ADDR_W-1:0] WIN_STAT_PORT_BASE = 22'h00_4000;
+  localparam logic [ADDR_W-1:0] WIN_STAT_PORT_SIZE = 22'h00_0800;
+  localparam logic [ADDR_W-1:0] WIN_TS_BASE = 22'h00_5000;
+  localparam logic [ADDR_W-1:0] WIN_TS_SIZE = 22'h00_0100;
+  localparam logic [ADDR_W-1:0] WIN_STRM_CTRL_BASE = 22'h00_6000;
+  localparam logic [ADDR_W-1:0] WIN_STRM_CTRL_SIZE = 22'h00_0100;
+  localparam logic [ADDR_W-1:0] WIN_LAYOUT_BASE = 22'h01_0000;
+  localparam logic [ADDR_W-1:0] WIN_LAYOUT_SIZE = 22'h00_8000;
+  localparam logic [ADDR_W-1:0] WIN_MODDEF_BASE = 22'h02_0000;
+  localparam logic [ADDR_W-1:0] WIN_MODDEF_SIZE = 22'h01_0000;
+  localparam logic [ADDR_W-1:0] WIN_TMPL_BASE = 22'h03_0000;
+  localparam logic [ADDR_W-1:0] WIN_TMPL_SIZE = 22'h01_0000;
+  localparam logic [ADDR_W-1:0] WIN_DESC_BASE = 22'h04_0000;
+  localparam logic [ADDR_W-1:0] WIN_DESC_SIZE = 22'h04_0000;
+  localparam logic [ADDR_W-1:0] WIN_CAL_BANK_BASE = 22'h08_0000;
+  localparam logic [ADDR_W-1:0] WIN_CAL_BANK_SIZE = 22'h04_0000;
+  localparam logic [ADDR_W-1:0] WIN_STAT_STRM_BASE = 22'h0C_0000;
+  localparam logic [ADDR_W-1:0] WIN_STAT_STRM_SIZE = 22'h04_0000;
+  localparam logic [ADDR_W-1:0] WIN_LIST_BASE = 22'h10_0000;
+  localparam logic [ADDR_W-1:0] WIN_LIST_SIZE = 22'h04_0000;
+
+  // strides
+  localparam int unsigned CAL_CTRL_STRIDE = 'h100;
+  localparam int unsigned BG_PORT_STRIDE = 'h100;
+  localparam int unsigned BG_SLOT_STRIDE = 'h10;
+  localparam int unsigned STAT_PORT_STRIDE = 'h100;
+  localparam int unsigned LAYOUT_STRIDE = 'h40;
+  localparam int unsigned MODDEF_STRIDE = 'h80;
+  localparam int unsigned MODDEF_SLOT_STRIDE = 'h10;
+  localparam int unsigned TMPL_STRIDE = 'h80;
+  localparam int unsigned DESC_STRIDE = 'h40;
+  localparam int unsigned CAL_BANK_STRIDE = 'h1_0000;
+  localparam int unsigned CAL_ENTRY_STRIDE = 'h8;
+  localparam int unsigned STAT_STRM_STRIDE = 'h40;
+  localparam int unsigned LIST_STRIDE = 'h200;
+  localparam int unsigned LIST_SLOT_STRIDE = 'h40;
+
+  // global registers (host)
+  localparam int unsigned G_ID = 'h000;
+  localparam int unsigned G_VERSION = 'h004;
+  localparam int unsigned G_CFG_SIZE = 'h008;
+  localparam int unsigned G_CFG_PORTS = 'h00C;
+  localparam int unsigned G_IRQ_STATUS = 'h010;
+  localparam int unsigned G_IRQ_ENABLE = 'h014;
+  localparam int unsigned G_SCRATCH = 'h018;
+  localparam int unsigned G_STRM_CHANGE_SEC_HI = 'h020;
+  localparam int unsigned G_STRM_CHANGE_SEC_LO = 'h024;
+  localparam int unsigned G_STRM_CHANGE_NS = 'h028;
+  localparam int unsigned G_STRM_COMMIT = 'h02C;
+  localparam int unsigned G_STRM_STATUS = 'h030;
+  localparam int unsigned G_CAL_COMMIT_BASE = 'h100;
+  localparam int unsigned G_CAL_COMMIT_STRIDE = 'h20;
+  localparam int unsigned G_CAL_CHANGE_SEC_HI = 'h00;
+  localparam int unsigned G_CAL_CHANGE_SEC_LO = 'h04;
+  localparam int unsigned G_CAL_CHANGE_NS = 'h08;
+  localparam int unsigned G_CAL_COMMIT = 'h0C;
+  localparam int unsigned G_CAL_STATUS = 'h10;
+
+  localparam logic [31:0] ID_VALUE = 32'h5354_4731;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // irq bits
+  localparam int unsigned IRQ_CAL_DONE = 0;
+  localparam int unsigned IRQ_CAL_REFUSED = 4;
+  localparam int unsigned IRQ_STRM_DONE = 8;
+  localparam int unsigned IRQ_STRM_REFUSED = 9;
+  localparam int unsigned IRQ_TS = 10;
+  localparam int unsigned IRQ_STEP_DONE = 11;
+
+  // commit status: state in [1:0], reason in [6:4]
+  localparam logic [1:0] CS_IDLE = 2'd0;
+  localparam logic [1:0] CS_PENDING = 2'd1;
+  localparam logic [1:0] CS_DONE = 2'd2;
+  localparam logic [1:0] CS_REFUSED = 2'd3;
+  localparam logic [2:0] CR_NONE = 3'd0;
+  localparam logic [2:0] CR_TIME = 3'd1;
+  localparam logic [2:0] CR_BUSY = 3'd2;
+  localparam logic [2:0] CR_PARAM = 3'd3;
+
+  // clock (ptc)
+  localparam int unsigned P_CTRL = 'h000;
+  localparam int unsigned P_TIME_SEC_HI = 'h004;
+  localparam int unsigned P_TIME_SEC_LO = 'h008;
+  localparam int unsigned P_TIME_NS = 'h00C;
+  localparam int unsigned P_TIME_FRAC = 'h010;
+  localparam int unsigned P_SET_SEC_HI = 'h014;
+  localparam int unsigned P_SET_SEC_LO = 'h018;
+  localparam int unsigned P_SET_NS = 'h01C;
+  localparam int unsigned P_STEP_SEC_HI = 'h020;
+  localparam int unsigned P_STEP_SEC_LO = 'h024;
+  localparam int unsigned P_STEP_NS = 'h028;
+  localparam int unsigned P_INC_NS = 'h030;
+  localparam int unsigned P_INC_FRAC = 'h034;
+  localparam int unsigned P_ADJ_PPB = 'h038;
+  localparam int unsigned P_EVENT_SEC_HI = 'h040;
+  localparam int unsigned P_EVENT_SEC_LO = 'h044;
+  localparam int unsigned P_EVENT_NS = 'h048;
+  localparam int unsigned P_EVENT_COUNT = 'h04C;
+  localparam int unsigned P_PPS_SEC_HI = 'h050;
+  localparam int unsigned P_PPS_SEC_LO = 'h054;
+  localparam int unsigned P_PPS_NS = 'h058;
+  localparam int unsigned P_PPS_COUNT = 'h05C;
+  localparam int unsigned P_LAUNCH_LATENCY = 'h060;
+  localparam int unsigned P_STATUS = 'h064;
+
+  // ptc control bits, written as one-shot commands
+  localparam int unsigned P_CTRL_LATCH = 0;
+  localparam int unsigned P_CTRL_SET = 1;
+  localparam int unsigned P_CTRL_STEP = 2;
+  localparam int unsigned P_CTRL_STEP_NEG = 3;
+  localparam int unsigned P_CTRL_PPS_EN = 8;
+
+  // calendar control, per port
+  localparam int unsigned C_ADMIN_BASE_SEC_HI = 'h00;
+  localparam int unsigned C_ADMIN_BASE_SEC_LO = 'h04;
+  localparam int unsigned C_ADMIN_BASE_NS = 'h08;
+  localparam int unsigned C_ADMIN_CYCLE_NS = 'h0C;
+  localparam int unsigned C_ADMIN_COUNT = 'h10;
+  localparam int unsigned C_OPER_BASE_SEC_HI = 'h20;
+  localparam int unsigned C_OPER_BASE_SEC_LO = 'h24;
+  localparam int unsigned C_OPER_BASE_NS = 'h28;
+  localparam int unsigned C_OPER_CYCLE_NS = 'h2C;
+  localparam int unsigned C_OPER_COUNT = 'h30;
+  localparam int unsigned C_STATE = 'h40;
+  localparam int unsigned C_SWAP_SEC_HI = 'h44;
+  localparam int unsigned C_SWAP_SEC_LO = 'h48;
+  localparam int unsigned C_SWAP_NS = 'h4C;
+
+  localparam int unsigned CYCLE_NS_MIN = 1_000;
+  localparam int unsigned CYCLE_NS_MAX = 1_000_000_000;
+
+  // calendar entry words
+  localparam int unsigned E_OFFSET_NS = 'h0;
+  localparam int unsigned E_STREAM = 'h4;
+
+  // background slot words
+  localparam int unsigned B_CTRL = 'h0;
+  localparam int unsigned B_RATE = 'h4;
+  localparam int unsigned B_DEPTH = 'h8;
+  localparam int unsigned B_GAP = 'hC;
+  localparam int unsigned B_CTRL_EN = 0;
+  localparam int unsigned B_CTRL_GAP_MODE = 1;
+  localparam int unsigned B_CTRL_STREAM_LSB = 16;
+  localparam int unsigned BG_RATE_CYCLES = 64;
+
+  // per-port counters, 64 bits as low then high word
+  localparam int unsigned S_FRAMES = 'h00;
+  localparam int unsigned S_BYTES = 'h08;
+  localparam int unsigned S_LATE = 'h10;
+  localparam int unsigned S_FLUSHED = 'h18;
+  localparam int unsigned S_BE_FRAMES = 'h20;
+  localparam int unsigned S_SKIPPED = 'h28;
+  localparam int unsigned S_DROPPED = 'h30;
+  localparam int unsigned S_TS_OVERFLOW = 'h38;
+  localparam int unsigned S_SNAPSHOT = 'h400;
+  localparam int unsigned S_SNAPSHOT_STATUS = 'h404;
+
+  // per-stream counters
+  localparam int unsigned SS_FRAMES = 'h00;
+  localparam int unsigned SS_BYTES = 'h08;
+  localparam int unsigned SS_LATE = 'h10;
+  localparam int unsigned SS_FLUSHED = 'h18;
+
+  // timestamp fifo
+  localparam int unsigned T_STATUS = 'h00;
+  localparam int unsigned T_POP = 'h04;
+  localparam int unsigned T_ID = 'h08;
+  localparam int unsigned T_SEQ = 'h0C;
+  localparam int unsigned T_SEC_HI = 'h10;
+  localparam int unsigned T_SEC_LO = 'h14;
+  localparam int unsigned T_NS = 'h18;
+
+  // stream control
+  localparam int unsigned M_MARK_STREAM = 'h00;
+  localparam int unsigned M_MARK_TEMPLATE = 'h04;
+  localparam int unsigned M_MARK_CLEAR = 'h08;
+  localparam int unsigned M_MARK_COUNT = 'h0C;
+
+  // descriptor words
+  localparam int unsigned D_CTRL = 'h00;
+  localparam int unsigned D_LEN_MODE = 'h04;
+  localparam int unsigned D_LEN_MIN = 'h08;
+  localparam int unsigned D_LEN_MAX = 'h0C;
+  localparam int unsigned D_PAY_MODE = 'h10;
+  localparam int unsigned D_PAY_WORD = 'h14;
+  localparam int unsigned D_START_SEC_HI = 'h18;
+  localparam int unsigned D_START_SEC_LO = 'h1C;
+  localparam int unsigned D_START_NS = 'h20;
+  localparam int unsigned D_STOP_SEC_HI = 'h24;
+  localparam int unsigned D_STOP_SEC_LO = 'h28;
+  localparam int unsigned D_STOP_NS = 'h2C;
+  localparam int unsigned D_INJ_CTRL = 'h30;
+  localparam int unsigned D_INJ_N = 'h34;
+  localparam int unsigned D_INJ_COUNT = 'h38;
+
+  localparam int unsigned D_CTRL_EN = 0;
+  localparam int unsigned D_CTRL_BE = 1;
+  localparam int unsigned D_CTRL_PORT_LSB = 4;
+  localparam int unsigned D_CTRL_TS = 8;
+  localparam int unsigned D_CTRL_TMPL_LSB = 16;
+
+  // template layout words
+  localparam int unsigned L_LAYOUT = 'h00;
+  localparam int unsigned L_FLAGS = 'h04;
+  localparam int unsigned L_MOD_POS = 'h10;
+  localparam int unsigned L_FLAG_IPV4 = 0;
+  localparam int unsigned L_FLAG_UDP_LEN = 1;
+  localparam int unsigned L_FLAG_UDP_CSUM = 2;
+  localparam int unsigned L_FLAG_SIG = 3;
+  localparam int unsigned L_MOD_POS_EN = 15;
+
+  // modifier definition words
+  localparam int unsigned F_OP = 'h0;
+  localparam int unsigned F_STEP = 'h4;
+  localparam int unsigned F_MIN = 'h8;
+  localparam int unsigned F_MAX = 'hC;
+  localparam int unsigned F_OP_LIST_LSB = 8;
+
+endpackage
