@@ -14,7 +14,12 @@ module stg_ram_sp #(
   localparam int unsigned BITS = WIDTH * DEPTH;
 
 `ifdef STG_ASAP7_MACROS
-  if (BITS > 4096) begin : g_macro
+  localparam bit USE_MACROS = (BITS > 4096);
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
+  if (USE_MACROS) begin : g_macro
     stg_ram_tile #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
@@ -27,9 +32,6 @@ module stg_ram_sp #(
       .rdata(rdata)
     );
   end else begin : g_flops
-`else
-  begin : g_flops
-`endif
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
