@@ -1,0 +1,1 @@
+rtl/lib/stg_ram_tile.sv
