@@ -1,0 +1,148 @@
+include tools/tools.mk
+
+BUILD := build
+UNITS := ptc host cal bg strm hdr pay csum stage mac stat
+PRESENT_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/$(unit).f),$(unit)))
+MISSING_UNITS := $(filter-out $(PRESENT_UNITS),$(UNITS))
+LIB_MODULES := stg_sync stg_reset_sync stg_fifo stg_afifo stg_ram_sp
+
+SEEDS ?= 1 2
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+MUTANT_TIMEOUT ?= 900
+
+VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
+SLANG_LINT := slang -Werror --quiet
+RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+.PHONY: ci lint test elab mutants synth regs versions check-tools clean
+.PHONY: lint-lib lint-units lint-full lint-reduced elab-full elab-reduced
+.PHONY: full-design mutant-build mutant-test
+
+# Every step runs even after one fails, and the target fails if any did.
+ci:
+	@status=0; \
+	for step in check-tools lint test elab mutants; do \
+	  $(MAKE) --no-print-directory $$step || { echo "make $$step failed"; status=1; }; \
+	done; \
+	exit $$status
+
+lint:
+	@status=0; \
+	for step in lint-lib lint-units lint-full lint-reduced; do \
+	  $(MAKE) --no-print-directory $$step || { echo "make $$step failed"; status=1; }; \
+	done; \
+	exit $$status
+
+# wrappers alone, in both memory builds
+lint-lib:
+	@status=0; \
+	for module in $(LIB_MODULES); do \
+	  echo "lint $$module"; \
+	  $(VERILATOR_LINT) lint/verilator_assert.vlt -f rtl/stg_common.f --top-module $$module || status=1; \
+	  $(VERILATOR_LINT) -DSYNTHESIS -f rtl/stg_common.f --top-module $$module || status=1; \
+	  $(SLANG_LINT) -Wnonstandard-generate -f rtl/stg_common.f --top $$module || status=1; \
+	done; \
+	echo "lint stg_ram_sp with macros"; \
+	$(VERILATOR_LINT) lint/verilator_assert.vlt +define+STG_ASAP7_MACROS -f rtl/stg_common.f \
+	  -f rtl/stg_macros_sim.f --top-module stg_ram_sp -GWIDTH=42 -GDEPTH=8192 || status=1; \
+	$(SLANG_LINT) +define+STG_ASAP7_MACROS -f rtl/stg_common.f -f rtl/stg_macros_sim.f \
+	  --top stg_ram_sp -GWIDTH=42 -GDEPTH=8192 || status=1; \
+	exit $$status
+
+# each unit alone; a unit without its file list fails
+lint-units:
+	@status=0; \
+	for unit in $(UNITS); do \
+	  if [ ! -f rtl/$$unit/$$unit.f ]; then \
+	    echo "lint stg_$$unit: rtl/$$unit/$$unit.f missing"; status=1; continue; \
+	  fi; \
+	  echo "lint stg_$$unit"; \
+	  $(VERILATOR_LINT) lint/verilator_assert.vlt -f rtl/stg_common.f -f rtl/$$unit/$$unit.f \
+	    --top-module stg_$$unit || status=1; \
+	  $(VERILATOR_LINT) -DSYNTHESIS -f rtl/stg_common.f -f rtl/$$unit/$$unit.f \
+	    --top-module stg_$$unit || status=1; \
+	  $(SLANG_LINT) -f rtl/stg_common.f -f rtl/$$unit/$$unit.f --top stg_$$unit || status=1; \
+	done; \
+	exit $$status
+
+full-design:
+	@if [ -n "$(MISSING_UNITS)" ] || [ ! -f rtl/stg_top.sv ]; then \
+	  echo "full design incomplete, missing: $(strip $(foreach unit,$(MISSING_UNITS), rtl/$(unit)/$(unit).f)) $(if $(wildcard rtl/stg_top.sv),,rtl/stg_top.sv)"; \
+	  exit 1; \
+	fi
+
+lint-full: full-design
+	@echo "lint stg_top, full build"
+	@$(VERILATOR_LINT) lint/verilator_assert.vlt -f rtl/stg.f --top-module stg_top
+	@$(VERILATOR_LINT) -DSYNTHESIS -f rtl/stg.f --top-module stg_top
+	@$(SLANG_LINT) -f rtl/stg.f --top stg_top
+
+lint-reduced: full-design
+	@echo "lint stg_top_reduced"
+	@$(VERILATOR_LINT) lint/verilator_assert.vlt -f rtl/stg.f syn/stg_top_reduced.sv \
+	  --top-module stg_top_reduced
+	@$(VERILATOR_LINT) -DSYNTHESIS -f rtl/stg.f syn/stg_top_reduced.sv --top-module stg_top_reduced
+	@$(SLANG_LINT) -f rtl/stg.f syn/stg_top_reduced.sv --top stg_top_reduced
+
+test:
+	@$(RUN_TESTS) --sim '$(SIM_CMD)' --seeds $(SEEDS) --out $(BUILD)/test \
+	  --check 'regs_header=python3 sw/gen_regs.py --check'
+
+# one test alone, for the mutant runs
+mutant-build:
+	@$(RUN_TESTS) --sim '$(SIM_CMD)' --build-only '$(SIM_BUILD_CMD)' --seeds $(SEEDS) \
+	  --out $(BUILD)/mutant --known-failing /dev/null --only $(TEST)
+
+mutant-test:
+	@$(RUN_TESTS) --sim '$(SIM_CMD)' --seeds $(SEEDS) --out $(BUILD)/mutant \
+	  --known-failing /dev/null --only $(TEST)
+
+elab:
+	@status=0; \
+	for step in elab-full elab-reduced; do \
+	  $(MAKE) --no-print-directory $$step || { echo "make $$step failed"; status=1; }; \
+	done; \
+	exit $$status
+
+elab-full: full-design
+	@mkdir -p $(BUILD)/elab
+	@echo "elaboration check, stg_top"
+	@$(call ELAB_CMD,stg_top,rtl/stg.f) > $(BUILD)/elab/stg_top.log 2>&1 \
+	  || { cat $(BUILD)/elab/stg_top.log; exit 1; }
+
+elab-reduced: full-design
+	@mkdir -p $(BUILD)/elab
+	@printf -- '-f rtl/stg.f\nsyn/stg_top_reduced.sv\n' > $(BUILD)/elab/reduced.f
+	@echo "elaboration check, stg_top_reduced"
+	@$(call ELAB_CMD,stg_top_reduced,$(BUILD)/elab/reduced.f) > $(BUILD)/elab/stg_top_reduced.log 2>&1 \
+	  || { cat $(BUILD)/elab/stg_top_reduced.log; exit 1; }
+
+mutants:
+	@if [ ! -f dv/mutants/table.csv ]; then \
+	  echo "mutants: dv/mutants/table.csv does not exist yet, so no mutant was run"; \
+	else \
+	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) bash dv/mutants/run.sh --active; \
+	fi
+
+synth: full-design
+	@mkdir -p $(BUILD)/synth
+	$(call SYNTH_CMD,stg_top,$(BUILD)/synth,syn/constraints.sdc,rtl/stg.f) > $(BUILD)/synth/synth.log 2>&1 \
+	  || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
+	@cat $(BUILD)/synth/results.rpt
+
+regs:
+	python3 sw/gen_regs.py
+
+check-tools:
+	@status=0; \
+	for tool in $(TOOL_COMMANDS) verilator slang python3 shuf; do \
+	  command -v $$tool >/dev/null || { echo "$$tool is not installed"; status=1; }; \
+	done; \
+	exit $$status
+
+versions:
+	@verilator --version; slang --version; $(TOOL_VERSIONS)
+
+clean:
+	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants $(BUILD)/mutant

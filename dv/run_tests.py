@@ -1,0 +1,195 @@
+#!/usr/bin/env python3
+"""Run the unit and top-level tests and the extra checks, and print one line a test."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shlex
+import signal
+import subprocess
+import sys
+import time
+
+PASS_LINE = "TEST PASSED"
+
+
+class Test:
+    def __init__(self, name, seed, command, log, needs_pass_line=True, missing=None):
+        self.name = name
+        self.seed = seed
+        self.command = command
+        self.log = log
+        self.needs_pass_line = needs_pass_line
+        self.missing = missing
+        self.passed = False
+        self.reason = ""
+        self.seconds = 0.0
+        self.build_args = None
+
+    @property
+    def label(self):
+        return self.name if self.seed is None else f"{self.name} seed {self.seed}"
+
+
+def read_lines(path):
+    lines = []
+    for raw in path.read_text().splitlines():
+        text = raw.split("#", 1)[0].strip()
+        if text:
+            lines.append(text)
+    return lines
+
+
+def read_known_failing(path):
+    known = {}
+    if path.exists():
+        for line in read_lines(path):
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"{path}: {name} has no reason")
+            known[name] = reason.strip()
+    return known
+
+
+def sim_command(template, filelist, seed, plusargs):
+    return template.format(filelist=filelist, seed=seed, plusargs=" ".join(plusargs))
+
+
+def collect(args, out):
+    tests = []
+    for filelist in sorted(pathlib.Path("dv/unit").glob("*/sim.f")):
+        name = filelist.parent.name
+        seeds_file = filelist.parent / "seeds"
+        seeds = read_lines(seeds_file) if seeds_file.exists() else args.seeds
+        for seed in seeds:
+            command = sim_command(args.sim, filelist, seed, [])
+            tests.append(Test(name, seed, command, out / f"{name}_{seed}.log"))
+            tests[-1].build_args = (filelist, seed, [])
+
+    top_list = pathlib.Path("dv/top/tests.list")
+    if top_list.exists():
+        top_filelist = pathlib.Path("dv/top/sim.f")
+        for line in read_lines(top_list):
+            words = line.split()
+            if len(words) < 2:
+                sys.exit(f"{top_list}: cannot read line '{line}'")
+            name, seed, plusargs = words[0], words[1], words[2:]
+            command = sim_command(args.sim, top_filelist, seed, [f"+test={name}"] + plusargs)
+            missing = None if top_filelist.exists() else f"{top_filelist} missing"
+            tests.append(Test(name, seed, command, out / f"{name}_{seed}.log", missing=missing))
+            tests[-1].build_args = (top_filelist, seed, [f"+test={name}"] + plusargs)
+
+    for check in args.check:
+        name, _, command = check.partition("=")
+        tests.append(Test(name, None, command, out / f"{name}.log", needs_pass_line=False))
+
+    if args.only:
+        tests = [test for test in tests if test.name == args.only]
+        if not tests:
+            sys.exit(f"no test named {args.only}")
+    if args.build_only:
+        for test in tests:
+            if test.seed is not None:
+                test.command = sim_command(args.build_only, *test.build_args)
+            test.needs_pass_line = False
+
+    labels = [test.label for test in tests]
+    for label in set(labels):
+        if labels.count(label) > 1:
+            sys.exit(f"test {label} is defined twice")
+    return tests
+
+
+def run(test, timeout):
+    if test.missing:
+        test.reason = test.missing
+        return test
+    start = time.monotonic()
+    with open(test.log, "w") as log:
+        log.write(f"# {test.command}\n")
+        log.flush()
+        process = subprocess.Popen(
+            shlex.split(test.command),
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = None
+    test.seconds = time.monotonic() - start
+
+    if status is None:
+        test.reason = f"timed out after {timeout} s"
+        return test
+    if status != 0:
+        test.reason = f"exit status {status}"
+        return test
+    if test.needs_pass_line:
+        lines = [line.strip() for line in test.log.read_text(errors="replace").splitlines()]
+        lines = [line for line in lines if line]
+        if not lines or lines[-1] != PASS_LINE:
+            test.reason = f"last line is not {PASS_LINE}"
+            return test
+    test.passed = True
+    return test
+
+
+def main():
+    parser = argparse.ArgumentParser(description="run every test and report")
+    parser.add_argument("--sim", required=True, help="simulator command with {filelist} {seed} {plusargs}")
+    parser.add_argument("--seeds", nargs="+", default=["1", "2"])
+    parser.add_argument("--check", action="append", default=[], help="NAME=COMMAND, passes on exit 0")
+    parser.add_argument("--out", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per test, seconds")
+    parser.add_argument("--known-failing", default="dv/known_failing.txt")
+    parser.add_argument("--only", help="run this test alone, on all its seeds")
+    parser.add_argument("--build-only", metavar="COMMAND", help="compile with this command, run nothing")
+    args = parser.parse_args()
+
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    known = read_known_failing(pathlib.Path(args.known_failing))
+    tests = collect(args, out)
+
+    names = {test.name for test in tests}
+    for name in sorted(set(known) - names) if not args.only else []:
+        print(f"NOTE   {name} is listed as known failing but no such test exists")
+
+    passed = failed = expected = unexpected = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run, test, args.timeout) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test = future.result()
+            timing = f"{test.seconds:.1f} s"
+            if test.name in known:
+                if test.passed:
+                    unexpected += 1
+                    passed += 1
+                    print(f"XPASS  {test.label} ({timing}), listed as known failing", flush=True)
+                else:
+                    expected += 1
+                    print(f"XFAIL  {test.label}: {test.reason}; known: {known[test.name]}", flush=True)
+            elif test.passed:
+                passed += 1
+                print(f"PASS   {test.label} ({timing})", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL   {test.label}: {test.reason}, log {test.log}", flush=True)
+
+    if expected:
+        print(f"{expected} known failing (XFAIL), not counted below")
+    if unexpected:
+        print(f"{unexpected} known failing passed (XPASS), counted as passed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not passed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,3 @@
+-f rtl/stg_common.f
+dv/unit/lib_afifo/afifo_harness.sv
+dv/unit/lib_afifo/tb.sv

@@ -1,0 +1,4 @@
++define+AFIFO_RESET_ALONE
+-f rtl/stg_common.f
+dv/unit/lib_afifo/afifo_harness.sv
+dv/unit/lib_afifo/tb.sv

@@ -1,0 +1,3 @@
+-f rtl/stg_common.f
+dv/unit/lib_ram/ram_harness.sv
+dv/unit/lib_ram/tb.sv

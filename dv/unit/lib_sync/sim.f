@@ -1,0 +1,2 @@
+-f rtl/stg_common.f
+dv/unit/lib_sync/tb.sv

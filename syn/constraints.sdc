@@ -1,0 +1,33 @@
+# times in ps
+
+create_clock -name clk_core -period 2560 [get_ports clk_core]
+create_clock -name clk_host -period 10000 [get_ports clk_host]
+
+# the only crossings are the register fifos, pps_in and the reset synchronizers
+set_clock_groups -asynchronous -group [get_clocks clk_core] -group [get_clocks clk_host]
+
+# host port
+set host_inputs [get_ports {s_axi_awvalid s_axi_awaddr* s_axi_awprot* s_axi_wvalid s_axi_wdata*
+                            s_axi_wstrb* s_axi_bready s_axi_arvalid s_axi_araddr* s_axi_arprot*
+                            s_axi_rready}]
+set host_outputs [get_ports {s_axi_awready s_axi_wready s_axi_bvalid s_axi_bresp* s_axi_arready
+                             s_axi_rvalid s_axi_rdata* s_axi_rresp* irq}]
+set_input_delay -clock clk_host -max 3000 $host_inputs
+set_input_delay -clock clk_host -min 300 $host_inputs
+set_output_delay -clock clk_host -max 3000 $host_outputs
+set_output_delay -clock clk_host -min 0 $host_outputs
+
+# 25gmii and pps out
+set core_outputs [get_ports {gmii_txd* gmii_txc* pps_out}]
+set_output_delay -clock clk_core -max 640 $core_outputs
+set_output_delay -clock clk_core -min 0 $core_outputs
+
+# Resets and pps_in are asynchronous and reach only synchronizers. Their delays are given so that
+# every port is constrained, and the paths are cut because no clock edge launches them.
+set_input_delay -clock clk_core -max 640 [get_ports {rst_core_n pps_in}]
+set_input_delay -clock clk_core -min 100 [get_ports {rst_core_n pps_in}]
+set_input_delay -clock clk_host -max 3000 [get_ports rst_host_n]
+set_input_delay -clock clk_host -min 300 [get_ports rst_host_n]
+set_false_path -from [get_ports {rst_core_n rst_host_n pps_in}]
+
+set_load 2.0 [all_outputs]
