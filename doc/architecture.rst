@@ -1,0 +1,373 @@
+Seim-TG architecture
+====================
+
+Seim-TG is built as one request path shared by the four ports and four per-port build and launch
+paths. Calendar engines and background engines raise frame requests. A request stage checks them
+against the stream descriptors, and a job stage turns each surviving request into a frame job
+carrying everything its port's lane needs. The lane builds the frame into a staging buffer at twice
+line rate, and a launch sequencer starts it on the 25GMII in the word that contains its scheduled
+time. The egress patches the launch time into the frame and appends the FCS.
+
+What is seen at the ports and registers is specified in the Seim-TG interface specification. This
+document describes how the design meets it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Unit
+     - Instances
+     - Function
+   * - ``stg_host``
+     - 1
+     - AXI4-Lite slave, clock crossing, core-side register bus, commit engine with change-time
+       checks, interrupt
+   * - ``stg_ptc``
+     - 1
+     - PTP clock with fractional increment and ppb adjustment, set and step, event latch, PPS out
+       and PPS-in capture
+   * - ``stg_cal``
+     - 4 engines
+     - Calendar banks, lookahead emission, boundary swap, re-anchor after a step
+   * - ``stg_strm``
+     - 1
+     - Descriptors and version bits, modifier definitions and lists, sequence and build state,
+       request stage and job stage shared by all ports, stream commit
+   * - ``stg_bg``
+     - 4 engines
+     - Background slots with token bucket or random gap, guard band
+   * - ``stg_hdr``
+     - 1, with 4 lane front ends
+     - Template byte and layout memories, template fetch, field placement, length fields,
+       signature placeholders
+   * - ``stg_pay``
+     - 4
+     - Payload generator at 128 bits a cycle
+   * - ``stg_csum``
+     - 4
+     - IPv4 and UDP checksums, staging writes with the checksum lines written last
+   * - ``stg_stage``
+     - 4
+     - Time-triggered and background staging buffers with record queues, launch sequencer, step
+       flush and rewind
+   * - ``stg_mac``
+     - 4
+     - Preamble, deficit idle count, signature patch, CRC-32 over 64-bit words, 25GMII
+   * - ``stg_stat``
+     - 1
+     - Per-port and per-stream counters with snapshot, transmit timestamp FIFO
+
+``stg_top`` instantiates the units and connects their ports by name. It takes one configuration
+struct parameter (``stg_cfg_t``) holding the numbers of ports, streams, entries, templates and
+background slots, the staging size, the timestamp FIFO depth and the lookahead. ``STG_CFG_FULL`` is
+the full build and ``STG_CFG_REDUCED`` the one-port build used for layout.
+
+Data flow
+---------
+
+::
+
+   AXI4-Lite ──► stg_host ──► register bus and commits ──► every unit
+                    ▲
+                    └──── irq, commit done, timestamp level
+
+   stg_ptc ──► TL, TL_next, pin time, step ──► every core unit
+
+   stg_cal[p] ── TT request ──┐                       ┌──► stg_stat ◄─── launch, flush,
+   stg_bg[p]  ── BE request ──┤                       │        skip and drop events
+                              ▼                       │
+               stg_strm request stage (1 a cycle)     │
+                              │ job FIFO place reserved
+                              ▼                       │
+               stg_strm job stage (1 per 2 cycles)    │
+                              │                       │
+                 TT job FIFO[p], BE job FIFO[p]       │
+                              ▼                       │
+   lane[p]:  stg_hdr ──► stg_pay ──► stg_csum ──► stg_stage[p] ──► stg_mac[p] ──► 25GMII[p]
+                                                  TT and BE buffers
+                                                  launch sequencer
+                                                        ▲
+                          stg_bg[p] guard band ─────────┘
+
+Clocks and resets
+-----------------
+
+The core clock (``clk_core``, 390.625 MHz) runs every unit except the host side of ``stg_host``,
+which runs on ``clk_host`` (100 MHz). Each reset is synchronized in ``stg_top`` by
+``stg_reset_sync`` and reaches the units as ``rst_n``, asserted asynchronously and released on the
+clock.
+
+Three signals cross between the domains:
+
+* register requests and responses, through two ``stg_afifo`` instances of four entries, with up
+  to eight accesses held on the host side;
+* ``irq``, through ``stg_sync`` into the host domain;
+* ``pps_in``, through ``stg_sync`` into the core domain.
+
+Both sides of the register crossing are reset when either domain is in reset, so that the gray
+pointers do not see one side restart alone. The AXI4-Lite slave holds its ready signals low until
+both resets have been released and the crossing has resynchronized. A core reset returns every
+outstanding access as ``SLVERR`` from the host side. The 25GMII output registers reset to idle,
+which cuts a frame on the wire.
+
+Control state is reset. Memories are not, and every memory whose contents the datapath reads before
+the host writes them is qualified by a reset flop per row: the sequence-valid bit, the
+build-state-valid bit and the counter-valid bit, 4,096 of each. A row whose bit is clear reads as
+its initial value.
+
+Time base
+---------
+
+``stg_ptc`` holds the lead time TL, the exact time of the word whose launch is decided in the
+current cycle, as seconds, nanoseconds and a 32-bit fraction. The increment is added every cycle.
+This add is a one-cycle loop, so the accumulator forms the sum and the sum minus 10^9 in parallel,
+selects on the sign of the second, and keeps seconds plus one ready in a register.
+
+The unit exports ``tl`` and ``tl_next`` as registers, each rounded up to a whole nanosecond, so
+that the launch decision is one compare and the integer compares used everywhere else agree with
+word containment including the fraction. ``pin_time`` is ``tl`` delayed by ``LAUNCH_LATENCY`` (4)
+cycles.
+
+A ppb adjustment becomes a new increment through a pipelined multiply by the constant
+47,223,664,829 and a 32-bit arithmetic shift, applied at one word. A set or step is applied at one
+word and announced to every unit by a ``step`` pulse carrying a new 4-bit epoch. Each event latches
+its word time and increments the event count.
+
+Request path
+------------
+
+Calendar engines
+~~~~~~~~~~~~~~~~
+
+Each engine owns two banks of 8,192 entries (30-bit offset and 12-bit stream). One is operational
+and the other administrative, selected by a bank bit. The engine walks the operational bank, adds
+the offset to the cycle start with a normalized add, and pushes a request {stream, scheduled time,
+epoch} into its request FIFO while the scheduled time is below TL plus the lookahead. It emits at
+most one entry a cycle and stalls on a full FIFO. It exports the earlier of its FIFO head and its
+next unemitted entry to the guard band.
+
+Finding the swap instant and re-anchoring need a remainder by the cycle time. An anchor unit per
+engine computes it with a shift-subtract loop of about 80 cycles, which runs only at a commit or
+after a step. While the remainder is pending after a commit, the engine emits no old entry at or
+after the change time C. The old bank and parameters stay locked until TL has passed the swap
+instant S, so a step before that point can restore the old calendar with the swap still pending.
+
+Request stage
+~~~~~~~~~~~~~
+
+The request stage takes one request a cycle from the four ports' TT request FIFOs and BE request
+interfaces, TT first within a port and round robin across ports. It takes a request only after
+reserving a place in that port's TT or BE job FIFO, and returns the place when the request is
+dropped. The FIFO between the request and job stages therefore always drains, and a port whose
+staging is full holds back only its own requests.
+
+The stage reads the descriptor copy chosen by the stream's version bit and the pending commit, and
+drops a request whose stream is disabled, on another port, of the other class, or outside its start
+and stop times. A dropped request costs one descriptor read and raises ``drop_evt``. For a
+background request it answers ``stg_bg`` with ``be_done`` marked dropped.
+
+Job stage
+~~~~~~~~~
+
+The job stage makes one job every two cycles over all ports. It reads and writes the sequence
+memory and the build-state memory once per job, with a bypass for back-to-back jobs of one stream.
+It reads the modifier definitions and all eight list values of the template copy in one access.
+
+It assigns the sequence number, decides injection from the injection counters, computes the frame
+length, the eight field values and the PRBS start state, and computes the PRBS state saved for the
+next frame by jump-ahead over 8 x (length - 4) steps. The jump-ahead matrices are the one generated
+constant table in the RTL. The job carries port, stream, class, scheduled time, epoch, template
+number and copy, length, payload mode, PRBS state, payload word, field values, sequence number, the
+sequence-memory row it started from, injection action, flags, slot and its copy generation bit.
+
+A stream whose build-state-valid bit is clear starts from the initial values: PRBS all ones, length
+at its minimum, increment, random and list modifiers at their minimum or index 0, decrement
+modifiers at their maximum, random sources at their seeds. The bit is cleared by reset and, for a
+marked stream, by the first job built from its new descriptor copy, which also zeroes the injection
+counters in the row it reports as its start value. A PRBS state whose used bits are all zero, a
+modifier value outside its range and a list index past its list restart from the initial value.
+
+For a background job the stage reports ``be_done`` with the actual frame length to the slot's token
+bucket.
+
+Stream commit
+~~~~~~~~~~~~~
+
+From acceptance of a stream commit with change time T, the request stage chooses the new copy for a
+marked stream or template when the TT scheduled time, or TL for a BE request, is at or after T.
+Each job carries a generation bit, and ``stg_strm`` counts jobs per generation from the job stage
+until the lane reports ``tmpl_release`` after reading the job's last template line. The commit
+completes when every calendar has emitted past T, no TT request scheduled below T remains in a
+request FIFO, the request stage or the FIFO between the stages, TL is at or after T, and the count
+of the old generation is zero. The marked version bits then flip in one cycle and the marks clear.
+
+Lanes
+-----
+
+Each port has one lane that builds one frame at a time at 128 bits a cycle. Before building, the
+lane reserves the frame's lines in the TT or BE staging buffer from the job's actual length. A
+ready TT job starts before any BE job. A BE job that finds too little space waits at the head of
+its FIFO and TT jobs pass it. No BE build starts while a TT job waits for space, so a background
+build cannot stand between a TT frame and its space.
+
+``stg_hdr`` reads the template from sixteen 32-bit banks read together as 512 bits, shared round
+robin by the four lanes, places the field values, the IPv4 total length and UDP length, and the
+signature placeholders. ``stg_pay`` passes the header lines through and fills the rest with the
+payload, and writes length minus 4 bytes. ``stg_csum`` computes the IPv4 and UDP checksums as the
+lines pass, writes the lines that carry checksum fields last, and pushes the frame's record after
+its last line, at which point the frame becomes visible to the sequencer.
+
+Staging and launch
+------------------
+
+Each port has a 16 KB TT buffer and a 16 KB BE buffer, each made of two single-port banks of 512
+lines of 128 bits, interleaved by line so that lane writes and sequencer reads share the banks at
+full rate. Each buffer keeps a record queue in build order. Lines return to the free pool as they
+are read out, so a second jumbo frame can be built while the first drains.
+
+Once a cycle the launch sequencer decides whether a frame starts in the word with time TL. The TT
+head starts when its scheduled time is below ``tl_next`` and the MAC reports the wire free, and is
+late when its scheduled time is below ``tl``. With no TT frame due, the BE head starts when the
+wire is free and ``stg_bg`` grants it. The sequencer hands the MAC the record, the launch time and
+the late flag, and streams the frame at 64 bits a cycle through a small prefetch so that the first
+data word is never starved.
+
+The MAC sends the preamble word, the data with the signature patched and the compensation word
+written, the FCS and the terminate character. It applies the deficit idle count and follows every
+BE frame with the gap that returns the count to zero, and it tells the sequencer the first word at
+which the next frame may start. It sends a launch event to ``stg_stat`` for each frame.
+
+Guard band
+~~~~~~~~~~
+
+``stg_bg`` grants the BE head only if the frame and its following gap, at most floor((L + 34) / 8)
+words, end before the next TT launch, using 41/16 ns per word as the bound on the increment. The
+next TT launch is the first present of the TT buffer head, the TT job in the lane, the TT job FIFO,
+the request stage, the calendar's request FIFO and its next unemitted entry, which are in scheduled
+order.
+
+Time step
+~~~~~~~~~
+
+Every request, job and record carries the step epoch. At a step each port stops TT launches, its
+calendar engine stops and empties its request FIFO, and the lane finishes a TT frame whose lines
+are reserved and discards a TT job with no reservation. Because job FIFO places are reserved at the
+request stage, the shared stages drain without waiting for any port. Once ``stg_strm`` holds no TT
+request or job of the old epoch for the port, the port rewinds newest first: TT jobs in the job
+FIFO, a discarded lane job, then the TT record queue from newest to oldest. Each raises a flush
+event and writes the sequence-memory row it started from back to ``stg_strm``, so the oldest frame
+of each stream is written last. These writes take priority over BE jobs in the sequence memory, and
+flush events queue in a FIFO that holds a full buffer's worth. When the rewind ends the engine
+re-anchors a full lookahead after TL, on the calendar in force at that point.
+
+Statistics
+----------
+
+Launch and flush events of all ports enter per-port FIFOs and one read-modify-write pipeline with a
+same-stream bypass. A snapshot clears the 4,096 per-stream copied flags in one cycle, as a core
+reset does. The per-port counters are flops and are read live. The first update of a stream after a
+snapshot copies its old value into the snapshot memory and sets the flag. A host read returns the
+snapshot memory for a flagged stream and the live value otherwise, ordered through the same
+pipeline. The timestamp FIFO takes launch events of streams with the timestamp flag.
+
+Register bus
+------------
+
+``stg_host`` turns each AXI4-Lite access into one core-domain register request, a single-cycle
+pulse, with one request in flight. The unit owning the window answers with a single-cycle response
+within 256 cycles and drives zero otherwise, and ``stg_host`` ORs the responses. It answers
+``SLVERR`` itself for addresses outside every window and when no response arrives in time. The
+request and response structs are type parameters of every unit.
+
+Memories
+--------
+
+All memories sit behind ``stg_ram_sp``, single port with registered read, which keeps arrays of
+4,096 bits or less in flops and maps larger ones to the PDK's SRAM macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 38 36
+
+   * - Memory
+     - Full build
+     - Users
+   * - Calendar banks
+     - 4 ports x 2 x 8,192 x 42 bits
+     - Engine reads the operational bank, host writes the other
+   * - Descriptors
+     - 4,096 x 2 copies x about 280 bits
+     - Request stage reads, host writes
+   * - Sequence memory
+     - 4,096 x 64 bits
+     - Job stage, rewind writes
+   * - Build state
+     - 4,096 x about 320 bits
+     - Job stage, one access per job
+   * - Modifier definitions
+     - 512 x 2 copies x 8 x 103 bits
+     - Job stage reads, host writes
+   * - Lists
+     - 8 banks x 512 x 2 copies x 16 x 32 bits
+     - Job stage reads one value per bank, host writes
+   * - Template bytes
+     - 16 banks x 2,048 x 32 bits
+     - Lanes read 512 bits, host writes one bank
+   * - Layouts
+     - 512 x 2 copies x 164 bits
+     - Lanes read, host writes
+   * - Staging
+     - 4 ports x 2 buffers x 2 banks x 512 x 128 bits
+     - Lane writes, sequencer reads
+   * - Record queues
+     - 4 ports x 2 x up to 256 records
+     - Lane pushes, sequencer pops, rewind reads
+   * - Counters and snapshot
+     - 2 x 4,096 x 256 bits
+     - Update pipeline, host reads
+   * - Timestamp FIFO
+     - 512 x 127 bits
+     - Launch events in, host reads
+
+Host writes share each memory with the datapath, which has priority. Every datapath user leaves the
+host a free cycle within the register response time.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Figure
+     - Budget
+   * - Wire
+     - 64 bits a cycle per port. A 64-byte frame with a 12-byte average gap takes 10.5 words.
+   * - Lane
+     - 128 bits a cycle. A 64-byte frame takes 4 lines, a 9,216-byte frame 576, an oversize
+       frame 600.
+   * - Request stage
+     - One request a cycle for all ports, dropped or not.
+   * - Job stage
+     - One job every two cycles for all ports. Four ports of 64-byte frames at line rate need
+       0.38.
+   * - Build ahead
+     - The calendar emits 1,562 cycles (4,000 ns) ahead. A BE build already running (600
+       cycles), the pipeline (20) and a 9,216-byte TT build (576) take 1,196.
+   * - Space wait
+     - Two back-to-back 9,216-byte TT frames: the second waits 256 cycles for 128 lines of the
+       first to drain and is ready at cycle 852, against its word at about 1,155. No BE build
+       can start during the wait.
+   * - Step
+     - The rewind takes at most about 1,100 cycles over four ports. Emission then restarts a
+       full lookahead ahead, so no frame after a step is late.
+   * - Staging
+     - 16 KB per buffer holds the 12,500 bytes that 4 us of line rate needs.
+   * - Guard band
+     - A 9,600-byte frame and its gap take at most 1,204 words, 3.09 us at 41/16 ns a word, within
+       the lookahead.
+   * - Timing
+     - Every path in one 2.56 ns cycle at the slow corner. A 32-bit add stage takes about 1.1 ns.

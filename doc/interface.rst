@@ -1,0 +1,1817 @@
+Seim-TG interface specification
+===============================
+
+Seim-TG is a four-port 25 Gb/s time-triggered Ethernet traffic generator. Each port replays a
+cyclic emission calendar whose entries name streams, and every frame leaves on its 64-bit 25GMII
+port in the 2.56 ns word that contains its scheduled time, stamped with the time of that word.
+Background streams fill the wire between time-triggered frames. A host configures the block through
+an AXI4-Lite slave and reads statistics and transmit timestamps through the same port.
+
+This document specifies what is seen at the ports and registers of ``stg_top``. A reference model
+written from it alone must predict the frames on each port, the register values and the responses.
+Where the text says that an order is free, the model must accept either outcome.
+
+Sizes and limits
+----------------
+
+The full build has the sizes below. The reduced build used for layout has one port, 512 streams and
+1,024 entries per port, and is otherwise the same. The sizes of a build are readable in
+``G_CFG_SIZE`` and ``G_CFG_PORTS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Item
+     - Value
+     - Unit
+   * - Ports
+     - 4
+     -
+   * - Streams
+     - 4,096
+     -
+   * - Calendar entries per port and copy
+     - 8,192
+     -
+   * - Templates
+     - 512
+     -
+   * - Template header length
+     - 0 to 128
+     - bytes
+   * - Field modifiers per template
+     - 8
+     -
+   * - List values per modifier
+     - 16
+     -
+   * - Background slots per port
+     - 8
+     -
+   * - Cycle time
+     - 1,000 to 1,000,000,000
+     - ns
+   * - Lookahead
+     - 4,000
+     - ns
+   * - Frame length (descriptor)
+     - 64 to 9,216
+     - bytes
+   * - Runt frame (injected)
+     - 60
+     - bytes
+   * - Oversize frame (injected)
+     - 9,600
+     - bytes
+   * - Staging per port, time-triggered and background each
+     - 16,384
+     - bytes
+   * - Transmit timestamp FIFO
+     - 512
+     - entries
+   * - Frequency adjustment
+     - -500,000 to 500,000
+     - ppb
+   * - Launch latency (``LAUNCH_LATENCY``)
+     - 4
+     - core cycles
+   * - Register response time in the core
+     - 256
+     - core cycles
+
+Frame length counts the bytes from the destination address through the FCS. Preamble, start
+character and gap are not part of it.
+
+Ports
+-----
+
+The block has two clock domains. The core domain runs the datapath and the time base at the 25GMII
+word rate. The host domain runs the AXI4-Lite slave. Each domain has its own active-low reset,
+asserted asynchronously and released synchronously inside the block.
+
+.. list-table:: Clocks, resets and PPS
+   :header-rows: 1
+   :widths: 20 10 15 55
+
+   * - Port
+     - Dir
+     - Domain
+     - Description
+   * - ``clk_core``
+     - in
+     - core
+     - 390.625 MHz (2.56 ns, one 25GMII word)
+   * - ``rst_core_n``
+     - in
+     - async
+     - Core reset, active low
+   * - ``clk_host``
+     - in
+     - host
+     - 100 MHz
+   * - ``rst_host_n``
+     - in
+     - async
+     - Host reset, active low
+   * - ``pps_in``
+     - in
+     - async
+     - Pulse per second input, rising edge captured
+   * - ``pps_out``
+     - out
+     - core
+     - Pulse per second output, aligned with the 25GMII words
+   * - ``irq``
+     - out
+     - host
+     - Level interrupt, active high
+
+.. list-table:: AXI4-Lite slave (``clk_host``)
+   :header-rows: 1
+   :widths: 20 10 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_axi_awvalid``, ``s_axi_awready``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``s_axi_awaddr``
+     - in
+     - 22
+     - Write byte address
+   * - ``s_axi_awprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axi_wvalid``, ``s_axi_wready``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``s_axi_wdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_axi_wstrb``
+     - in
+     - 4
+     - Byte strobes, must be ``4'hF``
+   * - ``s_axi_bvalid``, ``s_axi_bready``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``s_axi_bresp``
+     - out
+     - 2
+     - ``OKAY`` (0) or ``SLVERR`` (2)
+   * - ``s_axi_arvalid``, ``s_axi_arready``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``s_axi_araddr``
+     - in
+     - 22
+     - Read byte address
+   * - ``s_axi_arprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axi_rvalid``, ``s_axi_rready``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``s_axi_rdata``
+     - out
+     - 32
+     - Read data, zero with ``SLVERR``
+   * - ``s_axi_rresp``
+     - out
+     - 2
+     - ``OKAY`` (0) or ``SLVERR`` (2)
+
+.. list-table:: 25GMII transmit, one per port (``clk_core``)
+   :header-rows: 1
+   :widths: 20 10 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``gmii_txd[p]``
+     - out
+     - 64
+     - Data, byte lane j in bits [8j+7:8j], registered
+   * - ``gmii_txc[p]``
+     - out
+     - 8
+     - Control flags, bit j set marks a control character in lane j, registered
+
+A frame on the 25GMII is one preamble word (``FB`` in lane 0, ``55`` in lanes 1 to 6, ``D5`` in
+lane 7, ``txc`` = ``8'h01``), then the frame bytes with byte i of the frame in lane i mod 8, then
+the terminate character ``FD`` in the lane after the last FCS byte, then idle characters ``07``.
+Frames start only in lane 0. Between frames all lanes carry idle with their ``txc`` bits set.
+
+Host interface
+--------------
+
+Transfers
+~~~~~~~~~
+
+Registers are 32 bits wide at word-aligned byte addresses. The slave is pipelined. It holds up to
+eight accepted accesses that have not been answered, and returns write responses in the order of
+the writes and read responses in the order of the reads. The write address and write data may
+arrive in either order and in different cycles. A write is accepted when both its address and its
+data have been taken.
+
+Accesses are executed in the core one at a time. Writes are executed in the order in which they
+were accepted, and so are reads. When a read and a write are both waiting, the order between them
+is free, so a host that needs a read to observe a write waits for the write response first. A write
+has taken effect when its response is returned.
+
+The response is ``SLVERR``, and a write changes nothing, in each of these cases:
+
+* a write whose ``s_axi_wstrb`` is not ``4'hF``;
+* an address with bits [1:0] not zero;
+* an address in no window, or at an offset of a window that names no register;
+* an index past the size of the build (port, slot, stream, template or entry);
+* a write to a read-only register;
+* a write of a value that the register description refuses;
+* a write to an administrative copy that a pending commit has locked;
+* an access still outstanding when the core domain enters reset;
+* an access that no unit answers within the register response time.
+
+Bits that a register description does not name are ignored on write and read as zero. Command bits
+act on the write that sets them and read as zero.
+
+Each access is answered within the register response time after it reaches the core, under any
+traffic. Memories that the datapath and the host share give the datapath priority and leave the
+host a slot within that time.
+
+Resets
+~~~~~~
+
+While either domain is in reset, and until the crossing between the two domains has resynchronized
+after the later release, ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low. An
+access presented in the first host cycle after a release is held by the host under the AXI4-Lite
+rules and completes normally once the ready signals rise.
+
+.. list-table:: Reset of one domain alone
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Reset
+     - Effect
+   * - Core
+     - Core registers, commits and step sequences return to their reset values, and all
+       counters read zero. All 25GMII ports go to idle at once, which can cut a frame short
+       on the wire without a terminate character. Staged frames and queued requests are lost.
+       Memories (calendar banks, descriptors, templates, layouts, modifier definitions and
+       lists) are not cleared and hold undefined values until written. Accesses accepted
+       and not yet answered complete with ``SLVERR``. The clock restarts at time zero.
+   * - Host
+     - Resets the AXI4-Lite slave, the crossing and the ``irq`` output. The host domain holds no
+       programmable register, so the registers, memories and frames of the core domain are kept
+       and traffic continues. A write accepted before the reset may or may not take effect, and
+       its response is lost. ``irq`` is low during the reset and follows the interrupt status
+       again after the release.
+
+After a core reset the sequence number, build state and injection counters of each stream start
+from their initial values (see `Frame building`_), all version bits are zero, no stream or template
+is marked, and each calendar has an entry count of zero.
+
+Time
+----
+
+Format and clock
+~~~~~~~~~~~~~~~~
+
+Time is PTP time with a 48-bit seconds field and a 32-bit nanoseconds field below 10^9. The clock
+also keeps a 32-bit fraction of a nanosecond, so its exact value is ns + frac x 2^-32. The times
+that the block compares, stores in a frame or reports as scheduled or launch times are exact times
+rounded up to a whole nanosecond. For a word w this value is called the word time W(w). The clock
+registers (``P_TIME_*``, ``P_EVENT_*`` and ``P_PPS_*``) show the exact time rounded down, with
+``P_TIME_FRAC`` giving the fraction.
+
+The clock holds the lead time TL, which is the exact time of the 25GMII word whose launch is
+decided in the current core cycle. The increment is added once a core cycle. After a core reset TL
+is zero, the increment is 2 ns + 0x8F5C28F6 x 2^-32 ns (2.56 ns, rounded up to the next fraction
+unit) and the frequency adjustment is zero.
+
+A word w contains time t when TL(w) <= t < TL(w+1). For a whole-nanosecond t this is the same as
+W(w) <= t < W(w+1), so the rule can be checked on word times alone.
+
+A word decided in core cycle c appears at the 25GMII pins in cycle c + 4 (``LAUNCH_LATENCY``). The
+pin time is the exact time of the word at the pins, that is TL delayed by 4 cycles. ``P_TIME_*``,
+PPS-in and ``pps_out`` work on the pin time.
+
+Frequency adjustment
+~~~~~~~~~~~~~~~~~~~~
+
+A write of a signed ppb value to ``P_ADJ_PPB`` sets the increment, in units of 2^-32 ns, to::
+
+    increment = 0x2_8F5C28F6 + ((ppb * 47223664829) >>> 32)
+
+with a 68-bit signed product and an arithmetic shift, so the result is rounded toward minus
+infinity. A value with an absolute value above 500,000 is refused with ``SLVERR``. The new
+increment takes effect at one word and the previous adjustment is replaced, not added to. Over the
+allowed range the increment lies between 0x2_8F08461F and 0x2_8FB00BCC, below 41/16 ns, which the
+guard band relies on.
+
+``P_INC_NS`` and ``P_INC_FRAC`` can also be written directly. Each write replaces that half of the
+increment and is an increment change of its own. A write that would put the increment outside the
+range above answers ``SLVERR``, so the ns half can only be 2.
+
+Setting and stepping
+~~~~~~~~~~~~~~~~~~~~
+
+A set (``P_CTRL.SET``) loads the time in ``P_SET_*`` with a fraction of zero. A step
+(``P_CTRL.STEP``) adds the offset in ``P_STEP_*`` to the time, or subtracts it when
+``P_CTRL.STEP_NEG`` is set in the same write, and leaves the fraction unchanged. Either takes
+effect at one word w, so that TL(w) is the loaded time or TL(w-1) plus the increment plus the
+signed offset. Both are time steps and start the step sequence described in `Time step`_. A step
+must not make the time negative.
+
+A set, step or increment change is applied within 8 core cycles of its write, while ``P_STATUS``
+bit 0 is set. During that time a write that would start another one, and a write to ``P_SET_*``,
+``P_STEP_*``, ``P_INC_*`` or ``P_ADJ_PPB``, answers ``SLVERR`` and changes nothing. A ``P_CTRL``
+write that sets both ``SET`` and ``STEP`` answers ``SLVERR``. ``LATCH`` may be combined with either
+and latches the pin time of the cycle of the write, before the set or step applies. Every
+``P_CTRL`` write loads ``PPS_EN`` from bit 8, so command writes carry the current setting.
+
+Event latch
+~~~~~~~~~~~
+
+Each set, step and increment change latches the time of its event word in ``P_EVENT_*`` and
+increments ``P_EVENT_COUNT``. For a set or a step the event word is the first word with the new
+time. For an increment change it is the first word w for which TL(w+1) - TL(w) is the new
+increment. With the reset values and this record, the time of each word can be rebuilt, fraction
+included. The record changes only when an event is applied, so software reads ``P_EVENT_COUNT``
+before and after the time registers and reads again when it changed. ``P_PPS_COUNT`` is used in the
+same way.
+
+PPS
+~~~
+
+``pps_out`` changes with the 25GMII word at the pins. While ``P_CTRL.PPS_EN`` is set it is high in
+each word whose pin time, rounded down, has a nanoseconds field below 100,000,000, so it rises in
+the first word that starts at or after each whole second. A rising edge on ``pps_in`` is captured
+in ``P_PPS_*`` as the pin time of the word at the pins in the core cycle in which the edge was
+first sampled, the synchronizer delay being taken out. Because ``pps_in`` is asynchronous the
+capture may fall one word later. ``P_PPS_COUNT`` counts captures.
+
+Register map
+------------
+
+Conventions
+~~~~~~~~~~~
+
+Addresses are byte addresses. A time is written as three registers, ``SEC_HI`` holding seconds
+[47:32] in bits [15:0], ``SEC_LO`` holding seconds [31:0] and ``NS`` holding nanoseconds. A write
+of 10^9 or more to ``G_STRM_CHANGE_NS``, ``G_CAL_CHANGE_NS``, ``P_SET_NS`` or ``P_STEP_NS`` answers
+``SLVERR``. The calendar base time is checked when its commit is requested. Other times (entry
+offsets, start and stop times) are not checked and compare as the 80-bit number {seconds,
+nanoseconds}. A 64-bit counter is two registers, the low word at the lower address.
+
+The windows that hold configuration memories show the administrative copy only, and the operational
+copy has no address. After a commit completes, the administrative calendar bank, descriptor and
+template copies hold the contents they replaced, not a copy of the new ones, so software that
+changes part of a calendar, descriptor or template writes it again in full before the next commit.
+The calendar parameter registers (``C_ADMIN_*``) are single registers copied at the swap and keep
+the values written.
+
+.. list-table:: Windows
+   :header-rows: 1
+   :widths: 18 14 14 54
+
+   * - Window
+     - Base
+     - Size
+     - Contents
+   * - Global
+     - 0x00_0000
+     - 0x1000
+     - Identification, interrupt, commits
+   * - Clock
+     - 0x00_1000
+     - 0x1000
+     - Time, set, step, adjustment, events, PPS
+   * - Calendar control
+     - 0x00_2000
+     - 0x0400
+     - Per port at stride 0x100
+   * - Background
+     - 0x00_3000
+     - 0x0400
+     - Per port at stride 0x100, per slot at stride 0x10
+   * - Port statistics
+     - 0x00_4000
+     - 0x0800
+     - Per port at stride 0x100, snapshot at 0x400
+   * - Timestamp FIFO
+     - 0x00_5000
+     - 0x0100
+     - Head entry and pop
+   * - Stream control
+     - 0x00_6000
+     - 0x0100
+     - Marks for the stream commit
+   * - Layout
+     - 0x01_0000
+     - 0x8000
+     - Per template at stride 0x40
+   * - Modifier definitions
+     - 0x02_0000
+     - 0x1_0000
+     - Per template at stride 0x80, per modifier at stride 0x10
+   * - Template bytes
+     - 0x03_0000
+     - 0x1_0000
+     - Per template at stride 0x80
+   * - Descriptors
+     - 0x04_0000
+     - 0x4_0000
+     - Per stream at stride 0x40
+   * - Calendar banks
+     - 0x08_0000
+     - 0x4_0000
+     - Per port at stride 0x1_0000, per entry at stride 0x8
+   * - Stream statistics
+     - 0x0C_0000
+     - 0x4_0000
+     - Per stream at stride 0x40
+   * - Lists
+     - 0x10_0000
+     - 0x4_0000
+     - Per template at stride 0x200, per modifier at stride 0x40
+
+Global
+~~~~~~
+
+Calendar commit registers of port p are at 0x100 + 0x20 x p.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 12 8 12 36
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ``G_ID``
+     - [31:0]
+     - RO
+     - 0x5354_4731
+     - Block identifier
+   * - 0x004
+     - ``G_VERSION``
+     - [31:0]
+     - RO
+     - 0x0001_0000
+     - Version
+   * - 0x008
+     - ``G_CFG_SIZE``
+     - [15:0]
+     - RO
+     - build
+     - Streams
+   * -
+     -
+     - [31:16]
+     - RO
+     - build
+     - Calendar entries per port
+   * - 0x00C
+     - ``G_CFG_PORTS``
+     - [15:0]
+     - RO
+     - build
+     - Templates
+   * -
+     -
+     - [23:16]
+     - RO
+     - build
+     - Background slots per port
+   * -
+     -
+     - [31:24]
+     - RO
+     - build
+     - Ports
+   * - 0x010
+     - ``G_IRQ_STATUS``
+     - [11:0]
+     - W1C
+     - 0
+     - Interrupt status, see `Interrupt`_
+   * - 0x014
+     - ``G_IRQ_ENABLE``
+     - [11:0]
+     - RW
+     - 0
+     - Interrupt enable, same bits
+   * - 0x018
+     - ``G_SCRATCH``
+     - [31:0]
+     - RW
+     - 0
+     - No effect
+   * - 0x020
+     - ``G_STRM_CHANGE_SEC_HI``
+     - [15:0]
+     - RW
+     - 0
+     - Stream change time T
+   * - 0x024
+     - ``G_STRM_CHANGE_SEC_LO``
+     - [31:0]
+     - RW
+     - 0
+     -
+   * - 0x028
+     - ``G_STRM_CHANGE_NS``
+     - [29:0]
+     - RW
+     - 0
+     -
+   * - 0x02C
+     - ``G_STRM_COMMIT``
+     - [0]
+     - CMD
+     - 0
+     - Writing 1 requests a stream commit at T
+   * - 0x030
+     - ``G_STRM_STATUS``
+     - [1:0]
+     - RO
+     - 0
+     - Commit state
+   * -
+     -
+     - [6:4]
+     - RO
+     - 0
+     - Refusal reason
+   * -
+     -
+     - [8]
+     - RO
+     - 0
+     - Commit pending
+   * - 0x100
+     - ``G_CAL_CHANGE_SEC_HI``
+     - [15:0]
+     - RW
+     - 0
+     - Calendar change time C of the port
+   * - 0x104
+     - ``G_CAL_CHANGE_SEC_LO``
+     - [31:0]
+     - RW
+     - 0
+     -
+   * - 0x108
+     - ``G_CAL_CHANGE_NS``
+     - [29:0]
+     - RW
+     - 0
+     -
+   * - 0x10C
+     - ``G_CAL_COMMIT``
+     - [0]
+     - CMD
+     - 0
+     - Writing 1 requests a calendar commit at C
+   * - 0x110
+     - ``G_CAL_STATUS``
+     - [1:0]
+     - RO
+     - 0
+     - Commit state
+   * -
+     -
+     - [6:4]
+     - RO
+     - 0
+     - Refusal reason
+   * -
+     -
+     - [8]
+     - RO
+     - 0
+     - Commit pending
+
+.. list-table:: Commit state and reason
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Field
+     - Value
+     - Meaning
+   * - state
+     - 0 (``CS_IDLE``)
+     - No commit requested since reset
+   * -
+     - 1 (``CS_PENDING``)
+     - Accepted and not yet done
+   * -
+     - 2 (``CS_DONE``)
+     - Done
+   * -
+     - 3 (``CS_REFUSED``)
+     - The latest request was refused
+   * - reason
+     - 0 (``CR_NONE``)
+     - None
+   * -
+     - 1 (``CR_TIME``)
+     - Time, the change time is below the lead time plus the lookahead
+   * -
+     - 2 (``CR_BUSY``)
+     - Busy, a commit of the same kind is pending
+   * -
+     - 3 (``CR_PARAM``)
+     - Parameter, the administrative calendar parameters are out of range
+
+The state shows the outcome of the latest request, or done when the pending commit completes, and
+the reason is that of the latest refusal, cleared by an accepted request or a completion. Bit 8
+shows whether a commit is pending, so a request refused as busy leaves the state at refused and bit
+8 set until the pending commit completes. A write of 0 to bit 0 of a commit register does nothing.
+
+Clock
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 8 14 40
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ``P_CTRL``
+     - [0]
+     - CMD
+     - 0
+     - ``LATCH``, latch the pin time into ``P_TIME_*``
+   * -
+     -
+     - [1]
+     - CMD
+     - 0
+     - ``SET``, load ``P_SET_*``
+   * -
+     -
+     - [2]
+     - CMD
+     - 0
+     - ``STEP``, add ``P_STEP_*``
+   * -
+     -
+     - [3]
+     - CMD
+     - 0
+     - ``STEP_NEG``, subtract instead, with ``STEP``
+   * -
+     -
+     - [8]
+     - RW
+     - 0
+     - ``PPS_EN``, enable ``pps_out``
+   * - 0x004
+     - ``P_TIME_SEC_HI``
+     - [15:0]
+     - RO
+     - 0
+     - Latched pin time, rounded down
+   * - 0x008
+     - ``P_TIME_SEC_LO``
+     - [31:0]
+     - RO
+     - 0
+     -
+   * - 0x00C
+     - ``P_TIME_NS``
+     - [29:0]
+     - RO
+     - 0
+     - Nanoseconds, rounded down
+   * - 0x010
+     - ``P_TIME_FRAC``
+     - [31:0]
+     - RO
+     - 0
+     - Fraction in units of 2^-32 ns
+   * - 0x014 to 0x01C
+     - ``P_SET_SEC_HI``, ``_SEC_LO``, ``_NS``
+     - time
+     - RW
+     - 0
+     - Time loaded by ``SET``
+   * - 0x020 to 0x028
+     - ``P_STEP_SEC_HI``, ``_SEC_LO``, ``_NS``
+     - time
+     - RW
+     - 0
+     - Offset magnitude for ``STEP``
+   * - 0x030
+     - ``P_INC_NS``
+     - [7:0]
+     - RW
+     - 2
+     - Increment, nanoseconds
+   * - 0x034
+     - ``P_INC_FRAC``
+     - [31:0]
+     - RW
+     - 0x8F5C_28F6
+     - Increment, fraction
+   * - 0x038
+     - ``P_ADJ_PPB``
+     - [31:0]
+     - RW
+     - 0
+     - Signed adjustment in ppb
+   * - 0x040 to 0x048
+     - ``P_EVENT_SEC_HI``, ``_SEC_LO``, ``_NS``
+     - time
+     - RO
+     - 0
+     - Time of the last event word
+   * - 0x04C
+     - ``P_EVENT_COUNT``
+     - [31:0]
+     - RO
+     - 0
+     - Events since reset
+   * - 0x050 to 0x058
+     - ``P_PPS_SEC_HI``, ``_SEC_LO``, ``_NS``
+     - time
+     - RO
+     - 0
+     - Pin time of the last PPS-in capture
+   * - 0x05C
+     - ``P_PPS_COUNT``
+     - [31:0]
+     - RO
+     - 0
+     - Captures since reset
+   * - 0x060
+     - ``P_LAUNCH_LATENCY``
+     - [7:0]
+     - RO
+     - 4
+     - ``LAUNCH_LATENCY`` in core cycles
+   * - 0x064
+     - ``P_STATUS``
+     - [0]
+     - RO
+     - 0
+     - A set, step or increment change is being applied
+   * -
+     -
+     - [7:4]
+     - RO
+     - 0
+     - Step epoch, incremented by each set or step
+
+The write rules of this window are given under `Setting and stepping`_.
+
+Calendar control
+~~~~~~~~~~~~~~~~
+
+Registers of port p are at 0x00_2000 + 0x100 x p.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 8 8 42
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x00 to 0x08
+     - ``C_ADMIN_BASE_SEC_HI``, ``_SEC_LO``, ``_NS``
+     - time
+     - RW
+     - 0
+     - Administrative base time
+   * - 0x0C
+     - ``C_ADMIN_CYCLE_NS``
+     - [31:0]
+     - RW
+     - 0
+     - Administrative cycle time in ns
+   * - 0x10
+     - ``C_ADMIN_COUNT``
+     - [31:0]
+     - RW
+     - 0
+     - Administrative entry count
+   * - 0x20 to 0x28
+     - ``C_OPER_BASE_SEC_HI``, ``_SEC_LO``, ``_NS``
+     - time
+     - RO
+     - 0
+     - Base time of the calendar being emitted
+   * - 0x2C
+     - ``C_OPER_CYCLE_NS``
+     - [29:0]
+     - RO
+     - 0
+     - Its cycle time
+   * - 0x30
+     - ``C_OPER_COUNT``
+     - [13:0]
+     - RO
+     - 0
+     - Its entry count, zero when no calendar runs
+   * - 0x40
+     - ``C_STATE``
+     - [0]
+     - RO
+     - 0
+     - A calendar is running
+   * -
+     -
+     - [1]
+     - RO
+     - 0
+     - Physical bank being emitted
+   * -
+     -
+     - [5:4]
+     - RO
+     - 0
+     - Commit phase: 0 none, 1 computing S, 2 S known and the old calendar emitting, 3 the new
+       calendar emitting and done not yet reached
+   * - 0x44 to 0x4C
+     - ``C_SWAP_SEC_HI``, ``_SEC_LO``, ``_NS``
+     - time
+     - RO
+     - 0
+     - Swap instant S of the latest accepted commit
+
+The base time, cycle time and entry count are checked when the commit is requested, not on write.
+``C_ADMIN_*`` writes answer ``SLVERR`` while a commit of the port is pending.
+
+Calendar banks
+~~~~~~~~~~~~~~
+
+Entry e of port p is at 0x08_0000 + 0x1_0000 x p + 8 x e. Reads and writes reach the administrative
+bank. The contents are undefined after a core reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 10 8 56
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Meaning
+   * - 0x0
+     - ``E_OFFSET_NS``
+     - [29:0]
+     - RW
+     - Offset from the cycle start in ns, below 10^9
+   * - 0x4
+     - ``E_STREAM``
+     - [11:0]
+     - RW
+     - Stream number, below the number of streams
+
+Background
+~~~~~~~~~~
+
+Slot k of port p is at 0x00_3000 + 0x100 x p + 0x10 x k. Slot registers are live, not double
+copied, and a write applies from the next request of the slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 10 8 8 52
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0
+     - ``B_CTRL``
+     - [0]
+     - RW
+     - 0
+     - ``EN``, slot enabled
+   * -
+     -
+     - [1]
+     - RW
+     - 0
+     - ``GAP_MODE``, 0 token bucket, 1 random gap
+   * -
+     -
+     - [27:16]
+     - RW
+     - 0
+     - Stream number, below the number of streams
+   * - 0x4
+     - ``B_RATE``
+     - [15:0]
+     - RW
+     - 0
+     - Bytes added to the bucket every 64 core cycles (``BG_RATE_CYCLES``)
+   * - 0x8
+     - ``B_DEPTH``
+     - [23:0]
+     - RW
+     - 0
+     - Bucket depth in bytes
+   * - 0xC
+     - ``B_GAP``
+     - [15:0]
+     - RW
+     - 0
+     - Minimum idle bytes before each frame
+   * -
+     -
+     - [31:16]
+     - RW
+     - 0
+     - Maximum idle bytes before each frame
+
+Port statistics
+~~~~~~~~~~~~~~~
+
+Counters of port p are at 0x00_4000 + 0x100 x p. Each is 64 bits and read-only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0x00
+     - ``S_FRAMES``
+     - Frames sent, both classes
+   * - 0x08
+     - ``S_BYTES``
+     - Bytes of the frames sent, by frame length
+   * - 0x10
+     - ``S_LATE``
+     - Time-triggered frames sent late
+   * - 0x18
+     - ``S_FLUSHED``
+     - Time-triggered frames flushed by a time step
+   * - 0x20
+     - ``S_BE_FRAMES``
+     - Background frames sent
+   * - 0x28
+     - ``S_SKIPPED``
+     - Calendar entries skipped because their offset is not below the cycle time
+   * - 0x30
+     - ``S_DROPPED``
+     - Requests dropped by the request check
+   * - 0x38
+     - ``S_TS_OVERFLOW``
+     - Timestamp entries lost because the FIFO was full
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 8 50
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Meaning
+   * - 0x400
+     - ``S_SNAPSHOT``
+     - any
+     - CMD
+     - Any write takes a snapshot of the per-stream counters
+   * - 0x404
+     - ``S_SNAPSHOT_STATUS``
+     - [15:0]
+     - RO
+     - Snapshots taken since reset, wrapping
+
+Timestamp FIFO
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 10 8 60
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Meaning
+   * - 0x00
+     - ``T_STATUS``
+     - [9:0]
+     - RO
+     - Entries held, 0 to 512
+   * - 0x04
+     - ``T_POP``
+     - any
+     - CMD
+     - Any write removes the head entry, ``SLVERR`` when empty
+   * - 0x08
+     - ``T_ID``
+     - [11:0]
+     - RO
+     - Stream of the head entry
+   * -
+     -
+     - [17:16]
+     - RO
+     - Port
+   * -
+     -
+     - [31]
+     - RO
+     - Late flag
+   * - 0x0C
+     - ``T_SEQ``
+     - [31:0]
+     - RO
+     - Sequence number carried by the frame
+   * - 0x10 to 0x18
+     - ``T_SEC_HI``, ``T_SEC_LO``, ``T_NS``
+     - time
+     - RO
+     - Launch time stamped in the frame
+
+Head registers read zero when the FIFO is empty.
+
+Stream control
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 8 54
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Meaning
+   * - 0x00
+     - ``M_MARK_STREAM``
+     - [11:0]
+     - CMD
+     - Mark a stream for the next stream commit
+   * - 0x04
+     - ``M_MARK_TEMPLATE``
+     - [8:0]
+     - CMD
+     - Mark a template for the next stream commit
+   * - 0x08
+     - ``M_MARK_CLEAR``
+     - any
+     - CMD
+     - Clear all marks
+   * - 0x0C
+     - ``M_MARK_COUNT``
+     - [15:0]
+     - RO
+     - Marked streams
+   * -
+     -
+     - [31:16]
+     - RO
+     - Marked templates
+
+Marking a stream or template that is already marked changes nothing.
+
+Descriptors
+~~~~~~~~~~~
+
+The descriptor of stream s is at 0x04_0000 + 0x40 x s. Contents are undefined after a core reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Offset
+     - Register
+     - Bits
+     - Meaning
+   * - 0x00
+     - ``D_CTRL``
+     - [0]
+     - ``EN``, stream enabled
+   * -
+     -
+     - [1]
+     - ``BE``, 1 background, 0 time-triggered
+   * -
+     -
+     - [5:4]
+     - Port
+   * -
+     -
+     - [8]
+     - ``TS``, push a timestamp entry for each frame sent
+   * -
+     -
+     - [24:16]
+     - Template number
+   * - 0x04
+     - ``D_LEN_MODE``
+     - [1:0]
+     - 0 fixed, 1 incrementing, 2 random, 3 refused
+   * - 0x08
+     - ``D_LEN_MIN``
+     - [13:0]
+     - Minimum length, 64 to 9,216, others refused
+   * - 0x0C
+     - ``D_LEN_MAX``
+     - [13:0]
+     - Maximum length, 64 to 9,216, others refused
+   * - 0x10
+     - ``D_PAY_MODE``
+     - [2:0]
+     - 0 PRBS-7, 1 PRBS-15, 2 PRBS-23, 3 PRBS-31, 4 incrementing byte, 5 fixed word, 6 and 7
+       refused
+   * - 0x14
+     - ``D_PAY_WORD``
+     - [31:0]
+     - Fixed payload word
+   * - 0x18 to 0x20
+     - ``D_START_SEC_HI``, ``_SEC_LO``, ``_NS``
+     - time
+     - Start time
+   * - 0x24 to 0x2C
+     - ``D_STOP_SEC_HI``, ``_SEC_LO``, ``_NS``
+     - time
+     - Stop time, all zero for no stop
+   * - 0x30
+     - ``D_INJ_CTRL``
+     - [2:0]
+     - 0 none, 1 bad FCS, 2 runt, 3 oversize, 4 skipped sequence, 5 to 7 refused
+   * - 0x34
+     - ``D_INJ_N``
+     - [15:0]
+     - Inject every Nth frame, zero refused
+   * - 0x38
+     - ``D_INJ_COUNT``
+     - [15:0]
+     - Number of injections, zero for no limit
+
+Descriptor registers are read and write. A refused value answers ``SLVERR`` and changes nothing.
+
+Layout
+~~~~~~
+
+The layout of template t is at 0x01_0000 + 0x40 x t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 10 66
+
+   * - Offset
+     - Register
+     - Bits
+     - Meaning
+   * - 0x00
+     - ``L_LAYOUT``
+     - [7:0]
+     - ``hdr_len``, header bytes 0 to 128, others refused
+   * -
+     -
+     - [15:8]
+     - ``ipv4_off``, IPv4 header offset, even, 0 to 126
+   * -
+     -
+     - [23:16]
+     - ``udp_off``, UDP header offset, even, 0 to 126
+   * -
+     -
+     - [31:24]
+     - ``sig_off``, signature offset, even, 0 to 126
+   * - 0x04
+     - ``L_FLAGS``
+     - [0]
+     - ``IPV4``, write the IPv4 total length and header checksum
+   * -
+     -
+     - [1]
+     - ``UDP_LEN``, write the UDP length
+   * -
+     -
+     - [2]
+     - ``UDP_CSUM``, write the UDP checksum
+   * -
+     -
+     - [3]
+     - ``SIG``, place the signature
+   * - 0x10 + 4k
+     - ``L_MOD_POS[k]``
+     - [6:0]
+     - Byte offset of modifier k (k = 0 to 7)
+   * -
+     -
+     - [9:8]
+     - Field width minus one, in bytes
+   * -
+     -
+     - [15]
+     - ``EN``, modifier enabled
+
+An odd offset or one above 127 is refused.
+
+Modifier definitions and lists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Modifier k of template t is at 0x02_0000 + 0x80 x t + 0x10 x k. List value i of modifier k of
+template t is at 0x10_0000 + 0x200 x t + 0x40 x k + 4 x i (i = 0 to 15).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 70
+
+   * - Offset
+     - Register
+     - Bits
+     - Meaning
+   * - 0x0
+     - ``F_OP``
+     - [2:0]
+     - 0 none, 1 increment, 2 decrement, 3 random, 4 list, 5 to 7 refused
+   * -
+     -
+     - [11:8]
+     - Index of the last list value
+   * - 0x4
+     - ``F_STEP``
+     - [31:0]
+     - Step of increment and decrement
+   * - 0x8
+     - ``F_MIN``
+     - [31:0]
+     - Minimum value
+   * - 0xC
+     - ``F_MAX``
+     - [31:0]
+     - Maximum value
+
+Template bytes
+~~~~~~~~~~~~~~
+
+Word w (0 to 31) of template t is at 0x03_0000 + 0x80 x t + 4 x w and holds header bytes 4w to
+4w+3, byte 4w in bits [7:0]. Header byte i is frame byte i.
+
+Stream statistics
+~~~~~~~~~~~~~~~~~
+
+Counters of stream s are at 0x0C_0000 + 0x40 x s. Each is 64 bits and read-only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0x00
+     - ``SS_FRAMES``
+     - Frames sent
+   * - 0x08
+     - ``SS_BYTES``
+     - Bytes of the frames sent
+   * - 0x10
+     - ``SS_LATE``
+     - Frames sent late
+   * - 0x18
+     - ``SS_FLUSHED``
+     - Frames flushed by a time step
+
+Calendars
+---------
+
+Each port runs one calendar, defined by its operational base time B, cycle time CT, entry count n
+and n entries, each an offset o and a stream number. Cycle k starts at B + k x CT, and entry i of
+that cycle is scheduled at B + k x CT + o_i. The engine walks the entries in table order and emits
+entry i as a request when its scheduled time is below W plus the lookahead, where W is the word
+time of the word being decided. It emits at most one entry a core cycle and stalls, losing nothing,
+when its request queue is full. After the last entry it continues with cycle k + 1.
+
+Entries must be sorted by offset. An entry whose offset is not below CT is skipped and counts once
+in ``S_SKIPPED`` each cycle it is passed. An entry whose offset is below that of an entry before it
+is still emitted in table order at its own scheduled time, and its frame leaves late. An entry
+count of zero is an idle calendar and emits nothing.
+
+Requests of all ports pass one request stage, which takes one request a core cycle over all ports,
+and one job stage, which makes one frame job every two core cycles over all ports. Within a port
+time-triggered requests go before background requests, and ports are served round robin. A
+configuration that asks for more requests than this falls behind. Its frames then leave late, in
+order, and none is lost.
+
+The request stage drops a request, counting it in ``S_DROPPED`` of the requesting port, when its
+stream is disabled, belongs to another port, has the other class, or is outside its start and stop
+times. A time-triggered request passes when start <= scheduled time < stop. A background request
+passes when start <= W < stop, with W the word time at the request stage. A stop time of zero means
+no stop.
+
+Commits
+-------
+
+Calendar commit
+~~~~~~~~~~~~~~~
+
+A write of 1 to ``G_CAL_COMMIT`` of port p requests that the administrative calendar of the port
+(``C_ADMIN_*`` and the administrative bank) replace the operational one at change time C
+(``G_CAL_CHANGE_*``). The request is refused, and nothing changes, when one of these holds, the
+reason being the first in this order:
+
+#. a calendar commit of the port is pending (busy);
+#. C is below W plus the lookahead at the word in which the request reaches the core (time);
+#. the administrative cycle time is outside 1,000 to 10^9 ns, the base nanoseconds are 10^9 or
+   more, or the entry count exceeds the entries of the build (parameter).
+
+An accepted commit sets the state to pending, locks the administrative calendar and computes the
+swap instant S, the first cycle boundary of the new calendar at or after C::
+
+    S = C + ((B_new - C) mod CT_new)
+
+with the remainder taken in 0 to CT_new - 1, so the new base time may lie before or after C.
+
+The engine emits old entries scheduled below S, then switches to the new calendar with its first
+cycle starting at S. Old entries at or after S are not emitted. Until S is known the engine emits
+no old entry at or after C. Every frame scheduled before S is therefore built from the old calendar
+and every frame at or after S from the new one.
+
+The commit is done in the first word whose word time is at or after S. The state then becomes done,
+``IRQ_CAL_DONE`` of the port is raised, and the administrative registers and bank unlock. The bank
+then holds the retired entries. From acceptance until done, writes to ``C_ADMIN_*`` and to the
+port's calendar bank answer ``SLVERR``. ``C_OPER_*`` show the calendar being emitted, which changes
+when the lookahead crosses S.
+
+Stream commit
+~~~~~~~~~~~~~
+
+Streams and templates are changed by marking them (``M_MARK_STREAM``, ``M_MARK_TEMPLATE``) and
+requesting a stream commit with change time T (``G_STRM_CHANGE_*``, ``G_STRM_COMMIT``). Each stream
+and template has a version bit that selects its operational copy. The request is refused when a
+stream commit is pending (busy) or when T is below W plus the lookahead at receipt (time). A commit
+with nothing marked is accepted and completes like any other. Marks are kept after a refusal.
+
+From acceptance, a frame of a marked stream uses the stream's new descriptor, and a frame whose
+template is marked uses the new template (bytes, layout, modifier definitions and lists), when its
+scheduled time is at or after T for a time-triggered frame, or when W at the request stage is at or
+after T for a background frame. Other frames use the old copies.
+
+The commit is done when all of these hold:
+
+* every port's calendar has emitted its entries scheduled below T, an idle calendar counting as
+  past T;
+* no time-triggered request scheduled below T is left in a request queue or the request stage;
+* W is at or after T;
+* no frame job made from a replaced copy remains unread by its lane.
+
+The marked version bits then flip, the marks clear, the state becomes done and ``IRQ_STRM_DONE`` is
+raised. From acceptance until done, writes to the descriptor, layout, modifier definition, template
+byte and list windows, and to the mark registers, answer ``SLVERR``. After done the host may
+rewrite the retired copies.
+
+The first frame of a marked stream built from its new descriptor restarts the stream's build state
+and injection counters from their initial values, even if the descriptor did not change. A commit
+does not restart sequence numbers. Deleting a stream is a stream commit that clears its ``EN`` bit.
+Its frames scheduled below T were built before and still leave.
+
+Frame building
+--------------
+
+A frame job takes its descriptor and template copies as chosen above, and the stream's dynamic
+state. The lane writes frame bytes 0 to L-5 for a frame of length L, and the egress appends the
+FCS.
+
+Sequence number
+~~~~~~~~~~~~~~~
+
+Each stream has a 32-bit sequence counter, zero after a core reset. A frame carries the counter
+value and the counter advances by one. The counter wraps at 2^32.
+
+Length
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Mode
+     - Length of successive frames
+   * - Fixed
+     - ``D_LEN_MIN``
+   * - Incrementing
+     - Starts at ``D_LEN_MIN`` and rises by one each frame, returning to ``D_LEN_MIN`` after
+       ``D_LEN_MAX``
+   * - Random
+     - One draw from the length random source in [``D_LEN_MIN``, ``D_LEN_MAX``]
+
+When ``D_LEN_MAX`` is below ``D_LEN_MIN`` all frames are ``D_LEN_MIN`` long. Runt and oversize
+injection replace the length of the frame they hit, and the length state advances as for a normal
+frame.
+
+Random source
+~~~~~~~~~~~~~
+
+Each random use keeps a 32-bit xorshift state x. A draw steps the state once::
+
+    x ^= x << 13;  x ^= x >> 17;  x ^= x << 5;
+
+and uses the new x. A draw in [lo, hi] returns lo + ((x * (hi - lo + 1)) >> 32) with a 64-bit
+product, where hi - lo + 1 may be 2^32. A draw with hi below lo returns lo. The initial state of
+modifier k (0 to 7) of stream s is 0x2545F491 ^ {s, k[3:0]}, and that of the length uses k = 8. The
+initial state of background slot k of port p is 0x2545F491 ^ {p, k[2:0], 16'h0000}.
+
+Payload
+~~~~~~~
+
+The payload generator runs over frame byte positions 0 to L-5. The header and fields are then
+written over the first bytes, so the payload of the frame starts at byte ``hdr_len``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Mode
+     - Byte at position i
+   * - PRBS-n
+     - Bits 8i to 8i+7 of the generator output, bit 8i in bit 0
+   * - Incrementing byte
+     - i mod 256
+   * - Fixed word
+     - ``D_PAY_WORD`` bits [8(i mod 4)+7 : 8(i mod 4)]
+
+The PRBS generators are Fibonacci registers for x^n + x^m + 1 with (n, m) = (7, 6), (15, 14), (23,
+18) and (31, 28). Each step computes new = s[n-1] ^ s[m-1], shifts s = {s[n-2:0], new} and outputs
+new. Output bit k is the payload bit k. The initial state is all ones in the low n bits. A stream
+saves the state after 8 x (L-4) steps for its next frame, so the PRBS sequence runs on from frame
+to frame. A saved state whose low n bits are all zero is replaced by the initial state.
+
+Field modifiers
+~~~~~~~~~~~~~~~
+
+A modifier k acts when ``L_MOD_POS[k].EN`` is set and ``F_OP`` is not none. Its value v is written
+as its low width bytes, most significant first, at the byte offset of ``L_MOD_POS[k]``. Each stream
+keeps a value or list index per modifier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Operation
+     - Value of successive frames
+   * - Increment
+     - Starts at ``F_MIN``. The next value is v + ``F_STEP``, or ``F_MIN`` when that exceeds
+       ``F_MAX`` or overflows 32 bits.
+   * - Decrement
+     - Starts at ``F_MAX``. The next value is v - ``F_STEP``, or ``F_MAX`` when that is below
+       ``F_MIN`` or underflows.
+   * - Random
+     - One draw from the modifier's random source in [``F_MIN``, ``F_MAX``]
+   * - List
+     - Index starts at 0, the frame carries list value i, and the index advances to i + 1,
+       or 0 after the last index
+
+For increment and decrement modifiers a stored value outside [``F_MIN``, ``F_MAX``], and for list
+modifiers an index past the last index, restarts from the initial value, which can happen when a
+template commit changes the definition of a running stream. When ``F_MIN`` exceeds ``F_MAX``,
+increment and random modifiers carry ``F_MIN`` in each frame and decrement modifiers carry
+``F_MAX``.
+
+Build state
+~~~~~~~~~~~
+
+Length, modifier values, random states and the PRBS state form the build state of a stream. It
+takes its initial values at the first frame after a core reset and at the first frame built from a
+newly committed descriptor. It is not rewound by a time step.
+
+Order of writes
+~~~~~~~~~~~~~~~
+
+The bytes of a frame are formed in this order, a later step overwriting an earlier one:
+
+#. payload over bytes 0 to L-5;
+#. template header bytes 0 to ``hdr_len`` - 1;
+#. modifier fields, k = 0 to 7;
+#. with ``IPV4``, the total length L - 4 - ``ipv4_off`` at ``ipv4_off`` + 2;
+#. with ``UDP_LEN``, the UDP length L - 4 - ``udp_off`` at ``udp_off`` + 4;
+#. with ``SIG``, the signature placeholders;
+#. with ``IPV4``, the IPv4 header checksum;
+#. with ``UDP_CSUM``, the UDP checksum;
+#. at the egress, the launch time, the late flag and the compensation word.
+
+All multi-byte fields are big-endian. Bytes of any step that fall at or past byte L-4 are not sent.
+The host keeps the header, checksummed headers and signature inside bytes 0 to L-5 of any frame the
+stream can send. Otherwise the frame keeps its length and a valid FCS, but its checksums and
+signature are not defined.
+
+Checksums
+~~~~~~~~~
+
+The IPv4 header checksum covers the 20 bytes at ``ipv4_off`` (IHL 5 only), with its checksum field
+at offset 10 of the IPv4 header taken as zero. The UDP checksum covers the pseudo-header (source
+and destination addresses at offsets 12 and 16 of the IPv4 header, a zero byte, the protocol byte
+at offset 9 of the IPv4 header, and the UDP length field as it stands in the frame) and bytes
+``udp_off`` to L-5, with the checksum field at offset 6 of the UDP header taken as zero and an odd
+last byte padded with zero. A computed UDP checksum of 0x0000 is sent as 0xFFFF. Both use the bytes
+as they stand after step 6 above, with the time and compensation words zero.
+
+Signature
+~~~~~~~~~
+
+The signature is 20 bytes at ``sig_off``. It may extend past ``hdr_len`` over payload bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Bytes
+     - Field
+     - Content
+   * - 0 to 1
+     - flags
+     - Bit 15 late, bit 14 background, bit 13 timestamp flag, bits [3:0] 0x5, others zero
+   * - 2 to 3
+     - stream
+     - Stream number
+   * - 4 to 7
+     - sequence
+     - Sequence number carried
+   * - 8 to 13
+     - seconds
+     - Launch time, seconds [47:0]
+   * - 14 to 17
+     - nanoseconds
+     - Launch time, nanoseconds
+   * - 18 to 19
+     - compensation
+     - Checksum compensation word
+
+The builder writes the flags with the late bit clear, the stream and the sequence number, and zeros
+in the time and compensation fields. The egress writes the word time of the frame's preamble word
+as the launch time, sets the late bit of a late frame and writes the compensation word::
+
+    comp = ~(t0 +' t1 +' t2 +' t3 +' t4 +' (late ? 0x8000 : 0))
+
+where +' is the 16-bit one's complement sum and t0 to t4 are the five big-endian 16-bit words of
+the launch time. The one's complement sum of the frame's 16-bit words is then unchanged, so the UDP
+checksum sent earlier stays valid. The FCS covers the patched frame.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Injection is counted per stream. With ``D_INJ_CTRL`` not none, frames N, 2N, 3N and so on (N =
+``D_INJ_N``) are injected, counting the frames built since the counters started, until
+``D_INJ_COUNT`` frames have been injected, or without limit when the count is zero. The counters
+start at zero after a core reset and at the first frame built from a newly committed descriptor,
+and a time step rewinds them with the sequence number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Effect on the injected frame
+   * - Bad FCS
+     - The FCS is sent inverted
+   * - Runt
+     - Length 60
+   * - Oversize
+     - Length 9,600
+   * - Skipped sequence
+     - The frame carries the counter plus one and the counter advances by two, so one number is
+       missing from the stream
+
+A runt cuts the header and signature as described under `Order of writes`_. Counters count injected
+frames with their actual length.
+
+Launch
+------
+
+Wire timing
+~~~~~~~~~~~
+
+A frame of length L takes the preamble word and L bytes, then a gap G counted in bytes from the
+terminate character to the next start character. 8 + L + G is a multiple of 8. The port keeps a
+deficit idle count D in 0 to 7, zero after reset, and D below is its value at the end of the frame.
+After a time-triggered frame the smallest allowed gap is the smallest such G with G >= D + 5, and
+after a background frame it is the smallest such G with G >= D + 12. When the next frame starts
+after an actual gap G', D becomes max(0, D + 12 - G'). The average gap of back-to-back frames is 12
+bytes, and D is zero after the gap of a background frame.
+
+Time-triggered frames
+~~~~~~~~~~~~~~~~~~~~~
+
+Time-triggered frames of a port leave in the order their requests were emitted. The head frame
+starts in word w when its scheduled time is below W(w+1) and the wire allows a frame to start in w.
+It is on time when its scheduled time is at or after W(w), and then leaves in the word that
+contains its scheduled time. Otherwise it is late. A late frame leaves as soon as the wire frees,
+with the late bit set in its signature, and counts in ``S_LATE`` and ``SS_LATE``. Lateness does not
+cause a frame to be dropped or reordered.
+
+A frame that runs past a cycle boundary delays the entries after it, which leave late. A frequency
+adjustment that makes a cycle shorter than its frames does the same and needs no flush.
+
+Background frames
+~~~~~~~~~~~~~~~~~
+
+Background frames of a port leave in the order their jobs were made. The head background frame
+starts in word w only when no time-triggered frame is due in w, the wire allows it, the random gap
+of its slot has passed, and the guard band allows it. Background frames are not flagged late.
+
+The guard band lets a background frame of length L start in word w only when the next
+time-triggered frame of the port has a scheduled time t with::
+
+    W(w) + ceil(41 * N / 16) <= t,   N = floor((L + 34) / 8)
+
+N is the largest number of words the frame and its following gap can take, and 41/16 ns bounds the
+word time over the adjustment range. The next time-triggered frame is the earliest one staged,
+being built, queued or not yet emitted by the calendar. With no such frame, any background frame
+fits. If t is below W(w), no background frame starts.
+
+Background traffic
+------------------
+
+Each port has eight background slots. A slot names a stream of the background class on the same
+port, whose requests are otherwise dropped and counted, and paces it by a token bucket or by a
+random gap. An enabled slot is eligible for a request when it has no request outstanding and, in
+token bucket mode, its bucket is not negative. Eligible slots of a port are served round robin. A
+request is outstanding until its job is made or it is dropped.
+
+Token bucket
+   The bucket is a signed byte count, set to zero when the slot is enabled. Every 64 core cycles
+   it gains ``B_RATE`` bytes, up to ``B_DEPTH``. When a job of the slot is made, its frame length
+   is subtracted. A dropped request costs nothing.
+
+Random gap
+   Before each frame of the slot leaves, a gap g is drawn from the slot's random source in
+   [``B_GAP`` min, ``B_GAP`` max], or g is the minimum when the maximum is below it. The frame
+   starts only after ceil(g / 8) words with no frame byte, counted from the end of the previous
+   frame on the port. Draws are made in the slot's launch order.
+
+Time step
+---------
+
+A set or step starts one step sequence on each port. A later step restarts the sequences. In the
+event word each port stops starting time-triggered frames, and its calendar stops emitting and
+discards the requests it has queued. A frame already on the wire completes.
+
+Each time-triggered frame of the port that has been built or is being built but has not started is
+flushed. It counts once in ``S_FLUSHED`` and ``SS_FLUSHED`` and is not sent. Requests still in the
+calendar's queue are discarded without being counted, and a request that has left the queue counts
+as a frame being built. The flushed count therefore lies between the number of frames staged at the
+event word and the number of entries emitted and not sent, depending on how far the requests had
+advanced. The sequence number and injection counters of each stream with flushed frames are rewound
+to the values its oldest flushed frame started from, so the next frame of the stream carries the
+number of that frame and the injection schedule runs as if the flushed frames had not been built.
+The length, modifier, random and PRBS state are not rewound, and the next frame continues from the
+last frame built. Background frames are not flushed and keep leaving under the guard band.
+
+When the rewind of a port ends, at word time W_r, the engine restarts at A, which is W_r plus the
+lookahead. The calendar in force at A (the old one if a pending swap instant S is after A, the new
+one otherwise) starts at its first cycle boundary at or after A, and a pending swap after A happens
+as usual. A pending calendar commit whose engine had already switched to the new calendar before
+the step is switched back, and stays pending. A commit that is done is not undone. The step
+sequence of each port ends within 2,000 core cycles after the event word, and ``IRQ_STEP_DONE`` is
+raised when all have ended. No time-triggered frame leaves between the event word and A.
+
+Statistics
+----------
+
+A launched frame updates the counters of its port and stream within 1 us after its last word leaves
+the pins. A flushed frame updates them within 1 us after the end of its port's rewind. Counters
+wrap at 2^64.
+
+Per-stream counter reads return the values at the latest snapshot. A write to ``S_SNAPSHOT`` takes
+a snapshot of all per-stream counters at one instant, and a core reset counts as a snapshot of
+zeros. Per-port counters are read live. Each launch or flush event is wholly in a snapshot or
+wholly out of it. Taking a snapshot is immediate and may be repeated at any time.
+
+A 64-bit counter is read low word first. A read of the low word returns bits [31:0] and holds bits
+[63:32] of the same value. A read of a high word returns the held word when the most recent
+low-word read of either statistics window was of the same counter, and the current high word
+otherwise.
+
+Timestamp FIFO
+--------------
+
+Each frame sent of a stream with ``D_CTRL.TS`` set pushes one entry {port, stream, sequence
+carried, launch time, late} when it is launched. Entries of one port keep launch order, and the
+order between ports launched within a few cycles of each other is free. When the FIFO holds 512
+entries a new entry is dropped and counted in ``S_TS_OVERFLOW`` of its port. Flushed frames push
+nothing.
+
+Interrupt
+---------
+
+``irq`` is high while any bit of ``G_IRQ_STATUS`` and ``G_IRQ_ENABLE`` are both set. It reaches the
+host domain through a synchronizer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bit
+     - Name
+     - Set when
+   * - [3:0]
+     - ``IRQ_CAL_DONE``
+     - The calendar commit of port p (bit p) is done
+   * - [7:4]
+     - ``IRQ_CAL_REFUSED``
+     - A calendar commit of port p (bit 4 + p) is refused
+   * - 8
+     - ``IRQ_STRM_DONE``
+     - The stream commit is done
+   * - 9
+     - ``IRQ_STRM_REFUSED``
+     - A stream commit is refused
+   * - 10
+     - ``IRQ_TS``
+     - The timestamp FIFO is not empty, a level that a write cannot clear
+   * - 11
+     - ``IRQ_STEP_DONE``
+     - The step sequences of all ports have ended
+
+Bits other than ``IRQ_TS`` stay set until written with 1. When an event and a clear meet in one
+cycle the bit stays set.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests that meet
+     - Outcome
+   * - Host write to a calendar bank or ``C_ADMIN_*`` of a port whose commit is pending, including
+       the cycles of the swap
+     - ``SLVERR``, no change
+   * - Host write to a descriptor, layout, modifier definition, template byte, list or mark
+       register while a stream commit is pending
+     - ``SLVERR``, no change
+   * - Commit requested while one of the same kind is pending
+     - Refused as busy, the pending commit continues unchanged
+   * - Change-time register written while a commit is pending
+     - Accepted, and used only by the next commit request
+   * - Calendar commit requested while the port's step sequence runs
+     - Accepted or refused by the usual rules, and the swap is applied when emission restarts
+   * - Clock write while a set, step or increment change is being applied
+     - ``SLVERR``, no change
+   * - Calendar commit and stream commit with the same change time
+     - Independent. Frames of the new calendar choose copies by their scheduled time against T
+       like any other frame.
+   * - Host access and datapath on one memory (calendar bank, descriptors, templates, layouts,
+       modifier definitions, lists, counters)
+     - The datapath goes first, and the access completes within the response time. Host writes
+       reach only administrative copies, which no frame uses, so the order is not observable.
+   * - Host write to the copy in use
+     - Cannot happen. The operational copy has no address, and the administrative copy is in
+       use only while its commit is pending and writes are refused.
+   * - Counter read while the counter is being updated
+     - A per-stream counter returns its snapshot value, unaffected by the update. A per-port
+       counter returns the value before or after the update, and the held high word keeps the
+       pair consistent.
+   * - Snapshot and a counter update in the same cycle
+     - The order is free, and the event is wholly in or wholly out of the snapshot
+   * - Timestamp pop and push in the same cycle
+     - Both happen. A pop of an empty FIFO answers ``SLVERR``.
+   * - Interrupt event and clearing write to its bit
+     - The bit stays set
+   * - Background slot write while the slot has a request outstanding
+     - The outstanding request completes with the old settings
+   * - Time step while a step sequence runs
+     - The sequences restart, and each frame is flushed and counted once
+   * - Time step while a calendar commit is pending
+     - The commit stays pending, the old calendar runs until S in the new time line, and S does
+       not change
+   * - Time step while a stream commit is pending
+     - The commit stays pending, T does not change, and copies are chosen against T in the new
+       time line
+   * - Frequency adjustment during a background frame
+     - The guard band bound still holds, no time-triggered frame is delayed
+   * - Stream commit that disables a stream with frames staged
+     - Frames scheduled below T leave, later requests are dropped
+   * - Host reset with a write outstanding
+     - The write may or may not take effect, and its response is lost
+   * - Core reset with accesses outstanding
+     - Each completes with ``SLVERR``
