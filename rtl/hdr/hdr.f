@@ -1,0 +1,3 @@
+rtl/hdr/stg_lane_pkg.sv
+rtl/hdr/stg_hdr_lane.sv
+rtl/hdr/stg_hdr.sv

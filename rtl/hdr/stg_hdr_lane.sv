@@ -1,0 +1,544 @@
+module stg_hdr_lane
+  import stg_pkg::*;
+  import stg_lane_pkg::*;
+#(
+  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+  parameter int unsigned ROW_W = 512,
+  localparam int unsigned TIDX_W = (CFG.templates > 1) ? $clog2(CFG.templates) : 1,
+  localparam int unsigned ROW_ADDR_W = TIDX_W + 2
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input  logic     tt_job_valid,
+  input  stg_job_t tt_job,
+  output logic     tt_job_ready,
+  input  logic     be_job_valid,
+  input  stg_job_t be_job,
+  output logic     be_job_ready,
+
+  output stg_next_t lane_next,
+  output logic      tmpl_release_valid,
+  output logic      tmpl_release_gen,
+
+  output logic                    alloc_valid,
+  output stg_alloc_t              alloc,
+  input  logic                    alloc_ready,
+  input  logic       [LINE_W-1:0] alloc_start,
+
+  output logic                         mem_req,
+  output logic        [ROW_ADDR_W-1:0] mem_row,
+  output logic                         mem_layout,
+  input  logic                         mem_grant,
+  input  logic                         mem_rvalid,
+  input  logic        [     ROW_W-1:0] mem_rdata,
+  input  stg_layout_t                  mem_layout_rdata,
+
+  input  logic           tt_done,
+  output logic           line_valid,
+  output stg_hdr_line_t  line,
+  output stg_hdr_frame_t frame
+);
+
+  localparam int unsigned ITEMS = MODS + 5;
+  localparam int unsigned ITEM_IPV4_LEN = MODS;
+  localparam int unsigned ITEM_UDP_LEN = MODS + 1;
+  localparam int unsigned ITEM_SIG_ID = MODS + 2;
+  localparam int unsigned ITEM_SIG_SEQ = MODS + 3;
+  localparam int unsigned ITEM_SIG_ZERO = MODS + 4;
+  localparam int unsigned SEL_W = $clog2(ITEMS + 1);
+  localparam int unsigned POS_W = LINE_W + 4;
+  localparam int unsigned TT_QUEUE_DEPTH = 4;
+  localparam int unsigned TMPL_LINES = HDR_BYTES_MAX / LINE_BYTES;
+  localparam int unsigned ROW_BYTES = ROW_W / 8;
+
+  // idle cycles after a frame's last line so that the checksum stage can write its two held
+  // lines and the record before the next frame arrives
+  localparam int unsigned FRAME_GAP = 5;
+
+  // byte offsets inside the ipv4 and udp headers
+  localparam int unsigned IPV4_LEN_OFF = 2;
+  localparam int unsigned IPV4_CSUM_OFF = 10;
+  localparam int unsigned IPV4_ADDR_OFF = 12;
+  localparam int unsigned IPV4_HDR_BYTES = 20;
+  localparam int unsigned UDP_LEN_OFF = 4;
+  localparam int unsigned UDP_CSUM_OFF = 6;
+
+  // bytes placed over the template, big-endian from offset
+  typedef struct packed {
+    logic        en;
+    logic [8:0]  offset;
+    logic [3:0]  last;
+    logic [31:0] value;
+  } item_t;
+
+  typedef enum logic [2:0] {
+    P_FETCH0,
+    P_WAIT0,
+    P_FETCH1,
+    P_WAIT1,
+    P_READY
+  } prep_state_e;
+
+  // candidates
+  logic                                        running;
+  logic                                        tt_cand_valid;
+  stg_job_t                                    tt_cand;
+  logic           [       LINE_W:0]            tt_cand_lines;
+  logic                                        be_cand_valid;
+  stg_job_t                                    be_cand;
+  logic           [       LINE_W:0]            be_cand_lines;
+  logic                                        tt_queue_ready;
+  logic                                        tt_queue_valid;
+  stg_time_t                                   tt_queue_sched;
+  logic                                        grant;
+
+  // prep slot
+  logic                                        p_valid;
+  prep_state_e                                 p_state;
+  stg_job_t                                    p_job;
+  logic           [     LINE_W-1:0]            p_start;
+  logic           [       LINE_W:0]            p_lines;
+  logic           [      ROW_W-1:0]            p_row0;
+  logic           [      ROW_W-1:0]            p_row1;
+  stg_layout_t                                 p_layout;
+  logic                                        p_need_row1;
+  logic                                        p_has_row1;
+  logic                                        p_to_build;
+
+  // build slot
+  logic                                        b_valid;
+  logic           [     LINE_W-1:0]            b_index;
+  logic           [     LINE_W-1:0]            b_last_index;
+  logic           [            4:0]            b_last_keep;
+  logic           [    2*ROW_W-1:0]            b_tmpl;
+  logic           [            7:0]            b_hdr_len;
+  item_t          [      ITEMS-1:0]            b_item;
+  logic                                        b_ipv4_en;
+  logic                                        b_udp_en;
+  logic           [            8:0]            b_ipv4_off;
+  logic           [            8:0]            b_udp_off;
+  logic           [     LINE_W-1:0]            b_ipv4_line;
+  logic           [     LINE_W-1:0]            b_udp_line;
+  stg_hdr_frame_t                              b_frame;
+  logic           [            2:0]            b_gap;
+  logic                                        issue;
+
+  // line pipeline
+  logic                                        h1_valid;
+  logic                                        h1_first;
+  logic                                        h1_last;
+  logic           [     LINE_W-1:0]            h1_index;
+  logic           [LINE_DATA_W-1:0]            h1_tline;
+  logic           [ LINE_BYTES-1:0][SEL_W-1:0] h1_sel;
+  logic           [ LINE_BYTES-1:0][      1:0] h1_bsel;
+  logic           [ LINE_BYTES-1:0]            h1_head;
+  logic           [ LINE_BYTES-1:0]            h1_keep;
+  logic           [ LINE_WORDS-1:0]            h1_ipv4_words;
+  logic           [ LINE_WORDS-1:0]            h1_udp_words;
+  logic           [ LINE_WORDS-1:0]            h1_pseudo_words;
+  logic                                        h1_hold_ipv4;
+  logic                                        h1_hold_udp;
+
+  // job intake, closed while in reset
+  assign tt_job_ready = running && !tt_cand_valid && tt_queue_ready;
+  assign be_job_ready = running && !be_cand_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      tt_cand_valid <= 1'b0;
+      be_cand_valid <= 1'b0;
+    end else begin
+      running <= 1'b1;
+      if (tt_job_valid && tt_job_ready) begin
+        tt_cand_valid <= 1'b1;
+      end else if (grant && !alloc.be) begin
+        tt_cand_valid <= 1'b0;
+      end
+      if (be_job_valid && be_job_ready) begin
+        be_cand_valid <= 1'b1;
+      end else if (grant && alloc.be) begin
+        be_cand_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tt_job_valid && tt_job_ready) begin
+      tt_cand <= tt_job;
+      tt_cand_lines <= frame_lines(tt_job.len);
+    end
+    if (be_job_valid && be_job_ready) begin
+      be_cand <= be_job;
+      be_cand_lines <= frame_lines(be_job.len);
+    end
+  end
+
+  // tt jobs held, oldest first
+  stg_fifo #(
+    .T(stg_time_t),
+    .DEPTH(TT_QUEUE_DEPTH)
+  ) u_tt_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(1'b0),
+    .in_valid(tt_job_valid && tt_job_ready),
+    .in_ready(tt_queue_ready),
+    .in_data(tt_job.sched),
+    .out_valid(tt_queue_valid),
+    .out_ready(tt_done),
+    .out_data(tt_queue_sched),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign lane_next.valid = tt_queue_valid;
+  assign lane_next.sched = tt_queue_sched;
+
+  // reservation, tt first. A be request still waiting is replaced by a tt job that arrives, so
+  // the stage grants from the request of the same cycle.
+  assign alloc_valid = !p_valid && (tt_cand_valid || be_cand_valid);
+  assign alloc.be = !tt_cand_valid;
+  assign alloc.lines = tt_cand_valid ? tt_cand_lines : be_cand_lines;
+  assign grant = alloc_valid && alloc_ready;
+
+  // template fetch
+  assign mem_req = p_valid && ((p_state == P_FETCH0) || (p_state == P_FETCH1));
+  assign mem_row = {p_job.tmpl[TIDX_W-1:0], p_job.tmpl_copy, p_state == P_FETCH1};
+  assign mem_layout = (p_state == P_FETCH0);
+
+  always_comb begin
+    logic [LEN_W-1:0] body;
+    logic [LEN_W-1:0] head;
+    body = p_job.len - LEN_W'(4);
+    head = LEN_W'(mem_layout_rdata.hdr_len);
+    if (body < head) begin
+      head = body;
+    end
+    p_need_row1 = (head > LEN_W'(ROW_BYTES));
+  end
+
+  assign tmpl_release_gen = p_job.gen;
+
+  assign p_to_build = p_valid && (p_state == P_READY) && !b_valid && !h1_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p_valid <= 1'b0;
+      p_state <= P_FETCH0;
+      tmpl_release_valid <= 1'b0;
+    end else begin
+      tmpl_release_valid <= 1'b0;
+      if (grant) begin
+        p_valid <= 1'b1;
+        p_state <= P_FETCH0;
+      end else if (p_to_build) begin
+        p_valid <= 1'b0;
+      end
+      case (p_state)
+        P_FETCH0: if (p_valid && mem_grant) p_state <= P_WAIT0;
+        P_FETCH1: if (mem_grant) p_state <= P_WAIT1;
+        P_WAIT0: begin
+          if (mem_rvalid) begin
+            if (p_need_row1) begin
+              p_state <= P_FETCH1;
+            end else begin
+              p_state <= P_READY;
+              tmpl_release_valid <= 1'b1;
+            end
+          end
+        end
+        P_WAIT1: begin
+          if (mem_rvalid) begin
+            p_state <= P_READY;
+            tmpl_release_valid <= 1'b1;
+          end
+        end
+        default:  ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant) begin
+      p_job   <= alloc.be ? be_cand : tt_cand;
+      p_lines <= alloc.lines;
+      p_start <= alloc_start;
+    end
+    if ((p_state == P_WAIT0) && mem_rvalid) begin
+      p_row0 <= mem_rdata;
+      p_layout <= mem_layout_rdata;
+      p_has_row1 <= p_need_row1;
+    end
+    if ((p_state == P_WAIT1) && mem_rvalid) begin
+      p_row1 <= mem_rdata;
+    end
+  end
+
+  // build slot load
+  always_ff @(posedge clk) begin
+    if (p_to_build) begin
+      logic [LEN_W-1:0] body;
+      logic [     15:0] sig_flags;
+      body = p_job.len - LEN_W'(4);
+      sig_flags = '0;
+      sig_flags[SIG_FLAG_BE] = p_job.be;
+      sig_flags[SIG_FLAG_TS] = p_job.ts_flag;
+      sig_flags[SIG_MAGIC_LSB+:4] = SIG_MAGIC;
+
+      b_last_index <= LINE_W'(p_lines - 1'b1);
+      b_last_keep <= {body[3:0] == 4'd0, body[3:0]};
+      b_tmpl <= {p_has_row1 ? p_row1 : {ROW_W{1'b0}}, p_row0};
+      b_hdr_len <= p_layout.hdr_len;
+
+      for (int k = 0; k < MODS; k++) begin
+        b_item[k].en <= p_layout.mod_pos[k].en;
+        b_item[k].offset <= {2'b00, p_layout.mod_pos[k].offset};
+        b_item[k].last <= {2'b00, p_layout.mod_pos[k].width_m1};
+        b_item[k].value <= p_job.field[k];
+      end
+      b_item[ITEM_IPV4_LEN].en <= p_layout.flags[stg_regmap_pkg::L_FLAG_IPV4];
+      b_item[ITEM_IPV4_LEN].offset <= {1'b0, p_layout.ipv4_off} + 9'(IPV4_LEN_OFF);
+      b_item[ITEM_IPV4_LEN].last <= 4'd1;
+      b_item[ITEM_IPV4_LEN].value <= {16'h0000, 16'(body) - 16'(p_layout.ipv4_off)};
+      b_item[ITEM_UDP_LEN].en <= p_layout.flags[stg_regmap_pkg::L_FLAG_UDP_LEN];
+      b_item[ITEM_UDP_LEN].offset <= {1'b0, p_layout.udp_off} + 9'(UDP_LEN_OFF);
+      b_item[ITEM_UDP_LEN].last <= 4'd1;
+      b_item[ITEM_UDP_LEN].value <= {16'h0000, 16'(body) - 16'(p_layout.udp_off)};
+      b_item[ITEM_SIG_ID].en <= p_layout.flags[stg_regmap_pkg::L_FLAG_SIG];
+      b_item[ITEM_SIG_ID].offset <= {1'b0, p_layout.sig_off} + 9'(SIG_FLAGS_OFF);
+      b_item[ITEM_SIG_ID].last <= 4'd3;
+      b_item[ITEM_SIG_ID].value <= {sig_flags, 16'(p_job.stream)};
+      b_item[ITEM_SIG_SEQ].en <= p_layout.flags[stg_regmap_pkg::L_FLAG_SIG];
+      b_item[ITEM_SIG_SEQ].offset <= {1'b0, p_layout.sig_off} + 9'(SIG_SEQ_OFF);
+      b_item[ITEM_SIG_SEQ].last <= 4'd3;
+      b_item[ITEM_SIG_SEQ].value <= p_job.seq;
+      b_item[ITEM_SIG_ZERO].en <= p_layout.flags[stg_regmap_pkg::L_FLAG_SIG];
+      b_item[ITEM_SIG_ZERO].offset <= {1'b0, p_layout.sig_off} + 9'(SIG_TIME_OFF);
+      b_item[ITEM_SIG_ZERO].last <= 4'(SIG_BYTES - SIG_TIME_OFF - 1);
+      b_item[ITEM_SIG_ZERO].value <= '0;
+
+      b_ipv4_en <= p_layout.flags[stg_regmap_pkg::L_FLAG_IPV4];
+      b_udp_en <= p_layout.flags[stg_regmap_pkg::L_FLAG_UDP_CSUM];
+      b_ipv4_off <= {1'b0, p_layout.ipv4_off};
+      b_udp_off <= {1'b0, p_layout.udp_off};
+      b_ipv4_line <= LINE_W'(8'(p_layout.ipv4_off + 8'(IPV4_CSUM_OFF)) >> 4);
+      b_udp_line <= LINE_W'(8'(p_layout.udp_off + 8'(UDP_CSUM_OFF)) >> 4);
+
+      b_frame.rec.be <= p_job.be;
+      b_frame.rec.start <= p_start;
+      b_frame.rec.len <= p_job.len;
+      b_frame.rec.sched <= p_job.sched;
+      b_frame.rec.stream <= p_job.stream;
+      b_frame.rec.seq <= p_job.seq;
+      b_frame.rec.seq_state <= p_job.seq_state;
+      b_frame.rec.sig_en <= p_layout.flags[stg_regmap_pkg::L_FLAG_SIG];
+      b_frame.rec.sig_off <= p_layout.sig_off[HDR_OFF_W-1:0];
+      b_frame.rec.epoch <= p_job.epoch;
+      b_frame.rec.bad_fcs <= p_job.bad_fcs;
+      b_frame.rec.ts_flag <= p_job.ts_flag;
+      b_frame.rec.slot <= p_job.slot;
+      b_frame.pay.mode <= p_job.pay_mode;
+      b_frame.pay.prbs <= p_job.prbs;
+      b_frame.pay.word <= p_job.pay_word;
+      b_frame.csum.ipv4_pos <= 4'(p_layout.ipv4_off + 8'(IPV4_CSUM_OFF));
+      b_frame.csum.udp_pos <= 4'(p_layout.udp_off + 8'(UDP_CSUM_OFF));
+    end
+  end
+
+  // line issue, spaced so the checksum stage finishes the previous frame first
+  assign issue = b_valid && (b_gap == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid <= 1'b0;
+      b_index <= '0;
+      b_gap   <= '0;
+    end else begin
+      if (b_gap != '0) begin
+        b_gap <= b_gap - 1'b1;
+      end
+      if (p_to_build) begin
+        b_valid <= 1'b1;
+        b_index <= '0;
+      end else if (issue) begin
+        b_index <= b_index + 1'b1;
+        if (b_index == b_last_index) begin
+          b_valid <= 1'b0;
+          b_gap   <= 3'(FRAME_GAP);
+        end
+      end
+    end
+  end
+
+  // overlay selection and checksum word masks for the issued line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h1_valid <= 1'b0;
+    end else begin
+      h1_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      logic             in_tmpl;
+      logic [      7:0] pos;
+      logic [      9:0] diff;
+      logic [POS_W-1:0] word_pos;
+
+      in_tmpl = (b_index < LINE_W'(TMPL_LINES));
+      h1_first <= (b_index == '0);
+      h1_last  <= (b_index == b_last_index);
+      h1_index <= b_index;
+      h1_tline <= in_tmpl ? b_tmpl[b_index[2:0]*LINE_DATA_W+:LINE_DATA_W] : '0;
+
+      for (int j = 0; j < LINE_BYTES; j++) begin
+        logic [SEL_W-1:0] sel;
+        logic [      1:0] bsel;
+        pos  = {b_index[3:0], 4'(j)};
+        sel  = '0;
+        bsel = '0;
+        for (int k = 0; k < ITEMS; k++) begin
+          diff = {2'b00, pos} - {1'b0, b_item[k].offset};
+          if (b_item[k].en && !diff[9] && (diff[8:4] == '0) && (diff[3:0] <= b_item[k].last)) begin
+            sel  = SEL_W'(k + 1);
+            bsel = 2'(b_item[k].last - diff[3:0]);
+          end
+        end
+        h1_sel[j]  <= sel;
+        h1_bsel[j] <= bsel;
+        h1_head[j] <= in_tmpl && ({1'b0, pos} < {1'b0, b_hdr_len});
+        h1_keep[j] <= (b_index != b_last_index) || (5'(j) < b_last_keep);
+      end
+
+      for (int m = 0; m < LINE_WORDS; m++) begin
+        logic keep_word;
+        word_pos  = {b_index, 3'(m), 1'b0};
+        keep_word = (b_index != b_last_index) || (5'(2 * m) < b_last_keep);
+        h1_ipv4_words[m] <= b_ipv4_en
+                            && (word_pos >= POS_W'(b_ipv4_off))
+                            && (word_pos < POS_W'(b_ipv4_off) + POS_W'(IPV4_HDR_BYTES))
+                            && (word_pos != POS_W'(b_ipv4_off) + POS_W'(IPV4_CSUM_OFF));
+        h1_udp_words[m] <= b_udp_en && keep_word
+                           && (word_pos >= POS_W'(b_udp_off))
+                           && (word_pos != POS_W'(b_udp_off) + POS_W'(UDP_CSUM_OFF));
+        h1_pseudo_words[m] <= b_udp_en
+                              && (((word_pos >= POS_W'(b_ipv4_off) + POS_W'(IPV4_ADDR_OFF))
+                                   && (word_pos < POS_W'(b_ipv4_off) + POS_W'(IPV4_HDR_BYTES)))
+                                  || (word_pos == POS_W'(b_udp_off) + POS_W'(UDP_LEN_OFF)));
+      end
+      h1_hold_ipv4 <= b_ipv4_en && (b_index == b_ipv4_line);
+      h1_hold_udp  <= b_udp_en && (b_index == b_udp_line);
+    end
+  end
+
+  // header bytes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid <= 1'b0;
+    end else begin
+      line_valid <= h1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (h1_valid) begin
+      for (int j = 0; j < LINE_BYTES; j++) begin
+        logic [7:0] value;
+        value = h1_tline[8*j+:8];
+        for (int k = 0; k < ITEMS; k++) begin
+          if (h1_sel[j] == SEL_W'(k + 1)) begin
+            value = b_item[k].value[8*h1_bsel[j]+:8];
+          end
+        end
+        line.data[8*j+:8] <= value;
+      end
+      line.first <= h1_first;
+      line.last <= h1_last;
+      line.index <= h1_index;
+      line.head <= h1_head;
+      line.keep <= h1_keep;
+      line.ipv4_words <= h1_ipv4_words;
+      line.udp_words <= h1_udp_words;
+      line.pseudo_words <= h1_pseudo_words;
+      line.hold_ipv4 <= h1_hold_ipv4;
+      line.hold_udp <= h1_hold_udp;
+      if (h1_first) begin
+        frame <= b_frame;
+      end
+    end
+  end
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  tt_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tt_job_valid && !tt_job_ready |=> tt_job_valid && $stable(tt_job))
+  else $error("stg_hdr_lane: tt job withdrawn or changed before it was taken");
+
+  be_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_job_valid && !be_job_ready |=> be_job_valid && $stable(be_job))
+  else $error("stg_hdr_lane: be job withdrawn or changed before it was taken");
+
+  tt_alloc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && !alloc.be && !alloc_ready |=> alloc_valid && $stable(alloc))
+  else $error("stg_hdr_lane: tt reservation changed before its grant");
+
+  be_alloc_gives_way_only_to_tt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && alloc.be && !alloc_ready |=> alloc_valid && (!alloc.be || $stable(alloc)))
+  else $error("stg_hdr_lane: be reservation dropped");
+
+  no_be_while_tt_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && alloc.be |-> !tt_cand_valid)
+  else $error("stg_hdr_lane: be reservation while a tt job waits");
+
+  start_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant |-> !$isunknown(alloc_start))
+  else $error("stg_hdr_lane: unknown start line");
+
+  one_fetch_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_grant |-> mem_req)
+  else $error("stg_hdr_lane: memory granted without a request");
+
+  data_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_rvalid |-> (p_state == P_WAIT0) || (p_state == P_WAIT1))
+  else $error("stg_hdr_lane: template data without a fetch");
+
+  one_frame_in_build :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p_to_build |-> !b_valid && !h1_valid)
+  else $error("stg_hdr_lane: build slot loaded while a frame is issued");
+
+  release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tmpl_release_valid |=> !tmpl_release_valid)
+  else $error("stg_hdr_lane: template released twice");
+
+  lines_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    h1_valid && !h1_first |-> h1_index == $past(h1_index) + 1'b1)
+  else $error("stg_hdr_lane: line index skipped");
+
+  lane_next_tracks_tt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tt_cand_valid |-> tt_queue_valid)
+  else $error("stg_hdr_lane: tt job held but lane_next invalid");
+
+  done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tt_done |-> tt_queue_valid)
+  else $error("stg_hdr_lane: tt record without a tt job");
+`endif
+// verilog_format: on
+
+endmodule
