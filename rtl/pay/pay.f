@@ -1,0 +1,1 @@
+rtl/pay/stg_pay.sv
