@@ -1,0 +1,1 @@
+rtl/csum/stg_csum.sv
