@@ -1,0 +1,1130 @@
+module tb;
+
+  import stg_pkg::*;
+  import stg_lane_pkg::*;
+  import stg_regmap_pkg::*;
+  import lane_model_pkg::*;
+
+  localparam stg_cfg_t CFG = '{
+    ports: 4,
+    streams: 4096,
+    entries: 8192,
+    templates: 64,
+    stage_bytes: 16384,
+    be_slots: 8,
+    ts_depth: 512,
+    lookahead_ns: 4000
+  };
+  localparam int PORTS = CFG.ports;
+  localparam int TEMPLATES = CFG.templates;
+  localparam int BUF_LINES = 1 << LINE_W;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam real TARGET_CYCLES_64 = 10.5;
+  // A frame goes out one line a cycle. The idle cycles allowed are the two-cycle wait for the
+  // checksums and the slots of at most two lines held back for them.
+  localparam int WRITE_IDLE_MAX = 4;
+
+  logic                                           clk;
+  logic                                           rst_n;
+
+  // unit ports
+  stg_reg_req_t                                   reg_req;
+  stg_reg_rsp_t                                   reg_rsp;
+  logic          [TEMPLATES-1:0]                  tmpl_version;
+  logic                                           strm_pending;
+  logic          [    PORTS-1:0]                  tt_job_valid;
+  stg_job_t      [    PORTS-1:0]                  tt_job;
+  logic          [    PORTS-1:0]                  tt_job_ready;
+  logic          [    PORTS-1:0]                  be_job_valid;
+  stg_job_t      [    PORTS-1:0]                  be_job;
+  logic          [    PORTS-1:0]                  be_job_ready;
+  stg_next_t     [    PORTS-1:0]                  lane_next;
+  logic          [    PORTS-1:0]                  tmpl_release_valid;
+  logic          [    PORTS-1:0]                  tmpl_release_gen;
+  logic          [    PORTS-1:0]                  alloc_valid;
+  stg_alloc_t    [    PORTS-1:0]                  alloc;
+  logic          [    PORTS-1:0]                  alloc_ready;
+  logic          [    PORTS-1:0][     LINE_W-1:0] alloc_start;
+  logic          [    PORTS-1:0]                  tt_done;
+  logic          [    PORTS-1:0]                  hdr_valid;
+  logic          [    PORTS-1:0]                  hdr_first;
+  logic          [    PORTS-1:0]                  hdr_last;
+  logic          [    PORTS-1:0][     LINE_W-1:0] hdr_index;
+  logic          [    PORTS-1:0][LINE_DATA_W-1:0] hdr_data;
+  logic          [    PORTS-1:0][ LINE_BYTES-1:0] hdr_head;
+  logic          [    PORTS-1:0][ LINE_BYTES-1:0] hdr_keep;
+  logic          [    PORTS-1:0][ LINE_WORDS-1:0] hdr_ipv4_words;
+  logic          [    PORTS-1:0][ LINE_WORDS-1:0] hdr_udp_words;
+  logic          [    PORTS-1:0][ LINE_WORDS-1:0] hdr_pseudo_words;
+  logic          [    PORTS-1:0]                  hdr_hold_ipv4;
+  logic          [    PORTS-1:0]                  hdr_hold_udp;
+  stg_rec_t      [    PORTS-1:0]                  hdr_rec;
+  stg_pay_mode_e [    PORTS-1:0]                  hdr_pay_mode;
+  logic          [    PORTS-1:0][     PRBS_W-1:0] hdr_prbs;
+  logic          [    PORTS-1:0][           31:0] hdr_pay_word;
+  logic          [    PORTS-1:0][            3:0] hdr_ipv4_pos;
+  logic          [    PORTS-1:0][            3:0] hdr_udp_pos;
+  logic          [    PORTS-1:0]                  pay_valid;
+  logic          [    PORTS-1:0]                  pay_first;
+  logic          [    PORTS-1:0]                  pay_last;
+  logic          [    PORTS-1:0][     LINE_W-1:0] pay_index;
+  logic          [    PORTS-1:0][LINE_DATA_W-1:0] pay_data;
+  logic          [    PORTS-1:0][ LINE_BYTES-1:0] pay_keep;
+  logic          [    PORTS-1:0][ LINE_WORDS-1:0] pay_ipv4_words;
+  logic          [    PORTS-1:0][ LINE_WORDS-1:0] pay_udp_words;
+  logic          [    PORTS-1:0][ LINE_WORDS-1:0] pay_pseudo_words;
+  logic          [    PORTS-1:0]                  pay_hold_ipv4;
+  logic          [    PORTS-1:0]                  pay_hold_udp;
+  stg_rec_t      [    PORTS-1:0]                  pay_rec;
+  logic          [    PORTS-1:0][            3:0] pay_ipv4_pos;
+  logic          [    PORTS-1:0][            3:0] pay_udp_pos;
+  logic          [    PORTS-1:0]                  line_valid;
+  stg_line_t     [    PORTS-1:0]                  line;
+  logic          [    PORTS-1:0]                  rec_valid;
+  stg_rec_t      [    PORTS-1:0]                  rec;
+
+  stg_hdr #(
+    .CFG(CFG)
+  ) u_hdr (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_req(reg_req),
+    .reg_rsp(reg_rsp),
+    .tmpl_version(tmpl_version),
+    .strm_pending(strm_pending),
+    .tt_job_valid(tt_job_valid),
+    .tt_job(tt_job),
+    .tt_job_ready(tt_job_ready),
+    .be_job_valid(be_job_valid),
+    .be_job(be_job),
+    .be_job_ready(be_job_ready),
+    .lane_next(lane_next),
+    .tmpl_release_valid(tmpl_release_valid),
+    .tmpl_release_gen(tmpl_release_gen),
+    .alloc_valid(alloc_valid),
+    .alloc(alloc),
+    .alloc_ready(alloc_ready),
+    .alloc_start(alloc_start),
+    .tt_done(tt_done),
+    .lane_valid(hdr_valid),
+    .lane_first(hdr_first),
+    .lane_last(hdr_last),
+    .lane_index(hdr_index),
+    .lane_data(hdr_data),
+    .lane_head(hdr_head),
+    .lane_keep(hdr_keep),
+    .lane_ipv4_words(hdr_ipv4_words),
+    .lane_udp_words(hdr_udp_words),
+    .lane_pseudo_words(hdr_pseudo_words),
+    .lane_hold_ipv4(hdr_hold_ipv4),
+    .lane_hold_udp(hdr_hold_udp),
+    .lane_rec(hdr_rec),
+    .lane_pay_mode(hdr_pay_mode),
+    .lane_prbs(hdr_prbs),
+    .lane_pay_word(hdr_pay_word),
+    .lane_ipv4_pos(hdr_ipv4_pos),
+    .lane_udp_pos(hdr_udp_pos)
+  );
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    stg_pay #(
+      .CFG(CFG)
+    ) u_pay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(hdr_valid[p]),
+      .in_first(hdr_first[p]),
+      .in_last(hdr_last[p]),
+      .in_index(hdr_index[p]),
+      .in_data(hdr_data[p]),
+      .in_head(hdr_head[p]),
+      .in_keep(hdr_keep[p]),
+      .in_ipv4_words(hdr_ipv4_words[p]),
+      .in_udp_words(hdr_udp_words[p]),
+      .in_pseudo_words(hdr_pseudo_words[p]),
+      .in_hold_ipv4(hdr_hold_ipv4[p]),
+      .in_hold_udp(hdr_hold_udp[p]),
+      .in_rec(hdr_rec[p]),
+      .in_pay_mode(hdr_pay_mode[p]),
+      .in_prbs(hdr_prbs[p]),
+      .in_pay_word(hdr_pay_word[p]),
+      .in_ipv4_pos(hdr_ipv4_pos[p]),
+      .in_udp_pos(hdr_udp_pos[p]),
+      .out_valid(pay_valid[p]),
+      .out_first(pay_first[p]),
+      .out_last(pay_last[p]),
+      .out_index(pay_index[p]),
+      .out_data(pay_data[p]),
+      .out_keep(pay_keep[p]),
+      .out_ipv4_words(pay_ipv4_words[p]),
+      .out_udp_words(pay_udp_words[p]),
+      .out_pseudo_words(pay_pseudo_words[p]),
+      .out_hold_ipv4(pay_hold_ipv4[p]),
+      .out_hold_udp(pay_hold_udp[p]),
+      .out_rec(pay_rec[p]),
+      .out_ipv4_pos(pay_ipv4_pos[p]),
+      .out_udp_pos(pay_udp_pos[p])
+    );
+
+    stg_csum #(
+      .CFG(CFG)
+    ) u_csum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pay_valid[p]),
+      .in_first(pay_first[p]),
+      .in_last(pay_last[p]),
+      .in_index(pay_index[p]),
+      .in_data(pay_data[p]),
+      .in_keep(pay_keep[p]),
+      .in_ipv4_words(pay_ipv4_words[p]),
+      .in_udp_words(pay_udp_words[p]),
+      .in_pseudo_words(pay_pseudo_words[p]),
+      .in_hold_ipv4(pay_hold_ipv4[p]),
+      .in_hold_udp(pay_hold_udp[p]),
+      .in_rec(pay_rec[p]),
+      .in_ipv4_pos(pay_ipv4_pos[p]),
+      .in_udp_pos(pay_udp_pos[p]),
+      .line_valid(line_valid[p]),
+      .line(line[p]),
+      .rec_valid(rec_valid[p]),
+      .rec(rec[p]),
+      .tt_done(tt_done[p])
+    );
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // bookkeeping
+  int            errors;
+  longint        cycle;
+
+  bit      [7:0] tmem   [TEMPLATES][2] [128];
+  layout_t       lmem   [TEMPLATES][2];
+
+  typedef struct {
+    stg_job_t job;
+    int       start;
+    int       lines;
+    longint   last_write;
+    int       idle;
+  } flight_t;
+
+  typedef struct {
+    int     port;
+    int     be;
+    int     lines;
+    longint due;
+  } release_t;
+
+  stg_job_t                                     src               [PORTS] [2] [        $];
+  stg_job_t                                     taken             [PORTS] [2] [        $];
+  flight_t                                      flight            [PORTS] [$];
+  bit                                           release_gen       [PORTS] [$];
+  stg_time_t                                    next_model        [PORTS] [$];
+  release_t                                     releases          [    $];
+
+  bit        [LINE_DATA_W-1:0]                  stage_mem         [PORTS] [2] [BUF_LINES];
+  bit                                           stage_written     [PORTS] [2] [BUF_LINES];
+  int                                           used              [PORTS] [2];
+  int                                           head              [PORTS] [2];
+  int                                           capacity          [    2];
+  int                                           grant_percent     [    2];
+  int                                           source_percent;
+  int                                           release_delay_max;
+
+  int                                           taken_count       [PORTS] [2];
+  int                                           granted_count     [PORTS] [2];
+  int                                           released_count    [PORTS];
+  int                                           frames_checked;
+  int                                           frames_by_class   [    2];
+  bit                                           tt_valid_last     [PORTS];
+  longint                                       record_cycles     [PORTS] [$];
+  longint                                       line_writes       [PORTS];
+  int                                           pay_mode_seen     [    8];
+  int                                           head_len_seen     [  129];
+  int                                           straddle_seen;
+  int                                           runt_seen;
+
+  // sink state driven to the unit between clock edges
+  logic      [      PORTS-1:0][1:0]             allow_q;
+  logic      [      PORTS-1:0][1:0][  LINE_W:0] free_q;
+  logic      [      PORTS-1:0][1:0][LINE_W-1:0] head_q;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%0t: %s", $time, message);
+  endfunction
+
+  // staging sink: grants only what fits, on random cycles
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      alloc_ready[p] = alloc_valid[p] && allow_q[p][alloc[p].be]
+                       && (alloc[p].lines <= free_q[p][alloc[p].be]);
+      alloc_start[p] = head_q[p][alloc[p].be];
+    end
+  end
+
+  function automatic void publish_sink();
+    for (int p = 0; p < PORTS; p++) begin
+      for (int c = 0; c < 2; c++) begin
+        allow_q[p][c] <= ($urandom_range(99) < grant_percent[c]);
+        free_q[p][c]  <= (LINE_W + 1)'(capacity[c] - used[p][c]);
+        head_q[p][c]  <= LINE_W'(head[p][c]);
+      end
+    end
+  endfunction
+
+  function automatic void check_record(int p, flight_t f);
+    stg_job_t job;
+    bytes_t   expect_bytes;
+    int       c;
+    job = f.job;
+    c   = job.be;
+    if (rec[p].be !== job.be || rec[p].start !== LINE_W'(f.start) || rec[p].len !== job.len
+        || rec[p].sched !== job.sched || rec[p].stream !== job.stream || rec[p].seq !== job.seq
+        || rec[p].seq_state !== job.seq_state || rec[p].epoch !== job.epoch
+        || rec[p].bad_fcs !== job.bad_fcs || rec[p].ts_flag !== job.ts_flag
+        || rec[p].slot !== job.slot) begin
+      fail($sformatf(
+           "port %0d: record fields differ from job (stream %0h seq %0h)", p, job.stream, job.seq));
+    end
+    if (rec[p].sig_en !== lmem[job.tmpl][job.tmpl_copy].flags[FLAG_SIG]
+        || rec[p].sig_off !== lmem[job.tmpl][job.tmpl_copy].sig_off[HDR_OFF_W-1:0]) begin
+      fail($sformatf("port %0d: record signature position wrong", p));
+    end
+    expect_bytes = build(job, tmem[job.tmpl][job.tmpl_copy], lmem[job.tmpl][job.tmpl_copy]);
+    for (int i = 0; i < f.lines; i++) begin
+      int address;
+      address = (f.start + i) % BUF_LINES;
+      if (!stage_written[p][c][address]) begin
+        fail($sformatf("port %0d: line %0d of frame (stream %0h) never written", p, i, job.stream));
+      end
+      for (int j = 0; j < LINE_BYTES; j++) begin
+        bit [7:0] want;
+        bit [7:0] got;
+        want = (16 * i + j < expect_bytes.size()) ? expect_bytes[16*i+j] : 8'h00;
+        got  = stage_mem[p][c][address][8*j+:8];
+        if (want !== got) begin
+          fail($sformatf(
+               "port %0d len %0d tmpl %0d/%0d hdr_len %0d mode %0d: byte %0d is %02h, expected %02h",
+               p,
+               job.len,
+               job.tmpl,
+               job.tmpl_copy,
+               lmem[job.tmpl][job.tmpl_copy].hdr_len,
+               job.pay_mode,
+               16 * i + j,
+               got,
+               want
+               ));
+          return;
+        end
+      end
+      stage_written[p][c][address] = 1'b0;
+    end
+    frames_checked++;
+    frames_by_class[c]++;
+    pay_mode_seen[job.pay_mode]++;
+    head_len_seen[lmem[job.tmpl][job.tmpl_copy].hdr_len]++;
+    if (job.len < 64) runt_seen++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      publish_sink();
+      for (int p = 0; p < PORTS; p++) begin
+        tt_job_valid[p] <= (src[p][0].size() > 0);
+        be_job_valid[p] <= (src[p][1].size() > 0);
+        if (src[p][0].size() > 0) tt_job[p] <= src[p][0][0];
+        if (src[p][1].size() > 0) be_job[p] <= src[p][1][0];
+      end
+    end else begin
+      cycle++;
+
+      // lane_next shows the oldest tt job in the lane
+      for (int p = 0; p < PORTS; p++) begin
+        if (next_model[p].size() == 0) begin
+          if (lane_next[p].valid !== 1'b0)
+            fail($sformatf("port %0d: lane_next valid with no tt job", p));
+        end else if (lane_next[p].valid !== 1'b1 || lane_next[p].sched !== next_model[p][0]) begin
+          fail($sformatf("port %0d: lane_next wrong", p));
+        end
+      end
+
+      for (int p = 0; p < PORTS; p++) begin
+        // reservations, tt first and no be while a tt job waits
+        if (alloc_valid[p] && alloc_ready[p]) begin
+          int      c;
+          flight_t f;
+          c = alloc[p].be;
+          if (c == 1 && (tt_valid_last[p] || taken_count[p][0] != granted_count[p][0])) begin
+            fail($sformatf("port %0d: be job started while a tt job was ready", p));
+          end
+          if (taken[p][c].size() == 0) begin
+            fail($sformatf("port %0d: reservation for class %0d with no job taken", p, c));
+          end else begin
+            f.job = taken[p][c].pop_front();
+            f.start = alloc_start[p];
+            f.lines = (int'(f.job.len) - 4 + 15) / 16;
+            f.last_write = -1;
+            f.idle = 0;
+            if (alloc[p].lines != f.lines) begin
+              fail($sformatf(
+                   "port %0d: reserved %0d lines for len %0d", p, alloc[p].lines, f.job.len));
+            end
+            flight[p].push_back(f);
+            release_gen[p].push_back(f.job.gen);
+            used[p][c] += f.lines;
+            head[p][c] = (head[p][c] + f.lines) % BUF_LINES;
+            granted_count[p][c]++;
+          end
+        end
+
+        // job intake
+        for (int c = 0; c < 2; c++) begin
+          logic valid;
+          logic ready;
+          valid = c ? be_job_valid[p] : tt_job_valid[p];
+          ready = c ? be_job_ready[p] : tt_job_ready[p];
+          if (valid && ready) begin
+            stg_job_t job;
+            job = src[p][c].pop_front();
+            taken[p][c].push_back(job);
+            taken_count[p][c]++;
+            if (c == 0) next_model[p].push_back(job.sched);
+          end
+        end
+        tt_valid_last[p] = tt_job_valid[p];
+
+        // template release, once per job in build order
+        if (tmpl_release_valid[p]) begin
+          if (release_gen[p].size() == 0) begin
+            fail($sformatf("port %0d: template release with no job", p));
+          end else begin
+            bit gen;
+            gen = release_gen[p].pop_front();
+            if (tmpl_release_gen[p] !== gen) fail($sformatf("port %0d: release gen wrong", p));
+            released_count[p]++;
+          end
+        end
+
+        // staging writes
+        if (line_valid[p]) begin
+          int c;
+          int offset;
+          c = line[p].be;
+          line_writes[p]++;
+          if (flight[p].size() == 0 || flight[p][0].job.be != c) begin
+            fail($sformatf("port %0d: line write outside the frame in build", p));
+          end else begin
+            offset = (int'(line[p].line) - flight[p][0].start + BUF_LINES) % BUF_LINES;
+            if (offset >= flight[p][0].lines) begin
+              fail($sformatf("port %0d: line %0d outside reservation", p, line[p].line));
+            end else if (stage_written[p][c][line[p].line]) begin
+              fail($sformatf("port %0d: line %0d written twice", p, line[p].line));
+            end
+            if (flight[p][0].last_write >= 0) begin
+              flight[p][0].idle += int'(cycle - flight[p][0].last_write - 1);
+            end
+            flight[p][0].last_write = cycle;
+            stage_written[p][c][line[p].line] = 1'b1;
+            stage_mem[p][c][line[p].line] = line[p].data;
+          end
+        end
+
+        // records
+        if (rec_valid[p]) begin
+          if (flight[p].size() == 0) begin
+            fail($sformatf("port %0d: record with no frame in build", p));
+          end else begin
+            flight_t  f;
+            release_t r;
+            f = flight[p].pop_front();
+            if (released_count[p] < granted_count[p][0] + granted_count[p][1] - flight[p].size()) begin
+              fail($sformatf("port %0d: record before its template release", p));
+            end
+            check_record(p, f);
+            if (f.idle > WRITE_IDLE_MAX) begin
+              fail($sformatf(
+                   "port %0d: %0d idle cycles inside the writes of a %0d-line frame",
+                   p,
+                   f.idle,
+                   f.lines
+                   ));
+            end
+            record_cycles[p].push_back(cycle);
+            if (!f.job.be) void'(next_model[p].pop_front());
+            r.port = p;
+            r.be = f.job.be;
+            r.lines = f.lines;
+            r.due = cycle + $urandom_range(release_delay_max);
+            releases.push_back(r);
+          end
+        end
+      end
+
+      // space drains after a random time
+      for (int i = releases.size() - 1; i >= 0; i--) begin
+        if (releases[i].due <= cycle) begin
+          used[releases[i].port][releases[i].be] -= releases[i].lines;
+          releases.delete(i);
+        end
+      end
+      publish_sink();
+
+      // job sources, valid held until taken
+      for (int p = 0; p < PORTS; p++) begin
+        for (int c = 0; c < 2; c++) begin
+          logic valid;
+          logic ready;
+          logic next_valid;
+          valid = c ? be_job_valid[p] : tt_job_valid[p];
+          ready = c ? be_job_ready[p] : tt_job_ready[p];
+          if (valid && !ready) begin
+            next_valid = 1'b1;
+          end else begin
+            next_valid = (src[p][c].size() > 0) && ($urandom_range(99) < source_percent);
+          end
+          if (c == 0) begin
+            tt_job_valid[p] <= next_valid;
+            if (next_valid) tt_job[p] <= src[p][c][0];
+          end else begin
+            be_job_valid[p] <= next_valid;
+            if (next_valid) be_job[p] <= src[p][c][0];
+          end
+        end
+      end
+    end
+  end
+
+  // register bus
+  int reg_outstanding;
+  int host_wait_max;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (reg_rsp.valid) begin
+        if (reg_outstanding == 0) fail("register response with no request");
+      end else if (reg_rsp !== '0) begin
+        fail("register response bus not zero while idle");
+      end
+    end
+  end
+
+  task automatic reg_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata, output bit error);
+    int waited;
+    @(posedge clk);
+    reg_req <= '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+    reg_outstanding = 1;
+    @(posedge clk);
+    reg_req <= '0;
+    waited = 0;
+    @(negedge clk);
+    while (!reg_rsp.valid) begin
+      @(negedge clk);
+      waited++;
+      if (waited > REG_TIMEOUT) begin
+        fail($sformatf("register access to %06h not answered in %0d cycles", addr, REG_TIMEOUT));
+        break;
+      end
+    end
+    if (waited > host_wait_max) host_wait_max = waited;
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    @(posedge clk);
+    reg_outstanding = 0;
+  endtask
+
+  task automatic reg_write(logic [REG_ADDR_W-1:0] addr, logic [31:0] data, bit expect_error = 1'b0);
+    logic [31:0] rdata;
+    bit          error;
+    reg_access(1'b1, addr, data, rdata, error);
+    if (error !== expect_error) begin
+      fail($sformatf("write %06h = %08h: error %0d, expected %0d", addr, data, error, expect_error
+           ));
+    end
+  endtask
+
+  task automatic reg_read_check(logic [REG_ADDR_W-1:0] addr, logic [31:0] expect_data,
+                                bit expect_error = 1'b0);
+    logic [31:0] rdata;
+    bit          error;
+    reg_access(1'b0, addr, 32'h0, rdata, error);
+    if (error !== expect_error) begin
+      fail($sformatf("read %06h: error %0d, expected %0d", addr, error, expect_error));
+    end else if (!expect_error && rdata !== expect_data) begin
+      fail($sformatf("read %06h = %08h, expected %08h", addr, rdata, expect_data));
+    end
+  endtask
+
+  function automatic logic [REG_ADDR_W-1:0] tmpl_addr(int t, int word);
+    return WIN_TMPL_BASE + REG_ADDR_W'(t * TMPL_STRIDE + 4 * word);
+  endfunction
+
+  function automatic logic [REG_ADDR_W-1:0] layout_addr(int t, int offset);
+    return WIN_LAYOUT_BASE + REG_ADDR_W'(t * LAYOUT_STRIDE + offset);
+  endfunction
+
+  function automatic logic [31:0] mod_pos_word(layout_t l, int k);
+    return {16'h0, l.mod_en[k], 5'h0, l.mod_width_m1[k], 1'b0, l.mod_off[k]};
+  endfunction
+
+  // writes one template copy through the administrative copy
+  task automatic load_copy(int t, int c);
+    layout_t l;
+    tmpl_version[t] = !c;
+    l = lmem[t][c];
+    for (int w = 0; w < 32; w++) begin
+      reg_write(tmpl_addr(t, w), {
+                tmem[t][c][4*w+3], tmem[t][c][4*w+2], tmem[t][c][4*w+1], tmem[t][c][4*w]});
+    end
+    reg_write(layout_addr(t, L_LAYOUT), {l.sig_off, l.udp_off, l.ipv4_off, l.hdr_len});
+    reg_write(layout_addr(t, L_FLAGS), {28'h0, l.flags});
+    for (int k = 0; k < MODS; k++) begin
+      reg_write(layout_addr(t, L_MOD_POS + 4 * k), mod_pos_word(l, k) | 32'hFFFF_7C80);
+    end
+  endtask
+
+  task automatic check_copy(int t, int c);
+    layout_t l;
+    tmpl_version[t] = !c;
+    l = lmem[t][c];
+    for (int w = 0; w < 32; w++) begin
+      reg_read_check(tmpl_addr(t, w), {
+                     tmem[t][c][4*w+3], tmem[t][c][4*w+2], tmem[t][c][4*w+1], tmem[t][c][4*w]});
+    end
+    reg_read_check(layout_addr(t, L_LAYOUT), {l.sig_off, l.udp_off, l.ipv4_off, l.hdr_len});
+    reg_read_check(layout_addr(t, L_FLAGS), {28'h0, l.flags});
+    for (int k = 0; k < MODS; k++) begin
+      reg_read_check(layout_addr(t, L_MOD_POS + 4 * k), mod_pos_word(l, k));
+    end
+  endtask
+
+  // header length hdr_len with checksum and signature offsets spread over the lines
+  function automatic void make_layout(int t, int c, int hdr_len);
+    layout_t l;
+    l.hdr_len = 8'(hdr_len);
+    l.ipv4_off = 8'(2 * $urandom_range(20));
+    l.udp_off = l.ipv4_off + 8'd20 + 8'(2 * $urandom_range(4));
+    l.sig_off = 8'(2 * $urandom_range(54));
+    l.flags = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
+    for (int k = 0; k < MODS; k++) begin
+      l.mod_en[k] = ($urandom_range(3) != 0);
+      l.mod_width_m1[k] = 2'($urandom);
+      if ($urandom_range(1)) begin
+        l.mod_off[k] = 7'(16 * $urandom_range(1, 7) - $urandom_range(1, 3));
+      end else begin
+        l.mod_off[k] = 7'($urandom);
+      end
+    end
+    lmem[t][c] = l;
+    for (int i = 0; i < 128; i++) begin
+      tmem[t][c][i] = 8'($urandom);
+    end
+  endfunction
+
+  // jobs
+  longint sched_ns[PORTS];
+
+  function automatic stg_job_t make_job(int p, bit be, int t, bit c, int len, stg_pay_mode_e mode);
+    stg_job_t job;
+    job = '0;
+    job.stream = STREAM_W'($urandom);
+    job.be = be;
+    sched_ns[p] += $urandom_range(1, 500);
+    job.sched.sec = SEC_W'(sched_ns[p] / 1_000_000_000);
+    job.sched.ns = NS_W'(sched_ns[p] % 1_000_000_000);
+    job.epoch = EPOCH_W'($urandom);
+    job.tmpl = TMPL_W'(t);
+    job.tmpl_copy = c;
+    job.len = LEN_W'(len);
+    job.pay_mode = mode;
+    job.prbs = PRBS_W'({$urandom} | 32'h1);
+    job.pay_word = $urandom;
+    for (int k = 0; k < MODS; k++) begin
+      job.field[k] = $urandom;
+    end
+    job.seq = $urandom;
+    job.seq_state = {$urandom, $urandom};
+    job.bad_fcs = 1'($urandom);
+    job.ts_flag = 1'($urandom);
+    job.slot = SLOT_W'($urandom);
+    job.gen = 1'($urandom);
+    return job;
+  endfunction
+
+  function automatic stg_pay_mode_e random_mode();
+    return stg_pay_mode_e'($urandom_range(5));
+  endfunction
+
+  function automatic void push_job(int p, stg_job_t job);
+    src[p][job.be].push_back(job);
+    for (int k = 0; k < MODS; k++) begin
+      layout_t l;
+      l = lmem[job.tmpl][job.tmpl_copy];
+      if (l.mod_en[k] && (int'(l.mod_off[k]) % 16) + int'(l.mod_width_m1[k]) >= 16
+          && int'(l.mod_off[k]) + int'(l.mod_width_m1[k]) < int'(l.hdr_len)) begin
+        straddle_seen++;
+      end
+    end
+  endfunction
+
+  task automatic wait_idle();
+    bit busy;
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (src[p][0].size() || src[p][1].size() || taken[p][0].size() || taken[p][1].size()
+            || flight[p].size()) begin
+          busy = 1'b1;
+        end
+      end
+      waited++;
+    end while (busy && waited < 400_000);
+    if (busy) fail("lanes did not drain");
+    repeat (20) @(posedge clk);
+  endtask
+
+  // phases
+  task automatic register_checks();
+    // pending commit refuses writes but serves reads
+    tmpl_version[1] = 1'b1;
+    reg_write(tmpl_addr(1, 3), 32'hA5A5_0001);
+    strm_pending = 1'b1;
+    reg_write(tmpl_addr(1, 3), 32'h5A5A_0002, 1'b1);
+    reg_write(layout_addr(1, L_FLAGS), 32'h1, 1'b1);
+    reg_read_check(tmpl_addr(1, 3), 32'hA5A5_0001);
+    strm_pending = 1'b0;
+
+    // the other copy is separate
+    tmpl_version[1] = 1'b0;
+    reg_write(tmpl_addr(1, 3), 32'h1234_5678);
+    reg_read_check(tmpl_addr(1, 3), 32'h1234_5678);
+    tmpl_version[1] = 1'b1;
+    reg_read_check(tmpl_addr(1, 3), 32'hA5A5_0001);
+
+    // layout values and unmapped offsets
+    reg_write(layout_addr(2, L_LAYOUT), 32'h2A16_0E2A);
+    reg_read_check(layout_addr(2, L_LAYOUT), 32'h2A16_0E2A);
+    reg_write(layout_addr(2, L_LAYOUT), 32'h2A16_0E81, 1'b1);
+    reg_write(layout_addr(2, L_LAYOUT), 32'h2A17_0E2A, 1'b1);
+    reg_write(layout_addr(2, L_LAYOUT), 32'h2A16_0F2A, 1'b1);
+    reg_write(layout_addr(2, L_LAYOUT), 32'hAA16_0E2A, 1'b1);
+    reg_read_check(layout_addr(2, L_LAYOUT), 32'h2A16_0E2A);
+    reg_write(layout_addr(2, L_FLAGS), 32'hFFFF_FFFF);
+    reg_read_check(layout_addr(2, L_FLAGS), 32'h0000_000F);
+    reg_write(layout_addr(2, L_MOD_POS + 12), 32'hFFFF_FFFF);
+    reg_read_check(layout_addr(2, L_MOD_POS + 12), 32'h0000_837F);
+    reg_read_check(layout_addr(2, L_LAYOUT), 32'h2A16_0E2A);
+    reg_write(layout_addr(2, 'h08), 32'h1, 1'b1);
+    reg_read_check(layout_addr(2, 'h0C), 32'h0, 1'b1);
+    reg_read_check(layout_addr(2, L_MOD_POS + 4 * MODS), 32'h0, 1'b1);
+    reg_read_check(layout_addr(2, 'h3C), 32'h0, 1'b1);
+
+    // templates past the configured count
+    reg_write(tmpl_addr(TEMPLATES, 0), 32'h1, 1'b1);
+    reg_read_check(tmpl_addr(TEMPLATES, 0), 32'h0, 1'b1);
+    reg_read_check(layout_addr(TEMPLATES, L_LAYOUT), 32'h0, 1'b1);
+
+    // other windows are left alone
+    @(posedge clk);
+    reg_req <= '{valid: 1'b1, write: 1'b0, addr: WIN_DESC_BASE, wdata: 32'h0};
+    @(posedge clk);
+    reg_req <= '0;
+    repeat (REG_TIMEOUT + 10) begin
+      @(negedge clk);
+      if (reg_rsp.valid) fail("answered a request outside its windows");
+    end
+  endtask
+
+  task automatic load_all();
+    for (int t = 0; t < TEMPLATES; t++) begin
+      for (int c = 0; c < 2; c++) begin
+        make_layout(t, c, 2 * t + c + 1);
+        load_copy(t, c);
+      end
+    end
+    for (int t = 0; t < TEMPLATES; t += 7) begin
+      check_copy(t, 0);
+      check_copy(t, 1);
+    end
+    for (int t = 0; t < TEMPLATES; t++) begin
+      tmpl_version[t] = 1'($urandom);
+    end
+  endtask
+
+  // every header length 1..128 with lengths 60, 64, 65 and a short random one, every mode
+  task automatic header_sweep();
+    int n;
+    n = 0;
+    for (int t = 0; t < TEMPLATES; t++) begin
+      for (int c = 0; c < 2; c++) begin
+        int lens[4];
+        lens = '{LEN_MIN, LEN_MIN + 1, LEN_RUNT, $urandom_range(66, 220)};
+        for (int i = 0; i < 4; i++) begin
+          push_job(n % PORTS, make_job(
+                   n % PORTS, 1'($urandom), t, 1'(c), lens[i], stg_pay_mode_e'(n % 6)));
+          n++;
+        end
+      end
+    end
+    wait_idle();
+  endtask
+
+  task automatic long_frames();
+    for (int p = 0; p < PORTS; p++) begin
+      push_job(p, make_job(
+               p, 1'b0, $urandom_range(TEMPLATES - 2), 1'($urandom), LEN_MAX, random_mode()));
+      push_job(p, make_job(
+               p, 1'b1, $urandom_range(TEMPLATES - 2), 1'($urandom), LEN_OVERSIZE, random_mode()));
+      push_job(p, make_job(
+               p, 1'b1, $urandom_range(TEMPLATES - 2), 1'($urandom), LEN_MAX, random_mode()));
+      push_job(p, make_job(p, 1'b0, $urandom_range(TEMPLATES - 2), 1'($urandom), 1500, random_mode()
+               ));
+    end
+    wait_idle();
+  endtask
+
+  // random traffic against a small be buffer, with host reads and writes to a spare template
+  task automatic mixed_traffic(int jobs);
+    bit done;
+    capacity[1] = 48;
+    grant_percent = '{40, 60};
+    release_delay_max = 60;
+    source_percent = 50;
+    for (int i = 0; i < jobs; i++) begin
+      int p;
+      int len;
+      p = $urandom_range(PORTS - 1);
+      case ($urandom_range(
+        9
+      ))
+        0: len = LEN_RUNT;
+        1: len = $urandom_range(300, 700);
+        default: len = $urandom_range(LEN_MIN, 200);
+      endcase
+      push_job(p, make_job(
+               p, 1'($urandom), $urandom_range(TEMPLATES - 2), 1'($urandom), len, random_mode()));
+    end
+    done = 1'b0;
+    fork
+      begin
+        wait_idle();
+        done = 1'b1;
+      end
+      begin
+        int t;
+        t = TEMPLATES - 1;
+        tmpl_version[t] = 1'b0;
+        while (!done) begin
+          int          w;
+          int          s;
+          logic [31:0] value;
+          w = $urandom_range(31);
+          value = $urandom;
+          reg_write(tmpl_addr(t, w), value);
+          reg_read_check(tmpl_addr(t, w), value);
+          s = $urandom_range(TEMPLATES - 2);
+          reg_read_check(tmpl_addr(s, w), {
+                         tmem[s][!tmpl_version[s]][4*w+3],
+                         tmem[s][!tmpl_version[s]][4*w+2],
+                         tmem[s][!tmpl_version[s]][4*w+1],
+                         tmem[s][!tmpl_version[s]][4*w]
+                         });
+        end
+      end
+    join
+    capacity[1] = BUF_LINES;
+    grant_percent = '{100, 100};
+    release_delay_max = 0;
+    source_percent = 100;
+  endtask
+
+  // reads administrative template words until the lanes drain
+  task automatic host_reads(bit enable);
+    bit done;
+    done = 1'b0;
+    fork
+      begin
+        wait_idle();
+        done = 1'b1;
+      end
+      begin
+        while (enable && !done) begin
+          int t;
+          int w;
+          t = $urandom_range(TEMPLATES - 2);
+          w = $urandom_range(31);
+          reg_read_check(tmpl_addr(t, w), {
+                         tmem[t][!tmpl_version[t]][4*w+3],
+                         tmem[t][!tmpl_version[t]][4*w+2],
+                         tmem[t][!tmpl_version[t]][4*w+1],
+                         tmem[t][!tmpl_version[t]][4*w]
+                         });
+        end
+      end
+    join
+  endtask
+
+  // 64-byte frames on every port with 42- to 64-byte headers, sink always ready
+  task automatic throughput(int frames, int len, output real worst);
+    worst = 0.0;
+    for (int p = 0; p < PORTS; p++) begin
+      record_cycles[p].delete();
+      line_writes[p] = 0;
+    end
+    for (int i = 0; i < frames; i++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        int k;
+        k = $urandom_range(41, 63);
+        push_job(p, make_job(p, 1'b0, k / 2, 1'(k % 2), len, random_mode()));
+      end
+    end
+    host_wait_max = 0;
+    host_reads(1'b1);
+    $display("host answered in at most %0d cycles under full load", host_wait_max);
+    for (int p = 0; p < PORTS; p++) begin
+      real per_frame;
+      int  n;
+      int  skip;
+      n = record_cycles[p].size();
+      skip = (n > 20) ? 4 : 1;
+      per_frame = real'(record_cycles[p][n-1] - record_cycles[p][skip]) / real'(n - 1 - skip);
+      $display("lane %0d: %0d frames of %0d bytes, %0.2f cycles a frame", p, n, len, per_frame);
+      if (per_frame > worst) worst = per_frame;
+    end
+  endtask
+
+  task automatic empty_header();
+    tmpl_version[0] = 1'b1;
+    lmem[0][0].hdr_len = 0;
+    reg_write(layout_addr(0, L_LAYOUT), {
+              lmem[0][0].sig_off, lmem[0][0].udp_off, lmem[0][0].ipv4_off, 8'h00});
+    for (int m = 0; m < 6; m++) begin
+      push_job(m % PORTS, make_job(m % PORTS, 1'($urandom), 0, 1'b0, LEN_MIN + m, stg_pay_mode_e'(m)
+               ));
+    end
+    wait_idle();
+  endtask
+
+  // udp sum of zero, sent as ffff, with a sequence number that cancels the rest of the sum
+  task automatic udp_zero_sum();
+    int t;
+    int c;
+    t = TEMPLATES - 2;
+    c = 0;
+    make_layout(t, c, 96);
+    lmem[t][c].flags = 4'hF;
+    lmem[t][c].ipv4_off = 8'd14;
+    lmem[t][c].udp_off = 8'd34;
+    lmem[t][c].sig_off = 8'd42;
+    for (int k = 0; k < MODS; k++) begin
+      lmem[t][c].mod_en[k] = 1'b0;
+    end
+    load_copy(t, c);
+    for (int i = 0; i < 8; i++) begin
+      stg_job_t job;
+      bytes_t   frame;
+      int       p;
+      p = i % PORTS;
+      job = make_job(p, 1'($urandom), t, 1'(c), LEN_MIN + 37 * i, random_mode());
+      job.seq = '0;
+      frame = build(job, tmem[t][c], lmem[t][c]);
+      job.seq = {frame[40], frame[41], 16'h0000};
+      frame = build(job, tmem[t][c], lmem[t][c]);
+      if ({frame[40], frame[41]} != 16'hFFFF) fail("udp zero-sum case not built");
+      push_job(p, job);
+    end
+    wait_idle();
+  endtask
+
+  // reset in mid-traffic, with jobs waiting at the first cycle after it
+  function automatic void clear_model();
+    for (int p = 0; p < PORTS; p++) begin
+      for (int c = 0; c < 2; c++) begin
+        src[p][c].delete();
+        taken[p][c].delete();
+        used[p][c] = 0;
+        head[p][c] = 0;
+        taken_count[p][c] = 0;
+        granted_count[p][c] = 0;
+        for (int i = 0; i < BUF_LINES; i++) begin
+          stage_written[p][c][i] = 1'b0;
+        end
+      end
+      flight[p].delete();
+      release_gen[p].delete();
+      next_model[p].delete();
+      released_count[p] = 0;
+      tt_valid_last[p]  = 1'b0;
+    end
+    releases.delete();
+  endfunction
+
+  task automatic reset_in_traffic(int delay);
+    grant_percent = '{80, 80};
+    release_delay_max = 10;
+    for (int i = 0; i < 100; i++) begin
+      int p;
+      p = i % PORTS;
+      push_job(p, make_job(
+               p,
+               1'($urandom),
+               $urandom_range(
+                 TEMPLATES - 2
+               ),
+               1'($urandom),
+               $urandom_range(
+                 LEN_RUNT, 400
+               ),
+               random_mode()
+               ));
+    end
+    repeat (delay) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    clear_model();
+    repeat (5) begin
+      @(negedge clk);
+      for (int p = 0; p < PORTS; p++) begin
+        if (tt_job_ready[p] || be_job_ready[p] || alloc_valid[p] || line_valid[p] || rec_valid[p]
+            || tmpl_release_valid[p] || lane_next[p].valid) begin
+          fail($sformatf("port %0d: active while in reset", p));
+        end
+      end
+      if (reg_rsp !== '0) fail("register response while in reset");
+    end
+    for (int i = 0; i < 40; i++) begin
+      int p;
+      p = i % PORTS;
+      push_job(p, make_job(
+               p,
+               1'($urandom),
+               $urandom_range(
+                 TEMPLATES - 2
+               ),
+               1'($urandom),
+               $urandom_range(
+                 LEN_RUNT, 400
+               ),
+               random_mode()
+               ));
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    reg_read_check(tmpl_addr(5, 7), {
+                   tmem[5][!tmpl_version[5]][31],
+                   tmem[5][!tmpl_version[5]][30],
+                   tmem[5][!tmpl_version[5]][29],
+                   tmem[5][!tmpl_version[5]][28]
+                   });
+    wait_idle();
+    grant_percent = '{100, 100};
+    release_delay_max = 0;
+  endtask
+
+  initial begin
+    real worst;
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    reg_req = '0;
+    strm_pending = 1'b0;
+    tmpl_version = '0;
+    tt_job_valid = '0;
+    be_job_valid = '0;
+    tt_job = '0;
+    be_job = '0;
+    reg_outstanding = 0;
+    capacity = '{BUF_LINES, BUF_LINES};
+    grant_percent = '{100, 100};
+    source_percent = 100;
+    release_delay_max = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      sched_ns[p] = 64'd1_000_000_000 * p;
+      used[p] = '{0, 0};
+      head[p] = '{0, 0};
+      taken_count[p] = '{0, 0};
+      granted_count[p] = '{0, 0};
+      released_count[p] = 0;
+      tt_valid_last[p] = 1'b0;
+      for (int c = 0; c < 2; c++) begin
+        for (int i = 0; i < BUF_LINES; i++) begin
+          stage_written[p][c][i] = 1'b0;
+        end
+      end
+    end
+    repeat (10) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    register_checks();
+    load_all();
+    $display("templates loaded at cycle %0d", cycle);
+
+    grant_percent = '{70, 70};
+    release_delay_max = 20;
+    source_percent = 80;
+    header_sweep();
+    $display("header sweep done, %0d frames", frames_checked);
+    grant_percent = '{100, 100};
+    release_delay_max = 0;
+    source_percent = 100;
+
+    long_frames();
+    $display("long frames done, %0d frames", frames_checked);
+
+    mixed_traffic(600);
+    $display("mixed traffic done, %0d frames", frames_checked);
+
+    empty_header();
+    udp_zero_sum();
+
+    reset_in_traffic(150);
+    reset_in_traffic(7);
+    $display("resets in traffic done, %0d frames", frames_checked);
+
+    throughput(120, LEN_MIN, worst);
+    if (worst > TARGET_CYCLES_64) begin
+      fail($sformatf("64-byte frames take %0.2f cycles, target %0.1f", worst, TARGET_CYCLES_64));
+    end
+    throughput(6, LEN_MAX, worst);
+    $display("9216-byte frames: %0.2f cycles a frame for %0d lines, reservation included", worst,
+             (LEN_MAX - 4 + 15) / 16);
+
+    // coverage of the directed points
+    for (int m = 0; m < 6; m++) begin
+      if (pay_mode_seen[m] == 0) fail($sformatf("payload mode %0d never built", m));
+    end
+    for (int h = 0; h <= 128; h++) begin
+      if (head_len_seen[h] == 0) fail($sformatf("header length %0d never built", h));
+    end
+    if (straddle_seen == 0) fail("no field straddled a line boundary");
+    if (runt_seen == 0) fail("no runt built");
+    if (frames_by_class[0] == 0 || frames_by_class[1] == 0) fail("a class never built");
+    for (int p = 0; p < PORTS; p++) begin
+      if (release_gen[p].size() != 0) fail($sformatf("port %0d: template never released", p));
+    end
+
+    $display("%0d frames compared, %0d errors", frames_checked, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog: %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+endmodule
