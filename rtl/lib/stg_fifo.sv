@@ -65,8 +65,8 @@ module stg_fifo #(
   else $error("stg_fifo: count %0d above depth %0d", count, DEPTH);
 
   out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    out_valid && !out_ready |=> out_valid && $stable(out_data))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready && !flush |=> out_valid && $stable(out_data))
   else $error("stg_fifo: head changed while stalled");
 `endif
 
