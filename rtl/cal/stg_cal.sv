@@ -1,0 +1,149 @@
+module stg_cal
+  import stg_pkg::*;
+#(
+  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+  parameter type req_t = stg_pkg::stg_reg_req_t,
+  parameter type rsp_t = stg_pkg::stg_reg_rsp_t
+) (
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+  input  req_t                                 reg_req,
+  output rsp_t                                 reg_rsp,
+  input  stg_pkg::stg_time_t                   tl,
+  input  stg_pkg::stg_step_t                   step,
+  input  stg_pkg::stg_commit_t [CFG.ports-1:0] cal_commit,
+  output logic [CFG.ports-1:0]                 cal_commit_done,
+  output logic [CFG.ports-1:0]                 cal_admin_ok,
+  input  logic [CFG.ports-1:0]                 cal_pending,
+  output logic [CFG.ports-1:0]                 tt_req_valid,
+  output stg_pkg::stg_tt_req_t [CFG.ports-1:0] tt_req,
+  input  logic [CFG.ports-1:0]                 tt_req_ready,
+  output stg_pkg::stg_next_t [CFG.ports-1:0]   cal_next,
+  output logic [CFG.ports-1:0]                 skip_evt
+);
+
+  localparam int unsigned INDEX_W = (CFG.entries > 1) ? $clog2(CFG.entries) : 1;
+  localparam int unsigned COUNT_W = $clog2(CFG.entries + 1);
+  localparam logic [NS_W-1:0] LOOKAHEAD_NS = NS_W'(CFG.lookahead_ns);
+
+  // lookahead limit, two cycles behind tl
+  logic [NS_W:0] limit_sum;
+  logic [SEC_W-1:0] limit_sec;
+  stg_time_t limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_sum <= '0;
+      limit_sec <= '0;
+      limit <= '0;
+    end else begin
+      limit_sum <= {1'b0, tl.ns} + {1'b0, LOOKAHEAD_NS};
+      limit_sec <= tl.sec;
+      if (limit_sum >= {1'b0, NS_PER_SEC}) begin
+        limit.ns <= NS_W'(limit_sum - {1'b0, NS_PER_SEC});
+        limit.sec <= limit_sec + 1'b1;
+      end else begin
+        limit.ns <= limit_sum[NS_W-1:0];
+        limit.sec <= limit_sec;
+      end
+    end
+  end
+
+  stg_time_t [CFG.ports-1:0] admin_base;
+  logic [CFG.ports-1:0][NS_W-1:0] admin_cycle;
+  logic [CFG.ports-1:0][COUNT_W-1:0] admin_count;
+  logic [CFG.ports-1:0] running;
+  logic [CFG.ports-1:0] oper_bank;
+  logic [CFG.ports-1:0][1:0] phase;
+  stg_time_t [CFG.ports-1:0] oper_base;
+  logic [CFG.ports-1:0][NS_W-1:0] oper_cycle;
+  logic [CFG.ports-1:0][COUNT_W-1:0] oper_count;
+  stg_time_t [CFG.ports-1:0] swap_time;
+  logic [CFG.ports-1:0] host_valid;
+  logic host_write;
+  logic host_word;
+  logic [INDEX_W-1:0] host_entry;
+  logic [31:0] host_wdata;
+  logic [CFG.ports-1:0][31:0] host_rdata;
+
+  stg_cal_regs #(
+    .CFG(CFG),
+    .req_t(req_t),
+    .rsp_t(rsp_t)
+  ) u_regs (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_req(reg_req),
+    .reg_rsp(reg_rsp),
+    .cal_pending(cal_pending),
+    .admin_base(admin_base),
+    .admin_cycle(admin_cycle),
+    .admin_count(admin_count),
+    .admin_ok(cal_admin_ok),
+    .running(running),
+    .oper_bank(oper_bank),
+    .phase(phase),
+    .oper_base(oper_base),
+    .oper_cycle(oper_cycle),
+    .oper_count(oper_count),
+    .swap_time(swap_time),
+    .host_valid(host_valid),
+    .host_write(host_write),
+    .host_word(host_word),
+    .host_entry(host_entry),
+    .host_wdata(host_wdata),
+    .host_rdata(host_rdata)
+  );
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_port
+    stg_cal_engine #(
+      .CFG(CFG)
+    ) u_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tl(tl),
+      .limit(limit),
+      .step(step),
+      .commit(cal_commit[p]),
+      .commit_done(cal_commit_done[p]),
+      .admin_base(admin_base[p]),
+      .admin_cycle(admin_cycle[p]),
+      .admin_count(admin_count[p]),
+      .running(running[p]),
+      .oper_bank(oper_bank[p]),
+      .phase(phase[p]),
+      .oper_base(oper_base[p]),
+      .oper_cycle(oper_cycle[p]),
+      .oper_count(oper_count[p]),
+      .swap_time(swap_time[p]),
+      .host_valid(host_valid[p]),
+      .host_write(host_write),
+      .host_word(host_word),
+      .host_entry(host_entry),
+      .host_wdata(host_wdata),
+      .host_rdata(host_rdata[p]),
+      .req_valid(tt_req_valid[p]),
+      .req(tt_req[p]),
+      .req_ready(tt_req_ready[p]),
+      .next(cal_next[p]),
+      .skip_evt(skip_evt[p])
+    );
+  end
+
+`ifndef SYNTHESIS
+  limit_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n) limit.ns < NS_PER_SEC)
+  else $error("stg_cal: lookahead limit not normalized");
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_check
+    commit_only_when_ok :
+    assert property (@(posedge clk) disable iff (!rst_n) cal_commit[p].valid |-> cal_admin_ok[p])
+    else $error("stg_cal: commit on port %0d with administrative parameters out of range", p);
+
+    done_is_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) cal_commit_done[p] |=> !cal_commit_done[p])
+    else $error("stg_cal: commit done on port %0d longer than one cycle", p);
+  end
+`endif
+
+endmodule
