@@ -1,0 +1,1003 @@
+module tb;
+  timeunit 1ns;
+  timeprecision 1ps;
+  import stg_pkg::*;
+  import stg_regmap_pkg::*;
+  import cal_model_pkg::*;
+
+  localparam stg_cfg_t CFG = '{
+    ports: 2,
+    streams: 512,
+    entries: 64,
+    templates: 512,
+    stage_bytes: 16384,
+    be_slots: 8,
+    ts_depth: 512,
+    lookahead_ns: 4000
+  };
+  localparam int P = CFG.ports;
+  localparam longint unsigned LOOKAHEAD = 64'(CFG.lookahead_ns);
+  localparam int WATCHDOG_CYCLES = 400_000;
+
+  // lateness allowed past the service model, and the anchor bound after a commit
+  localparam longint LATE_CYCLES = 8;
+  localparam longint ANCHOR_CYCLES = 120;
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam longint STEP_SETTLE = 2 * ANCHOR_CYCLES + 16;
+
+  logic clk;
+  logic rst_n;
+  stg_reg_req_t reg_req;
+  stg_reg_rsp_t reg_rsp;
+  stg_time_t tl;
+  stg_step_t step;
+  stg_commit_t [P-1:0] cal_commit;
+  logic [P-1:0] cal_commit_done;
+  logic [P-1:0] cal_admin_ok;
+  logic [P-1:0] cal_pending;
+  logic [P-1:0] tt_req_valid;
+  stg_tt_req_t [P-1:0] tt_req;
+  logic [P-1:0] tt_req_ready;
+  stg_next_t [P-1:0] cal_next;
+  logic [P-1:0] skip_evt;
+
+  stg_cal #(
+    .CFG(CFG)
+  ) u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_req(reg_req),
+    .reg_rsp(reg_rsp),
+    .tl(tl),
+    .step(step),
+    .cal_commit(cal_commit),
+    .cal_commit_done(cal_commit_done),
+    .cal_admin_ok(cal_admin_ok),
+    .cal_pending(cal_pending),
+    .tt_req_valid(tt_req_valid),
+    .tt_req(tt_req),
+    .tt_req_ready(tt_req_ready),
+    .cal_next(cal_next),
+    .skip_evt(skip_evt)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.28 clk = ~clk;
+  end
+
+  // clock model: nominal 2.56 ns a word with a 32-bit fraction, and steps announced in their word
+  logic [31:0] tl_frac;
+  bit step_request;
+  longint step_amount;
+
+  always @(posedge clk) begin
+    logic [32:0] frac_sum;
+    lin_t next_time;
+    frac_sum = {1'b0, tl_frac} + {1'b0, INC_FRAC_NOMINAL};
+    next_time = to_linear(tl) + 128'(INC_NS_NOMINAL) + 128'(frac_sum[32]);
+    tl_frac <= frac_sum[31:0];
+    step.valid <= 1'b0;
+    if (step_request) begin
+      next_time = next_time + 128'(step_amount);
+      step.valid <= 1'b1;
+      step.epoch <= step.epoch + 1'b1;
+      step_request = 1'b0;
+    end
+    tl <= from_linear(next_time);
+  end
+
+  int errors;
+  logic [EPOCH_W-1:0] epoch_in_force;
+  bit verbose;
+  initial verbose = $test$plusargs("verbose");
+  longint cycle;
+
+  task automatic fail(string message);
+    $error("cycle %0d: %s", cycle, message);
+    errors++;
+  endtask
+
+  // register bus driver, one request in flight
+  bit reg_outstanding;
+  int reg_issued;
+  int reg_answered;
+  int reg_accesses;
+  int reg_errors_seen;
+
+  task automatic reg_access(input bit write, input logic [21:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    int waited;
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr = addr;
+    reg_req.wdata = wdata;
+    reg_outstanding = 1'b1;
+    reg_issued++;
+    @(negedge clk);
+    reg_req = '0;
+    waited = 1;
+    while (!reg_rsp.valid) begin
+      @(negedge clk);
+      waited++;
+      if (waited > int'(REG_TIMEOUT)) begin
+        fail($sformatf("no response to %s 0x%06h", write ? "write" : "read", addr));
+        reg_outstanding = 1'b0;
+        rdata = 'x;
+        error = 1'b1;
+        return;
+      end
+    end
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    @(negedge clk);
+    if (reg_rsp.valid) fail("response longer than one cycle");
+    reg_outstanding = 1'b0;
+    reg_accesses++;
+    if (error) reg_errors_seen++;
+  endtask
+
+  task automatic reg_write(logic [21:0] addr, logic [31:0] wdata, bit expect_error = 1'b0);
+    logic [31:0] rdata;
+    bit error;
+    reg_access(1'b1, addr, wdata, rdata, error);
+    if (error != expect_error) begin
+      fail($sformatf("write 0x%06h = 0x%08h: error %0d, expected %0d", addr, wdata, error, expect_error));
+    end
+  endtask
+
+  task automatic reg_read(logic [21:0] addr, output logic [31:0] rdata, input bit expect_error = 1'b0);
+    bit error;
+    reg_access(1'b0, addr, '0, rdata, error);
+    if (error != expect_error) begin
+      fail($sformatf("read 0x%06h: error %0d, expected %0d", addr, error, expect_error));
+    end
+  endtask
+
+  task automatic reg_check(logic [21:0] addr, logic [31:0] want);
+    logic [31:0] rdata;
+    reg_read(addr, rdata);
+    if (rdata !== want) begin
+      fail($sformatf("read 0x%06h = 0x%08h, expected 0x%08h", addr, rdata, want));
+    end
+  endtask
+
+  function automatic logic [21:0] ctrl_addr(int p, int offset);
+    return WIN_CAL_CTRL_BASE + 22'(p * CAL_CTRL_STRIDE + offset);
+  endfunction
+
+  function automatic logic [21:0] entry_addr(int p, int entry, int word);
+    return WIN_CAL_BANK_BASE + 22'(p * CAL_BANK_STRIDE + entry * CAL_ENTRY_STRIDE + word);
+  endfunction
+
+  // bank contents as the host wrote them, per physical bank
+  longint unsigned bank_offset[P][2][CFG.entries];
+  int bank_stream[P][2][CFG.entries];
+  bit bank_known[P][2][CFG.entries];
+  int admin_bank[P];
+  calendar admin_shadow[P];
+
+  task automatic program_calendar(int p, calendar c);
+    reg_write(ctrl_addr(p, C_ADMIN_BASE_SEC_HI), 32'(to_linear_sec(c.base) >> 32));
+    reg_write(ctrl_addr(p, C_ADMIN_BASE_SEC_LO), 32'(to_linear_sec(c.base)));
+    reg_write(ctrl_addr(p, C_ADMIN_BASE_NS), 32'(c.base % NS_PER_SEC_WIDE));
+    reg_write(ctrl_addr(p, C_ADMIN_CYCLE_NS), 32'(c.cycle));
+    reg_write(ctrl_addr(p, C_ADMIN_COUNT), 32'(c.count));
+    admin_shadow[p] = c.copy();
+    for (int i = 0; i < c.count; i++) begin
+      reg_write(entry_addr(p, i, E_OFFSET_NS), 32'(c.offset[i]));
+      reg_write(entry_addr(p, i, E_STREAM), 32'(c.stream[i]));
+      bank_offset[p][admin_bank[p]][i] = c.offset[i];
+      bank_stream[p][admin_bank[p]][i] = c.stream[i];
+      bank_known[p][admin_bank[p]][i] = 1'b1;
+    end
+  endtask
+
+  function automatic logic [63:0] to_linear_sec(lin_t value);
+    return 64'(value / NS_PER_SEC_WIDE);
+  endfunction
+
+  task automatic check_admin_bank(int p, int entries);
+    for (int i = 0; i < entries; i++) begin
+      if (bank_known[p][admin_bank[p]][i]) begin
+        reg_check(entry_addr(p, i, E_OFFSET_NS), 32'(bank_offset[p][admin_bank[p]][i]));
+        reg_check(entry_addr(p, i, E_STREAM), 32'(bank_stream[p][admin_bank[p]][i]));
+      end
+    end
+  endtask
+
+  // expected requests and skips per port
+  typedef struct {
+    lin_t    time_ns;
+    int      stream;
+    longint  deadline;
+    int      calendar_id;
+  } expect_t;
+
+  port_model model[P];
+  expect_t expect_emit[P][$];
+  expect_t expect_skip[P][$];
+  longint chain[P];
+  bit random_ready[P];
+  int ready_percent[P];
+  longint commit_cycle[P];
+  lin_t commit_change[P];
+  lin_t commit_swap[P];
+  bit pending[P];
+  longint swap_passed_cycle[P];
+  int calendar_count;
+  int emitted[P];
+  int skipped[P];
+  int swaps_done[P];
+  int stalled_cycles[P];
+  lin_t last_emitted[P];
+  longint step_cycle[P];
+  int steps_seen[P];
+  int r4_hits;
+  lin_t r4_swap;
+  int r4_port;
+  int r4_new_first;
+  int max_lateness;
+
+  // one place that runs every check, once a cycle, after the outputs settle
+  always @(negedge clk) begin
+    lin_t now;
+    item_t item;
+    expect_t entry;
+    lin_t bound;
+    int generated;
+    cycle++;
+    now = to_linear(tl);
+    for (int p = 0; p < P; p++) begin
+      if (!rst_n) continue;
+
+      // ready
+      tt_req_ready[p] = random_ready[p] ? (($urandom % 100) < ready_percent[p]) : 1'b1;
+
+      // request at the fifo head
+      if (tt_req_valid[p]) begin
+        if (to_linear(tt_req[p].sched) >= now + 128'(LOOKAHEAD) && !step.valid) begin
+          fail($sformatf("port %0d: request at %0d.%09d outside the lookahead", p,
+                         tt_req[p].sched.sec, tt_req[p].sched.ns));
+        end
+        if (!cal_next[p].valid || cal_next[p].sched != tt_req[p].sched) begin
+          fail($sformatf("port %0d: cal_next does not show the fifo head", p));
+        end
+        if (!tt_req_ready[p]) stalled_cycles[p]++;
+      end
+      if (tt_req_valid[p] && tt_req_ready[p]) begin
+        if (expect_emit[p].size() == 0) begin
+          fail($sformatf("port %0d: unexpected request stream %0d at %0d.%09d", p, tt_req[p].stream,
+                         tt_req[p].sched.sec, tt_req[p].sched.ns));
+        end else begin
+          entry = expect_emit[p].pop_front();
+          if (to_linear(tt_req[p].sched) != entry.time_ns || int'(tt_req[p].stream) != entry.stream) begin
+            fail($sformatf("port %0d: got stream %0d at %0d.%09d, expected stream %0d at %0d.%09d",
+                           p, tt_req[p].stream, tt_req[p].sched.sec, tt_req[p].sched.ns, entry.stream,
+                           from_linear(entry.time_ns).sec, from_linear(entry.time_ns).ns));
+          end
+          if (entry.deadline != NEVER && cycle - (entry.deadline - LATE_CYCLES) > max_lateness) begin
+            max_lateness = int'(cycle - (entry.deadline - LATE_CYCLES));
+          end
+          if (tt_req[p].epoch != epoch_in_force) begin
+            fail($sformatf("port %0d: epoch %0d, expected %0d", p, tt_req[p].epoch, epoch_in_force));
+          end
+          emitted[p]++;
+          last_emitted[p] = entry.time_ns;
+          if (p == r4_port && r4_swap != 0) begin
+            for (int k = 0; k < 3; k++) begin
+              if (entry.time_ns == r4_swap + 128'(100 * k)) begin
+                if (entry.stream >= r4_new_first) r4_hits++;
+                else fail($sformatf("review case R4: old stream %0d at S+%0d", entry.stream, 100 * k));
+              end
+            end
+          end
+        end
+      end
+
+      // skipped entries
+      if (skip_evt[p]) begin
+        if (expect_skip[p].size() == 0) begin
+          fail($sformatf("port %0d: unexpected skip event", p));
+        end else begin
+          void'(expect_skip[p].pop_front());
+          skipped[p]++;
+        end
+      end
+
+      // a step empties the request path and restarts the walk
+      if (step.valid) begin
+        expect_emit[p].delete();
+        expect_skip[p].delete();
+        model[p].reanchor(now + 128'(LOOKAHEAD), pending[p]);
+        chain[p] = random_ready[p] ? NEVER : cycle + 2 * ANCHOR_CYCLES + 16;
+        step_cycle[p] = cycle;
+        swap_passed_cycle[p] = NEVER;
+        steps_seen[p]++;
+      end
+
+      // items the lookahead has reached
+      generated = 0;
+      while (model[p].next(1'b0, item) && item.time_ns < now + 128'(LOOKAHEAD)) begin
+        generated++;
+        if (generated > 4 * CFG.entries) begin
+          fail($sformatf("port %0d: model walk runs away at %0d.%09d", p, from_linear(item.time_ns).sec,
+                         from_linear(item.time_ns).ns));
+          $finish;
+        end
+        void'(model[p].next(1'b1, item));
+        entry.time_ns = item.time_ns;
+        entry.stream = item.stream;
+        entry.calendar_id = item.calendar_id;
+        if (random_ready[p] || chain[p] == NEVER) begin
+          entry.deadline = NEVER;
+        end else begin
+          chain[p] = (cycle > chain[p] + 1) ? cycle : chain[p] + 1;
+          if (item.time_ns >= commit_change[p] && chain[p] < commit_cycle[p] + ANCHOR_CYCLES) begin
+            chain[p] = commit_cycle[p] + ANCHOR_CYCLES;
+          end
+          entry.deadline = chain[p] + LATE_CYCLES;
+        end
+        if (item.skip) begin
+          expect_skip[p].push_back(entry);
+        end else begin
+          expect_emit[p].push_back(entry);
+        end
+      end
+
+      // nothing overdue
+      if (expect_emit[p].size() > 0 && cycle > expect_emit[p][0].deadline) begin
+        fail($sformatf("port %0d: request for %0d.%09d not emitted by cycle %0d", p,
+                       from_linear(expect_emit[p][0].time_ns).sec,
+                       from_linear(expect_emit[p][0].time_ns).ns, expect_emit[p][0].deadline));
+        expect_emit[p][0].deadline = NEVER;
+      end
+      if (expect_skip[p].size() > 0 && cycle > expect_skip[p][0].deadline) begin
+        fail($sformatf("port %0d: skip at %0d.%09d not counted by cycle %0d", p,
+                       from_linear(expect_skip[p][0].time_ns).sec,
+                       from_linear(expect_skip[p][0].time_ns).ns, expect_skip[p][0].deadline));
+        expect_skip[p][0].deadline = NEVER;
+      end
+
+      // cal_next is a lower bound of every later request
+      if (!tt_req_valid[p] && cycle > commit_cycle[p] + 3 && cycle > step_cycle[p] + 4) begin
+        if (expect_emit[p].size() > 0) begin
+          bound = expect_emit[p][0].time_ns;
+          if (!cal_next[p].valid) begin
+            fail($sformatf("port %0d: cal_next not valid with a request due", p));
+          end
+        end else begin
+          bound = model[p].next_emission_bound();
+        end
+        if (cal_next[p].valid && to_linear(cal_next[p].sched) > bound) begin
+          fail($sformatf("port %0d: cal_next %0d.%09d after the next request at %0d.%09d (phase %0d)", p,
+                         cal_next[p].sched.sec, cal_next[p].sched.ns, from_linear(bound).sec,
+                         from_linear(bound).ns, u_dut.phase[p]));
+        end
+      end
+
+      // commit done once tl has passed the swap instant
+      if (pending[p] && swap_passed_cycle[p] == NEVER && commit_swap[p] < now) begin
+        swap_passed_cycle[p] = cycle;
+      end
+      if (cal_commit_done[p]) begin
+        if (!pending[p]) begin
+          fail($sformatf("port %0d: commit done with no commit pending", p));
+        end else if (swap_passed_cycle[p] == NEVER
+                     || (cycle != swap_passed_cycle[p] + 1 && cycle > step_cycle[p] + STEP_SETTLE)) begin
+          fail($sformatf("port %0d: commit done at cycle %0d, tl passed the swap instant at %0d", p,
+                         cycle, swap_passed_cycle[p]));
+        end
+        pending[p] = 1'b0;
+        cal_pending[p] = 1'b0;
+        admin_bank[p] = 1 - admin_bank[p];
+        swaps_done[p]++;
+      end else if (pending[p] && swap_passed_cycle[p] != NEVER && cycle > swap_passed_cycle[p] + 2
+                   && cycle > step_cycle[p] + STEP_SETTLE) begin
+        fail($sformatf("port %0d: commit done missing", p));
+        swap_passed_cycle[p] = NEVER - 10;
+      end
+    end
+
+    if (step.valid) epoch_in_force = step.epoch;
+
+    // responses only to requests
+    if (rst_n && !reg_rsp.valid && reg_rsp != '0) fail("response bus not zero while idle");
+    if (rst_n && reg_rsp.valid) begin
+      reg_answered++;
+      if (reg_answered > reg_issued) fail("response with no request");
+    end
+  end
+
+  // commit as the host sends it
+  task automatic commit_port(int p, calendar c, lin_t change, bit align = 1'b1);
+    lin_t now;
+    if (align) @(negedge clk);
+    now = to_linear(tl);
+    if (!cal_admin_ok[p]) fail($sformatf("port %0d: cal_admin_ok low before a valid commit", p));
+    if (pending[p]) fail($sformatf("port %0d: scenario commits while pending", p));
+    if (change < now + 128'(LOOKAHEAD)) fail("scenario change time inside the lookahead");
+    calendar_count++;
+    commit_change[p] = change;
+    commit_swap[p] = swap_instant(change, c.base, c.cycle);
+    commit_cycle[p] = cycle;
+    swap_passed_cycle[p] = NEVER;
+    model[p].commit(c.copy(), calendar_count, commit_swap[p]);
+    if (verbose) begin
+      $display("cycle %0d: port %0d commit %0d change %0d.%09d base %0d.%09d cycle %0d count %0d swap %0d.%09d",
+               cycle, p, calendar_count, from_linear(change).sec, from_linear(change).ns,
+               from_linear(c.base).sec, from_linear(c.base).ns, c.cycle, c.count,
+               from_linear(commit_swap[p]).sec, from_linear(commit_swap[p]).ns);
+    end
+    cal_commit[p].valid = 1'b1;
+    cal_commit[p].change = from_linear(change);
+    cal_pending[p] = 1'b1;
+    pending[p] = 1'b1;
+    @(negedge clk);
+    cal_commit[p] = '0;
+  endtask
+
+  task automatic commit_after(int p, calendar c, longint unsigned delta);
+    @(negedge clk);
+    commit_port(p, c, to_linear(tl) + 128'(LOOKAHEAD) + 128'(delta), 1'b0);
+  endtask
+
+  task automatic wait_done(int p);
+    int waited = 0;
+    while (pending[p]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2_000_000) begin
+        fail($sformatf("port %0d: commit never completed", p));
+        return;
+      end
+    end
+  endtask
+
+  task automatic check_oper(int p, calendar c);
+    logic [31:0] state;
+    reg_check(ctrl_addr(p, C_OPER_BASE_SEC_HI), 32'(to_linear_sec(c.base) >> 32));
+    reg_check(ctrl_addr(p, C_OPER_BASE_SEC_LO), 32'(to_linear_sec(c.base)));
+    reg_check(ctrl_addr(p, C_OPER_BASE_NS), 32'(c.base % NS_PER_SEC_WIDE));
+    reg_check(ctrl_addr(p, C_OPER_CYCLE_NS), 32'(c.cycle));
+    reg_check(ctrl_addr(p, C_OPER_COUNT), 32'(c.count));
+    reg_check(ctrl_addr(p, C_SWAP_SEC_HI), 32'(to_linear_sec(commit_swap[p]) >> 32));
+    reg_check(ctrl_addr(p, C_SWAP_SEC_LO), 32'(to_linear_sec(commit_swap[p])));
+    reg_check(ctrl_addr(p, C_SWAP_NS), 32'(commit_swap[p] % NS_PER_SEC_WIDE));
+    reg_read(ctrl_addr(p, C_STATE), state);
+    if (state[0] !== 1'b1 || state[5:4] !== 2'd0) fail($sformatf("port %0d: C_STATE 0x%08h", p, state));
+  endtask
+
+  function automatic calendar make_calendar(lin_t base, longint unsigned cycle_ns, int count,
+                                            int stream_first, int skips);
+    calendar c = new();
+    longint unsigned position;
+    c.base = base;
+    c.cycle = cycle_ns;
+    c.count = count;
+    position = 0;
+    for (int i = 0; i < count; i++) begin
+      if (i >= count - skips) begin
+        position = cycle_ns + 64'($urandom % 5000);
+      end else if (count - skips > 0) begin
+        position = position + 64'($urandom % (2 * cycle_ns / 64'(count - skips) + 1));
+        if (position >= cycle_ns) position = cycle_ns - 1;
+      end
+      if (i > 0 && position < c.offset[i-1]) position = c.offset[i-1];
+      c.offset.push_back(position);
+      c.stream.push_back((stream_first + i) % CFG.streams);
+    end
+    return c;
+  endfunction
+
+  function automatic calendar fixed_calendar(lin_t base, longint unsigned cycle_ns,
+                                             longint unsigned offsets[$], int stream_first);
+    calendar c = new();
+    c.base = base;
+    c.cycle = cycle_ns;
+    c.count = offsets.size();
+    foreach (offsets[i]) begin
+      c.offset.push_back(offsets[i]);
+      c.stream.push_back(stream_first + i);
+    end
+    return c;
+  endfunction
+
+  // tl after n more words, from the clock model
+  function automatic lin_t predict_tl(int n);
+    logic [31:0] frac;
+    lin_t value;
+    logic [32:0] frac_sum;
+    frac = tl_frac;
+    value = to_linear(tl);
+    repeat (n) begin
+      frac_sum = {1'b0, frac} + {1'b0, INC_FRAC_NOMINAL};
+      frac = frac_sum[31:0];
+      value = value + 128'(INC_NS_NOMINAL) + 128'(frac_sum[32]);
+    end
+    return value;
+  endfunction
+
+  task automatic set_ready(int p, bit random, int percent = 50);
+    random_ready[p] = random;
+    ready_percent[p] = percent;
+    if (random) begin
+      for (int i = 0; i < expect_emit[p].size(); i++) expect_emit[p][i].deadline = NEVER;
+      for (int i = 0; i < expect_skip[p].size(); i++) expect_skip[p][i].deadline = NEVER;
+    end
+    if (!random) begin
+      // the backlog left by a stalled phase is not timed
+      chain[p] = cycle + 64'(expect_emit[p].size() + expect_skip[p].size()) + 16;
+    end
+  endtask
+
+  task automatic time_step(longint amount);
+    @(negedge clk);
+    step_amount = amount;
+    step_request = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic register_tests();
+    logic [31:0] rdata;
+    // reset values
+    reg_check(ctrl_addr(0, C_ADMIN_CYCLE_NS), 32'd0);
+    reg_check(ctrl_addr(1, C_STATE), 32'd0);
+    if (cal_admin_ok != '0) fail("cal_admin_ok set after reset");
+
+    // unmapped, read-only and out-of-range accesses
+    reg_read(ctrl_addr(0, 'h14), rdata, 1'b1);
+    reg_read(ctrl_addr(0, 'h50), rdata, 1'b1);
+    reg_read(ctrl_addr(0, 'h01), rdata, 1'b1);
+    reg_read(ctrl_addr(2, C_STATE), rdata, 1'b1);
+    reg_write(ctrl_addr(1, C_OPER_CYCLE_NS), 32'd5000, 1'b1);
+    reg_write(ctrl_addr(1, C_STATE), 32'd1, 1'b1);
+    reg_write(ctrl_addr(0, C_SWAP_NS), 32'd1, 1'b1);
+    reg_read(entry_addr(0, CFG.entries, 0), rdata, 1'b1);
+    reg_write(entry_addr(1, CFG.entries + 5, 4), 32'd1, 1'b1);
+    reg_read(entry_addr(2, 0, 0), rdata, 1'b1);
+    reg_read(entry_addr(0, 0, 0) + 22'd1, rdata, 1'b1);
+    reg_write(entry_addr(0, 3, E_STREAM), 32'(CFG.streams), 1'b1);
+    reg_write(entry_addr(0, 3, E_STREAM), 32'(CFG.streams - 1));
+    reg_check(entry_addr(0, 3, E_STREAM), 32'(CFG.streams - 1));
+    reg_write(entry_addr(0, 3, E_OFFSET_NS), 32'hFFFF_FFFF);
+    reg_check(entry_addr(0, 3, E_OFFSET_NS), 32'hFFFF_FFFF);
+    reg_check(entry_addr(0, 3, E_STREAM), 32'(CFG.streams - 1));
+
+    // another window is left to its owner
+    begin
+      @(negedge clk);
+      reg_req.valid = 1'b1;
+      reg_req.write = 1'b0;
+      reg_req.addr = WIN_BG_BASE;
+      @(negedge clk);
+      reg_req = '0;
+      repeat (20) begin
+        if (reg_rsp.valid) fail("answered a request outside the calendar windows");
+        @(negedge clk);
+      end
+    end
+
+    // admin_ok follows the ranges
+    reg_write(ctrl_addr(0, C_ADMIN_CYCLE_NS), 32'(CYCLE_NS_MIN - 1));
+    reg_write(ctrl_addr(0, C_ADMIN_COUNT), 32'd0);
+    run(2);
+    if (cal_admin_ok[0]) fail("cal_admin_ok with cycle below the minimum");
+    reg_write(ctrl_addr(0, C_ADMIN_CYCLE_NS), 32'(CYCLE_NS_MIN));
+    run(2);
+    if (!cal_admin_ok[0]) fail("cal_admin_ok low with cycle at the minimum");
+    reg_write(ctrl_addr(0, C_ADMIN_CYCLE_NS), 32'(CYCLE_NS_MAX + 1));
+    run(2);
+    if (cal_admin_ok[0]) fail("cal_admin_ok with cycle above the maximum");
+    reg_write(ctrl_addr(0, C_ADMIN_CYCLE_NS), 32'(CYCLE_NS_MAX));
+    reg_write(ctrl_addr(0, C_ADMIN_COUNT), 32'(CFG.entries + 1));
+    run(2);
+    if (cal_admin_ok[0]) fail("cal_admin_ok with count above the bank size");
+    reg_write(ctrl_addr(0, C_ADMIN_COUNT), 32'(CFG.entries));
+    reg_write(ctrl_addr(0, C_ADMIN_BASE_NS), 32'(NS_PER_SEC));
+    run(2);
+    if (cal_admin_ok[0]) fail("cal_admin_ok with base nanoseconds not below one second");
+    reg_write(ctrl_addr(0, C_ADMIN_BASE_NS), 32'(NS_PER_SEC - 1));
+    run(2);
+    if (!cal_admin_ok[0]) fail("cal_admin_ok low with parameters in range");
+    reg_check(ctrl_addr(0, C_ADMIN_BASE_NS), 32'(NS_PER_SEC - 1));
+    reg_write(ctrl_addr(0, C_ADMIN_BASE_SEC_HI), 32'hFFFF_1234);
+    reg_check(ctrl_addr(0, C_ADMIN_BASE_SEC_HI), 32'h0000_1234);
+
+    // writes refused while a commit is pending
+    @(negedge clk);
+    cal_pending[1] = 1'b1;
+    reg_write(ctrl_addr(1, C_ADMIN_CYCLE_NS), 32'd7000, 1'b1);
+    reg_write(entry_addr(1, 0, E_OFFSET_NS), 32'd55, 1'b1);
+    reg_check(ctrl_addr(1, C_ADMIN_CYCLE_NS), 32'd0);
+    reg_read(entry_addr(1, 0, E_OFFSET_NS), rdata);
+    @(negedge clk);
+    cal_pending[1] = 1'b0;
+    reg_write(entry_addr(1, 0, E_OFFSET_NS), 32'd55);
+    reg_check(entry_addr(1, 0, E_OFFSET_NS), 32'd55);
+  endtask
+
+  task automatic report_port(int p);
+    $display("port %0d: %0d requests, %0d skips, %0d swaps, %0d stalled head cycles", p, emitted[p],
+             skipped[p], swaps_done[p], stalled_cycles[p]);
+  endtask
+
+  initial begin
+    fork
+      begin
+        repeat (WATCHDOG_CYCLES) @(posedge clk);
+        $error("watchdog: %0d cycles", WATCHDOG_CYCLES);
+        $finish;
+      end
+    join_none
+  end
+
+  initial begin
+    calendar c;
+    calendar r4_old;
+    lin_t now;
+    lin_t base;
+    errors = 0;
+    cycle = 0;
+    calendar_count = 0;
+    r4_hits = 0;
+    r4_swap = 0;
+    r4_port = -1;
+    r4_new_first = 0;
+    max_lateness = 0;
+    reg_outstanding = 1'b0;
+    reg_issued = 0;
+    reg_answered = 0;
+    reg_accesses = 0;
+    reg_errors_seen = 0;
+    for (int p = 0; p < P; p++) begin
+      model[p] = new();
+      chain[p] = 0;
+      random_ready[p] = 1'b0;
+      ready_percent[p] = 100;
+      commit_cycle[p] = -1000;
+      commit_change[p] = '1;
+      commit_swap[p] = '1;
+      pending[p] = 1'b0;
+      swap_passed_cycle[p] = NEVER;
+      emitted[p] = 0;
+      skipped[p] = 0;
+      swaps_done[p] = 0;
+      stalled_cycles[p] = 0;
+      admin_bank[p] = 1;
+      step_cycle[p] = -1000;
+      steps_seen[p] = 0;
+    end
+    tl.sec = 48'd7;
+    tl.ns = 32'd999_950_000;
+    tl_frac = 32'h1234_5678;
+    rst_n = 1'b0;
+    reg_req = '0;
+    step = '0;
+    step_request = 1'b0;
+    epoch_in_force = '0;
+    cal_commit = '0;
+    cal_pending = '0;
+    tt_req_ready = '1;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    run(3);
+
+    // idle ports emit nothing
+    repeat (50) begin
+      @(negedge clk);
+      if (tt_req_valid != '0 || cal_next[0].valid || cal_next[1].valid || skip_evt != '0) begin
+        fail("idle calendar is active");
+      end
+    end
+
+    time_step(-10_000);
+    run(300);
+    register_tests();
+
+    // first calendars: port 0 with a frame near the cycle end and two skipped entries
+    now = to_linear(tl);
+    c = fixed_calendar(now - 123_456, 10_000,
+                       '{0, 500, 1_000, 2_000, 2_100, 3_300, 4_000, 5_500, 6_000, 7_000, 7_500,
+                         8_000, 8_800, 9_200, 9_600, 9_990, 10_000, 12_345}, 10);
+    program_calendar(0, c);
+    check_admin_bank(0, c.count);
+    commit_after(0, c, 1_000);
+
+    // port 1: the minimum cycle with its base after the change time
+    now = to_linear(tl);
+    c = fixed_calendar(now + 7_777, 1_000, '{0, 400, 999}, 100);
+    program_calendar(1, c);
+    commit_after(1, c, 2_000);
+    wait_done(0);
+    check_oper(0, model[0].current);
+    wait_done(1);
+    run(3000);
+
+    // port 0: swap with entries straddling the swap instant, change time just outside the window
+    now = to_linear(tl);
+    c = fixed_calendar(now - 3_000, 7_300, '{0, 150, 3_000, 5_000, 7_299, 8_000}, 40);
+    program_calendar(0, c);
+    commit_after(0, c, 1);
+    wait_done(0);
+    check_oper(0, model[0].current);
+    check_admin_bank(0, 18);
+
+    // review case R4 on port 1: old entries every 100 ns, change time exactly at tl + lookahead
+    now = to_linear(tl);
+    r4_old = fixed_calendar(now - 50_000, 1_000, '{0, 100, 200, 300, 400, 500, 600, 700, 800, 900}, 200);
+    program_calendar(1, r4_old);
+    commit_after(1, r4_old, 3_000);
+    wait_done(1);
+    run(500);
+    r4_new_first = 300;
+    begin
+      lin_t target;
+      lin_t change;
+      @(negedge clk);
+      // a word whose change time lands on the old calendar's 100 ns grid
+      for (int n = 400; n < 1_000; n++) begin
+        target = predict_tl(n);
+        if ((target + 128'(LOOKAHEAD) - r4_old.base) % 100 == 0) break;
+      end
+      change = target + 128'(LOOKAHEAD);
+      if ((change - r4_old.base) % 100 != 0) fail("review case R4: no word on the old grid");
+      c = fixed_calendar(change, 2_000, '{0, 100, 200, 1_500}, r4_new_first);
+      program_calendar(1, c);
+      while (to_linear(tl) < target) @(negedge clk);
+      if (to_linear(tl) != target) fail("review case R4: target word missed");
+      r4_port = 1;
+      r4_swap = change;
+      commit_port(1, c, change, 1'b0);
+      if (commit_swap[1] != change) fail("review case R4: swap instant is not the change time");
+    end
+    wait_done(1);
+    if (r4_hits != 3) fail($sformatf("review case R4: %0d of the entries at S, S+100, S+200 seen", r4_hits));
+    r4_port = -1;
+
+    // dense calendars: bursts that need one request a cycle
+    begin
+      longint unsigned offsets[$];
+      offsets = {};
+      for (int i = 0; i < 60; i++) offsets.push_back(64'(i * 5));
+      offsets.push_back(999);
+      offsets.push_back(1_000);
+      offsets.push_back(1_001);
+      offsets.push_back(40_000);
+      c = fixed_calendar(to_linear(tl), 1_000, offsets, 64);
+      program_calendar(0, c);
+      commit_after(0, c, 700);
+      offsets = {};
+      for (int i = 0; i < 62; i++) offsets.push_back(64'(i));
+      offsets.push_back(1_000);
+      offsets.push_back(2_000);
+      c = fixed_calendar(to_linear(tl) + 333, 1_000, offsets, 128);
+      program_calendar(1, c);
+      commit_after(1, c, 5);
+      wait_done(0);
+      wait_done(1);
+      run(6000);
+    end
+
+    // time steps: forward, back by more than a cycle, across a second, and two in a row
+    time_step(50_333);
+    run(2000);
+    time_step(-37_000);
+    run(2000);
+    time_step(1_500_000_017);
+    run(2000);
+    time_step(-20_000);
+    run(60);
+    time_step(-1_999);
+    run(2000);
+
+    // a step back after the swap and before the swap instant restores the old calendar
+    begin
+      longint unsigned offsets[$];
+      logic [31:0] state;
+      offsets = {};
+      for (int i = 0; i < 20; i++) offsets.push_back(64'(i * 150));
+      c = fixed_calendar(to_linear(tl) - 77, 3_000, offsets, 450);
+      program_calendar(0, c);
+      commit_after(0, c, 2_000);
+      while (to_linear(tl) + 128'(LOOKAHEAD) < commit_swap[0] + 300) @(negedge clk);
+      if (to_linear(tl) >= commit_swap[0] - 500) fail("restore case: swap instant too close");
+      reg_read(ctrl_addr(0, C_STATE), state);
+      if (state[5:4] != 2'd3) fail($sformatf("restore case: C_STATE 0x%08h before the step", state));
+      time_step(-20_000);
+      run(8);
+      reg_read(ctrl_addr(0, C_STATE), state);
+      if (state[5:4] != 2'd2) fail($sformatf("restore case: C_STATE 0x%08h after the step", state));
+      wait_done(0);
+      run(1000);
+    end
+
+    // a step forward past the swap instant while the anchor unit is busy
+    begin
+      longint unsigned offsets[$];
+      offsets = {};
+      for (int i = 0; i < 30; i++) offsets.push_back(64'(i * 97 + 13));
+      c = fixed_calendar(to_linear(tl) - 9_000, 4_444, offsets, 480);
+      program_calendar(1, c);
+      commit_after(1, c, 1_000);
+      run(10);
+      time_step(30_000);
+      wait_done(1);
+      run(2000);
+    end
+
+    // a step back past the start of a completed calendar uses its base time grid
+    begin
+      longint unsigned offsets[$];
+      offsets = {};
+      for (int i = 0; i < 12; i++) offsets.push_back(64'(i * 211));
+      c = fixed_calendar(to_linear(tl) - 100_003, 2_600, offsets, 20);
+      program_calendar(0, c);
+      commit_after(0, c, 500);
+      wait_done(0);
+      time_step(-10_000);
+      run(3000);
+    end
+
+    // a commit sent while the walk re-anchors after a step
+    begin
+      longint unsigned offsets[$];
+      offsets = {};
+      for (int i = 0; i < 16; i++) offsets.push_back(64'(i * 61 + 5));
+      c = fixed_calendar(to_linear(tl) - 33_333, 1_900, offsets, 300);
+      program_calendar(1, c);
+      time_step(-3_210);
+      run(20);
+      commit_after(1, c, 40);
+      wait_done(1);
+      run(1500);
+    end
+
+    // a step while requests wait behind a stalled consumer
+    set_ready(0, 1'b1, 0);
+    run(500);
+    time_step(-5_000);
+    run(500);
+    set_ready(0, 1'b0);
+    run(2000);
+
+    // random backpressure under swaps on both ports
+    set_ready(0, 1'b1, 40);
+    set_ready(1, 1'b1, 70);
+    for (int round = 0; round < 6; round++) begin
+      for (int p = 0; p < P; p++) begin
+        int count;
+        longint unsigned cycle_ns;
+        count = ($urandom % 5 == 0) ? 0 : 1 + $urandom % CFG.entries;
+        cycle_ns = 1_000 + 64'($urandom % 30_000);
+        now = to_linear(tl);
+        c = make_calendar(now - 64'($urandom % 100_000) + 50_000, cycle_ns, count, 1 + $urandom % 400,
+                          (count > 4) ? $urandom % 3 : 0);
+        program_calendar(p, c);
+        commit_after(p, c, 64'($urandom % 6_000));
+      end
+      wait_done(0);
+      wait_done(1);
+      run(200 + $urandom % 2000);
+    end
+    set_ready(0, 1'b0);
+    set_ready(1, 1'b0);
+    run(2000);
+
+    // back-to-back commits from the retired banks, sent as soon as the previous one completes
+    for (int round = 0; round < 12; round++) begin
+      int p;
+      int known;
+      p = round % P;
+      wait_done(p);
+      known = 0;
+      while (known < CFG.entries && bank_known[p][admin_bank[p]][known]
+             && (known == 0 || bank_offset[p][admin_bank[p]][known] >= bank_offset[p][admin_bank[p]][known-1])) begin
+        known++;
+      end
+      c = new();
+      c.base = admin_shadow[p].base;
+      c.cycle = admin_shadow[p].cycle;
+      c.count = known;
+      for (int i = 0; i < c.count; i++) begin
+        c.offset.push_back(bank_offset[p][admin_bank[p]][i]);
+        c.stream.push_back(bank_stream[p][admin_bank[p]][i]);
+      end
+      if (c.count != admin_shadow[p].count) begin
+        reg_write(ctrl_addr(p, C_ADMIN_COUNT), 32'(c.count));
+        admin_shadow[p].count = c.count;
+      end
+      commit_port(p, c, to_linear(tl) + 128'(LOOKAHEAD) + 64'($urandom % 3) + 2, 1'b0);
+    end
+    wait_done(0);
+    wait_done(1);
+    check_admin_bank(0, CFG.entries);
+    check_admin_bank(1, CFG.entries);
+    run(4000);
+
+    // reset in mid-traffic, with a register access in the first cycle after it
+    set_ready(1, 1'b1, 30);
+    run(300);
+    @(negedge clk);
+    rst_n = 1'b0;
+    cal_commit = '0;
+    // the clock unit shares the core reset, so its step epoch starts again too
+    step.epoch = '0;
+    epoch_in_force = '0;
+    run(5);
+    for (int p = 0; p < P; p++) begin
+      model[p] = new();
+      expect_emit[p].delete();
+      expect_skip[p].delete();
+      pending[p] = 1'b0;
+      cal_pending[p] = 1'b0;
+      admin_bank[p] = 1;
+      admin_shadow[p] = null;
+      commit_cycle[p] = -1000;
+      commit_change[p] = '1;
+      swap_passed_cycle[p] = NEVER;
+    end
+    set_ready(1, 1'b0);
+    begin
+      int waited;
+      waited = 0;
+      @(negedge clk);
+      rst_n = 1'b1;
+      reg_req.valid = 1'b1;
+      reg_req.write = 1'b0;
+      reg_req.addr = ctrl_addr(1, C_STATE);
+      reg_req.wdata = '0;
+      reg_outstanding = 1'b1;
+      reg_issued++;
+      @(negedge clk);
+      reg_req = '0;
+      while (!reg_rsp.valid && waited < 10) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!reg_rsp.valid || reg_rsp.error || reg_rsp.rdata != '0) begin
+        fail("access in the first cycle after reset not answered with the reset state");
+      end
+      reg_outstanding = 1'b0;
+    end
+    repeat (20) begin
+      @(negedge clk);
+      if (tt_req_valid != '0 || cal_next[0].valid || cal_next[1].valid || cal_commit_done != '0) begin
+        fail("calendar active after reset");
+      end
+    end
+    reg_check(ctrl_addr(0, C_ADMIN_CYCLE_NS), 32'd0);
+    reg_check(ctrl_addr(0, C_OPER_COUNT), 32'd0);
+    begin
+      longint unsigned offsets[$];
+      offsets = {};
+      for (int i = 0; i < 8; i++) offsets.push_back(64'(i * 400 + 7));
+      c = fixed_calendar(to_linear(tl) - 5, 3_500, offsets, 90);
+      program_calendar(0, c);
+      commit_after(0, c, 100);
+      wait_done(0);
+      run(2000);
+    end
+
+    for (int p = 0; p < P; p++) report_port(p);
+    $display("calendars committed %0d, register accesses %0d (%0d answered error), largest lateness %0d cycles",
+             calendar_count, reg_accesses, reg_errors_seen, max_lateness);
+    for (int p = 0; p < P; p++) begin
+      if (emitted[p] < 500 || skipped[p] == 0 || steps_seen[p] < 7 || swaps_done[p] < 5 || stalled_cycles[p] == 0) begin
+        fail($sformatf("port %0d: scenario too thin", p));
+      end
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/stg_common.f
+-f rtl/cal/cal.f
+dv/unit/cal_anchor/tb.sv
