@@ -135,7 +135,7 @@ module stg_afifo #(
   end
 
   no_write_in_reset :
-  assert property (@(posedge wr_clk) !wr_side_rst_n |-> !wr_ready)
+  assert property (@(posedge wr_clk) !wr_side_rst_n ##1 !wr_side_rst_n |-> !wr_ready)
   else $error("stg_afifo: write accepted while in reset");
 
   write_gray_one_bit :

@@ -21,7 +21,7 @@ module stg_reset_sync #(
 
 `ifndef SYNTHESIS
   release_after_input :
-  assert property (@(posedge clk) $rose(rst_n_out) |-> $past(rst_n_in))
+  assert property (@(posedge clk) !rst_n_out ##1 rst_n_out |-> $past(rst_n_in))
   else $error("stg_reset_sync: released while input asserted");
 `endif
 
