@@ -1,0 +1,1 @@
+rtl/ptc/stg_ptc.sv
