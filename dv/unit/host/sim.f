@@ -1,0 +1,3 @@
+-f rtl/stg_common.f
+-f rtl/host/host.f
+dv/unit/host/tb.sv

@@ -1,0 +1,1007 @@
+module tb;
+  import stg_pkg::*;
+  import stg_regmap_pkg::*;
+
+  localparam stg_cfg_t CFG = STG_CFG_FULL;
+  localparam int P = CFG.ports;
+  localparam int NUM_TARGETS = 2;
+  localparam longint WATCHDOG_HOST_CYCLES = 400_000;
+  localparam int MAX_IN_FLIGHT = 12;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam logic [21:0] SILENT_ADDR = WIN_LIST_BASE + 22'h100;
+  localparam logic [21:0] TARGET_ERROR_ADDR = WIN_BG_BASE + 22'h3FC;
+
+  logic clk_host;
+  logic rst_host_n;
+  logic clk;
+  logic rst_n;
+
+  logic s_axi_awvalid;
+  logic s_axi_awready;
+  logic [21:0] s_axi_awaddr;
+  logic s_axi_wvalid;
+  logic s_axi_wready;
+  logic [31:0] s_axi_wdata;
+  logic [3:0] s_axi_wstrb;
+  logic s_axi_bvalid;
+  logic s_axi_bready;
+  logic [1:0] s_axi_bresp;
+  logic s_axi_arvalid;
+  logic s_axi_arready;
+  logic [21:0] s_axi_araddr;
+  logic s_axi_rvalid;
+  logic s_axi_rready;
+  logic [31:0] s_axi_rdata;
+  logic [1:0] s_axi_rresp;
+  logic irq;
+
+  stg_reg_req_t reg_req;
+  stg_reg_rsp_t [NUM_TARGETS-1:0] reg_rsp_in;
+  stg_time_t tl;
+  stg_time_t tl_next;
+  stg_commit_t [P-1:0] cal_commit;
+  logic [P-1:0] cal_commit_done;
+  logic [P-1:0] cal_admin_ok;
+  stg_commit_t strm_commit;
+  logic strm_commit_done;
+  logic [P-1:0] cal_pending;
+  logic strm_pending;
+  logic ts_event;
+
+  stg_host #(
+    .CFG(CFG),
+    .NUM_TARGETS(NUM_TARGETS)
+  ) u_dut (
+    .clk_host(clk_host),
+    .rst_host_n(rst_host_n),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_awaddr(s_axi_awaddr),
+    .s_axi_awprot(3'b000),
+    .s_axi_wvalid(s_axi_wvalid),
+    .s_axi_wready(s_axi_wready),
+    .s_axi_wdata(s_axi_wdata),
+    .s_axi_wstrb(s_axi_wstrb),
+    .s_axi_bvalid(s_axi_bvalid),
+    .s_axi_bready(s_axi_bready),
+    .s_axi_bresp(s_axi_bresp),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_araddr(s_axi_araddr),
+    .s_axi_arprot(3'b000),
+    .s_axi_rvalid(s_axi_rvalid),
+    .s_axi_rready(s_axi_rready),
+    .s_axi_rdata(s_axi_rdata),
+    .s_axi_rresp(s_axi_rresp),
+    .irq(irq),
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_req(reg_req),
+    .reg_rsp_in(reg_rsp_in),
+    .tl(tl),
+    .tl_next(tl_next),
+    .cal_commit(cal_commit),
+    .cal_commit_done(cal_commit_done),
+    .cal_admin_ok(cal_admin_ok),
+    .strm_commit(strm_commit),
+    .strm_commit_done(strm_commit_done),
+    .cal_pending(cal_pending),
+    .strm_pending(strm_pending),
+    .ts_event(ts_event)
+  );
+
+  int errors = 0;
+  longint host_cycle = 0;
+
+  // 100 MHz host and 390.625 MHz core, in units of 10 ps
+  initial begin
+    clk_host = 1'b0;
+    forever #500 clk_host = !clk_host;
+  end
+
+  initial begin
+    clk = 1'b0;
+    #37;
+    forever #128 clk = !clk;
+  end
+
+  always @(posedge clk_host) begin
+    host_cycle <= host_cycle + 1;
+    if (host_cycle > WATCHDOG_HOST_CYCLES) begin
+      $error("watchdog: test did not finish");
+      $finish;
+    end
+  end
+
+  // transfers
+  typedef struct {
+    bit write;
+    logic [21:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+    logic [1:0] exp_resp;
+    logic [31:0] exp_data;
+    bit bus;
+    bit either;
+    bit directed;
+    bit done;
+    bit aborted;
+    logic [1:0] resp;
+    logic [31:0] rdata;
+  } transfer_t;
+
+  transfer_t tr[int];
+  int next_id = 0;
+  int aw_queue[$];
+  int w_queue[$];
+  int ar_queue[$];
+  int b_expect[$];
+  int r_expect[$];
+  int in_flight = 0;
+  int out_writes[logic [21:0]];
+  int out_reads[logic [21:0]];
+  logic [31:0] model[logic [21:0]];
+  longint expected_bus = 0;
+  int aw_gap = 0;
+  int w_gap = 0;
+  int ar_gap = 0;
+  int backpressure = 3;
+
+  function automatic logic [31:0] fresh_value(logic [21:0] addr);
+    return {10'h2A5, addr} ^ 32'h5A00_0000;
+  endfunction
+
+  function automatic bit in_window(logic [21:0] addr, logic [21:0] base, logic [21:0] size);
+    return (addr >= base) && (addr < base + size);
+  endfunction
+
+  function automatic bit unit_window(logic [21:0] addr);
+    return in_window(addr, WIN_PTC_BASE, WIN_PTC_SIZE)
+        || in_window(addr, WIN_CAL_CTRL_BASE, WIN_CAL_CTRL_SIZE)
+        || in_window(addr, WIN_BG_BASE, WIN_BG_SIZE)
+        || in_window(addr, WIN_STAT_PORT_BASE, WIN_STAT_PORT_SIZE)
+        || in_window(addr, WIN_TS_BASE, WIN_TS_SIZE)
+        || in_window(addr, WIN_STRM_CTRL_BASE, WIN_STRM_CTRL_SIZE)
+        || in_window(addr, WIN_LAYOUT_BASE, WIN_LAYOUT_SIZE)
+        || in_window(addr, WIN_MODDEF_BASE, WIN_MODDEF_SIZE)
+        || in_window(addr, WIN_TMPL_BASE, WIN_TMPL_SIZE)
+        || in_window(addr, WIN_DESC_BASE, WIN_DESC_SIZE)
+        || in_window(addr, WIN_CAL_BANK_BASE, WIN_CAL_BANK_SIZE)
+        || in_window(addr, WIN_STAT_STRM_BASE, WIN_STAT_STRM_SIZE)
+        || in_window(addr, WIN_LIST_BASE, WIN_LIST_SIZE);
+  endfunction
+
+  function automatic logic [31:0] model_value(logic [21:0] addr);
+    if (model.exists(addr)) begin
+      return model[addr];
+    end
+    return in_window(addr, WIN_GLOBAL_BASE, WIN_GLOBAL_SIZE) ? 32'd0 : fresh_value(addr);
+  endfunction
+
+  // expected outcome, from the register map and the model
+  function automatic void classify(int id);
+    transfer_t t;
+    t = tr[id];
+    t.exp_data = '0;
+    t.bus = 0;
+    if (t.addr[1:0] != 2'b00 || (t.write && t.strb != 4'hF)) begin
+      t.exp_resp = SLVERR;
+    end else if (in_window(t.addr, WIN_GLOBAL_BASE, WIN_GLOBAL_SIZE)) begin
+      case (32'(t.addr))
+        G_SCRATCH, G_IRQ_ENABLE: begin
+          t.exp_resp = OKAY;
+          if (t.write) begin
+            model[t.addr] = (32'(t.addr) == G_IRQ_ENABLE) ? (t.data & 32'hFFF) : t.data;
+          end else begin
+            t.exp_data = model_value(t.addr);
+          end
+        end
+        G_ID: begin
+          t.exp_resp = t.write ? SLVERR : OKAY;
+          t.exp_data = t.write ? 32'd0 : ID_VALUE;
+        end
+        G_VERSION: begin
+          t.exp_resp = t.write ? SLVERR : OKAY;
+          t.exp_data = t.write ? 32'd0 : VERSION_VALUE;
+        end
+        G_CFG_SIZE: begin
+          t.exp_resp = t.write ? SLVERR : OKAY;
+          t.exp_data = t.write ? 32'd0 : {CFG.entries[15:0], CFG.streams[15:0]};
+        end
+        G_CFG_PORTS: begin
+          t.exp_resp = t.write ? SLVERR : OKAY;
+          t.exp_data = t.write ? 32'd0 : {CFG.ports[7:0], CFG.be_slots[7:0], CFG.templates[15:0]};
+        end
+        default: t.exp_resp = SLVERR;
+      endcase
+    end else if (unit_window(t.addr)) begin
+      t.bus = 1;
+      if (t.addr == SILENT_ADDR || t.addr == TARGET_ERROR_ADDR) begin
+        t.exp_resp = SLVERR;
+      end else begin
+        t.exp_resp = OKAY;
+        if (t.write) begin
+          model[t.addr] = t.data;
+        end else begin
+          t.exp_data = model_value(t.addr);
+        end
+      end
+    end else begin
+      t.exp_resp = SLVERR;
+    end
+    tr[id] = t;
+  endfunction
+
+  function automatic int start(bit write, logic [21:0] addr, logic [31:0] data, logic [3:0] strb);
+    int id;
+    id = next_id++;
+    tr[id] = '{write: write, addr: addr, data: data, strb: strb, default: '0};
+    classify(id);
+    in_flight++;
+    if (write) begin
+      aw_queue.push_back(id);
+      w_queue.push_back(id);
+      b_expect.push_back(id);
+      out_writes[addr] = out_writes.exists(addr) ? out_writes[addr] + 1 : 1;
+    end else begin
+      ar_queue.push_back(id);
+      r_expect.push_back(id);
+      out_reads[addr] = out_reads.exists(addr) ? out_reads[addr] + 1 : 1;
+    end
+    return id;
+  endfunction
+
+  function automatic void finish_transfer(int id, logic [1:0] resp, logic [31:0] rdata);
+    transfer_t t;
+    bit ok;
+    t = tr[id];
+    t.done = 1;
+    t.resp = resp;
+    t.rdata = rdata;
+    tr[id] = t;
+    in_flight--;
+    if (t.write) begin
+      out_writes[t.addr]--;
+    end else begin
+      out_reads[t.addr]--;
+    end
+    ok = (resp == t.exp_resp) && (t.write || rdata == t.exp_data);
+    if (t.either && !ok) begin
+      ok = (resp == SLVERR && (t.write || rdata == 0))
+          || (!t.write && resp == OKAY && rdata == fresh_value(t.addr));
+    end
+    if (!ok && !t.directed) begin
+      $error("%s %06h: resp %0d data %08h, expected resp %0d data %08h%s",
+             t.write ? "write" : "read", t.addr, resp, rdata, t.exp_resp, t.exp_data,
+             t.either ? " (or SLVERR)" : "");
+      errors++;
+    end
+    if (!t.either && t.bus) begin
+      expected_bus++;
+    end
+  endfunction
+
+  // write address and data channels, independent of each other
+  always @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      s_axi_awvalid <= 1'b0;
+    end else begin
+      bit busy;
+      busy = s_axi_awvalid;
+      if (s_axi_awvalid && s_axi_awready) begin
+        void'(aw_queue.pop_front());
+        busy = 0;
+        aw_gap = $urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0;
+      end
+      if (!busy) begin
+        if (aw_gap > 0) begin
+          aw_gap--;
+          s_axi_awvalid <= 1'b0;
+        end else if (aw_queue.size() > 0) begin
+          s_axi_awvalid <= 1'b1;
+          s_axi_awaddr <= tr[aw_queue[0]].addr;
+        end else begin
+          s_axi_awvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      s_axi_wvalid <= 1'b0;
+    end else begin
+      bit busy;
+      busy = s_axi_wvalid;
+      if (s_axi_wvalid && s_axi_wready) begin
+        void'(w_queue.pop_front());
+        busy = 0;
+        w_gap = $urandom_range(0, 3) == 0 ? $urandom_range(1, 8) : 0;
+      end
+      if (!busy) begin
+        if (w_gap > 0) begin
+          w_gap--;
+          s_axi_wvalid <= 1'b0;
+        end else if (w_queue.size() > 0) begin
+          s_axi_wvalid <= 1'b1;
+          s_axi_wdata <= tr[w_queue[0]].data;
+          s_axi_wstrb <= tr[w_queue[0]].strb;
+        end else begin
+          s_axi_wvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      s_axi_arvalid <= 1'b0;
+    end else begin
+      bit busy;
+      busy = s_axi_arvalid;
+      if (s_axi_arvalid && s_axi_arready) begin
+        void'(ar_queue.pop_front());
+        busy = 0;
+        ar_gap = $urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0;
+      end
+      if (!busy) begin
+        if (ar_gap > 0) begin
+          ar_gap--;
+          s_axi_arvalid <= 1'b0;
+        end else if (ar_queue.size() > 0) begin
+          s_axi_arvalid <= 1'b1;
+          s_axi_araddr <= tr[ar_queue[0]].addr;
+        end else begin
+          s_axi_arvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // responses
+  always @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      s_axi_bready <= 1'b0;
+      s_axi_rready <= 1'b0;
+    end else begin
+      if (s_axi_bvalid && s_axi_bready) begin
+        if (b_expect.size() == 0) begin
+          $error("write response with no write outstanding");
+          errors++;
+        end else begin
+          finish_transfer(b_expect.pop_front(), s_axi_bresp, '0);
+        end
+      end
+      if (s_axi_rvalid && s_axi_rready) begin
+        if (r_expect.size() == 0) begin
+          $error("read response with no read outstanding");
+          errors++;
+        end else begin
+          finish_transfer(r_expect.pop_front(), s_axi_rresp, s_axi_rdata);
+        end
+      end
+      s_axi_bready <= $urandom_range(0, backpressure) != 0;
+      s_axi_rready <= $urandom_range(0, backpressure) != 0;
+    end
+  end
+
+  // the slave holds at most eight accesses taken and not yet answered
+  longint aw_taken = 0;
+  longint w_taken = 0;
+  longint ar_taken = 0;
+  longint answered = 0;
+  longint most_taken = 0;
+
+  always @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      aw_taken = 0;
+      w_taken = 0;
+      ar_taken = 0;
+      answered = 0;
+    end else begin
+      longint taken;
+      aw_taken += s_axi_awvalid && s_axi_awready;
+      w_taken += s_axi_wvalid && s_axi_wready;
+      ar_taken += s_axi_arvalid && s_axi_arready;
+      answered += (s_axi_bvalid && s_axi_bready) + (s_axi_rvalid && s_axi_rready);
+      taken = (aw_taken < w_taken ? aw_taken : w_taken) + ar_taken - answered;
+      if (taken > most_taken) begin
+        most_taken = taken;
+      end
+      if (taken > 8) begin
+        $error("%0d accesses taken and not answered", taken);
+        errors++;
+      end
+    end
+  end
+
+  // register targets with random latency; target 1 holds the large windows
+  int bus_requests = 0;
+  logic [31:0] target_memory[logic [21:0]];
+
+  for (genvar t = 0; t < NUM_TARGETS; t++) begin : g_target
+    int countdown;
+    bit busy;
+    stg_reg_req_t held;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reg_rsp_in[t] <= '0;
+        busy = 0;
+        if (t == 0) begin
+          target_memory.delete();
+        end
+      end else begin
+        reg_rsp_in[t] <= '0;
+        if (reg_req.valid && ((reg_req.addr >= 22'h01_0000) == (t == 1))) begin
+          if (busy) begin
+            $error("target %0d got a request while one is open", t);
+            errors++;
+          end
+          bus_requests++;
+          held = reg_req;
+          busy = held.addr != SILENT_ADDR;
+          countdown = $urandom_range(0, 7) == 0 ? $urandom_range(20, 120) : $urandom_range(0, 12);
+        end else if (busy) begin
+          if (countdown == 0) begin
+            busy = 0;
+            reg_rsp_in[t].valid <= 1'b1;
+            if (held.addr == TARGET_ERROR_ADDR) begin
+              reg_rsp_in[t].error <= 1'b1;
+            end else if (held.write) begin
+              target_memory[held.addr] = held.wdata;
+            end else begin
+              reg_rsp_in[t].rdata <= target_memory.exists(held.addr) ? target_memory[held.addr]
+                  : fresh_value(held.addr);
+            end
+          end else begin
+            countdown--;
+          end
+        end
+      end
+    end
+  end
+
+  // time source: runs at 3 ns a word or is held still
+  bit time_run = 1;
+  bit time_load = 0;
+  stg_time_t time_load_value;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tl <= '0;
+      tl_next <= '{sec: 0, ns: 3};
+    end else begin
+      tl <= tl_next;
+      if (time_load) begin
+        tl_next <= time_load_value;
+      end else if (time_run) begin
+        tl_next <= time_add_ns(tl_next, 3);
+      end
+    end
+  end
+
+  // commit and interrupt monitors
+  int strm_commits_seen = 0;
+  stg_time_t strm_commit_last;
+  int cal_commits_seen[P];
+  stg_time_t cal_commit_last[P];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (strm_commit.valid) begin
+        strm_commits_seen++;
+        strm_commit_last = strm_commit.change;
+      end
+      for (int p = 0; p < P; p++) begin
+        if (cal_commit[p].valid) begin
+          cal_commits_seen[p]++;
+          cal_commit_last[p] = cal_commit[p].change;
+        end
+      end
+    end
+  end
+
+  task automatic host_cycles(int n);
+    repeat (n) @(posedge clk_host);
+    #1;
+  endtask
+
+  task automatic wait_idle();
+    int guard = 0;
+    while (in_flight != 0 && guard < 20_000) begin
+      host_cycles(1);
+      guard++;
+    end
+    if (in_flight != 0) begin
+      $error("%0d transfers never completed", in_flight);
+      errors++;
+    end
+  endtask
+
+  task automatic axi_write(logic [21:0] addr, logic [31:0] data, output logic [1:0] resp);
+    int id;
+    id = start(1, addr, data, 4'hF);
+    tr[id].directed = 1;
+    while (!tr[id].done) host_cycles(1);
+    resp = tr[id].resp;
+  endtask
+
+  task automatic axi_read(logic [21:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    int id;
+    id = start(0, addr, 0, 4'hF);
+    tr[id].directed = 1;
+    while (!tr[id].done) host_cycles(1);
+    data = tr[id].rdata;
+    resp = tr[id].resp;
+  endtask
+
+  task automatic read_check(logic [21:0] addr, logic [31:0] expected, string what);
+    logic [31:0] data;
+    logic [1:0] resp;
+    axi_read(addr, data, resp);
+    if (resp != OKAY || data !== expected) begin
+      $error("%s: read %06h gave %08h resp %0d, expected %08h", what, addr, data, resp, expected);
+      errors++;
+    end
+  endtask
+
+  // random traffic over a pool of addresses
+  logic [21:0] pool[$];
+  logic [21:0] quiet_pool[$];
+
+  task automatic random_traffic(int count, bit quiet);
+    for (int i = 0; i < count; i++) begin
+      logic [21:0] addr;
+      bit write;
+      logic [3:0] strb;
+      int tries = 0;
+      while (in_flight >= MAX_IN_FLIGHT) host_cycles(1);
+      do begin
+        addr = quiet ? quiet_pool[$urandom_range(0, quiet_pool.size() - 1)]
+            : pool[$urandom_range(0, pool.size() - 1)];
+        write = $urandom_range(0, 1);
+        tries++;
+      end while (((write && out_reads.exists(addr) && out_reads[addr] > 0)
+          || (!write && out_writes.exists(addr) && out_writes[addr] > 0)) && tries < 50);
+      if (tries >= 50) begin
+        host_cycles(1);
+        continue;
+      end
+      strb = (!quiet && $urandom_range(0, 15) == 0) ? 4'($urandom_range(0, 14)) : 4'hF;
+      void'(start(write, addr, $urandom, strb));
+      if ($urandom_range(0, 2) == 0) begin
+        host_cycles($urandom_range(1, 4));
+      end
+    end
+  endtask
+
+  // model follows the targets and clears the globals after a reset
+  task automatic resync_model(bit core_reset);
+    model.delete();
+    foreach (target_memory[addr]) begin
+      model[addr] = target_memory[addr];
+    end
+    if (!core_reset) begin
+      model[G_SCRATCH] = u_dut.u_core.scratch;
+      model[G_IRQ_ENABLE] = 32'(u_dut.u_core.irq_enable);
+    end
+  endtask
+
+  task automatic abandon_host_side();
+    foreach (tr[id]) begin
+      if (!tr[id].done) begin
+        tr[id].done = 1;
+        tr[id].aborted = 1;
+      end
+    end
+    aw_queue.delete();
+    w_queue.delete();
+    ar_queue.delete();
+    b_expect.delete();
+    r_expect.delete();
+    out_writes.delete();
+    out_reads.delete();
+    in_flight = 0;
+  endtask
+
+  task automatic mark_outstanding_either();
+    foreach (tr[id]) begin
+      if (!tr[id].done) begin
+        tr[id].either = 1;
+      end
+    end
+  endtask
+
+  // a write and a read presented in the first host cycle after a reset ends
+  task automatic first_cycle_access(output int write_id, output int read_id);
+    logic [21:0] addr;
+    // an address that random traffic never uses, so its order against that traffic is free
+    addr = WIN_PTC_BASE + 22'h080 + 22'(4 * $urandom_range(0, 7));
+    write_id = start(1, addr, $urandom, 4'hF);
+    read_id = start(0, WIN_CAL_CTRL_BASE + 22'h010, 0, 4'hF);
+    s_axi_awvalid = 1'b1;
+    s_axi_awaddr = tr[write_id].addr;
+    s_axi_wvalid = 1'b1;
+    s_axi_wdata = tr[write_id].data;
+    s_axi_wstrb = 4'hF;
+    s_axi_arvalid = 1'b1;
+    s_axi_araddr = tr[read_id].addr;
+  endtask
+
+  task automatic check_first_cycle(int write_id, int read_id, string what);
+    while (!tr[write_id].done || !tr[read_id].done) host_cycles(1);
+    if (tr[write_id].resp != OKAY || tr[read_id].resp != OKAY) begin
+      $error("%s: first-cycle access failed (write %0d, read %0d)", what, tr[write_id].resp,
+             tr[read_id].resp);
+      errors++;
+    end
+  endtask
+
+  task automatic host_reset_test(int hold);
+    int write_id;
+    int read_id;
+    fork
+      random_traffic(40, 1);
+    join_none
+    host_cycles($urandom_range(5, 60));
+    #($urandom_range(1, 900));
+    rst_host_n = 1'b0;
+    disable fork;
+    abandon_host_side();
+    host_cycles(hold);
+    // the core must keep every bus request whole while the host is down
+    @(posedge clk_host);
+    #1;
+    first_cycle_access(write_id, read_id);
+    rst_host_n = 1'b1;
+    check_first_cycle(write_id, read_id, "host reset");
+    wait_idle();
+    repeat (400) @(posedge clk);
+    resync_model(0);
+  endtask
+
+  int core_resets_with_traffic = 0;
+
+  task automatic core_reset_test(int hold_core_cycles);
+    int write_id;
+    int read_id;
+    bit ready_seen;
+    fork
+      random_traffic(40, 1);
+    join_none
+    host_cycles($urandom_range(5, 60));
+    disable fork;
+
+    // every transfer taken by the slave, most of them still unanswered
+    while (aw_queue.size() != 0 || w_queue.size() != 0 || ar_queue.size() != 0) host_cycles(1);
+    @(posedge clk);
+    #($urandom_range(1, 200));
+    rst_n = 1'b0;
+    if (in_flight > 0) begin
+      core_resets_with_traffic++;
+    end
+    mark_outstanding_either();
+
+    // no transfer is taken while the core is held in reset
+    ready_seen = 0;
+    for (int c = 0; c < hold_core_cycles; c++) begin
+      @(posedge clk);
+      if (c > 24 && (s_axi_awready || s_axi_wready || s_axi_arready)) begin
+        ready_seen = 1;
+      end
+    end
+    if (ready_seen) begin
+      $error("ready raised while the core was in reset");
+      errors++;
+    end
+
+    // release with an access waiting in the first cycle
+    #1;
+    first_cycle_access(write_id, read_id);
+    rst_n = 1'b1;
+    check_first_cycle(write_id, read_id, "core reset");
+    wait_idle();
+    resync_model(1);
+  endtask
+
+  // commit engine: change time against tl + lookahead with the clock held
+  task automatic hold_time(stg_time_t value);
+    @(negedge clk);
+    time_run = 0;
+    time_load = 1;
+    time_load_value = value;
+    @(negedge clk);
+    time_load = 0;
+    @(negedge clk);
+  endtask
+
+  task automatic write_ok(logic [21:0] addr, logic [31:0] data);
+    logic [1:0] resp;
+    axi_write(addr, data, resp);
+    if (resp != OKAY) begin
+      $error("write %06h of %08h answered %0d", addr, data, resp);
+      errors++;
+    end
+  endtask
+
+  task automatic write_time(logic [21:0] base, stg_time_t value);
+    write_ok(base + 22'(G_STRM_CHANGE_SEC_HI - G_STRM_CHANGE_SEC_HI), 32'(value.sec[47:32]));
+    write_ok(base + 22'(G_STRM_CHANGE_SEC_LO - G_STRM_CHANGE_SEC_HI), value.sec[31:0]);
+    write_ok(base + 22'(G_STRM_CHANGE_NS - G_STRM_CHANGE_SEC_HI), value.ns);
+  endtask
+
+  function automatic logic [31:0] status_word(logic [1:0] state, logic [2:0] reason, bit pending);
+    return (32'(pending) << 8) | (32'(reason) << 4) | 32'(state);
+  endfunction
+
+  task automatic strm_commit_case(stg_time_t change, logic [1:0] state, logic [2:0] reason,
+                                  bit pending_after, string what);
+    int seen_before;
+    seen_before = strm_commits_seen;
+    write_time(22'(G_STRM_CHANGE_SEC_HI), change);
+    write_ok(22'(G_STRM_COMMIT), 1);
+    host_cycles(2);
+    read_check(22'(G_STRM_STATUS), status_word(state, reason, pending_after), what);
+    if (state == CS_PENDING) begin
+      if (strm_commits_seen != seen_before + 1 || strm_commit_last != change) begin
+        $error("%s: stream commit pulse missing or with the wrong time", what);
+        errors++;
+      end
+    end else if (strm_commits_seen != seen_before) begin
+      $error("%s: refused stream commit still pulsed", what);
+      errors++;
+    end
+    if (strm_pending != pending_after) begin
+      $error("%s: strm_pending %0d", what, strm_pending);
+      errors++;
+    end
+  endtask
+
+  task automatic cal_commit_case(int port, stg_time_t change, logic [1:0] state, logic [2:0] reason,
+                                 bit pending_after, string what);
+    int seen_before;
+    logic [21:0] base;
+    base = 22'(G_CAL_COMMIT_BASE + port * G_CAL_COMMIT_STRIDE);
+    seen_before = cal_commits_seen[port];
+    write_ok(base + 22'(G_CAL_CHANGE_SEC_HI), 32'(change.sec[47:32]));
+    write_ok(base + 22'(G_CAL_CHANGE_SEC_LO), change.sec[31:0]);
+    write_ok(base + 22'(G_CAL_CHANGE_NS), change.ns);
+    write_ok(base + 22'(G_CAL_COMMIT), 1);
+    host_cycles(2);
+    read_check(base + 22'(G_CAL_STATUS), status_word(state, reason, pending_after), what);
+    if (state == CS_PENDING) begin
+      if (cal_commits_seen[port] != seen_before + 1 || cal_commit_last[port] != change) begin
+        $error("%s: calendar commit pulse missing or with the wrong time", what);
+        errors++;
+      end
+    end else if (cal_commits_seen[port] != seen_before) begin
+      $error("%s: refused calendar commit still pulsed", what);
+      errors++;
+    end
+    if (cal_pending[port] != pending_after) begin
+      $error("%s: cal_pending %0d", what, cal_pending[port]);
+      errors++;
+    end
+  endtask
+
+  task automatic pulse_strm_done();
+    @(negedge clk);
+    strm_commit_done = 1'b1;
+    @(negedge clk);
+    strm_commit_done = 1'b0;
+    host_cycles(2);
+  endtask
+
+  task automatic pulse_cal_done(int port);
+    @(negedge clk);
+    cal_commit_done[port] = 1'b1;
+    @(negedge clk);
+    cal_commit_done = '0;
+    host_cycles(2);
+  endtask
+
+  task automatic irq_expect(logic [11:0] status, bit line, string what);
+    host_cycles(3);
+    read_check(22'(G_IRQ_STATUS), 32'(status), what);
+    if (irq != line) begin
+      $error("%s: irq %0d, expected %0d", what, irq, line);
+      errors++;
+    end
+  endtask
+
+  task automatic commit_tests();
+    stg_time_t now;
+    stg_time_t floor;
+    stg_time_t below;
+    stg_time_t above;
+    stg_time_t past;
+    logic [1:0] resp;
+    logic [11:0] irq_status;
+
+    // held at 999,998,000 ns so the floor carries into the next second
+    now = '{sec: 48'h0000_0001_0002, ns: 999_998_000};
+    hold_time(now);
+    floor = time_add_ns(now, CFG.lookahead_ns);
+    below = time_sub_ns(floor, 1);
+    above = time_add_ns(floor, 1);
+    past = time_sub_ns(now, 500_000_000);
+    write_ok(22'(G_IRQ_STATUS), 32'hFFF);
+    write_ok(22'(G_IRQ_ENABLE), 32'hFFF);
+
+    strm_commit_case(below, CS_REFUSED, CR_TIME, 0, "stream one ns inside the lookahead");
+    strm_commit_case(past, CS_REFUSED, CR_TIME, 0, "stream change time past");
+    irq_status = 12'(1 << IRQ_STRM_REFUSED);
+    irq_expect(irq_status, 1, "stream refused interrupt");
+    strm_commit_case(floor, CS_PENDING, CR_NONE, 1, "stream exactly at tl + lookahead");
+    strm_commit_case(above, CS_REFUSED, CR_BUSY, 1, "stream commit while pending");
+    strm_commit_case(past, CS_REFUSED, CR_BUSY, 1, "busy ranks above a past time");
+    pulse_strm_done();
+    read_check(22'(G_STRM_STATUS), status_word(CS_DONE, CR_NONE, 0), "stream done");
+    irq_status |= 12'(1 << IRQ_STRM_DONE);
+    irq_expect(irq_status, 1, "stream done interrupt");
+    strm_commit_case(above, CS_PENDING, CR_NONE, 1, "stream one ns above the floor");
+    pulse_strm_done();
+
+    for (int p = 0; p < P; p++) begin
+      cal_admin_ok = '1;
+      cal_commit_case(p, below, CS_REFUSED, CR_TIME, 0, "calendar inside the lookahead");
+      cal_admin_ok[p] = 1'b0;
+      cal_commit_case(p, floor, CS_REFUSED, CR_PARAM, 0, "calendar parameters out of range");
+      cal_commit_case(p, past, CS_REFUSED, CR_TIME, 0, "time ranks above parameters");
+      cal_admin_ok[p] = 1'b1;
+      cal_commit_case(p, floor, CS_PENDING, CR_NONE, 1, "calendar exactly at the floor");
+      cal_admin_ok[p] = 1'b0;
+      cal_commit_case(p, above, CS_REFUSED, CR_BUSY, 1, "calendar commit while pending");
+      cal_admin_ok[p] = 1'b1;
+      pulse_cal_done(p);
+      read_check(22'(G_CAL_COMMIT_BASE + p * G_CAL_COMMIT_STRIDE + G_CAL_STATUS),
+                 status_word(CS_DONE, CR_NONE, 0), "calendar done");
+      cal_commit_case(p, above, CS_PENDING, CR_NONE, 1, "calendar one ns above the floor");
+      pulse_cal_done(p);
+      irq_status |= 12'((1 << (IRQ_CAL_DONE + p)) | (1 << (IRQ_CAL_REFUSED + p)));
+    end
+    irq_expect(irq_status, 1, "calendar interrupts");
+
+    // interrupt enable, write one to clear, and the timestamp level
+    write_ok(22'(G_IRQ_ENABLE), 32'(1 << IRQ_TS));
+    irq_expect(irq_status, 0, "disabled interrupts");
+    @(negedge clk);
+    ts_event = 1'b1;
+    irq_expect(irq_status | 12'(1 << IRQ_TS), 1, "timestamp level");
+    write_ok(22'(G_IRQ_STATUS), 32'hFFF);
+    irq_expect(12'(1 << IRQ_TS), 1, "timestamp level survives a clear");
+    @(negedge clk);
+    ts_event = 1'b0;
+    irq_expect(12'd0, 0, "all clear");
+    write_ok(22'(G_IRQ_ENABLE), 32'hFFF);
+
+    // unmapped and read-only global words
+    axi_write(22'(G_CAL_COMMIT_BASE + P * G_CAL_COMMIT_STRIDE), 0, resp);
+    if (resp != SLVERR) begin
+      $error("calendar commit of a port past the configuration accepted");
+      errors++;
+    end
+    axi_write(22'(G_STRM_STATUS), 0, resp);
+    if (resp != SLVERR) begin
+      $error("write to a status register accepted");
+      errors++;
+    end
+    axi_write(22'(G_STRM_CHANGE_NS), 1_000_000_000, resp);
+    if (resp != SLVERR) begin
+      $error("change time of 10^9 ns accepted");
+      errors++;
+    end
+    if (cal_commits_seen.sum() != 2 * P || strm_commits_seen != 2) begin
+      $error("commit pulses: %0d calendar, %0d stream", cal_commits_seen.sum(), strm_commits_seen);
+      errors++;
+    end
+    time_run = 1;
+  endtask
+
+  initial begin
+    longint bus_start;
+    // resets fall after time zero so a random start state still sees the edge
+    rst_host_n = 1'b1;
+    rst_n = 1'b1;
+    #1;
+    rst_host_n = 1'b0;
+    rst_n = 1'b0;
+    s_axi_awvalid = 1'b0;
+    s_axi_wvalid = 1'b0;
+    s_axi_arvalid = 1'b0;
+    s_axi_awaddr = '0;
+    s_axi_araddr = '0;
+    s_axi_wdata = '0;
+    s_axi_wstrb = '0;
+    s_axi_bready = 1'b0;
+    s_axi_rready = 1'b0;
+    cal_commit_done = '0;
+    cal_admin_ok = '1;
+    strm_commit_done = 1'b0;
+    ts_event = 1'b0;
+    for (int p = 0; p < P; p++) begin
+      cal_commits_seen[p] = 0;
+    end
+
+    pool = '{WIN_PTC_BASE + 22'h10, WIN_PTC_BASE + 22'h14, WIN_CAL_CTRL_BASE + 22'h44,
+             WIN_BG_BASE + 22'h3F8, TARGET_ERROR_ADDR, WIN_STAT_PORT_BASE + 22'h100,
+             WIN_TS_BASE + 22'h08, WIN_STRM_CTRL_BASE + 22'h0C, WIN_LAYOUT_BASE + 22'h40,
+             WIN_MODDEF_BASE + 22'h80, WIN_TMPL_BASE + 22'hFF00, WIN_DESC_BASE + 22'h100,
+             WIN_CAL_BANK_BASE + 22'h3_FFF8, WIN_STAT_STRM_BASE + 22'h3_FFC0, SILENT_ADDR,
+             22'(G_SCRATCH), 22'(G_IRQ_ENABLE), 22'(G_ID), 22'(G_CFG_SIZE), 22'(G_CFG_PORTS),
+             22'h0FC, 22'h00_7000, 22'h00_2400, 22'h20_0000, 22'h3F_FFFC, WIN_PTC_BASE + 22'h2};
+    quiet_pool = '{WIN_PTC_BASE + 22'h10, WIN_CAL_CTRL_BASE + 22'h44, WIN_BG_BASE + 22'h3F8,
+                   WIN_TS_BASE + 22'h08, WIN_LAYOUT_BASE + 22'h40, WIN_DESC_BASE + 22'h100,
+                   WIN_STAT_STRM_BASE + 22'h3_FFC0, WIN_PTC_BASE + 22'h44};
+
+    #2000;
+    rst_n = 1'b1;
+    #3000;
+    rst_host_n = 1'b1;
+    host_cycles(4);
+
+    // random traffic with every error case
+    bus_start = bus_requests;
+    expected_bus = 0;
+    random_traffic(600, 0);
+    wait_idle();
+    repeat (20) @(posedge clk);
+    if (bus_requests - bus_start != expected_bus) begin
+      $error("%0d register bus requests, expected %0d", bus_requests - bus_start, expected_bus);
+      errors++;
+    end
+
+    // back to back without gaps or backpressure
+    backpressure = 1000;
+    random_traffic(300, 1);
+    wait_idle();
+    backpressure = 3;
+
+    commit_tests();
+
+    // each reset alone, in mid-traffic
+    for (int i = 0; i < 4; i++) begin
+      host_reset_test($urandom_range(1, 6));
+      random_traffic(60, 0);
+      wait_idle();
+      core_reset_test(i == 0 ? 1 : $urandom_range(2, 100));
+      random_traffic(60, 0);
+      wait_idle();
+    end
+
+    // core resets shorter than a host cycle
+    for (int i = 0; i < 8; i++) begin
+      core_reset_test($urandom_range(1, 3));
+    end
+
+    bus_start = bus_requests;
+    expected_bus = 0;
+    random_traffic(200, 0);
+    wait_idle();
+    repeat (20) @(posedge clk);
+    if (bus_requests - bus_start != expected_bus) begin
+      $error("%0d register bus requests after the resets, expected %0d",
+             bus_requests - bus_start, expected_bus);
+      errors++;
+    end
+
+    if (core_resets_with_traffic == 0) begin
+      $error("no core reset met a transfer in flight");
+      errors++;
+    end
+    if (most_taken != 8) begin
+      $error("at most %0d accesses were outstanding, the limit of 8 was never reached", most_taken);
+      errors++;
+    end
+    $display("host: %0d transfers, %0d register bus requests, %0d core resets in traffic",
+             next_id, bus_requests, core_resets_with_traffic);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
