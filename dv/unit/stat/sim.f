@@ -1,0 +1,3 @@
+-f rtl/stg_common.f
+-f rtl/stat/stat.f
+dv/unit/stat/tb.sv

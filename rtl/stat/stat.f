@@ -1,0 +1,3 @@
+rtl/stat/stg_stat_strm.sv
+rtl/stat/stg_stat_ts.sv
+rtl/stat/stg_stat.sv
