@@ -1,0 +1,2 @@
+rtl/stage/stg_stage_buf.sv
+rtl/stage/stg_stage.sv
