@@ -1,0 +1,3 @@
+-f rtl/stg_common.f
+-f rtl/mac/mac.f
+dv/unit/mac/tb.sv

@@ -1,0 +1,1 @@
+rtl/mac/stg_mac.sv
