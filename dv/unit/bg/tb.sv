@@ -1,0 +1,597 @@
+module tb;
+
+  import stg_pkg::*;
+  import stg_regmap_pkg::*;
+
+  localparam stg_cfg_t CFG = '{
+      ports: 2,
+      streams: 2048,
+      entries: 1024,
+      templates: 512,
+      stage_bytes: 16384,
+      be_slots: 8,
+      ts_depth: 512,
+      lookahead_ns: 4000
+  };
+  localparam int unsigned P = CFG.ports;
+  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam longint PS_PER_CYCLE = 2560;
+  localparam longint START_NS = 64'd41_999_000_000;
+  localparam int unsigned RATE_CYCLES = 200_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  stg_reg_req_t reg_req = '0;
+  stg_reg_rsp_t reg_rsp;
+  stg_time_t tl;
+  logic [P-1:0] be_req_valid;
+  stg_be_req_t [P-1:0] be_req;
+  logic [P-1:0] be_req_ready = '0;
+  logic [P-1:0] be_done_valid = '0;
+  stg_be_done_t [P-1:0] be_done = '0;
+  stg_next_t [P-1:0] stage_next = '0;
+  stg_next_t [P-1:0] lane_next = '0;
+  stg_next_t [P-1:0] strm_next = '0;
+  stg_next_t [P-1:0] cal_next = '0;
+  logic [P-1:0] be_head_valid = '0;
+  logic [P-1:0][LEN_W-1:0] be_head_len = '0;
+  logic [P-1:0][SLOT_W-1:0] be_head_slot = '0;
+  logic [P-1:0] mac_start_ok;
+  logic [P-1:0] be_grant;
+
+  stg_bg #(
+    .CFG(CFG)
+  ) dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_req(reg_req),
+    .reg_rsp(reg_rsp),
+    .tl(tl),
+    .be_req_valid(be_req_valid),
+    .be_req(be_req),
+    .be_req_ready(be_req_ready),
+    .be_done_valid(be_done_valid),
+    .be_done(be_done),
+    .stage_next(stage_next),
+    .lane_next(lane_next),
+    .strm_next(strm_next),
+    .cal_next(cal_next),
+    .be_head_valid(be_head_valid),
+    .be_head_len(be_head_len),
+    .be_head_slot(be_head_slot),
+    .mac_start_ok(mac_start_ok),
+    .be_grant(be_grant)
+  );
+
+  // port 0 drives a real mac, so the guard band is judged on the wire it protects
+  logic launch_valid = 1'b0;
+  stg_launch_t launch = '0;
+  logic word_valid = 1'b0;
+  logic [WIRE_W-1:0] word = '0;
+  logic [WIRE_W-1:0] gmii_txd;
+  logic [7:0] gmii_txc;
+  logic launch_evt_valid;
+  stg_launch_evt_t launch_evt;
+
+  stg_mac #(
+    .CFG(CFG),
+    .PORT(0)
+  ) u_mac (
+    .clk(clk),
+    .rst_n(rst_n),
+    .launch_valid(launch_valid),
+    .launch(launch),
+    .word_valid(word_valid),
+    .word(word),
+    .start_ok(mac_start_ok[0]),
+    .gmii_txd(gmii_txd),
+    .gmii_txc(gmii_txc),
+    .launch_evt_valid(launch_evt_valid),
+    .launch_evt(launch_evt)
+  );
+
+  assign mac_start_ok[1] = 1'b0;
+
+  always #2 clk = ~clk;
+  initial #1 rst_n = 1'b0;
+
+  int cycle = 0;
+  int errors = 0;
+
+  function automatic longint ns_at(int n);
+    return START_NS + (longint'(n) * PS_PER_CYCLE) / 1000;
+  endfunction
+
+  function automatic stg_time_t to_time(longint total_ns);
+    stg_time_t t;
+    t.sec = SEC_W'(total_ns / 1_000_000_000);
+    t.ns = NS_W'(total_ns % 1_000_000_000);
+    return t;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    tl <= to_time(ns_at(cycle));
+    if (cycle > WATCHDOG) begin
+      $error("watchdog expired");
+      $finish;
+    end
+  end
+
+  initial tl = to_time(ns_at(0));
+
+  // register access
+  task automatic reg_access(bit write, int unsigned addr, logic [31:0] wdata, bit want_error,
+                            logic [31:0] want_rdata, bit check_rdata);
+    int waited = 0;
+    @(posedge clk);
+    reg_req <= '{valid: 1'b1, write: write, addr: REG_ADDR_W'(addr), wdata: wdata};
+    @(posedge clk);
+    reg_req <= '0;
+    while (!reg_rsp.valid && waited < 20) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!reg_rsp.valid) begin
+      $error("no response at %06x", addr);
+      errors++;
+    end else if (reg_rsp.error != want_error) begin
+      $error("response error %0d at %06x, %0d expected", reg_rsp.error, addr, want_error);
+      errors++;
+    end else if (check_rdata && reg_rsp.rdata != want_rdata) begin
+      $error("read %08x at %06x, %08x expected", reg_rsp.rdata, addr, want_rdata);
+      errors++;
+    end
+  endtask
+
+  function automatic int unsigned slot_addr(int port, int slot, int unsigned word_offset);
+    return WIN_BG_BASE + port * BG_PORT_STRIDE + slot * BG_SLOT_STRIDE + word_offset;
+  endfunction
+
+  task automatic slot_write(int port, int slot, int unsigned word_offset, logic [31:0] value);
+    reg_access(1, slot_addr(port, slot, word_offset), value, 0, 0, 0);
+  endtask
+
+  function automatic logic [31:0] ctrl_word(bit en, bit gap_mode, int stream);
+    logic [31:0] value = '0;
+    value[B_CTRL_EN] = en;
+    value[B_CTRL_GAP_MODE] = gap_mode;
+    value[B_CTRL_STREAM_LSB+:STREAM_W] = STREAM_W'(stream);
+    return value;
+  endfunction
+
+  // port 1: request stage model with random readiness and job latency
+  int done_delay[$];
+  stg_be_done_t done_queue[$];
+  longint bytes_made[CFG.be_slots];
+  int requests_seen[CFG.be_slots];
+  bit count_bytes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      be_done_valid[1] <= 1'b0;
+    end else begin
+      be_done_valid[1] <= 1'b0;
+      if (be_req_valid[1] && be_req_ready[1]) begin
+        automatic stg_be_done_t d;
+        d.slot = be_req[1].slot;
+        d.dropped = ($urandom_range(0, 9) == 0);
+        d.len = LEN_W'(d.slot == 4 ? 64 : $urandom_range(64, 1518));
+        if (be_req[1].stream != STREAM_W'(100 + be_req[1].slot)) begin
+          $error("request for slot %0d names stream %0d", be_req[1].slot, be_req[1].stream);
+          errors++;
+        end
+        done_queue.push_back(d);
+        // slot 4 answers at any phase of the refill interval, so charges meet refills
+        done_delay.push_back(cycle + (d.slot == 4 ? $urandom_range(2, 70) : $urandom_range(2, 20)));
+        requests_seen[d.slot]++;
+      end
+      // jobs finish in any order, one a cycle
+      foreach (done_queue[i]) begin
+        if (done_delay[i] <= cycle) begin
+          automatic stg_be_done_t d = done_queue[i];
+          done_queue.delete(i);
+          done_delay.delete(i);
+          be_done_valid[1] <= 1'b1;
+          be_done[1] <= d;
+          if (count_bytes && !d.dropped) bytes_made[d.slot] += d.len;
+          break;
+        end
+      end
+      be_req_ready[1] <= ($urandom_range(0, 9) < 7);
+    end
+  end
+
+  // port 0: staging model that follows the launch rule, feeding the mac
+  typedef struct {
+    longint sched_ns;
+    int     target;
+    int     len;
+  } tt_frame_t;
+
+  tt_frame_t tt_list[$];
+  int tt_head = 0;
+  int be_len_next = 0;
+  bit be_offer = 0;
+  int be_pause = 0;
+  int be_slot = 0;
+  int words_left = 0;
+  int tt_sent = 0;
+  int tt_late = 0;
+  int be_sent = 0;
+  int be_last = 0;
+  int idle_run = 0;
+  int gap_samples = 0;
+  longint gap_sum = 0;
+  int gap_min_seen = 1 << 30;
+  int gap_max_seen = 0;
+  int gap_low = 0;
+  int gap_high = 0;
+  bit measure_gap = 0;
+  bit fixed_gap = 0;
+  int fixed_samples = 0;
+  int fixed_wrong = 0;
+  logic [31:0] gap_model = 32'h2545_F491;
+  int gap_want = 0;
+  int gap_mismatch = 0;
+
+  // reference draw, written from the rule: three shifts of one 32-bit word
+  function automatic logic [31:0] xorshift(logic [31:0] x);
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    return x;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      launch_valid <= 1'b0;
+      word_valid <= 1'b0;
+    end else begin
+      // values seen now belong to the cycle just decided
+      automatic int decided = cycle - 1;
+      automatic bit tt_due = (tt_head < tt_list.size()) &&
+          (tt_list[tt_head].sched_ns < ns_at(decided + 1));
+      launch_valid <= 1'b0;
+      word_valid <= 1'b0;
+      if (mac_start_ok[0]) idle_run++;
+      if (words_left != 0) begin
+        word_valid <= 1'b1;
+        word <= {$urandom, $urandom};
+        words_left--;
+      end
+      if (tt_due && mac_start_ok[0]) begin
+        launch_valid <= 1'b1;
+        launch <= '0;
+        launch.rec.len <= LEN_W'(tt_list[tt_head].len);
+        launch.rec.seq <= SEQ_W'(tt_head);
+        launch.launch <= to_time(ns_at(decided));
+        if (decided != tt_list[tt_head].target) begin
+          $error("time-triggered frame %0d left in cycle %0d, its word is %0d", tt_head, decided,
+                 tt_list[tt_head].target);
+          errors++;
+          tt_late++;
+        end
+        word_valid <= 1'b1;
+        word <= {$urandom, $urandom};
+        words_left = (tt_list[tt_head].len - 4 + 7) / 8 - 1;
+        tt_head++;
+        tt_sent++;
+        idle_run = 0;
+      end else if (!tt_due && be_head_valid[0] && mac_start_ok[0] && be_grant[0]) begin
+        launch_valid <= 1'b1;
+        launch <= '0;
+        launch.rec.be <= 1'b1;
+        launch.rec.len <= be_head_len[0];
+        launch.rec.slot <= be_head_slot[0];
+        launch.launch <= to_time(ns_at(decided));
+        word_valid <= 1'b1;
+        word <= {$urandom, $urandom};
+        words_left = (int'(be_head_len[0]) - 4 + 7) / 8 - 1;
+        if (fixed_gap) begin
+          fixed_samples++;
+          if (idle_run != 200 / 8 + 1) fixed_wrong++;
+        end
+        if (measure_gap) begin
+          gap_model = xorshift(gap_model);
+          gap_want = 100 + int'((longint'(gap_model) * 301) >> 32);
+          if (idle_run != (gap_want + 7) / 8 + 1) begin
+            if (gap_mismatch == 0) begin
+              $display("gap %0d: %0d idle words, %0d bytes drawn", gap_samples, idle_run, gap_want);
+            end
+            gap_mismatch++;
+          end
+          gap_samples++;
+          gap_sum += 8 * idle_run;
+          if (8 * idle_run < gap_min_seen) gap_min_seen = 8 * idle_run;
+          if (8 * idle_run > gap_max_seen) gap_max_seen = 8 * idle_run;
+        end
+        idle_run = 0;
+        be_sent++;
+        be_last = decided;
+        be_head_valid[0] <= 1'b0;
+        be_pause = 2;
+      end else if (!be_head_valid[0] && be_offer) begin
+        if (be_pause != 0) begin
+          be_pause--;
+        end else begin
+          be_head_valid[0] <= 1'b1;
+          be_head_len[0] <= LEN_W'(be_len_next != 0 ? be_len_next : random_len());
+          be_head_slot[0] <= SLOT_W'(be_slot);
+        end
+      end
+      if (!mac_start_ok[0] && !launch_valid) idle_run = 0;
+      present_next();
+    end
+  end
+
+  // the next frame is reported by the first part of the path that holds it
+  task automatic present_next();
+    int held = tt_list.size() - tt_head;
+    int split[4];
+    stg_next_t entry[4];
+    int index = tt_head;
+    for (int k = 0; k < 4; k++) begin
+      split[k] = (held > 0) ? $urandom_range(0, 2) : 0;
+      if (k == 3) split[k] = held;
+      held -= split[k];
+      entry[k] = '0;
+      if (split[k] > 0) begin
+        entry[k].valid = 1'b1;
+        entry[k].sched = to_time(tt_list[index].sched_ns);
+      end
+      index += split[k];
+    end
+    stage_next[0] <= entry[0];
+    lane_next[0] <= entry[1];
+    strm_next[0] <= entry[2];
+    cal_next[0] <= entry[3];
+  endtask
+
+  function automatic int random_len();
+    int pick = $urandom_range(0, 99);
+    if (pick < 30) return 64;
+    if (pick < 80) return $urandom_range(65, 600);
+    if (pick < 97) return $urandom_range(600, 1518);
+    return $urandom_range(1519, 9600);
+  endfunction
+
+  // a frame at the start of target's word, or anywhere inside it
+  function automatic tt_frame_t tt_at(int target, int len, bit anywhere);
+    tt_frame_t f;
+    longint lo = ns_at(target);
+    longint hi = ns_at(target + 1) - 1;
+    f.target = target;
+    f.len = len;
+    f.sched_ns = anywhere ? lo + $urandom_range(0, int'(hi - lo)) : lo;
+    return f;
+  endfunction
+
+  // a schedule starts only once the wire has gone quiet
+  task automatic wait_wire_idle();
+    be_offer = 0;
+    while (be_head_valid[0] || idle_run < 30) @(posedge clk);
+  endtask
+
+  task automatic wait_tt_done();
+    while (tt_head < tt_list.size()) @(posedge clk);
+    repeat (60) @(posedge clk);
+  endtask
+
+  initial begin
+    int target;
+    int launched_before;
+    int fit_trials;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // registers
+    for (int p = 0; p < P; p++) begin
+      for (int s = 0; s < CFG.be_slots; s++) begin
+        reg_access(1, slot_addr(p, s, B_RATE), 32'(p * 16 + s + 1), 0, 0, 0);
+        reg_access(1, slot_addr(p, s, B_DEPTH), 32'h00AB_0000 + 32'(s), 0, 0, 0);
+        reg_access(1, slot_addr(p, s, B_GAP), {16'(300 + s), 16'(s)}, 0, 0, 0);
+        reg_access(1, slot_addr(p, s, B_CTRL), ctrl_word(0, s[0], 2000 + s), 0, 0, 0);
+      end
+    end
+    for (int p = 0; p < P; p++) begin
+      for (int s = 0; s < CFG.be_slots; s++) begin
+        reg_access(0, slot_addr(p, s, B_RATE), 0, 0, 32'(p * 16 + s + 1), 1);
+        reg_access(0, slot_addr(p, s, B_DEPTH), 0, 0, 32'h00AB_0000 + 32'(s), 1);
+        reg_access(0, slot_addr(p, s, B_GAP), 0, 0, {16'(300 + s), 16'(s)}, 1);
+        reg_access(0, slot_addr(p, s, B_CTRL), 0, 0, ctrl_word(0, s[0], 2000 + s), 1);
+      end
+    end
+    reg_access(0, slot_addr(0, 8, B_CTRL), 0, 1, 0, 0);
+    reg_access(1, slot_addr(1, 15, B_RATE), 5, 1, 0, 0);
+    reg_access(1, slot_addr(2, 0, B_RATE), 5, 1, 0, 0);
+    reg_access(0, slot_addr(3, 7, B_GAP), 0, 1, 0, 0);
+    reg_access(1, slot_addr(0, 0, B_CTRL), ctrl_word(1, 0, 2048), 1, 0, 0);
+    reg_access(0, slot_addr(0, 0, B_CTRL), 0, 0, ctrl_word(0, 0, 2000), 1);
+    reg_access(0, slot_addr(0, 0, 16'h10), 0, 0, ctrl_word(0, 1, 2001), 1);
+    reg_access(1, slot_addr(0, 0, B_RATE), 32'hFFFF_0007, 0, 0, 0);
+    reg_access(0, slot_addr(0, 0, B_RATE), 0, 0, 32'd7, 1);
+    reg_access(1, slot_addr(0, 0, B_DEPTH), 32'hFF12_3456, 0, 0, 0);
+    reg_access(0, slot_addr(0, 0, B_DEPTH), 0, 0, 32'h0012_3456, 1);
+    reg_access(1, slot_addr(0, 0, B_CTRL), 32'hF000_FFFC | ctrl_word(0, 0, 5), 0, 0, 0);
+    reg_access(0, slot_addr(0, 0, B_CTRL), 0, 0, ctrl_word(0, 0, 5), 1);
+
+    // token bucket rates on port 1; slot 4 makes only 64-byte frames, so its count is exact to
+    // within a few frames
+    begin
+      automatic int rate[5] = '{40, 100, 7, 256, 150};
+      automatic int depth[5] = '{2000, 500, 100, 3000, 2000};
+      automatic int frame_max[5] = '{1518, 1518, 1518, 1518, 64};
+      for (int s = 0; s < 5; s++) begin
+        slot_write(1, s, B_RATE, rate[s]);
+        slot_write(1, s, B_DEPTH, depth[s]);
+        slot_write(1, s, B_CTRL, ctrl_word(1, 0, 100 + s));
+      end
+      repeat (20_000) @(posedge clk);
+      count_bytes = 1;
+      repeat (RATE_CYCLES) @(posedge clk);
+      count_bytes = 0;
+      for (int s = 0; s < 5; s++) begin
+        automatic real want = real'(rate[s]) * RATE_CYCLES / BG_RATE_CYCLES;
+        // two requests in flight can each be charged once the bucket is below zero
+        automatic real slack = depth[s] + 2 * frame_max[s] + rate[s];
+        $display("slot %0d: %0d bytes in %0d cycles, %.0f programmed", s, bytes_made[s],
+                 RATE_CYCLES, want);
+        if (bytes_made[s] < want - slack || bytes_made[s] > want + slack) begin
+          $error("slot %0d rate off the programmed rate", s);
+          errors++;
+        end
+      end
+      for (int s = 5; s < CFG.be_slots; s++) begin
+        if (requests_seen[s] != 0) begin
+          $error("disabled slot %0d requested", s);
+          errors++;
+        end
+      end
+      for (int s = 0; s < 5; s++) slot_write(1, s, B_CTRL, ctrl_word(0, 0, 100 + s));
+    end
+
+    // background only, nothing time-triggered ahead: any frame fits
+    be_offer = 1;
+    be_slot = 2;
+    repeat (20_000) @(posedge clk);
+    $display("background alone: %0d frames", be_sent);
+    if (be_sent < 100) begin
+      $error("background frames held back with no time-triggered frame ahead");
+      errors++;
+    end
+
+    // random time-triggered frames with background filling the gaps
+    wait_wire_idle();
+    be_offer = 1;
+    target = cycle + 50;
+    for (int i = 0; i < 1500; i++) begin
+      automatic int len = random_len();
+      target += $urandom_range(0, 3) == 0 ? $urandom_range(2000, 4000) : $urandom_range(0, 300);
+      tt_list.push_back(tt_at(target, len, 1));
+      target += 5 + len / 8;
+    end
+    launched_before = be_sent;
+    wait_tt_done();
+    $display("random schedule: %0d time-triggered, %0d late, %0d background between", tt_sent,
+             tt_late, be_sent - launched_before);
+    if (be_sent - launched_before < 500) begin
+      $error("guard band let too few background frames through");
+      errors++;
+    end
+
+    // 65-byte background frame ahead of a line-rate burst
+    be_len_next = 65;
+    fit_trials = 0;
+    for (int offset = 4; offset < 40; offset++) begin
+      automatic int starts[8] = '{0, 10, 21, 31, 42, 52, 63, 73};
+      wait_wire_idle();
+      launched_before = be_sent;
+      target = cycle + offset;
+      foreach (starts[k]) tt_list.push_back(tt_at(target + starts[k], 64, 0));
+      be_offer = 1;
+      wait (cycle > target);
+      if (be_sent != launched_before) begin
+        fit_trials++;
+        if (fit_trials == 1) begin
+          $display("background frame first sent ahead of a burst %0d words away", offset);
+        end
+      end
+      wait (tt_head == tt_list.size());
+      be_offer = 0;
+      repeat (60) @(posedge clk);
+    end
+    be_len_next = 0;
+    $display("burst trials: background frame sent ahead in %0d of 36", fit_trials);
+    if (fit_trials == 0 || fit_trials == 36) begin
+      $error("burst trials did not cover both outcomes");
+      errors++;
+    end
+
+    // random gap mode on slot 1
+    wait (!be_head_valid[0]);
+    repeat (10) @(posedge clk);
+    slot_write(0, 1, B_GAP, {16'd400, 16'd100});
+    slot_write(0, 1, B_CTRL, ctrl_word(1, 1, 7));
+    be_slot = 1;
+    be_offer = 1;
+    launched_before = be_sent;
+    wait (be_sent > launched_before);
+    gap_model = xorshift(gap_model);
+    measure_gap = 1;
+    repeat (100_000) @(posedge clk);
+    measure_gap = 0;
+
+    // a maximum below the minimum gives the minimum
+    slot_write(0, 1, B_GAP, {16'd50, 16'd200});
+    launched_before = be_sent;
+    wait (be_sent > launched_before + 1);
+    fixed_gap = 1;
+    repeat (5_000) @(posedge clk);
+    fixed_gap = 0;
+    be_offer = 0;
+    $display("inverted gap range: %0d frames, %0d off the minimum", fixed_samples, fixed_wrong);
+    if (fixed_samples < 10 || fixed_wrong != 0) begin
+      $error("inverted gap range did not give the minimum");
+      errors++;
+    end
+    $display("random gap: %0d frames, idle bytes %0d..%0d, mean %.1f", gap_samples, gap_min_seen,
+             gap_max_seen, real'(gap_sum) / gap_samples);
+    if (gap_mismatch != 0) begin
+      $error("%0d of %0d gaps differ from the reference draw", gap_mismatch, gap_samples);
+      errors++;
+    end
+    if (gap_samples < 300 || gap_min_seen < 100 || gap_max_seen > 400 + 24 ||
+        real'(gap_sum) / gap_samples < 240.0 || real'(gap_sum) / gap_samples > 280.0) begin
+      $error("random gaps outside [100, 400] or off their mean");
+      errors++;
+    end
+
+    // reset under request traffic, then a register read in the first cycle after it
+    slot_write(1, 5, B_RATE, 300);
+    slot_write(1, 5, B_DEPTH, 4000);
+    slot_write(1, 5, B_CTRL, ctrl_word(1, 0, 105));
+    repeat (2000) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    if (be_req_valid != '0 || be_grant != '0 || reg_rsp != '0) begin
+      $error("outputs not cleared by reset");
+      errors++;
+    end
+    done_queue.delete();
+    done_delay.delete();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    reg_req <= '{valid: 1'b1, write: 1'b0, addr: REG_ADDR_W'(slot_addr(1, 5, B_RATE)), wdata: '0};
+    @(posedge clk);
+    reg_req <= '0;
+    @(posedge clk);
+    if (!reg_rsp.valid || reg_rsp.error || reg_rsp.rdata != '0) begin
+      $error("first access after reset answered %0d/%0d/%08x", reg_rsp.valid, reg_rsp.error,
+             reg_rsp.rdata);
+      errors++;
+    end
+    requests_seen[5] = 0;
+    slot_write(1, 5, B_RATE, 300);
+    slot_write(1, 5, B_DEPTH, 4000);
+    slot_write(1, 5, B_CTRL, ctrl_word(1, 0, 105));
+    repeat (2000) @(posedge clk);
+    $display("after reset: %0d requests from slot 5", requests_seen[5]);
+    if (requests_seen[5] < 5) begin
+      $error("requests did not resume after reset");
+      errors++;
+    end
+
+    if (tt_late != 0) begin
+      $error("%0d time-triggered frames left after their word", tt_late);
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/bg/stg_bg_engine.sv
+rtl/bg/stg_bg.sv

@@ -1,0 +1,421 @@
+module stg_bg_engine #(
+  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+  parameter int unsigned PORT = 0
+) (
+  input  logic                          clk,
+  input  logic                          rst_n,
+  // slot registers
+  input  logic                          cfg_write,
+  input  logic [stg_pkg::SLOT_W-1:0]    cfg_slot,
+  input  logic [1:0]                    cfg_word,
+  input  logic [31:0]                   cfg_wdata,
+  output logic [31:0]                   cfg_rdata,
+  // requests
+  input  stg_pkg::stg_time_t            tl,
+  output logic                          be_req_valid,
+  output stg_pkg::stg_be_req_t          be_req,
+  input  logic                          be_req_ready,
+  input  logic                          be_done_valid,
+  input  stg_pkg::stg_be_done_t         be_done,
+  // guard band
+  input  stg_pkg::stg_next_t            stage_next,
+  input  stg_pkg::stg_next_t            lane_next,
+  input  stg_pkg::stg_next_t            strm_next,
+  input  stg_pkg::stg_next_t            cal_next,
+  input  logic                          be_head_valid,
+  input  logic [stg_pkg::LEN_W-1:0]     be_head_len,
+  input  logic [stg_pkg::SLOT_W-1:0]    be_head_slot,
+  input  logic                          mac_start_ok,
+  output logic                          be_grant
+);
+
+  import stg_pkg::*;
+  import stg_regmap_pkg::*;
+
+  localparam int unsigned SLOTS = CFG.be_slots;
+  localparam int unsigned RATE_W = 16;
+  localparam int unsigned DEPTH_W = 24;
+  localparam int unsigned BUCKET_W = DEPTH_W + 2;
+  localparam int unsigned GAP_W = 16;
+  localparam int unsigned TICK_W = $clog2(BG_RATE_CYCLES);
+  localparam int unsigned IDLE_W = 14;
+  localparam int unsigned DUR_W = 13;
+  localparam int unsigned WORDS_W = 12;
+  localparam int unsigned HISTORY = 3;
+  // two requests in flight let one slot keep up with 64-byte frames across the job latency
+  localparam int unsigned PENDING_MAX = 2;
+  localparam int unsigned PENDING_W = $clog2(PENDING_MAX + 1);
+  // the compare runs two words ahead of the launch, so two extra words of 3 ns are charged
+  localparam int unsigned LEAD_NS = 6;
+  localparam logic [31:0] RAND_SEED = 32'h2545_F491;
+
+  typedef enum logic [1:0] {
+    DRAW_IDLE  = 2'd0,
+    DRAW_STEP  = 2'd1,
+    DRAW_SCALE = 2'd2,
+    DRAW_PLACE = 2'd3
+  } draw_state_e;
+
+  function automatic logic [31:0] xorshift(logic [31:0] x);
+    logic [31:0] value;
+    value = x ^ (x << 13);
+    value = value ^ (value >> 17);
+    value = value ^ (value << 5);
+    return value;
+  endfunction
+
+  // wire words of a background frame: preamble, frame, and the gap that clears the deficit
+  function automatic logic [DUR_W-1:0] wire_ns(logic [LEN_W-1:0] len);
+    logic [WORDS_W-1:0] words;
+    logic [WORDS_W+5:0] scaled;
+    words = WORDS_W'(1) + WORDS_W'((32'(len) + 26) >> 3);
+    scaled = ((WORDS_W + 6)'(words) << 5) + ((WORDS_W + 6)'(words) << 3) + (WORDS_W + 6)'(words);
+    return DUR_W'((32'(scaled) + 15) >> INC_BOUND_SHIFT);
+  endfunction
+
+  // slot registers
+  logic [SLOTS-1:0]                 slot_en;
+  logic [SLOTS-1:0]                 slot_gap_mode;
+  logic [SLOTS-1:0][STREAM_W-1:0]   slot_stream;
+  logic [SLOTS-1:0][RATE_W-1:0]     slot_rate;
+  logic [SLOTS-1:0][DEPTH_W-1:0]    slot_depth;
+  logic [SLOTS-1:0][GAP_W-1:0]      slot_gap_min;
+  logic [SLOTS-1:0][GAP_W-1:0]      slot_gap_max;
+
+  // pacing
+  logic [TICK_W-1:0]                       tick;
+  logic signed [BUCKET_W-1:0]              bucket[SLOTS];
+  logic [SLOTS-1:0]                        refill_owed;
+  logic [SLOTS-1:0][PENDING_W-1:0]         pending;
+  logic [SLOTS-1:0]                        eligible;
+  logic [SLOTS-1:0]                        done_hit;
+  logic [SLOT_W-1:0]                       last_slot;
+  logic [SLOT_W-1:0]                       pick;
+  logic                                    pick_valid;
+  logic                                    req_take;
+
+  // random gaps
+  draw_state_e               draw_state;
+  logic [31:0]               rand_state;
+  logic [SLOT_W-1:0]         draw_slot;
+  logic [GAP_W:0]            draw_span;
+  logic [1:0]                draw_byte;
+  logic [31:0]               draw_x;
+  logic [GAP_W:0]            draw_acc;
+  logic [SLOTS-1:0]          gap_ready;
+  logic [SLOTS-1:0][GAP_W-1:0] gap_bytes;
+  logic [SLOTS-1:0]          gap_wanted;
+  logic [SLOT_W-1:0]         want_slot;
+  logic                      want_valid;
+  logic [IDLE_W-1:0]         idle_words;
+  logic                      gap_ok;
+  logic                      grant_q;
+  logic                      start_ok_q;
+  logic [SLOT_W-1:0]         head_slot_q;
+
+  // guard band
+  stg_next_t                 next_now;
+  stg_next_t                 next_q;
+  logic [DUR_W-1:0]          dur_q;
+  stg_time_t                 end_q;
+  logic                      fits_q;
+  logic [HISTORY-1:0]        head_seen;
+  logic [HISTORY-1:0][LEN_W-1:0] head_len_seen;
+  logic                      head_steady;
+
+  // register reads
+  always_comb begin
+    case (cfg_word)
+      2'(B_CTRL >> 2): begin
+        cfg_rdata = '0;
+        cfg_rdata[B_CTRL_EN] = slot_en[cfg_slot];
+        cfg_rdata[B_CTRL_GAP_MODE] = slot_gap_mode[cfg_slot];
+        cfg_rdata[B_CTRL_STREAM_LSB+:STREAM_W] = slot_stream[cfg_slot];
+      end
+      2'(B_RATE >> 2): cfg_rdata = 32'(slot_rate[cfg_slot]);
+      2'(B_DEPTH >> 2): cfg_rdata = 32'(slot_depth[cfg_slot]);
+      default: cfg_rdata = {slot_gap_max[cfg_slot], slot_gap_min[cfg_slot]};
+    endcase
+  end
+
+  // register writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_en <= '0;
+      slot_gap_mode <= '0;
+      slot_stream <= '0;
+      slot_rate <= '0;
+      slot_depth <= '0;
+      slot_gap_min <= '0;
+      slot_gap_max <= '0;
+    end else if (cfg_write) begin
+      case (cfg_word)
+        2'(B_CTRL >> 2): begin
+          slot_en[cfg_slot] <= cfg_wdata[B_CTRL_EN];
+          slot_gap_mode[cfg_slot] <= cfg_wdata[B_CTRL_GAP_MODE];
+          slot_stream[cfg_slot] <= cfg_wdata[B_CTRL_STREAM_LSB+:STREAM_W];
+        end
+        2'(B_RATE >> 2): slot_rate[cfg_slot] <= cfg_wdata[RATE_W-1:0];
+        2'(B_DEPTH >> 2): slot_depth[cfg_slot] <= cfg_wdata[DEPTH_W-1:0];
+        default: begin
+          slot_gap_min[cfg_slot] <= cfg_wdata[GAP_W-1:0];
+          slot_gap_max[cfg_slot] <= cfg_wdata[2*GAP_W-1:GAP_W];
+        end
+      endcase
+    end
+  end
+
+  // token buckets, one slot refilled per cycle of the interval
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      done_hit[s] = be_done_valid && !be_done.dropped && (be_done.slot == SLOT_W'(s));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        bucket[s] <= '0;
+      end
+      refill_owed <= '0;
+    end else begin
+      tick <= tick + 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        logic signed [BUCKET_W-1:0] filled;
+        logic signed [BUCKET_W-1:0] depth;
+        filled = bucket[s] + BUCKET_W'(slot_rate[s]);
+        depth = BUCKET_W'(slot_depth[s]);
+        if (done_hit[s]) begin
+          // a refill that meets a charge waits one cycle
+          bucket[s] <= bucket[s] - BUCKET_W'(be_done.len);
+          refill_owed[s] <= refill_owed[s] || (tick == TICK_W'(s));
+        end else if (refill_owed[s] || tick == TICK_W'(s)) begin
+          bucket[s] <= (filled > depth) ? depth : filled;
+          refill_owed[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // requests, round robin over eligible slots
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      eligible[s] = slot_en[s] && (32'(pending[s]) < PENDING_MAX) &&
+          (slot_gap_mode[s] || !bucket[s][BUCKET_W-1]) &&
+          !(be_req_valid && be_req.slot == SLOT_W'(s));
+    end
+    pick = last_slot;
+    pick_valid = 1'b0;
+    for (int k = SLOTS; k >= 1; k--) begin
+      logic [SLOT_W-1:0] s;
+      s = SLOT_W'((32'(last_slot) + k) % SLOTS);
+      if (eligible[s]) begin
+        pick = s;
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  assign req_take = be_req_valid && be_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_req_valid <= 1'b0;
+      be_req <= '0;
+      last_slot <= SLOT_W'(SLOTS - 1);
+      pending <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        pending[s] <= pending[s] + PENDING_W'(req_take && be_req.slot == SLOT_W'(s)) -
+            PENDING_W'(be_done_valid && be_done.slot == SLOT_W'(s));
+      end
+      if (!be_req_valid || req_take) begin
+        be_req_valid <= pick_valid;
+        if (pick_valid) begin
+          be_req.slot <= pick;
+          be_req.stream <= slot_stream[pick];
+          last_slot <= pick;
+        end
+      end
+    end
+  end
+
+  // random gap draws, one slot at a time
+  always_comb begin
+    want_slot = '0;
+    want_valid = 1'b0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      gap_wanted[s] = slot_en[s] && slot_gap_mode[s] && !gap_ready[s];
+      if (gap_wanted[s]) begin
+        want_slot = SLOT_W'(s);
+        want_valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draw_state <= DRAW_IDLE;
+      rand_state <= RAND_SEED ^ 32'(PORT);
+      draw_slot <= '0;
+      draw_span <= '0;
+      draw_byte <= '0;
+      draw_x <= '0;
+      draw_acc <= '0;
+      gap_ready <= '0;
+      gap_bytes <= '0;
+      grant_q <= 1'b0;
+      start_ok_q <= 1'b0;
+      head_slot_q <= '0;
+    end else begin
+      grant_q <= be_grant;
+      start_ok_q <= mac_start_ok;
+      head_slot_q <= be_head_slot;
+      case (draw_state)
+        DRAW_IDLE: begin
+          if (want_valid) begin
+            draw_slot <= want_slot;
+            draw_state <= DRAW_STEP;
+          end
+        end
+        DRAW_STEP: begin
+          rand_state <= xorshift(rand_state);
+          draw_x <= xorshift(rand_state);
+          // a maximum below the minimum gives the minimum
+          draw_span <= (slot_gap_max[draw_slot] < slot_gap_min[draw_slot]) ? (GAP_W + 1)'(1) :
+              (GAP_W + 1)'(slot_gap_max[draw_slot]) - (GAP_W + 1)'(slot_gap_min[draw_slot]) + 1'b1;
+          draw_byte <= '0;
+          draw_acc <= '0;
+          draw_state <= DRAW_SCALE;
+        end
+        // (x * span) >> 32 is formed one byte of x a cycle, lowest first. dropping the low byte
+        // of each partial sum loses no carry, so the result is exact
+        DRAW_SCALE: begin
+          /* verilator lint_off UNUSEDSIGNAL */
+          logic [GAP_W+8:0] partial;
+          /* verilator lint_on UNUSEDSIGNAL */
+          partial = (GAP_W + 9)'(draw_acc) + (GAP_W + 9)'(draw_x[7:0]) * (GAP_W + 9)'(draw_span);
+          draw_acc <= partial[GAP_W+8:8];
+          draw_x <= draw_x >> 8;
+          draw_byte <= draw_byte + 1'b1;
+          if (draw_byte == 2'd3) begin
+            draw_state <= DRAW_PLACE;
+          end
+        end
+        default: begin
+          gap_bytes[draw_slot] <= slot_gap_min[draw_slot] + GAP_W'(draw_acc);
+          gap_ready[draw_slot] <= 1'b1;
+          draw_state <= DRAW_IDLE;
+        end
+      endcase
+
+      // a new gap after every start taken while this head was granted, and after a slot write
+      if (grant_q && start_ok_q && !mac_start_ok) begin
+        gap_ready[head_slot_q] <= 1'b0;
+      end
+      if (cfg_write) begin
+        gap_ready[cfg_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_words <= '0;
+    end else if (!mac_start_ok) begin
+      idle_words <= '0;
+    end else if (idle_words != '1) begin
+      idle_words <= idle_words + 1'b1;
+    end
+  end
+
+  assign gap_ok = !slot_gap_mode[be_head_slot] ||
+      (gap_ready[be_head_slot] && ({idle_words, 3'b000} >= (IDLE_W + 3)'(gap_bytes[be_head_slot])));
+
+  // guard band, compared two cycles ahead of the word it grants
+  always_comb begin
+    if (stage_next.valid) begin
+      next_now = stage_next;
+    end else if (lane_next.valid) begin
+      next_now = lane_next;
+    end else if (strm_next.valid) begin
+      next_now = strm_next;
+    end else begin
+      next_now = cal_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dur_q <= '0;
+      end_q <= '0;
+      next_q <= '0;
+      fits_q <= 1'b0;
+      head_seen <= '0;
+      head_len_seen <= '0;
+    end else begin
+      dur_q <= wire_ns(be_head_len) + DUR_W'(LEAD_NS);
+      end_q <= time_add_ns(tl, NS_W'(dur_q));
+      next_q <= next_now;
+      fits_q <= (!next_q.valid || !time_lt(next_q.sched, end_q)) &&
+          (!next_now.valid || !time_lt(next_now.sched, end_q));
+      head_seen <= {head_seen[HISTORY-2:0], be_head_valid};
+      head_len_seen <= {head_len_seen[HISTORY-2:0], be_head_len};
+    end
+  end
+
+  always_comb begin
+    head_steady = be_head_valid && (head_seen == '1);
+    for (int i = 0; i < HISTORY; i++) begin
+      if (head_len_seen[i] != be_head_len) begin
+        head_steady = 1'b0;
+      end
+    end
+  end
+
+  assign be_grant = head_steady && fits_q && gap_ok;
+
+`ifndef SYNTHESIS
+  localparam logic signed [BUCKET_W-1:0] DEBT_LIMIT = -(BUCKET_W'(LEN_OVERSIZE));
+
+  // disable iff reads the reset as data, which the linter reports as a mixed use
+  /* verilator lint_off SYNCASYNCNET */
+  logic req_waits;
+  logic req_kept;
+  logic grant_fits;
+  stg_be_req_t req_last;
+
+  always_ff @(posedge clk) req_last <= be_req;
+
+  assign req_waits = be_req_valid && !be_req_ready;
+  assign req_kept = be_req_valid && (be_req == req_last);
+  assign grant_fits = !next_now.valid ||
+      !time_lt(next_now.sched, time_add_ns(tl, NS_W'(wire_ns(be_head_len))));
+
+  request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) req_waits |=> req_kept)
+  else $error("stg_bg_engine: request changed before it was taken");
+
+  requests_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_take |-> 32'(pending[be_req.slot]) < PENDING_MAX)
+  else $error("stg_bg_engine: too many requests for slot %0d", be_req.slot);
+
+  done_matches_request :
+  assert property (@(posedge clk) disable iff (!rst_n) be_done_valid |-> pending[be_done.slot] != '0)
+  else $error("stg_bg_engine: done for slot %0d with nothing outstanding", be_done.slot);
+
+  grant_before_next_tt :
+  assert property (@(posedge clk) disable iff (!rst_n) be_grant |-> grant_fits)
+  else $error("stg_bg_engine: background frame granted past the next time-triggered word");
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_bucket_check
+    bucket_above_one_frame_debt :
+    assert property (@(posedge clk) disable iff (!rst_n) bucket[s] >= DEBT_LIMIT)
+    else $error("stg_bg_engine: slot %0d bucket %0d below one frame", s, bucket[s]);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
