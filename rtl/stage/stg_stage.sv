@@ -195,7 +195,8 @@ module stg_stage #(
   always_ff @(posedge clk) alloc_last <= alloc;
 
   assign alloc_waits = alloc_valid && !alloc_ready;
-  assign alloc_kept = alloc_valid && (alloc == alloc_last);
+  // a time-triggered request may replace a waiting background one, never the reverse
+  assign alloc_kept = alloc_valid && ((alloc == alloc_last) || (!alloc.be && alloc_last.be));
   assign launched_on_time = launch_valid && !launch.rec.be && !launch.late;
   assign within_word = time_ge(launch.rec.sched, launch.launch);
 
