@@ -46,12 +46,19 @@ module stg_ram_sp #(
   end
 
 `ifndef SYNTHESIS
+  // the wrapper has no reset, so its checks start after the first edge
+  /* verilator lint_off PROCASSINIT */
+  logic started = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) started <= 1'b1;
+
   addr_in_range :
-  assert property (@(posedge clk) en |-> (32'(addr) < DEPTH))
+  assert property (@(posedge clk) started && en |-> (32'(addr) < DEPTH))
   else $error("stg_ram_sp: address %0d out of range %0d", addr, DEPTH);
 
   controls_known :
-  assert property (@(posedge clk) !$isunknown(en) && (!en || !$isunknown({we, addr})))
+  assert property (@(posedge clk) started |-> !$isunknown(en) && (!en || !$isunknown({we, addr})))
   else $error("stg_ram_sp: unknown control");
 `endif
 
