@@ -1,0 +1,522 @@
+package stg_ref_pkg;
+
+  import stg_pkg::*;
+  import stg_regmap_pkg::*;
+  import stg_dv_pkg::*;
+
+  class stg_ref_model;
+    int              ports;
+    int              streams;
+    int              templates;
+    int              entries;
+
+    // administrative copies, as written
+    stg_desc         desc_admin[int];
+    stg_tmpl         tmpl_admin[int];
+    stg_cal          cal_admin[MAX_PORTS];
+
+    // committed history
+    desc_version_t   desc_hist[int][$];
+    tmpl_version_t   tmpl_hist[int][$];
+    stg_cal          cal_oper[MAX_PORTS];
+    stg_cal_engine   engine[MAX_PORTS];
+    int              commit_count;
+
+    bit              mark_stream[int];
+    bit              mark_tmpl[int];
+
+    stg_stream_state state[int];
+    int              dropped[MAX_PORTS];
+    int              built[MAX_PORTS];
+    int              errors;
+
+    function new(stg_cfg_t cfg);
+      ports = cfg.ports;
+      streams = cfg.streams;
+      templates = cfg.templates;
+      entries = cfg.entries;
+      for (int p = 0; p < MAX_PORTS; p++) begin
+        cal_admin[p] = new();
+        engine[p] = new();
+      end
+      core_reset();
+    endfunction
+
+    // a core reset loses every operational copy and all dynamic state
+    function void core_reset();
+      desc_hist.delete();
+      tmpl_hist.delete();
+      state.delete();
+      mark_stream.delete();
+      mark_tmpl.delete();
+      desc_admin.delete();
+      tmpl_admin.delete();
+      for (int p = 0; p < MAX_PORTS; p++) begin
+        engine[p].reset();
+        cal_oper[p] = null;
+        cal_admin[p] = new();
+        dropped[p] = 0;
+        built[p] = 0;
+      end
+    endfunction
+
+    function void error(string text);
+      errors++;
+      $error("model: %s", text);
+    endfunction
+
+    function stg_desc desc_w(int stream);
+      if (!desc_admin.exists(stream)) desc_admin[stream] = new();
+      return desc_admin[stream];
+    endfunction
+
+    function stg_tmpl tmpl_w(int tmpl);
+      if (!tmpl_admin.exists(tmpl)) tmpl_admin[tmpl] = new();
+      return tmpl_admin[tmpl];
+    endfunction
+
+    // register write accepted by the block
+    function void write(logic [21:0] addr, logic [31:0] data);
+      int unsigned a;
+      int unsigned off;
+      int index;
+      a = addr;
+      if (a >= WIN_DESC_BASE && a < WIN_DESC_BASE + WIN_DESC_SIZE) begin
+        stg_desc d;
+        off = a - WIN_DESC_BASE;
+        d = desc_w(off / DESC_STRIDE);
+        d.word[(off % DESC_STRIDE) / 4] = data;
+      end else if (a >= WIN_TMPL_BASE && a < WIN_TMPL_BASE + WIN_TMPL_SIZE) begin
+        stg_tmpl t;
+        off = a - WIN_TMPL_BASE;
+        t = tmpl_w(off / TMPL_STRIDE);
+        t.bytes_word[(off % TMPL_STRIDE) / 4] = data;
+      end else if (a >= WIN_LAYOUT_BASE && a < WIN_LAYOUT_BASE + WIN_LAYOUT_SIZE) begin
+        stg_tmpl t;
+        off = a - WIN_LAYOUT_BASE;
+        t = tmpl_w(off / LAYOUT_STRIDE);
+        t.layout[(off % LAYOUT_STRIDE) / 4] = data;
+      end else if (a >= WIN_MODDEF_BASE && a < WIN_MODDEF_BASE + WIN_MODDEF_SIZE) begin
+        stg_tmpl t;
+        off = a - WIN_MODDEF_BASE;
+        t = tmpl_w(off / MODDEF_STRIDE);
+        t.moddef[(off % MODDEF_STRIDE) / 4] = data;
+      end else if (a >= WIN_LIST_BASE && a < WIN_LIST_BASE + WIN_LIST_SIZE) begin
+        stg_tmpl t;
+        off = a - WIN_LIST_BASE;
+        t = tmpl_w(off / LIST_STRIDE);
+        t.list[(off % LIST_STRIDE) / 4] = data;
+      end else if (a >= WIN_CAL_BANK_BASE && a < WIN_CAL_BANK_BASE + WIN_CAL_BANK_SIZE) begin
+        off = a - WIN_CAL_BANK_BASE;
+        index = (off % CAL_BANK_STRIDE) / CAL_ENTRY_STRIDE;
+        if (off % CAL_ENTRY_STRIDE == E_OFFSET_NS) cal_admin[off / CAL_BANK_STRIDE].offset[index] = data;
+        else cal_admin[off / CAL_BANK_STRIDE].stream[index] = int'(data[STREAM_W-1:0]);
+      end else if (a >= WIN_CAL_CTRL_BASE && a < WIN_CAL_CTRL_BASE + WIN_CAL_CTRL_SIZE) begin
+        stg_cal c;
+        off = a - WIN_CAL_CTRL_BASE;
+        c = cal_admin[off / CAL_CTRL_STRIDE];
+        case (off % CAL_CTRL_STRIDE)
+          C_ADMIN_BASE_SEC_HI: c.base = set_sec_hi(c.base, data);
+          C_ADMIN_BASE_SEC_LO: c.base = set_sec_lo(c.base, data);
+          C_ADMIN_BASE_NS: c.base = set_ns(c.base, data);
+          C_ADMIN_CYCLE_NS: c.cycle_ns = longint'(data);
+          C_ADMIN_COUNT: c.count = int'(data);
+          default: ;
+        endcase
+      end else if (a == WIN_STRM_CTRL_BASE + M_MARK_STREAM) begin
+        mark_stream[int'(data[STREAM_W-1:0])] = 1;
+      end else if (a == WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE) begin
+        mark_tmpl[int'(data[TMPL_W-1:0])] = 1;
+      end else if (a == WIN_STRM_CTRL_BASE + M_MARK_CLEAR) begin
+        mark_stream.delete();
+        mark_tmpl.delete();
+      end
+    endfunction
+
+    static function fixed_t set_sec_hi(fixed_t t, logic [31:0] data);
+      stg_time_t v;
+      v = from_fixed(t);
+      v.sec[47:32] = data[15:0];
+      return to_fixed(v);
+    endfunction
+    static function fixed_t set_sec_lo(fixed_t t, logic [31:0] data);
+      stg_time_t v;
+      v = from_fixed(t);
+      v.sec[31:0] = data;
+      return to_fixed(v);
+    endfunction
+    static function fixed_t set_ns(fixed_t t, logic [31:0] data);
+      stg_time_t v;
+      v = from_fixed(t);
+      v.ns = data;
+      return to_fixed(v);
+    endfunction
+
+    // calendar commit accepted; returns the swap instant
+    function fixed_t cal_commit(int port, fixed_t change);
+      cal_version_t v;
+      stg_cal retired;
+      v.cal = cal_admin[port].copy();
+      v.swap = swap_instant(v.cal.base, v.cal.cycle_ns, change);
+      engine[port].pending.push_back(v);
+      retired = cal_oper[port];
+      cal_oper[port] = v.cal;
+
+      // the retired bank becomes the administrative one with its old entries
+      if (retired == null) cal_admin[port] = new();
+      else cal_admin[port] = retired.copy();
+      cal_admin[port].base = v.cal.base;
+      cal_admin[port].cycle_ns = v.cal.cycle_ns;
+      cal_admin[port].count = v.cal.count;
+      return v.swap;
+    endfunction
+
+    // restart a port's emission at a cycle boundary of its current calendar, as after a time step
+    function void reanchor(int port, fixed_t boundary);
+      engine[port].cycle_start = boundary;
+      engine[port].index = 0;
+    endfunction
+
+    // a time step rewinds the sequence number of a stream to the frame after its last one sent
+    function void rewind_sequence(int stream, logic [31:0] next_seq);
+      stg_stream_state st;
+      st = stream_state(stream);
+      st.seq = next_seq;
+    endfunction
+
+    // stream commit accepted
+    function void strm_commit(fixed_t change);
+      commit_count++;
+      foreach (mark_stream[s]) begin
+        desc_version_t v;
+        stg_desc retired;
+        v.change = change;
+        v.desc = desc_w(s).copy();
+        v.version = commit_count;
+        retired = desc_hist.exists(s) && desc_hist[s].size() != 0 ? desc_hist[s][$].desc : null;
+        desc_hist[s].push_back(v);
+        if (retired == null) desc_admin[s] = new();
+        else desc_admin[s] = retired.copy();
+      end
+      foreach (mark_tmpl[t]) begin
+        tmpl_version_t v;
+        stg_tmpl retired;
+        v.change = change;
+        v.tmpl = tmpl_w(t).copy();
+        retired = tmpl_hist.exists(t) && tmpl_hist[t].size() != 0 ? tmpl_hist[t][$].tmpl : null;
+        tmpl_hist[t].push_back(v);
+        if (retired == null) tmpl_admin[t] = new();
+        else tmpl_admin[t] = retired.copy();
+      end
+      mark_stream.delete();
+      mark_tmpl.delete();
+    endfunction
+
+    function bit desc_at(int stream, fixed_t when, output stg_desc desc, output int version);
+      desc = null;
+      version = 0;
+      if (!desc_hist.exists(stream)) return 0;
+      for (int i = 0; i < desc_hist[stream].size(); i++) begin
+        if (desc_hist[stream][i].change <= when) begin
+          desc = desc_hist[stream][i].desc;
+          version = desc_hist[stream][i].version;
+        end
+      end
+      return desc != null;
+    endfunction
+
+    function stg_tmpl tmpl_at(int tmpl, fixed_t when);
+      tmpl_at = null;
+      if (!tmpl_hist.exists(tmpl)) return null;
+      for (int i = 0; i < tmpl_hist[tmpl].size(); i++) if (tmpl_hist[tmpl][i].change <= when) tmpl_at = tmpl_hist[tmpl][i].tmpl;
+    endfunction
+
+    // signature offset of a stream's current template, or -1
+    function int sig_offset(int stream, fixed_t when);
+      stg_desc d;
+      stg_tmpl t;
+      int version;
+      if (!desc_at(stream, when, d, version)) return -1;
+      t = tmpl_at(d.tmpl(), when);
+      if (t == null || !t.flag(L_FLAG_SIG)) return -1;
+      return t.sig_off();
+    endfunction
+
+    // every signature offset in use by templates committed so far
+    function void sig_offsets(ref int offsets[$]);
+      int seen[int];
+      offsets.delete();
+      foreach (tmpl_hist[t]) begin
+        for (int i = 0; i < tmpl_hist[t].size(); i++) begin
+          if (tmpl_hist[t][i].tmpl.flag(L_FLAG_SIG)) seen[tmpl_hist[t][i].tmpl.sig_off()] = 1;
+        end
+      end
+      foreach (seen[o]) offsets.push_back(o);
+    endfunction
+
+    function stg_stream_state stream_state(int stream);
+      if (!state.exists(stream)) begin
+        state[stream] = new();
+        state[stream].valid = 0;
+        state[stream].seq = 0;
+        state[stream].inj_phase = 0;
+        state[stream].inj_done = 0;
+      end
+      return state[stream];
+    endfunction
+
+    // next time-triggered frame of a port, skipping dropped requests; null when idle
+    function stg_frame next_tt(int port);
+      int stream;
+      fixed_t sched;
+      stg_desc d;
+      int version;
+      forever begin
+        if (!engine[port].next(stream, sched)) return null;
+        if (!desc_at(stream, sched, d, version)) begin
+          error($sformatf("calendar of port %0d names stream %0d at %s, which has no committed descriptor (%0d versions)",
+                          port, stream, time_str(sched), desc_hist.exists(stream) ? desc_hist[stream].size() : -1));
+          return null;
+        end
+        if (!d.enabled() || d.be() || d.port() != port || sched < d.start() ||
+            (d.has_stop() && sched >= d.stop())) begin
+          dropped[port]++;
+          continue;
+        end
+        built[port]++;
+        return build(port, stream, d, version, sched, 0);
+      end
+    endfunction
+
+    // next best-effort frame of a stream, with the copies in force at the given time
+    function stg_frame next_be(int stream, fixed_t when);
+      stg_desc d;
+      int version;
+      if (!desc_at(stream, when, d, version)) return null;
+      return build(d.port(), stream, d, version, when, 1);
+    endfunction
+
+    function stg_frame build(int port, int stream, stg_desc d, int version, fixed_t sched, bit be);
+      stg_frame f;
+      stg_tmpl t;
+      stg_stream_state st;
+      int len;
+      int order;
+      bit inject;
+      stg_inj_e inj;
+      logic [31:0] seq;
+
+      f = new();
+      t = tmpl_at(d.tmpl(), sched);
+      if (t == null) begin
+        error($sformatf("stream %0d uses template %0d, which was never committed", stream, d.tmpl()));
+        t = new();
+      end
+      st = stream_state(stream);
+
+      // build state restarts from the seed for a new descriptor copy of a marked stream
+      if (!st.valid || st.version != version) begin
+        st.valid = 1;
+        st.version = version;
+        st.len_next = d.len_min();
+        st.len_x = 32'h2545_F491 ^ {16'h0, stream[11:0], 4'd8};
+        st.prbs = 32'hFFFF_FFFF;
+        st.inj_phase = 0;
+        st.inj_done = 0;
+        for (int k = 0; k < MODS; k++) begin
+          st.mod_index[k] = 0;
+          st.mod_x[k] = 32'h2545_F491 ^ {16'h0, stream[11:0], 4'(k)};
+          st.mod_value[k] = mod_seed(t, k);
+        end
+      end
+
+      // length
+      case (d.len_mode())
+        LEN_INCR: begin
+          if (d.len_max() < d.len_min()) st.len_next = d.len_min();
+          if (st.len_next < d.len_min() || st.len_next > d.len_max()) st.len_next = d.len_min();
+          len = st.len_next;
+          st.len_next = (len + 1 > d.len_max()) ? d.len_min() : len + 1;
+        end
+        LEN_RAND: begin
+          st.len_x = xorshift32(st.len_x);
+          len = (d.len_max() < d.len_min()) ? d.len_min() : int'(draw_range(st.len_x, d.len_min(), d.len_max()));
+        end
+        default: len = d.len_min();
+      endcase
+
+      // error injection
+      seq = st.seq;
+      inj = d.inj_kind();
+      inject = 0;
+      if (inj != INJ_NONE && d.inj_n() > 0 && (d.inj_count() == 0 || st.inj_done < d.inj_count())) begin
+        if (st.inj_phase + 1 >= d.inj_n()) begin
+          inject = 1;
+          st.inj_phase = 0;
+          st.inj_done++;
+        end else begin
+          st.inj_phase++;
+        end
+      end
+      if (inject && inj == INJ_RUNT) len = LEN_RUNT;
+      if (inject && inj == INJ_OVERSIZE) len = LEN_OVERSIZE;
+      if (inject && inj == INJ_SKIP_SEQ) begin
+        seq = st.seq + 1;
+        st.seq += 2;
+      end else begin
+        st.seq += 1;
+      end
+
+      f.port = port;
+      f.stream = stream;
+      f.be = be;
+      f.ts_flag = d.ts_flag();
+      f.seq = seq;
+      f.sched = sched;
+      f.len = len;
+      f.bad_fcs = inject && inj == INJ_BAD_FCS;
+      f.sig_off = t.flag(L_FLAG_SIG) ? t.sig_off() : -1;
+
+      // payload over every byte position, then the header on top
+      f.data.delete();
+      order = prbs_order(d.pay_mode());
+      if (order != 0) begin
+        logic [31:0] s;
+        logic [31:0] mask;
+        mask = (32'h1 << order) - 1;
+        s = st.prbs & mask;
+        if (s == 0) s = mask;
+        for (int i = 0; i < len - 4; i++) begin
+          byte unsigned value;
+          value = 0;
+          for (int b = 0; b < 8; b++) begin
+            logic bit_new;
+            bit_new = s[order-1] ^ s[prbs_tap(order)-1];
+            s = ((s << 1) | 32'(bit_new)) & mask;
+            value[b] = bit_new;
+          end
+          f.data.push_back(value);
+        end
+        st.prbs = s;
+      end else if (d.pay_mode() == PAY_INCR) begin
+        for (int i = 0; i < len - 4; i++) f.data.push_back(8'(i));
+      end else begin
+        logic [31:0] w;
+        w = d.pay_word();
+        for (int i = 0; i < len - 4; i++) f.data.push_back(w[8*(i%4)+:8]);
+      end
+
+      for (int i = 0; i < t.hdr_len() && i < len - 4; i++) f.data[i] = t.header_byte(i);
+
+      // field modifiers
+      for (int k = 0; k < MODS; k++) begin
+        logic [31:0] pos;
+        logic [31:0] value;
+        pos = t.layout[(L_MOD_POS >> 2) + k];
+        if (pos[L_MOD_POS_EN] && mod_step(t, st, k, value)) begin
+          put_be(f.data, int'(pos[6:0]), 64'(value), int'(pos[9:8]) + 1);
+        end
+      end
+
+      // lengths, signature placeholders, then checksums
+      if (t.flag(L_FLAG_IPV4)) put_be(f.data, t.ipv4_off() + 2, 64'(len - 4 - t.ipv4_off()), 2);
+      if (t.flag(L_FLAG_UDP_LEN)) put_be(f.data, t.udp_off() + 4, 64'(len - 4 - t.udp_off()), 2);
+      if (f.sig_off >= 0) begin
+        logic [15:0] flags;
+        flags = 16'(SIG_MAGIC);
+        flags[SIG_FLAG_BE] = be;
+        flags[SIG_FLAG_TS] = f.ts_flag;
+        put_be(f.data, f.sig_off + SIG_FLAGS_OFF, 64'(flags), 2);
+        put_be(f.data, f.sig_off + SIG_STREAM_OFF, 64'(stream), 2);
+        put_be(f.data, f.sig_off + SIG_SEQ_OFF, 64'(seq), 4);
+        put_be(f.data, f.sig_off + SIG_TIME_OFF, 0, 6);
+        put_be(f.data, f.sig_off + SIG_TIME_OFF + 6, 0, 4);
+        put_be(f.data, f.sig_off + SIG_COMP_OFF, 0, 2);
+      end
+      if (t.flag(L_FLAG_IPV4)) begin
+        int o;
+        o = t.ipv4_off();
+        put_be(f.data, o + 10, 0, 2);
+        put_be(f.data, o + 10, 64'(~csum_fold(csum_add(0, f.data, o, o + 19))), 2);
+      end
+      if (t.flag(L_FLAG_UDP_CSUM)) begin
+        int o;
+        int u;
+        logic [31:0] sum;
+        logic [15:0] result;
+        o = t.ipv4_off();
+        u = t.udp_off();
+        put_be(f.data, u + 6, 0, 2);
+        sum = csum_add(0, f.data, o + 12, o + 19);
+        sum += 32'(f.data[o+9]);
+        sum += 32'(get_be(f.data, u + 4, 2));
+        sum = csum_add(sum, f.data, u, len - 5);
+        result = ~csum_fold(sum);
+        put_be(f.data, u + 6, 64'(result == 0 ? 16'hFFFF : result), 2);
+      end
+      return f;
+    endfunction
+
+    function logic [31:0] mod_seed(stg_tmpl t, int k);
+      case (stg_mod_op_e'(t.moddef[4*k][2:0]))
+        MOD_DEC: return t.moddef[4*k+3];
+        default: return t.moddef[4*k+2];
+      endcase
+    endfunction
+
+    // value of modifier k for this frame, and the state for the next
+    function bit mod_step(stg_tmpl t, stg_stream_state st, int k, output logic [31:0] value);
+      logic [31:0] op_word;
+      logic [31:0] step;
+      logic [31:0] min;
+      logic [31:0] max;
+      logic [32:0] next;
+      int last;
+      op_word = t.moddef[4*k];
+      step = t.moddef[4*k+1];
+      min = t.moddef[4*k+2];
+      max = t.moddef[4*k+3];
+      last = int'(op_word[F_OP_LIST_LSB+:4]);
+      case (stg_mod_op_e'(op_word[2:0]))
+        MOD_INC: begin
+          if (min > max) begin
+            value = min;
+            return 1;
+          end
+          if (st.mod_value[k] < min || st.mod_value[k] > max) st.mod_value[k] = min;
+          value = st.mod_value[k];
+          next = 33'(value) + 33'(step);
+          st.mod_value[k] = (next[32] || next[31:0] > max) ? min : next[31:0];
+          return 1;
+        end
+        MOD_DEC: begin
+          if (min > max) begin
+            value = max;
+            return 1;
+          end
+          if (st.mod_value[k] < min || st.mod_value[k] > max) st.mod_value[k] = max;
+          value = st.mod_value[k];
+          next = 33'(value) - 33'(step);
+          st.mod_value[k] = (next[32] || next[31:0] < min) ? max : next[31:0];
+          return 1;
+        end
+        MOD_RAND: begin
+          st.mod_x[k] = xorshift32(st.mod_x[k]);
+          value = (min > max) ? min : draw_range(st.mod_x[k], min, max);
+          return 1;
+        end
+        MOD_LIST: begin
+          if (st.mod_index[k] > last) st.mod_index[k] = 0;
+          value = t.list[LIST_LEN*k+st.mod_index[k]];
+          st.mod_index[k] = (st.mod_index[k] == last) ? 0 : st.mod_index[k] + 1;
+          return 1;
+        end
+        default: begin
+          value = '0;
+          return 0;
+        end
+      endcase
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,75 @@
+module stg_rx_model #(
+  parameter int PORT = 0
+) (
+  input logic         clk,
+  input longint       word,
+  input logic         quiet,
+  input logic [63:0]  txd,
+  input logic [7:0]   txc
+);
+
+  import stg_dv_pkg::*;
+
+  stg_timeline  timeline = new();
+  stg_rx_record frames[$];
+  int           errors;
+  int           cut;
+
+  bit           in_frame;
+  stg_rx_record current;
+
+  function automatic bit is_preamble(logic [63:0] d, logic [7:0] c);
+    return c == 8'h01 && d == 64'hD555_5555_5555_55FB;
+  endfunction
+
+  function automatic bit is_idle_lane(logic [63:0] d, logic [7:0] c, int j);
+    return c[j] && d[8*j+:8] == 8'h07;
+  endfunction
+
+  task automatic fail(string text);
+    if (quiet) return;
+    errors++;
+    $error("rx port %0d word %0d: %s", PORT, word, text);
+  endtask
+
+  always @(posedge clk) begin
+    if ($isunknown({txd, txc})) begin
+      if (!quiet) fail($sformatf("unknown value txd %h txc %h", txd, txc));
+      in_frame <= 0;
+    end else if (!in_frame) begin
+      if (is_preamble(txd, txc)) begin
+        current = new();
+        current.start_word = word;
+        in_frame <= 1;
+      end else begin
+        for (int j = 0; j < 8; j++) begin
+          if (!is_idle_lane(txd, txc, j)) begin
+            fail($sformatf("lane %0d carries %02x txc %0b between frames", j, txd[8*j+:8], txc[j]));
+            break;
+          end
+        end
+      end
+    end else begin
+      bit done;
+      done = 0;
+      for (int j = 0; j < 8 && !done; j++) begin
+        if (!txc[j]) begin
+          current.data.push_back(txd[8*j+:8]);
+        end else if (txd[8*j+:8] == 8'hFD) begin
+          current.term_byte = word * 8 + j;
+          for (int k = j + 1; k < 8; k++) begin
+            if (!is_idle_lane(txd, txc, k)) fail($sformatf("lane %0d after the terminate is not idle", k));
+          end
+          frames.push_back(current);
+          done = 1;
+        end else begin
+          if (quiet) cut++;
+          else fail($sformatf("control %02x in lane %0d inside a frame", txd[8*j+:8], j));
+          done = 1;
+        end
+      end
+      if (done) in_frame <= 0;
+    end
+  end
+
+endmodule

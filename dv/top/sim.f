@@ -1,0 +1,2 @@
+-f rtl/stg.f
+-f dv/top/tb.f

@@ -1,0 +1,729 @@
+  // loopback emitter: an independent transmitter built on the model, for the testbench's own checks
+  logic [63:0] loop_word_d[PORTS][longint];
+  logic [7:0]  loop_word_c[PORTS][longint];
+
+  always @(posedge clk_core) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (loop_word_d[p].exists(word + 1)) begin
+        loop_txd[p] <= loop_word_d[p][word+1];
+        loop_txc[p] <= loop_word_c[p][word+1];
+      end else begin
+        loop_txd[p] <= {8{GMII_IDLE}};
+        loop_txc[p] <= 8'hFF;
+      end
+    end
+  end
+
+  function automatic void emit_frame(int port, longint start, const ref byte unsigned data[$]);
+    logic [63:0] d;
+    logic [7:0] c;
+    longint w;
+    int lane;
+    loop_word_d[port][start] = 64'hD555_5555_5555_55FB;
+    loop_word_c[port][start] = 8'h01;
+    w = start + 1;
+    lane = 0;
+    d = {8{GMII_IDLE}};
+    c = 8'hFF;
+    foreach (data[i]) begin
+      d[8*lane+:8] = data[i];
+      c[lane] = 0;
+      lane++;
+      if (lane == 8) begin
+        loop_word_d[port][w] = d;
+        loop_word_c[port][w] = c;
+        w++;
+        lane = 0;
+        d = {8{GMII_IDLE}};
+        c = 8'hFF;
+      end
+    end
+    d[8*lane+:8] = GMII_TERM;
+    c[lane] = 1;
+    loop_word_d[port][w] = d;
+    loop_word_c[port][w] = c;
+  endfunction
+
+  // wire state of the loopback emitter, per port
+  longint loop_free[PORTS];
+  int     loop_deficit[PORTS];
+  longint loop_term[PORTS];
+
+  // patch, append the fcs and send a frame in a word; fault 2 hides the late flag, 3 spoils the
+  // compensation word, 4 the fcs, 1 a payload byte
+  function automatic void place_frame(int port, stg_frame f, longint start, bit late, int fault);
+    logic [31:0] crc;
+    logic [15:0] flags;
+    logic [31:0] sum;
+    fixed_t stamp;
+    if (loop_term[port] >= 0) begin
+      loop_deficit[port] = loop_deficit[port] + 12 - int'(start * 8 - loop_term[port]);
+      if (loop_deficit[port] < 0) loop_deficit[port] = 0;
+    end
+    if (f.sig_off >= 0) begin
+      stamp = word_time(gm.timeline.time_of(start));
+      flags = 16'(get_be(f.data, f.sig_off, 2));
+      flags[SIG_FLAG_LATE] = late && fault != 2;
+      put_be(f.data, f.sig_off, 64'(flags), 2);
+      put_be(f.data, f.sig_off + SIG_TIME_OFF, 64'(from_fixed(stamp).sec), 6);
+      put_be(f.data, f.sig_off + SIG_TIME_OFF + 6, 64'(from_fixed(stamp).ns), 4);
+      sum = csum_add(0, f.data, f.sig_off + SIG_TIME_OFF, f.sig_off + SIG_TIME_OFF + 9);
+      if (late && fault != 2) sum += 32'h8000;
+      put_be(f.data, f.sig_off + SIG_COMP_OFF, 64'(~csum_fold(sum) ^ (fault == 3 ? 16'h0100 : 16'h0)), 2);
+    end
+    if (fault == 1) f.data[f.len/2] ^= 8'h10;
+    crc = crc32_bytes(f.data, f.data.size());
+    if (fault == 4) crc = ~crc;
+    for (int b = 0; b < 4; b++) f.data.push_back(crc[8*b+:8]);
+    emit_frame(port, start, f.data);
+    loop_term[port] = start * 8 + 8 + f.len;
+    loop_free[port] = start + (8 + f.len + stg_scoreboard::min_gap(f.len, loop_deficit[port], f.be)) / 8;
+  endfunction
+
+  // time-triggered frames in their words, background frames between them under the guard band
+  function automatic void build_loopback(fixed_t first, fixed_t horizon, bit faults, int be_stream[PORTS]);
+    for (int p = 0; p < PORTS; p++) begin
+      stg_frame be_next;
+      int index;
+      loop_free[p] = gm.timeline.word_of(first);
+      loop_deficit[p] = 0;
+      loop_term[p] = -1;
+      be_next = null;
+      index = 0;
+      forever begin
+        stg_frame f;
+        longint sched_word;
+        longint start;
+        int fault;
+        f = loop_model.next_tt(p);
+        if (f == null || f.sched >= horizon) break;
+        sched_word = gm.timeline.word_of(f.sched);
+
+        while (be_stream[p] >= 0) begin
+          longint w;
+          int words;
+          w = loop_free[p];
+          if (be_next == null) be_next = loop_model.next_be(be_stream[p], gm.timeline.time_of(w));
+          words = (be_next.len + 34) / 8;
+          if (sched_word <= w) break;
+          if (word_time(gm.timeline.time_of(w)) + ns_fixed((41 * words + 15) / 16) > f.sched) break;
+          place_frame(p, be_next, w, 0, 0);
+          be_next = null;
+        end
+
+        index++;
+        fault = 0;
+        if (faults && index == 3) fault = p + 1;
+        if (faults && p == 0 && index == 6) continue;
+        start = (sched_word > loop_free[p]) ? sched_word : loop_free[p];
+        if (fault == 2) start++;
+        place_frame(p, f, start, start > sched_word, fault);
+      end
+    end
+  endfunction
+
+  // mixed streams on every port: four templates, every payload and length mode, modifiers
+  function automatic void setup_mixed(int ports, int per_port, ref fixed_t base, ref longint cycle_ns);
+    mod_cfg_t none[$];
+    mod_cfg_t udp_mods[$];
+    mod_cfg_t l2_mods[$];
+    stg_pay_mode_e pay[6] = '{PAY_PRBS7, PAY_PRBS15, PAY_PRBS23, PAY_PRBS31, PAY_INCR, PAY_FIXED};
+
+    udp_mods = '{
+      '{op: MOD_INC, offset: 34, width: 2, step: 1, min: 1000, max: 1003, list_last: 0},
+      '{op: MOD_DEC, offset: 18, width: 2, step: 3, min: 10, max: 40, list_last: 0},
+      '{op: MOD_RAND, offset: 33, width: 1, step: 0, min: 1, max: 200, list_last: 0},
+      '{op: MOD_LIST, offset: 11, width: 1, step: 0, min: 0, max: 0, list_last: 2}
+    };
+    l2_mods = '{
+      '{op: MOD_NONE, offset: 0, width: 1, step: 0, min: 0, max: 0, list_last: 0},
+      '{op: MOD_INC, offset: 2, width: 4, step: 32'h0100_0000, min: 32'h5E00_0000, max: 32'hFFFF_FFFF,
+        list_last: 0},
+      '{op: MOD_RAND, offset: 8, width: 3, step: 0, min: 0, max: 32'hFF_FFFF, list_last: 0}
+    };
+    template_l2(0, none);
+    template_udp(1, none);
+    template_udp(2, udp_mods);
+    template_l2(3, l2_mods);
+
+    cycle_ns = 24_000;
+    base = to_fixed('{sec: 11, ns: 0});
+    for (int p = 0; p < ports; p++) begin
+      longint offset[$];
+      int stream[$];
+      for (int i = 0; i < per_port; i++) begin
+        stream_cfg_t s;
+        s = stream_default(p * 16 + i, p, i % 4, 64);
+        s.pay_mode = pay[(i + p) % 6];
+        case (i % 4)
+          0: s.len_min = 64;
+          1: begin
+            s.len_min = 1518;
+            s.len_max = 1518;
+          end
+          2: begin
+            s.len_mode = LEN_INCR;
+            s.len_min = 100;
+            s.len_max = 104;
+          end
+          default: begin
+            s.len_mode = LEN_RAND;
+            s.len_min = 64;
+            s.len_max = 700;
+          end
+        endcase
+        if (i >= 4) begin
+          s.len_mode = LEN_RAND;
+          s.len_min = 66;
+          s.len_max = 1200;
+        end
+        write_stream_desc(s);
+        stream.push_back(s.stream);
+        offset.push_back(longint'(1000 + i * (cycle_ns - 2000) / per_port + $urandom_range(400)));
+      end
+      write_calendar(p, base, cycle_ns, offset, stream);
+    end
+
+    // one background stream per port, paced only where a test enables a slot
+    for (int p = 0; p < ports; p++) begin
+      stream_cfg_t s;
+      s = stream_default(p * 16 + 15, p, 0, 64);
+      s.be = 1;
+      s.len_mode = LEN_RAND;
+      s.len_max = 300;
+      s.pay_mode = PAY_PRBS15;
+      write_stream_desc(s);
+    end
+  endfunction
+
+  // commit the streams, then every calendar, and return the latest swap instant
+  task automatic start_traffic(int ports, output fixed_t swap);
+    fixed_t s;
+    commit_streams(8_000);
+    swap = '0;
+    for (int p = 0; p < ports; p++) begin
+      commit_calendar(p, 12_000, 0, CR_NONE, s);
+      if (s > swap) swap = s;
+    end
+  endtask
+
+  task automatic test_self_crc();
+    byte unsigned text[$];
+    byte unsigned words[$];
+    byte unsigned ip[$];
+    logic [31:0] x;
+    logic [31:0] s;
+    int ones;
+    int period;
+    fixed_t inc;
+
+    text = '{"1", "2", "3", "4", "5", "6", "7", "8", "9"};
+    expect_true(crc32_bytes(text, 9) == 32'hCBF4_3926, "crc-32 of 123456789");
+    for (int i = 0; i < 4; i++) text.push_back(crc32_bytes(text, 9) >> (8 * i));
+    expect_true(crc32_bytes(text, 13) == 32'h2144_DF1C, "crc-32 residue over data and fcs");
+
+    words = '{8'h00, 8'h01, 8'hF2, 8'h03, 8'hF4, 8'hF5, 8'hF6, 8'hF7};
+    expect_true(csum_fold(csum_add(0, words, 0, 7)) == 16'hDDF2, "one's complement sum example");
+    ip = '{8'h45, 8'h00, 8'h00, 8'h73, 8'h00, 8'h00, 8'h40, 8'h00, 8'h40, 8'h11, 8'h00, 8'h00,
+           8'hC0, 8'hA8, 8'h00, 8'h01, 8'hC0, 8'hA8, 8'h00, 8'hC7};
+    expect_true(~csum_fold(csum_add(0, ip, 0, 19)) == 16'hB861, "ipv4 header checksum example");
+
+    x = 1;
+    x = xorshift32(x);
+    expect_true(x == 32'd270369, "xorshift32 first value");
+    x = xorshift32(x);
+    expect_true(x == 32'd67634689, "xorshift32 second value");
+    x = xorshift32(x);
+    expect_true(x == 32'd2647435461, "xorshift32 third value");
+    expect_true(draw_range(32'hFFFF_FFFF, 0, 32'hFFFF_FFFF) == 32'hFFFF_FFFF, "draw over the full range");
+    expect_true(draw_range(32'h8000_0000, 64, 9216) == 64 + 4576, "draw at half range");
+    expect_true(draw_range(32'h1234_5678, 5, 5) == 5, "draw of one value");
+
+    // maximal-length sequences
+    for (int n = 7; n <= 15; n += 8) begin
+      s = (32'h1 << n) - 1;
+      ones = 0;
+      period = 0;
+      do begin
+        logic b;
+        b = s[n-1] ^ s[prbs_tap(n)-1];
+        s = ((s << 1) | 32'(b)) & ((32'h1 << n) - 1);
+        ones += b;
+        period++;
+      end while (s != (32'h1 << n) - 1 && period < 70000);
+      expect_true(period == (1 << n) - 1, $sformatf("prbs-%0d period %0d", n, period));
+      expect_true(ones == (1 << (n - 1)), $sformatf("prbs-%0d ones %0d", n, ones));
+    end
+
+    inc = increment_for_ppb(0);
+    expect_true(inc == 128'h2_8F5C_28F6, "nominal increment");
+    expect_true(increment_for_ppb(500_000) == 128'h2_8FB0_0BCC, "increment at +500 ppm");
+    expect_true(increment_for_ppb(-500_000) == 128'h2_8F5C_28F6 - 128'd5_497_559, "increment at -500 ppm");
+    expect_true(word_time(ns_fixed(7) + 1) == ns_fixed(8), "word time rounds up");
+    expect_true(word_time(ns_fixed(7)) == ns_fixed(7), "word time of a whole nanosecond");
+    expect_true(swap_instant(ns_fixed(100), 30, ns_fixed(150)) == ns_fixed(160), "swap after the base");
+    expect_true(swap_instant(ns_fixed(200), 30, ns_fixed(150)) == ns_fixed(170), "swap before the base");
+    expect_true(swap_instant(ns_fixed(120), 30, ns_fixed(150)) == ns_fixed(150), "swap on a boundary");
+    expect_true(stg_scoreboard::min_gap(64, 0, 0) == 8, "gap after a 64-byte frame from zero");
+    expect_true(stg_scoreboard::min_gap(64, 4, 0) == 16, "gap after a 64-byte frame from four");
+    expect_true(stg_scoreboard::min_gap(64, 0, 1) == 16, "gap after a background frame");
+  endtask
+
+  task automatic test_self_loopback(bit faults);
+    int be_stream[PORTS];
+    fixed_t base;
+    longint cycle_ns;
+    fixed_t swap;
+    loopback = 1;
+    sb.strict_on_time = !faults;
+    sb.expect_faults = faults;
+    boot();
+    setup_mixed(PORTS, 8, base, cycle_ns);
+    start_traffic(PORTS, swap);
+    for (int p = 0; p < PORTS; p++) be_stream[p] = faults ? -1 : p * 16 + 15;
+    build_loopback(swap, swap + ns_fixed(2 * cycle_ns), faults, be_stream);
+    run_until(swap + ns_fixed(2 * cycle_ns + 3_000));
+    check_received();
+    for (int p = 0; p < PORTS; p++) void'(sb.check_missing(p, swap + ns_fixed(2 * cycle_ns)));
+    for (int p = 0; p < PORTS; p++) begin
+      expect_true(sb.tt_frames[p] >= 10, $sformatf("port %0d received %0d frames", p, sb.tt_frames[p]));
+      if (!faults) expect_true(sb.be_frames[p] >= 20, $sformatf("port %0d received %0d background frames", p,
+                                                                 sb.be_frames[p]));
+      if (faults) expect_true(sb.port_errors[p] > 0, $sformatf("planted fault on port %0d not caught", p));
+    end
+  endtask
+
+  task automatic test_one_port_one_stream();
+    mod_cfg_t none[$];
+    stream_cfg_t s;
+    longint offset[$];
+    int stream[$];
+    fixed_t swap;
+    sb.strict_on_time = 1;
+    boot();
+    template_l2(0, none);
+    template_udp(1, none);
+    s = stream_default(0, 0, 0, 64);
+    write_stream_desc(s);
+    s = stream_default(1, 0, 1, 1518);
+    s.pay_mode = PAY_INCR;
+    write_stream_desc(s);
+    offset = '{1000, 3000};
+    stream = '{0, 1};
+    write_calendar(0, to_fixed('{sec: 11, ns: 0}), 10_000, offset, stream);
+    start_traffic(1, swap);
+    run_until(swap + ns_fixed(50_000 + 3_000));
+    check_counters(1, 1);
+    void'(sb.check_missing(0, swap + ns_fixed(50_000)));
+    expect_true(sb.tt_frames[0] >= 10, $sformatf("%0d frames on port 0, 10 expected", sb.tt_frames[0]));
+  endtask
+
+  task automatic test_four_port_many();
+    fixed_t base;
+    longint cycle_ns;
+    fixed_t swap;
+    sb.strict_on_time = 1;
+    boot();
+    setup_mixed(PORTS, 8, base, cycle_ns);
+    start_traffic(PORTS, swap);
+    run_until(swap + ns_fixed(2 * cycle_ns + 3_000));
+    check_counters(PORTS, 1);
+    for (int p = 0; p < PORTS; p++) begin
+      void'(sb.check_missing(p, swap + ns_fixed(2 * cycle_ns)));
+      expect_true(sb.tt_frames[p] >= 16, $sformatf("port %0d received %0d frames", p, sb.tt_frames[p]));
+    end
+  endtask
+
+  // 64-byte frames back to back: 100 frames take 1,050 words, exactly 2,688 ns
+  task automatic test_line_rate();
+    mod_cfg_t none[$];
+    fixed_t swap;
+    longint cycle_ns;
+    int frames_per_cycle;
+    frames_per_cycle = 1100;
+    cycle_ns = 2688 * frames_per_cycle / 100;
+    watchdog_words = 3_000_000;
+    sb.strict_on_time = 1;
+    boot();
+    template_l2(0, none);
+    for (int s = 0; s < CFG.streams; s++) begin
+      stream_cfg_t d;
+      d = stream_default(s, s / (CFG.streams / PORTS), 0, 64);
+      d.pay_mode = PAY_FIXED;
+      write_stream_desc(d);
+    end
+    cfg_flush();
+    for (int p = 0; p < PORTS; p++) begin
+      longint offset[$];
+      int stream[$];
+      for (int j = 0; j < frames_per_cycle; j++) begin
+        longint w;
+        w = (21 * j) / 2;
+        offset.push_back((w * 256) / 100 + 1);
+        stream.push_back(p * (CFG.streams / PORTS) + j % (CFG.streams / PORTS));
+      end
+      write_calendar(p, to_fixed('{sec: 11, ns: 0}), cycle_ns, offset, stream);
+    end
+    start_traffic(PORTS, swap);
+    run_until(swap + ns_fixed(cycle_ns + 3_000));
+    check_counters(PORTS, 1);
+    for (int p = 0; p < PORTS; p++) begin
+      longint span;
+      real gap;
+      void'(sb.check_missing(p, swap + ns_fixed(cycle_ns)));
+      span = sb.last_word[p] - sb.first_word[p];
+      gap = (sb.tt_frames[p] > 1) ? (8.0 * span - 72.0 * (sb.tt_frames[p] - 1)) / (sb.tt_frames[p] - 1) : 0.0;
+      $display("FIGURE line_rate port %0d frames %0d late %0d words %0d average_gap %0.3f bytes rate %0.2f %%", p,
+               sb.tt_frames[p], sb.late[p], span, gap, gap > 0.0 ? 100.0 * 84.0 / (72.0 + gap) : 0.0);
+      expect_true(sb.tt_frames[p] >= frames_per_cycle, $sformatf("port %0d sent %0d frames", p, sb.tt_frames[p]));
+      expect_true(sb.late[p] == 0, $sformatf("port %0d sent %0d frames late", p, sb.late[p]));
+    end
+  endtask
+
+  task automatic test_be_fill();
+    mod_cfg_t none[$];
+    stream_cfg_t s;
+    longint offset[$];
+    int stream[$];
+    fixed_t swap;
+    int unsigned slot;
+    sb.strict_on_time = 1;
+    boot();
+    template_l2(0, none);
+    template_udp(1, none);
+    s = stream_default(0, 0, 1, 256);
+    write_stream_desc(s);
+    s = stream_default(1, 0, 1, 900);
+    s.pay_mode = PAY_PRBS7;
+    write_stream_desc(s);
+    s = stream_default(100, 0, 0, 64);
+    s.be = 1;
+    s.len_mode = LEN_RAND;
+    s.len_max = 1518;
+    write_stream_desc(s);
+    offset = '{2000, 6000};
+    stream = '{0, 1};
+    write_calendar(0, to_fixed('{sec: 11, ns: 0}), 10_000, offset, stream);
+    start_traffic(1, swap);
+
+    // random-gap slot with no gap: fill every word the guard band allows
+    slot = WIN_BG_BASE + 0 * BG_PORT_STRIDE + 0 * BG_SLOT_STRIDE;
+    host.write_ok(22'(slot + B_GAP), 32'd0);
+    host.write_ok(22'(slot + B_CTRL), 32'(1 << B_CTRL_EN | 1 << B_CTRL_GAP_MODE | 100 << B_CTRL_STREAM_LSB));
+    run_until(swap + ns_fixed(40_000 + 3_000));
+    void'(sb.check_missing(0, swap + ns_fixed(40_000)));
+    expect_true(sb.tt_frames[0] >= 8, $sformatf("%0d time-triggered frames", sb.tt_frames[0]));
+    expect_true(sb.be_frames[0] >= 20, $sformatf("%0d background frames", sb.be_frames[0]));
+  endtask
+
+  task automatic test_cal_commit();
+    mod_cfg_t none[$];
+    stream_cfg_t s;
+    longint offset[$];
+    int stream[$];
+    fixed_t swap;
+    fixed_t swap_b;
+    fixed_t ignored;
+    sb.strict_on_time = 1;
+    boot();
+    template_l2(0, none);
+    template_udp(1, none);
+    for (int i = 0; i < 3; i++) begin
+      s = stream_default(i, 0, i % 2, 200 + 100 * i);
+      write_stream_desc(s);
+    end
+    offset = '{1000, 5000};
+    stream = '{0, 1};
+    write_calendar(0, to_fixed('{sec: 11, ns: 0}), 10_000, offset, stream);
+    start_traffic(1, swap);
+    run_until(swap + ns_fixed(15_000));
+
+    // calendar b with a base after the change time
+    offset = '{500, 4000};
+    stream = '{2, 0};
+    write_calendar(0, to_fixed('{sec: 11, ns: 300}) + ns_fixed(100_000), 8_000, offset, stream);
+    commit_calendar(0, 15_000, 0, CR_NONE, swap_b);
+    $display("tb: calendar b swaps at %s", time_str(swap_b));
+
+    // locked while pending, and a second request is busy
+    host.write_ok(22'(WIN_CAL_BANK_BASE + E_OFFSET_NS), 32'd700, 1);
+    host.write_ok(22'(WIN_CAL_CTRL_BASE + C_ADMIN_CYCLE_NS), 32'd9000, 1);
+    commit_calendar(0, 30_000, 1, CR_BUSY, ignored);
+    run_until(swap_b + ns_fixed(2_000));
+
+    // change times inside the lookahead and in the past
+    commit_calendar(0, 1_000, 1, CR_TIME, ignored);
+    commit_calendar(0, -5_000, 1, CR_TIME, ignored);
+    run_until(swap_b + ns_fixed(4 * 8_000 + 3_000));
+    void'(sb.check_missing(0, swap_b + ns_fixed(4 * 8_000)));
+    expect_true(sb.tt_frames[0] >= 10, $sformatf("%0d frames", sb.tt_frames[0]));
+  endtask
+
+  // traffic on two ports used by the reset tests
+  task automatic setup_two_ports(output fixed_t swap);
+    mod_cfg_t none[$];
+    stream_cfg_t s;
+    longint offset[$];
+    int stream[$];
+    template_l2(0, none);
+    template_udp(1, none);
+    for (int p = 0; p < 2; p++) begin
+      s = stream_default(2 * p, p, 0, 64);
+      write_stream_desc(s);
+      s = stream_default(2 * p + 1, p, 1, 600);
+      write_stream_desc(s);
+      offset = '{1000, 3000};
+      stream = '{2 * p, 2 * p + 1};
+      write_calendar(p, to_fixed('{sec: 11, ns: 0}), 5_000, offset, stream);
+    end
+    start_traffic(2, swap);
+  endtask
+
+  task automatic test_reset_host_mid();
+    fixed_t swap;
+    int irq_during_reset;
+    sb.strict_on_time = 1;
+    boot();
+    setup_two_ports(swap);
+    run_until(swap + ns_fixed(12_000));
+
+    // host domain alone: traffic goes on, the slave answers once resynchronized
+    @(posedge clk_host);
+    rst_host_n = 0;
+    irq_during_reset = 0;
+    repeat (25) begin
+      @(posedge clk_host);
+      if (irq !== 1'b0) irq_during_reset++;
+      expect_true(s_axi_awready !== 1'b1 && s_axi_wready !== 1'b1 && s_axi_arready !== 1'b1,
+                  "ready high during the host reset");
+    end
+    rst_host_n = 1;
+    host.expect_read(22'(WIN_GLOBAL_BASE + G_ID), ID_VALUE);
+    host.write_ok(22'(WIN_GLOBAL_BASE + G_SCRATCH), 32'h1357_9BDF);
+    host.expect_read(22'(WIN_GLOBAL_BASE + G_SCRATCH), 32'h1357_9BDF);
+    expect_true(irq_during_reset == 0, "irq high during the host reset");
+    run_until(swap + ns_fixed(40_000 + 3_000));
+    check_counters(2, 1);
+    for (int p = 0; p < 2; p++) begin
+      void'(sb.check_missing(p, swap + ns_fixed(40_000)));
+      expect_true(sb.tt_frames[p] >= 16, $sformatf("port %0d received %0d frames", p, sb.tt_frames[p]));
+    end
+  endtask
+
+  task automatic test_reset_core_mid();
+    fixed_t swap;
+    logic [31:0] data;
+    logic [1:0] resp;
+    sb.strict_on_time = 1;
+    boot();
+    host.write_ok(22'(WIN_GLOBAL_BASE + G_SCRATCH), 32'h2468_ACE0);
+    setup_two_ports(swap);
+    run_until(swap + ns_fixed(12_000));
+    check_received();
+
+    // core domain alone, with a read outstanding as it enters reset
+    fork
+      begin
+        host.read(22'(WIN_DESC_BASE + D_LEN_MIN), data, resp);
+        expect_true(resp == 2'b10 || (resp == 2'b00 && data == 32'd64),
+                    $sformatf("read across the core reset: resp %0d data %0d", resp, data));
+      end
+      begin
+        repeat (2) @(posedge clk_host);
+        rx_quiet = 1;
+        @(posedge clk_core);
+        rst_core_n = 0;
+        repeat (30) begin
+          @(posedge clk_core);
+          expect_true(s_axi_awready !== 1'b1 && s_axi_wready !== 1'b1 && s_axi_arready !== 1'b1,
+                      "ready high during the core reset");
+        end
+        rst_core_n = 1;
+      end
+    join
+    host.expect_read(22'(WIN_GLOBAL_BASE + G_ID), ID_VALUE);
+    host.expect_read(22'(WIN_GLOBAL_BASE + G_SCRATCH), 32'h0);
+    host.expect_read(22'(WIN_CAL_CTRL_BASE + C_OPER_COUNT), 32'h0);
+    host.expect_read(22'(WIN_GLOBAL_BASE + G_STRM_STATUS), 32'h0);
+    host.expect_read(22'(WIN_STAT_PORT_BASE + S_FRAMES), 32'h0);
+    repeat (20) @(posedge clk_core);
+    rx_quiet = 0;
+    for (int p = 0; p < PORTS; p++) rx_records[p].delete();
+
+    // nothing may leave a reset core
+    wait_ns(10_000);
+    for (int p = 0; p < PORTS; p++) begin
+      expect_true(rx_records[p].size() == 0, $sformatf("port %0d sent %0d frames after the core reset", p,
+                                                       rx_records[p].size()));
+      rx_records[p].delete();
+    end
+
+    // the clock restarted at zero: set it again and rebuild everything
+    model.core_reset();
+    sb.restart();
+    gm.set_clock('{sec: 20, ns: 999_980_000});
+    setup_two_ports(swap);
+    run_until(swap + ns_fixed(20_000 + 3_000));
+    for (int p = 0; p < 2; p++) void'(sb.check_missing(p, swap + ns_fixed(20_000)));
+  endtask
+
+  task automatic test_script();
+    string path;
+    sb.strict_on_time = 1;
+    boot();
+    if (!$value$plusargs("script=%s", path)) begin
+      expect_true(0, "no +script given");
+      return;
+    end
+    run_script(path);
+    if (script_horizon != 0) begin
+      run_until(script_horizon + ns_fixed(3_000));
+      for (int p = 0; p < PORTS; p++) void'(sb.check_missing(p, script_horizon));
+    end
+  endtask
+
+  // slew both ways under traffic, then capture a pps_in edge
+  task automatic test_clock_slew();
+    fixed_t swap;
+    longint edge_word;
+    logic [31:0] count;
+    stg_time_t captured;
+    logic [1:0] resp;
+    fixed_t target;
+    bit found;
+    sb.strict_on_time = 1;
+    boot();
+    setup_two_ports(swap);
+    run_until(swap + ns_fixed(8_000));
+    gm.adjust(500_000);
+    run_until(swap + ns_fixed(20_000));
+    gm.adjust(-500_000);
+    run_until(swap + ns_fixed(32_000));
+    gm.adjust(0);
+
+    target = word_time(now()) + ns_fixed(2_000);
+    gm.pulse_pps_in(target, edge_word);
+    repeat (20) @(posedge clk_core);
+    host.read(22'(WIN_PTC_BASE + P_PPS_COUNT), count, resp);
+    gm.read_time(P_PPS_SEC_HI, captured);
+    expect_true(count == 1, $sformatf("pps capture count %0d", count));
+    // the edge is first sampled one cycle after it is driven, and may be seen one word later
+    found = 0;
+    for (int k = 1; k <= 3; k++) begin
+      if (to_fixed(captured) == (gm.timeline.time_of(edge_word + k) >> 32 << 32)) begin
+        $display("tb: pps_in edge after word %0d captured with the time of word +%0d", edge_word, k);
+        found = 1;
+      end
+    end
+    expect_true(found, $sformatf("pps_in capture %s is no word 1 to 3 after the edge at %s",
+                                 time_str(to_fixed(captured)), time_str(gm.timeline.time_of(edge_word))));
+
+    run_until(swap + ns_fixed(45_000 + 3_000));
+    for (int p = 0; p < 2; p++) void'(sb.check_missing(p, swap + ns_fixed(45_000)));
+  endtask
+
+  // a forward step under traffic: nothing leaves until the restart, which lands on a boundary the
+  // rewind window allows, and every stream continues from the frame after its last one sent
+  task automatic test_time_step();
+    mod_cfg_t none[$];
+    stream_cfg_t s;
+    longint offset[$];
+    int stream[$];
+    fixed_t swap;
+    longint event_at;
+    longint quiet_words;
+    fixed_t earliest;
+    fixed_t latest;
+    sb.strict_on_time = 1;
+    boot();
+    template_l2(0, none);
+    template_udp(1, none);
+    for (int p = 0; p < 2; p++) begin
+      s = stream_default(2 * p, p, 0, 64);
+      s.pay_mode = PAY_INCR;
+      write_stream_desc(s);
+      s = stream_default(2 * p + 1, p, 1, 600);
+      s.pay_mode = PAY_FIXED;
+      write_stream_desc(s);
+      offset = '{1000, 3000};
+      stream = '{2 * p, 2 * p + 1};
+      write_calendar(p, to_fixed('{sec: 11, ns: 0}), 5_000, offset, stream);
+    end
+    start_traffic(2, swap);
+    run_until(swap + ns_fixed(10_000));
+    check_received();
+
+    checking = 0;
+    gm.step(300_000, event_at);
+    expect_true(event_at >= 0, "step event not found on the time line");
+    quiet_words = (4_000 * 100 + 255) / 256;
+    earliest = word_time(gm.timeline.time_of(event_at)) + ns_fixed(4_000);
+    latest = word_time(gm.timeline.time_of(event_at + 2_000)) + ns_fixed(4_000);
+    run_until(latest + ns_fixed(12_000));
+
+    for (int p = 0; p < 2; p++) check_restart(p, event_at, quiet_words, earliest, latest);
+    checking = 1;
+    run_until(latest + ns_fixed(30_000));
+    for (int p = 0; p < 2; p++) void'(sb.check_missing(p, latest + ns_fixed(25_000)));
+  endtask
+
+  // check the frames of one port around a step and restart the model where the port restarted
+  task automatic check_restart(int p, longint event_at, longint quiet_words, fixed_t earliest, fixed_t latest);
+    stg_cal c;
+    fixed_t boundary;
+    bit restarted;
+    restarted = 0;
+    while (rx_records[p].size() != 0) begin
+      stg_rx_record r;
+      r = rx_records[p].pop_front();
+      if (r.start_word < event_at) begin
+        sb.check_frame(p, r.data, r.start_word, r.term_byte);
+        continue;
+      end
+      if (r.start_word < event_at + quiet_words) begin
+        expect_true(0, $sformatf("port %0d: a %0d-byte frame left in word %0d, %0d words after the step", p,
+                                 r.data.size(), r.start_word, r.start_word - event_at));
+        continue;
+      end
+      if (!restarted) begin
+        fixed_t first_time;
+        c = model.engine[p].current;
+        first_time = word_time(gm.timeline.time_of(r.start_word));
+        boundary = swap_instant(c.base, c.cycle_ns, first_time - ns_fixed(c.offset[0]) - ns_fixed(2));
+        expect_true(boundary >= earliest && boundary - ns_fixed(c.cycle_ns) < latest,
+                    $sformatf("port %0d restarted at the boundary %s, allowed %s to %s", p, time_str(boundary),
+                              time_str(earliest), time_str(latest)));
+        model.reanchor(p, boundary);
+        foreach (c.stream[i]) begin
+          if (sb.last_seq.exists(c.stream[i])) model.rewind_sequence(c.stream[i], sb.last_seq[c.stream[i]] + 1);
+        end
+        sb.forget_expected(p);
+        sb.restart_port(p);
+        restarted = 1;
+      end
+      sb.check_frame(p, r.data, r.start_word, r.term_byte);
+    end
+    expect_true(restarted, $sformatf("port %0d sent nothing after the step", p));
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "self_crc": test_self_crc();
+      "self_loopback": test_self_loopback(0);
+      "self_loopback_fault": test_self_loopback(1);
+      "one_port_one_stream": test_one_port_one_stream();
+      "four_port_many": test_four_port_many();
+      "line_rate": test_line_rate();
+      "be_fill": test_be_fill();
+      "cal_commit": test_cal_commit();
+      "reset_host_mid": test_reset_host_mid();
+      "reset_core_mid": test_reset_core_mid();
+      "script": test_script();
+      "clock_slew": test_clock_slew();
+      "time_step": test_time_step();
+      default: begin
+        failures++;
+        $error("unknown test %s", name);
+      end
+    endcase
+  endtask
