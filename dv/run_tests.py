@@ -26,6 +26,8 @@ class Test:
         self.reason = ""
         self.seconds = 0.0
         self.build_args = None
+        self.post = None
+        self.post_expect_fail = False
 
     @property
     def label(self):
@@ -75,10 +77,23 @@ def collect(args, out):
             if len(words) < 2:
                 sys.exit(f"{top_list}: cannot read line '{line}'")
             name, seed, plusargs = words[0], words[1], words[2:]
-            command = sim_command(args.sim, top_filelist, seed, [f"+test={name}"] + plusargs)
+            label = name
+            for word in plusargs:
+                if word.startswith("+script="):
+                    label = "script_" + pathlib.Path(word.split("=", 1)[1]).stem
+            expect_bad = "+pcap_expect_bad" in plusargs
+            plusargs = [word for word in plusargs if word != "+pcap_expect_bad"]
+            captures = out / "top"
+            captures.mkdir(parents=True, exist_ok=True)
+            plusargs = [f"+test={name}", f"+seed={seed}", f"+out={captures}"] + plusargs
+            command = sim_command(args.sim, top_filelist, seed, plusargs)
             missing = None if top_filelist.exists() else f"{top_filelist} missing"
-            tests.append(Test(name, seed, command, out / f"{name}_{seed}.log", missing=missing))
-            tests[-1].build_args = (top_filelist, seed, [f"+test={name}"] + plusargs)
+            tests.append(Test(label, seed, command, out / f"{label}_{seed}.log", missing=missing))
+            tests[-1].build_args = (top_filelist, seed, plusargs)
+            tests[-1].post = ["sh", "dv/top/check_pcap.sh"] + [
+                str(captures / f"{label}_{seed}_port{port}.pcap") for port in range(4)
+            ]
+            tests[-1].post_expect_fail = expect_bad
 
     for check in args.check:
         name, _, command = check.partition("=")
@@ -93,6 +108,7 @@ def collect(args, out):
             if test.seed is not None:
                 test.command = sim_command(args.build_only, *test.build_args)
             test.needs_pass_line = False
+            test.post = None
 
     labels = [test.label for test in tests]
     for label in set(labels):
@@ -135,6 +151,18 @@ def run(test, timeout):
         lines = [line for line in lines if line]
         if not lines or lines[-1] != PASS_LINE:
             test.reason = f"last line is not {PASS_LINE}"
+            return test
+    if test.post:
+        with open(test.log, "a") as log:
+            log.write(f"# {' '.join(test.post)}\n")
+            log.flush()
+            status = subprocess.call(test.post, stdout=log, stderr=subprocess.STDOUT,
+                                     stdin=subprocess.DEVNULL)
+        if test.post_expect_fail and status == 0:
+            test.reason = "capture check passed on captures that must fail it"
+            return test
+        if not test.post_expect_fail and status != 0:
+            test.reason = "capture check failed"
             return test
     test.passed = True
     return test
