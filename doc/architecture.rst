@@ -110,7 +110,8 @@ Three signals cross between the domains:
 Both sides of the register crossing are reset when either domain is in reset, so that the gray
 pointers do not see one side restart alone. The AXI4-Lite slave holds its ready signals low until
 both resets have been released and the crossing has resynchronized. A core reset returns every
-outstanding access as ``SLVERR`` from the host side. The 25GMII output registers reset to idle,
+outstanding access as ``SLVERR`` from the host side, in order. A response that the core still owes
+to a host side that has since been reset is dropped. The 25GMII output registers reset to idle,
 which cuts a frame on the wire.
 
 Control state is reset. Memories are not, and every memory whose contents the datapath reads before
@@ -136,24 +137,57 @@ A ppb adjustment becomes a new increment through a pipelined multiply by the con
 word and announced to every unit by a ``step`` pulse carrying a new 4-bit epoch. Each event latches
 its word time and increments the event count.
 
+Sets, steps and increment changes go through one update engine, which takes a snapshot of the
+accumulator when the write is taken and loads the accumulator six cycles later, so the new time is
+decided 8 cycles after the write. A step target is the snapshot plus seven increments plus the
+signed offset, which is where the accumulator would otherwise have been at the load. The update
+engine is busy for those cycles and refuses a second command.
+
+The PPS-in capture uses a two-stage synchronizer and takes the pin time from two words further
+back in the delay line, so it records the pin time of the word in which the first stage saw
+``pps_in`` high.
+
 Request path
 ------------
 
 Calendar engines
 ~~~~~~~~~~~~~~~~
 
-Each engine owns two banks of 8,192 entries (30-bit offset and 12-bit stream). One is operational
-and the other administrative, selected by a bank bit. The engine walks the operational bank, adds
-the offset to the cycle start with a normalized add, and pushes a request {stream, scheduled time,
-epoch} into its request FIFO while the scheduled time is below TL plus the lookahead. It emits at
-most one entry a cycle and stalls on a full FIFO. It exports the earlier of its FIFO head and its
-next unemitted entry to the guard band.
+Each engine owns two banks of 8,192 entries (32-bit offset and 12-bit stream). One is operational
+and the other administrative, selected by a bank bit. The engine walks the operational bank through
+a four-stage pipeline (RAM read, operand, add, normalize) that holds as a whole while its head
+waits, and pushes a request {stream, scheduled time, epoch} into a four-entry request FIFO while
+the scheduled time is below the lookahead limit. The limit is TL plus the lookahead, registered two
+cycles behind TL, so a request reaches the FIFO head two to three cycles after the limit passes its
+time. The engine emits at most one entry a cycle. The next cycle start is formed two stages behind
+the current one, so the last entry of a cycle waits until it is ready and a calendar cycle takes at
+least three cycles. A skipped entry travels down the pipeline with the next cycle start as its time
+and raises ``skip_evt`` when that time comes within the limit.
 
-Finding the swap instant and re-anchoring need a remainder by the cycle time. An anchor unit per
-engine computes it with a shift-subtract loop of about 80 cycles, which runs only at a commit or
-after a step. While the remainder is pending after a commit, the engine emits no old entry at or
-after the change time C. The old bank and parameters stay locked until TL has passed the swap
-instant S, so a step before that point can restore the old calendar with the swap still pending.
+The engine exports ``cal_next`` to the guard band: the FIFO head when there is one, otherwise a
+registered lower bound for its next request. During a commit the bound is held at C or S, and
+during a re-anchor at the re-anchor point P. Host accesses to the administrative bank are answered
+exactly three cycles after the request.
+
+Finding the swap instant and re-anchoring need a remainder by the cycle time. One anchor unit per
+engine, shared by commits and steps, computes the first boundary at or after a point. It forms the
+difference over both time fields, multiplies the seconds by 10^9 as (dsec x 5^9) << 9 with nine
+shift-and-add steps, and runs a 78-step restoring remainder. A result takes 104 cycles, or 4 when
+the point is not after the base. A step that needs the unit while a commit is using it waits.
+
+While the remainder is pending after a commit, the engine holds old entries at or after the change
+time C. Once S is known it emits old entries below S, and the first old entry at or after S, or an
+idle or empty old calendar, switches the banks. The old bank and parameters stay locked until TL
+has passed S, so a step before that point can restore the old calendar with the swap still
+pending. ``C_STATE`` shows these phases (0 idle, 1 anchoring, 2 armed, 3 swapped and waiting for
+done).
+
+At a step the engine empties its request FIFO, clears its pipeline, takes the new epoch and sets P
+to TL plus the lookahead in the word of the step. If the swap has happened but the commit is not
+done, the old bank and parameters are restored. When a pending S is at or before P, the new
+calendar starts at its first boundary at or after P, and otherwise the operational calendar
+re-anchors at its first boundary at or after P. The re-anchor starts at the step and not at the
+end of a stage rewind, because the rewind is not built yet.
 
 Request stage
 ~~~~~~~~~~~~~
@@ -213,6 +247,14 @@ ready TT job starts before any BE job. A BE job that finds too little space wait
 its FIFO and TT jobs pass it. No BE build starts while a TT job waits for space, so a background
 build cannot stand between a TT frame and its space.
 
+A lane takes a job into a TT or BE holding register and requests its lines. A BE request still
+waiting for space is replaced by the TT request when a TT job arrives, so the space request is not
+held stable and the stage answers from the request of the same cycle. Template row 0 and the layout
+are read in one arbiter slot, and row 1 only when the header reaches past byte 64 of the frame
+(the smaller of ``hdr_len`` and length minus 4 is above 64). Lines then follow one a cycle, with a
+fixed gap of 5 cycles after each frame, so a 64-byte frame takes 9 cycles of a lane with all four
+lanes busy.
+
 ``stg_hdr`` reads the template from sixteen 32-bit banks read together as 512 bits, shared round
 robin by the four lanes, places the field values, the IPv4 total length and UDP length, and the
 signature placeholders. ``stg_pay`` passes the header lines through and fills the rest with the
@@ -225,20 +267,27 @@ Staging and launch
 
 Each port has a 16 KB TT buffer and a 16 KB BE buffer, each made of two single-port banks of 512
 lines of 128 bits, interleaved by line so that lane writes and sequencer reads share the banks at
-full rate. Each buffer keeps a record queue in build order. Lines return to the free pool as they
-are read out, so a second jumbo frame can be built while the first drains.
+full rate. Each bank has a write queue of four lines, and a queued write wins the bank, so a read
+never sees a line older than its last write. Each buffer keeps a record queue of 256 records in
+build order. Lines return to the free pool when their read is issued, so a second jumbo frame can
+be built while the first drains. A four-line prefetch feeds the MAC, and a head starts only when
+two lines are in it.
 
 Once a cycle the launch sequencer decides whether a frame starts in the word with time TL. The TT
 head starts when its scheduled time is below ``tl_next`` and the MAC reports the wire free, and is
 late when its scheduled time is below ``tl``. With no TT frame due, the BE head starts when the
 wire is free and ``stg_bg`` grants it. The sequencer hands the MAC the record, the launch time and
-the late flag, and streams the frame at 64 bits a cycle through a small prefetch so that the first
-data word is never starved.
+the late flag, and streams the frame at 64 bits a cycle.
+
+The launch is registered. A launch decided in cycle c reaches the MAC in cycle L = c + 1, data word
+k follows in cycle L + k without gaps for (length + 3) / 8 words, rounded down, and the preamble is
+at the pins in cycle c + 4 (``LAUNCH_LATENCY``). The MAC's start permission is combinational.
 
 The MAC sends the preamble word, the data with the signature patched and the compensation word
-written, the FCS and the terminate character. It applies the deficit idle count and follows every
-BE frame with the gap that returns the count to zero, and it tells the sequencer the first word at
-which the next frame may start. It sends a launch event to ``stg_stat`` for each frame.
+written, the FCS and the terminate character. It sends a launch event to ``stg_stat`` in cycle
+L + 1. It keeps the deficit idle count, counts the terminate character as the first gap byte, and
+turns the gap rule of the interface specification into the first word at which the next frame may
+start.
 
 Guard band
 ~~~~~~~~~~
@@ -247,7 +296,15 @@ Guard band
 words, end before the next TT launch, using 41/16 ns per word as the bound on the increment. The
 next TT launch is the first present of the TT buffer head, the TT job in the lane, the TT job FIFO,
 the request stage, the calendar's request FIFO and its next unemitted entry, which are in scheduled
-order.
+order. The compare is registered and runs two cycles ahead of the word it grants, so 6 ns are
+added to the wire time for those two words. ``be_grant`` also needs the BE head present with the
+same length for three cycles.
+
+Each slot may have two requests outstanding, which lets one slot keep up with 64-byte frames
+across the job latency. A free-running 64-cycle counter refills slot s when it equals s, and a
+refill that meets a charge waits one cycle. The random gaps of a port come from one xorshift32
+source, drawn one slot at a time with the multiply (x * span) >> 32 done one byte of x a cycle.
+The gap is counted in whole idle words after the MAC's minimum gap.
 
 Time step
 ~~~~~~~~~
@@ -263,15 +320,23 @@ of each stream is written last. These writes take priority over BE jobs in the s
 flush events queue in a FIFO that holds a full buffer's worth. When the rewind ends the engine
 re-anchors a full lookahead after TL, on the calendar in force at that point.
 
+Only the calendar side of this sequence is built. ``stg_stage`` carries the epoch but flushes and
+rewinds nothing, so ``stg_strm`` receives no rewind, and the engines re-anchor from the word of the
+step, as described under `Calendar engines`_.
+
 Statistics
 ----------
 
-Launch and flush events of all ports enter per-port FIFOs and one read-modify-write pipeline with a
-same-stream bypass. A snapshot clears the 4,096 per-stream copied flags in one cycle, as a core
-reset does. The per-port counters are flops and are read live. The first update of a stream after a
-snapshot copies its old value into the snapshot memory and sets the flag. A host read returns the
-snapshot memory for a flagged stream and the live value otherwise, ordered through the same
-pipeline. The timestamp FIFO takes launch events of streams with the timestamp flag.
+Launch and flush events of all ports enter per-port FIFOs, 4 launch events and 272 flush events
+deep. The launch counters (frames, bytes, late) and the flushed counters each live in two banks by
+stream parity, and each bank has its own read-modify-write pipeline with a same-stream bypass,
+issuing on alternate cycles. A snapshot clears the 4,096 per-stream copied flags in one cycle, as a
+core reset does. The first update of a stream after a snapshot copies its old value into the
+snapshot memory and sets the flag. A host read returns the snapshot memory for a flagged stream
+and the live value otherwise, ordered through the same pipeline. The per-port counters are flops,
+updated one cycle after the events and read live. A low-word read of any counter holds its high
+word for the read that follows. The timestamp FIFO takes launch events of streams with the
+timestamp flag.
 
 Register bus
 ------------
@@ -296,7 +361,7 @@ All memories sit behind ``stg_ram_sp``, single port with registered read, which 
      - Full build
      - Users
    * - Calendar banks
-     - 4 ports x 2 x 8,192 x 42 bits
+     - 4 ports x 2 x 8,192 x 44 bits
      - Engine reads the operational bank, host writes the other
    * - Descriptors
      - 4,096 x 2 copies x about 280 bits
@@ -317,7 +382,7 @@ All memories sit behind ``stg_ram_sp``, single port with registered read, which 
      - 16 banks x 2,048 x 32 bits
      - Lanes read 512 bits, host writes one bank
    * - Layouts
-     - 512 x 2 copies x 164 bits
+     - 512 x 2 copies x 116 bits
      - Lanes read, host writes
    * - Staging
      - 4 ports x 2 buffers x 2 banks x 512 x 128 bits
@@ -326,8 +391,8 @@ All memories sit behind ``stg_ram_sp``, single port with registered read, which 
      - 4 ports x 2 x up to 256 records
      - Lane pushes, sequencer pops, rewind reads
    * - Counters and snapshot
-     - 2 x 4,096 x 256 bits
-     - Update pipeline, host reads
+     - 2 banks x 2,048 x 192 bits and 2 banks x 2,048 x 64 bits, each with a snapshot copy
+     - Update pipelines, host reads
    * - Timestamp FIFO
      - 512 x 127 bits
      - Launch events in, host reads
@@ -347,7 +412,8 @@ Budgets
    * - Wire
      - 64 bits a cycle per port. A 64-byte frame with a 12-byte average gap takes 10.5 words.
    * - Lane
-     - 128 bits a cycle. A 64-byte frame takes 4 lines, a 9,216-byte frame 576, an oversize
+     - 128 bits a cycle. A 64-byte frame takes 4 lines and the 5-cycle gap after it, 9 cycles
+       against the 10.5 words of the wire. A 9,216-byte frame takes 576 lines, an oversize
        frame 600.
    * - Request stage
      - One request a cycle for all ports, dropped or not.
@@ -363,7 +429,7 @@ Budgets
        can start during the wait.
    * - Step
      - The rewind takes at most about 1,100 cycles over four ports. Emission then restarts a
-       full lookahead ahead, so no frame after a step is late.
+       full lookahead ahead, so no frame after a step is late. The rewind is not built yet.
    * - Staging
      - 16 KB per buffer holds the 12,500 bytes that 4 us of line rate needs.
    * - Guard band

@@ -22,119 +22,119 @@ interface specification.
        BE launches back, blocks every TT job and deadlocks the port.
      - high
      - Separate TT and BE job FIFOs per port, and the lane serves TT first.
-     - not yet written
+     - ``lane`` unit test
    * - R2
      - A BE frame leaving the deficit idle count at 5 makes the second frame of a following
        line-rate TT burst leave one word late.
      - high
      - Every BE frame is followed by the gap that returns the deficit idle count to zero, and the
        guard band counts that gap.
-     - not yet written
+     - ``bg`` unit test
    * - R3
      - A stream commit completes while a BE or late TT job still names the retired template copy,
        and an idle calendar keeps a commit pending for ever.
      - high
      - Jobs are counted per copy generation until the lane has read their last template line,
        and an idle or empty calendar counts as past T.
-     - not yet written
+     - ``strm`` unit test
    * - R4
      - With a change time at TL plus the lookahead, old entries at and after S are emitted while
        the swap instant is still being computed.
      - high
      - From acceptance until S is known, no old entry at or after C is emitted.
-     - not yet written
+     - ``cal`` unit test
    * - R5
      - A skipped-sequence injection repeats the next number, and a flushed frame that carried a
        set-count skip loses the requested gap.
      - high
      - A skip advances the counter by two, and the rewind restores the sequence number and
        injection counters together.
-     - not yet written
+     - ``strm`` unit test for the skip, the rewind not yet written
    * - R6
      - A step rewinds a stream's number after the re-anchored calendar has already built later
        numbers, and a second step inside the rewind anchors in the wrong time line.
      - high
      - One step sequence per port with an epoch on every request, job and record, emission held
        until the rewind ends, and a later step restarting the sequence.
-     - not yet written
+     - not yet written, the step flush is not built
    * - R7
      - A step arriving while a TT jumbo waits for space that only launches would free hangs the
        port.
      - high
      - At a step the lane discards a TT job with no reservation, and the rewind counts it as
        flushed.
-     - not yet written
+     - not yet written, the step flush is not built
    * - R8
      - The rewind's read-modify-write of wide state rows, competing with BE jobs, takes 3 to
        13 us, so frames after a step are late or repeat numbers.
      - medium
      - Sequence number and injection counters in their own 64-bit memory, rewound by plain writes
        with priority, flush events queued, emission restarted a full lookahead after the rewind.
-     - not yet written
+     - not yet written, the step flush is not built
    * - R9
      - 8,192 entries in a 100 us cycle with 40 % of streams active need 0.84 requests a cycle
        against 0.5 jobs a cycle, so every TT frame becomes late.
      - medium
      - A request stage at one request a cycle ahead of the job stage, and the request-rate limit
        stated in the specification.
-     - not yet written
+     - ``strm`` unit test
    * - R10
      - A 16,000-byte oversize BE frame is longer on the wire than the lookahead and breaks the
        guard band and build-ahead budgets.
      - medium
      - Oversize frames are 9,600 bytes.
-     - not yet written
+     - ``strm`` unit test
    * - R11
      - The clock accumulator add and the launch compare do not fit in one 2.56 ns cycle.
      - medium
      - Sum and sum minus 10^9 formed in parallel with seconds plus one precomputed, and
        ``tl_next`` exported as a register.
-     - not yet written
+     - ``ptc`` unit test for function, timing not yet run
    * - R12
      - With a one-bit snapshot epoch, a stream idle across two snapshots reads a copy two
        snapshots old.
      - medium
      - A per-stream copied flag cleared in one cycle at each snapshot.
-     - not yet written
+     - ``stat`` unit test
    * - R13
      - One port's full TT job FIFO blocks the FIFO shared by all ports, other ports go late, and
        a step then hangs every port.
      - high
      - The request stage takes a request only after reserving a place in the port's job FIFO,
        returned if the request is dropped.
-     - not yet written
+     - ``strm`` unit test. ``overload_port_step`` is not yet written.
    * - R14
      - An oversize injection on a BE stream requested against credit for a 1,518-byte slot
        writes 600 lines into 124 free lines and overwrites staged frames.
      - high
      - BE lines are reserved in the lane from the job's actual length, and a BE job waits for
        space while TT jobs pass it.
-     - not yet written
+     - ``lane`` unit test. ``be_oversize_full`` is not yet written.
    * - R15
      - A stream commit completes while a TT request scheduled before T still waits in a request
        FIFO, which is then built from the new copy or dropped.
      - high
      - Completion also requires that no TT request scheduled before T remains in the request
        FIFOs, the request stage or the FIFO between the stages.
-     - not yet written
+     - ``strm`` unit test. ``commit_queued_pre_t`` is not yet written.
    * - R16
      - A 9,216-byte BE build started while a TT jumbo waits for space makes that TT frame
        0.68 us late.
      - high
      - No BE build starts while a TT job waits for space, and the space wait is in the
        build-ahead budget.
-     - not yet written
+     - ``lane`` unit test. ``be_build_tt_wait`` is not yet written.
    * - R17
      - A backward step just after the lookahead has crossed S runs the new calendar for up to
        the step size before its change time.
      - high
      - The old calendar stays locked and the commit pending until TL passes S, and a step before
        that restores the old calendar with the swap pending.
-     - not yet written
+     - ``cal`` unit test. ``step_after_swap`` is not yet written.
    * - R18
      - Build state has no start value at first use or after a mode change, so a PRBS state can
        lock at zero and a list index can run past a shorter list.
      - medium
      - A state-valid bit per stream, seeds and start values defined, a zero PRBS state, a value
        out of range or an index past the list restarting from the seed.
-     - not yet written
+     - ``strm`` unit test. ``build_state_start`` is not yet written.

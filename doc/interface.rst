@@ -883,14 +883,14 @@ bank. The contents are undefined after a core reset.
      - Meaning
    * - 0x0
      - ``E_OFFSET_NS``
-     - [29:0]
+     - [31:0]
      - RW
-     - Offset from the cycle start in ns, below 10^9
+     - Offset from the cycle start in ns
    * - 0x4
      - ``E_STREAM``
      - [11:0]
      - RW
-     - Stream number, below the number of streams
+     - Stream number, a value not below the number of streams is refused
 
 Background
 ~~~~~~~~~~
@@ -1233,7 +1233,8 @@ The layout of template t is at 0x01_0000 + 0x40 x t.
      - [15]
      - ``EN``, modifier enabled
 
-An odd offset or one above 127 is refused.
+An ``L_LAYOUT`` write with an odd ``ipv4_off``, ``udp_off`` or ``sig_off``, or one above 127, is
+refused. Modifier offsets may be odd.
 
 Modifier definitions and lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1308,13 +1309,19 @@ Each port runs one calendar, defined by its operational base time B, cycle time 
 and n entries, each an offset o and a stream number. Cycle k starts at B + k x CT, and entry i of
 that cycle is scheduled at B + k x CT + o_i. The engine walks the entries in table order and emits
 entry i as a request when its scheduled time is below W plus the lookahead, where W is the word
-time of the word being decided. It emits at most one entry a core cycle and stalls, losing nothing,
-when its request queue is full. After the last entry it continues with cycle k + 1.
+time of the word being decided. After the last entry it continues with cycle k + 1. The engine
+emits at most one entry a core cycle and starts at most one calendar cycle every three core cycles,
+so a calendar of one or two entries gives one or two requests every three core cycles. It stalls,
+losing nothing, when its request queue is full. An entry count of zero is an idle calendar and
+emits nothing.
 
-Entries must be sorted by offset. An entry whose offset is not below CT is skipped and counts once
-in ``S_SKIPPED`` each cycle it is passed. An entry whose offset is below that of an entry before it
-is still emitted in table order at its own scheduled time, and its frame leaves late. An entry
-count of zero is an idle calendar and emits nothing.
+An entry whose offset is not below CT is skipped. It counts once in ``S_SKIPPED`` for each cycle in
+which it is passed, when the start of the following cycle comes within the lookahead, and is not
+counted when that start is at or after the swap instant of a pending commit.
+
+Entries must be sorted by offset, and the hardware does not check this. An unsorted calendar is
+emitted in table order and its out-of-order frames leave late, but it also fails an assertion of
+the design, so tests program sorted calendars only.
 
 Requests of all ports pass one request stage, which takes one request a core cycle over all ports,
 and one job stage, which makes one frame job every two core cycles over all ports. Within a port
@@ -1345,22 +1352,25 @@ reason being the first in this order:
    more, or the entry count exceeds the entries of the build (parameter).
 
 An accepted commit sets the state to pending, locks the administrative calendar and computes the
-swap instant S, the first cycle boundary of the new calendar at or after C::
+swap instant S, the first cycle boundary of the new calendar at or after C. The boundaries of a
+calendar are B + k x CT for k >= 0, so::
 
-    S = C + ((B_new - C) mod CT_new)
+    S = B_new                               when B_new >= C
+    S = C + ((B_new - C) mod CT_new)        otherwise
 
-with the remainder taken in 0 to CT_new - 1, so the new base time may lie before or after C.
+with the remainder taken in 0 to CT_new - 1.
 
 The engine emits old entries scheduled below S, then switches to the new calendar with its first
 cycle starting at S. Old entries at or after S are not emitted. Until S is known the engine emits
 no old entry at or after C. Every frame scheduled before S is therefore built from the old calendar
 and every frame at or after S from the new one.
 
-The commit is done in the first word whose word time is at or after S. The state then becomes done,
+The commit is done in the first word whose word time is after S. The state then becomes done,
 ``IRQ_CAL_DONE`` of the port is raised, and the administrative registers and bank unlock. The bank
 then holds the retired entries. From acceptance until done, writes to ``C_ADMIN_*`` and to the
-port's calendar bank answer ``SLVERR``. ``C_OPER_*`` show the calendar being emitted, which changes
-when the lookahead crosses S.
+port's calendar bank answer ``SLVERR``. ``C_OPER_*`` show the calendar being emitted. They change
+when the lookahead reaches the first old entry at or after S, or as soon as S is known when the old
+calendar is idle.
 
 Stream commit
 ~~~~~~~~~~~~~
@@ -1438,7 +1448,7 @@ Each random use keeps a 32-bit xorshift state x. A draw steps the state once::
 and uses the new x. A draw in [lo, hi] returns lo + ((x * (hi - lo + 1)) >> 32) with a 64-bit
 product, where hi - lo + 1 may be 2^32. A draw with hi below lo returns lo. The initial state of
 modifier k (0 to 7) of stream s is 0x2545F491 ^ {s, k[3:0]}, and that of the length uses k = 8. The
-initial state of background slot k of port p is 0x2545F491 ^ {p, k[2:0], 16'h0000}.
+background slots of port p share one random source, whose initial state is 0x2545F491 ^ p.
 
 Payload
 ~~~~~~~
@@ -1520,8 +1530,9 @@ The bytes of a frame are formed in this order, a later step overwriting an earli
 
 All multi-byte fields are big-endian. Bytes of any step that fall at or past byte L-4 are not sent.
 The host keeps the header, checksummed headers and signature inside bytes 0 to L-5 of any frame the
-stream can send. Otherwise the frame keeps its length and a valid FCS, but its checksums and
-signature are not defined.
+stream can send, the IPv4 checksum field outside bytes ``udp_off`` to L-5, and the UDP checksum
+field outside the 20-byte IPv4 header. Otherwise the frame keeps its length and a valid FCS, but
+its checksums and signature are not defined.
 
 Checksums
 ~~~~~~~~~
@@ -1609,9 +1620,10 @@ Launch
 Wire timing
 ~~~~~~~~~~~
 
-A frame of length L takes the preamble word and L bytes, then a gap G counted in bytes from the
-terminate character to the next start character. 8 + L + G is a multiple of 8. The port keeps a
-deficit idle count D in 0 to 7, zero after reset, and D below is its value at the end of the frame.
+A frame of length L takes the preamble word and L bytes, then a gap of G bytes that begins with
+the terminate character and ends before the next start character. 8 + L + G is a multiple of 8.
+The port keeps a deficit idle count D in 0 to 7, zero after reset, and D below is its value at the
+end of the frame.
 After a time-triggered frame the smallest allowed gap is the smallest such G with G >= D + 5, and
 after a background frame it is the smallest such G with G >= D + 12. When the next frame starts
 after an actual gap G', D becomes max(0, D + 12 - G'). The average gap of back-to-back frames is 12
@@ -1647,25 +1659,37 @@ word time over the adjustment range. The next time-triggered frame is the earlie
 being built, queued or not yet emitted by the calendar. With no such frame, any background frame
 fits. If t is below W(w), no background frame starts.
 
+A background frame is considered only after it has been at the head of its buffer for three core
+cycles. The rule is evaluated two words ahead of w with an allowance of 6 ns for those two words,
+so a frame that meets it with less than 1 ns to spare can be held back. A model therefore checks
+the start words of background frames against these rules and does not predict them.
+
 Background traffic
 ------------------
 
 Each port has eight background slots. A slot names a stream of the background class on the same
 port, whose requests are otherwise dropped and counted, and paces it by a token bucket or by a
-random gap. An enabled slot is eligible for a request when it has no request outstanding and, in
-token bucket mode, its bucket is not negative. Eligible slots of a port are served round robin. A
-request is outstanding until its job is made or it is dropped.
+random gap. An enabled slot is eligible for a request when it has fewer than two requests
+outstanding and, in token bucket mode, its bucket is not negative. Eligible slots of a port are
+served round robin. A request is outstanding until its job is made or it is dropped.
 
 Token bucket
-   The bucket is a signed byte count, set to zero when the slot is enabled. Every 64 core cycles
-   it gains ``B_RATE`` bytes, up to ``B_DEPTH``. When a job of the slot is made, its frame length
-   is subtracted. A dropped request costs nothing.
+   The bucket is a signed byte count, zero after a core reset. Slot k gains ``B_RATE`` bytes in
+   each core cycle in which a free-running cycle count, zero at reset, equals k modulo 64, and is
+   then limited to ``B_DEPTH``. Refills continue while the slot is disabled, so a slot that is
+   enabled again starts with a full bucket. When a job of the slot is made, its frame length is
+   subtracted, and a refill due in that cycle is applied one cycle later. A dropped request costs
+   nothing. The slot reaches its rate only when ``B_DEPTH`` is at least ``B_RATE`` plus its
+   longest frame.
 
 Random gap
-   Before each frame of the slot leaves, a gap g is drawn from the slot's random source in
-   [``B_GAP`` min, ``B_GAP`` max], or g is the minimum when the maximum is below it. The frame
-   starts only after ceil(g / 8) words with no frame byte, counted from the end of the previous
-   frame on the port. Draws are made in the slot's launch order.
+   The slot draws a gap g from the port's background random source in [``B_GAP`` min, ``B_GAP``
+   max], or takes the minimum when the maximum is below it. It draws when it is enabled in this
+   mode, after any write to its registers, and after every frame start on the port that was
+   decided while its head frame was granted, which is its own start or a time-triggered frame that
+   went first. When several slots need a draw at once, the lowest-numbered slot draws first. The
+   head frame of the slot starts only after ceil(g / 8) words in which the port could have started
+   a frame, counted from the first word that the gap rule under `Wire timing`_ allows.
 
 Time step
 ---------

@@ -11,7 +11,8 @@ against independent implementations written from the same specification.
 Every test is self-checking. It calls ``$error`` on any mismatch, has a cycle watchdog, and prints
 ``TEST PASSED`` as its last line only when every check passed. Tests run on fixed seeds, from
 random initial state, with assertions on, and with backpressure, errors and resets under traffic
-where the test says so. No test in this plan has been written yet.
+where the test says so. The status columns say which tests have been written, and this plan
+records no results.
 
 Testbench
 ---------
@@ -55,52 +56,68 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - Accumulator against a 96-bit integer model over 10^7 words, second carry, ppb formula
        over the whole range, set and step at one word, event latch, rounded-up ``tl`` and
        ``tl_next``, pin time delay, PPS out edge word, PPS-in capture
-     - not yet written
+     - written
    * - ``stg_host``
      - ``host``
      - Pipelined accesses, write address and data in either order, in-order responses, every
        ``SLVERR`` case, commit refusal reasons, interrupt set and clear, each reset alone with an
        access in the first cycle after release
-     - not yet written
+     - written
    * - ``stg_cal``
      - ``cal``
      - Emission order and lookahead, one entry a cycle, stall on a full FIFO, skipped entries,
        swap instant for base times before and after C, no old entry at or after C before S is
        known, lock until S, re-anchor after a step, restore of the old calendar
-     - not yet written
+     - written
+   * - ``stg_cal``
+     - ``cal_anchor``
+     - Anchor unit against a model of the first boundary base + k x cycle (k >= 0) at or after
+       a point, on and beside boundaries, across second rollovers and with the base after the
+       point
+     - written
    * - ``stg_strm``
      - ``strm``
      - Request checks and drops, job FIFO place reservation, one request a cycle and one job per
        two cycles, sequence numbers, injection schedule, length and modifier sequences, random
        draws, PRBS jump-ahead against a bit-serial model, copy choice against T, commit
        completion conditions, state-valid start values
-     - not yet written
+     - in progress
    * - ``stg_bg``
      - ``bg``
-     - Token bucket accounting, round robin, one request outstanding per slot, random gap draws,
-       guard band decision against an exact model of the wire
-     - not yet written
+     - Token bucket accounting, round robin, at most two requests outstanding per slot, random
+       gap draws, guard band decision against an exact model of the wire
+     - written
    * - lane
      - ``lane``
      - ``stg_hdr``, ``stg_pay`` and ``stg_csum`` together: frame bytes for every payload mode,
        modifier operation and length, field order, IPv4 and UDP checksums, checksum lines last,
        TT first, BE waiting for space, no BE build while a TT job waits
-     - not yet written
+     - written
    * - ``stg_stage``
      - ``stage``
-     - Line reservation and free, record order, launch word and late flag, TT before BE, step
-       flush and rewind order newest first, restart by a second step
-     - not yet written
+     - Line reservation and free, record order, launch word and late flag, TT before BE, full
+       buffers that wrap, reset with frames staged
+     - written
+   * - ``stg_stage``
+     - ``stage``
+     - Step flush and rewind order newest first, restart by a second step
+     - not yet written, the step flush is not built
    * - ``stg_mac``
      - ``mac``
      - Preamble and terminate placement, deficit idle count over all lengths mod 8, the gap
        after BE frames, signature patch and compensation word, CRC-32, bad FCS
-     - not yet written
+     - written
    * - ``stg_stat``
      - ``stat``
      - Counter updates with same-stream bypass, snapshot consistency with updates in the same
        cycle, low-then-high reads, timestamp FIFO order, overflow count
-     - not yet written
+     - written
+   * - Library
+     - ``lib_fifo``, ``lib_afifo``, ``lib_afifo_reset``, ``lib_ram``, ``lib_ram_macro``,
+       ``lib_sync``
+     - FIFO order and flush, crossing FIFO with both sides and with one side in reset, RAM
+       wrapper in flops and tiled onto macros, data and reset synchronizers
+     - written
 
 Top-level tests
 ---------------
@@ -224,9 +241,9 @@ Corner cases
 Review cases
 ------------
 
-Each fault in the Seim-TG design review gets a directed test. R1 to R12 are covered by the unit and
-top-level tests named in the review table once written. The cases of the second review are directed
-top-level tests.
+Each fault in the Seim-TG design review gets a directed test. R1 to R12 are covered by the tests
+named in the review table. The cases of the second review also get the directed top-level tests
+below.
 
 .. list-table::
    :header-rows: 1
