@@ -35,7 +35,6 @@ module stg_csum
 
   localparam int unsigned HELD = 2;
   localparam int unsigned LINES_W = LINE_W + 1;
-  localparam logic [15:0] UDP_PROTOCOL = 16'd17;
 
   // held lines carrying checksum fields
   logic [      HELD-1:0]                  held_valid;
@@ -49,6 +48,7 @@ module stg_csum
   // sum pipeline
   logic [LINE_WORDS-1:0][           15:0] word;
   logic [LINE_WORDS-1:0][           16:0] udp_term;
+  logic [           3:0]                  proto_pos;
   logic [LINE_WORDS-1:0][           15:0] ipv4_term;
   logic                                   s1_valid;
   logic                                   s1_first;
@@ -94,6 +94,11 @@ module stg_csum
     return result;
   endfunction
 
+  // The pseudo-header word at offset 8 of the ipv4 header carries the ttl beside the protocol,
+  // and only its low byte is summed. No line flag marks it, so it is found by its position, two
+  // bytes before the ipv4 checksum field.
+  assign proto_pos = in_ipv4_pos - 4'd2;
+
   // big-endian words, weighted for the udp sum (the udp length word counts twice)
   always_comb begin
     for (int m = 0; m < LINE_WORDS; m++) begin
@@ -101,6 +106,8 @@ module stg_csum
       ipv4_term[m] = in_ipv4_words[m] ? word[m] : 16'h0000;
       if (in_udp_words[m] && in_pseudo_words[m]) begin
         udp_term[m] = {word[m], 1'b0};
+      end else if (in_pseudo_words[m] && (4'(2 * m) == proto_pos)) begin
+        udp_term[m] = {9'h000, word[m][7:0]};
       end else if (in_udp_words[m] || in_pseudo_words[m]) begin
         udp_term[m] = {1'b0, word[m]};
       end else begin
@@ -143,7 +150,7 @@ module stg_csum
       end
     end
     if (s1_valid) begin
-      udp_acc  <= (s1_first ? 32'(UDP_PROTOCOL) : udp_acc) + 32'(s1_udp[0]) + 32'(s1_udp[1]);
+      udp_acc  <= (s1_first ? 32'h0 : udp_acc) + 32'(s1_udp[0]) + 32'(s1_udp[1]);
       ipv4_acc <= (s1_first ? 24'h0 : ipv4_acc) + 24'(s1_ipv4[0]) + 24'(s1_ipv4[1]);
     end
     if (sums_done) begin

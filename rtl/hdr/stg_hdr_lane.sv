@@ -50,6 +50,7 @@ module stg_hdr_lane
   localparam int unsigned POS_W = LINE_W + 4;
   localparam int unsigned TT_QUEUE_DEPTH = 4;
   localparam int unsigned TMPL_LINES = HDR_BYTES_MAX / LINE_BYTES;
+  localparam int unsigned FIELD_LINES = 256 / LINE_BYTES;
   localparam int unsigned ROW_BYTES = ROW_W / 8;
 
   // idle cycles after a frame's last line so that the checksum stage can write its two held
@@ -58,6 +59,7 @@ module stg_hdr_lane
 
   // byte offsets inside the ipv4 and udp headers
   localparam int unsigned IPV4_LEN_OFF = 2;
+  localparam int unsigned IPV4_PROTO_WORD_OFF = 8;
   localparam int unsigned IPV4_CSUM_OFF = 10;
   localparam int unsigned IPV4_ADDR_OFF = 12;
   localparam int unsigned IPV4_HDR_BYTES = 20;
@@ -385,32 +387,41 @@ module stg_hdr_lane
   always_ff @(posedge clk) begin
     if (issue) begin
       logic             in_tmpl;
+      logic             in_reach;
       logic [      7:0] pos;
       logic [      9:0] diff;
       logic [POS_W-1:0] word_pos;
 
-      in_tmpl = (b_index < LINE_W'(TMPL_LINES));
+      in_tmpl  = (b_index < LINE_W'(TMPL_LINES));
+      in_reach = (b_index < LINE_W'(FIELD_LINES));
       h1_first <= (b_index == '0);
       h1_last  <= (b_index == b_last_index);
       h1_index <= b_index;
       h1_tline <= in_tmpl ? b_tmpl[b_index[2:0]*LINE_DATA_W+:LINE_DATA_W] : '0;
 
+      // Mark field bytes as header bytes wherever they lie, because the payload is merged under
+      // header bytes only and fields may be placed past hdr_len. Positions are eight bits wide
+      // and match in the first 16 lines only.
       for (int j = 0; j < LINE_BYTES; j++) begin
         logic [SEL_W-1:0] sel;
         logic [      1:0] bsel;
-        pos  = {b_index[3:0], 4'(j)};
-        sel  = '0;
-        bsel = '0;
+        logic             field;
+        pos   = {b_index[3:0], 4'(j)};
+        sel   = '0;
+        bsel  = '0;
+        field = 1'b0;
         for (int k = 0; k < ITEMS; k++) begin
           diff = {2'b00, pos} - {1'b0, b_item[k].offset};
-          if (b_item[k].en && !diff[9] && (diff[8:4] == '0) && (diff[3:0] <= b_item[k].last)) begin
-            sel  = SEL_W'(k + 1);
-            bsel = 2'(b_item[k].last - diff[3:0]);
+          if (in_reach && b_item[k].en && !diff[9] && (diff[8:4] == '0)
+              && (diff[3:0] <= b_item[k].last)) begin
+            sel   = SEL_W'(k + 1);
+            bsel  = 2'(b_item[k].last - diff[3:0]);
+            field = 1'b1;
           end
         end
         h1_sel[j]  <= sel;
         h1_bsel[j] <= bsel;
-        h1_head[j] <= in_tmpl && ({1'b0, pos} < {1'b0, b_hdr_len});
+        h1_head[j] <= field || (in_tmpl && ({1'b0, pos} < {1'b0, b_hdr_len}));
         h1_keep[j] <= (b_index != b_last_index) || (5'(j) < b_last_keep);
       end
 
@@ -428,6 +439,7 @@ module stg_hdr_lane
         h1_pseudo_words[m] <= b_udp_en
                               && (((word_pos >= POS_W'(b_ipv4_off) + POS_W'(IPV4_ADDR_OFF))
                                    && (word_pos < POS_W'(b_ipv4_off) + POS_W'(IPV4_HDR_BYTES)))
+                                  || (word_pos == POS_W'(b_ipv4_off) + POS_W'(IPV4_PROTO_WORD_OFF))
                                   || (word_pos == POS_W'(b_udp_off) + POS_W'(UDP_LEN_OFF)));
       end
       h1_hold_ipv4 <= b_ipv4_en && (b_index == b_ipv4_line);

@@ -45,14 +45,37 @@ package lane_model_pkg;
     return sum[15:0];
   endfunction
 
+  // writes value as width bytes, most significant first, and drops bytes past the frame end
+  function automatic void put_be(ref bytes_t frame, input int pos, input bit [31:0] value,
+                                 input int width);
+    for (int d = 0; d < width; d++) begin
+      if (pos + d < frame.size()) begin
+        frame[pos+d] = value[8*(width-1-d)+:8];
+      end
+    end
+  endfunction
+
+  // bytes past the frame end read as zero
+  function automatic bit [15:0] get_word(bytes_t frame, int pos);
+    bit [7:0] high;
+    bit [7:0] low;
+    high = (pos < frame.size()) ? frame[pos] : 8'h00;
+    low  = (pos + 1 < frame.size()) ? frame[pos+1] : 8'h00;
+    return {high, low};
+  endfunction
+
   // expected bytes 0 .. len-5 of a frame built from a job, its template copy and layout
   function automatic bytes_t build(stg_job_t job, bit [7:0] tmpl[128], layout_t layout);
-    bytes_t       frame;
-    bit     [7:0] head     [256];
-    int           body;
-    int           head_end;
+    bytes_t frame;
+    int     body;
+    int     ip;
+    int     up;
+    int     s;
     body  = int'(job.len) - 4;
     frame = new[body];
+    ip    = int'(layout.ipv4_off);
+    up    = int'(layout.udp_off);
+    s     = int'(layout.sig_off);
 
     // payload over the whole frame
     case (job.pay_mode)
@@ -90,98 +113,74 @@ package lane_model_pkg;
       end
     endcase
 
-    // template, then fields, lengths and signature, later ones on top
-    for (int i = 0; i < 256; i++) begin
-      head[i] = (i < 128) ? tmpl[i] : 8'h00;
+    // template header
+    for (int i = 0; i < int'(layout.hdr_len) && i < body; i++) begin
+      frame[i] = tmpl[i];
     end
+
+    // modifier fields
     for (int k = 0; k < MODS; k++) begin
       if (layout.mod_en[k]) begin
-        int width;
-        width = int'(layout.mod_width_m1[k]) + 1;
-        for (int d = 0; d < width; d++) begin
-          head[int'(layout.mod_off[k])+d] = job.field[k][8*(width-1-d)+:8];
-        end
+        put_be(frame, int'(layout.mod_off[k]), job.field[k], int'(layout.mod_width_m1[k]) + 1);
       end
     end
+
+    // lengths
     if (layout.flags[FLAG_IPV4]) begin
-      bit [15:0] value;
-      value = 16'(body - int'(layout.ipv4_off));
-      head[layout.ipv4_off+2] = value[15:8];
-      head[layout.ipv4_off+3] = value[7:0];
+      put_be(frame, ip + 2, 32'(body - ip), 2);
     end
     if (layout.flags[FLAG_UDP_LEN]) begin
-      bit [15:0] value;
-      value = 16'(body - int'(layout.udp_off));
-      head[layout.udp_off+4] = value[15:8];
-      head[layout.udp_off+5] = value[7:0];
+      put_be(frame, up + 4, 32'(body - up), 2);
     end
+
+    // signature placeholders
     if (layout.flags[FLAG_SIG]) begin
       bit [15:0] flags;
-      int        s;
-      s = layout.sig_off;
       flags = 16'h0005;
       flags[14] = job.be;
       flags[13] = job.ts_flag;
-      head[s] = flags[15:8];
-      head[s+1] = flags[7:0];
-      head[s+2] = 8'(job.stream >> 8);
-      head[s+3] = job.stream[7:0];
-      for (int d = 0; d < 4; d++) begin
-        head[s+4+d] = job.seq[8*(3-d)+:8];
+      put_be(frame, s, {flags, 16'(job.stream)}, 4);
+      put_be(frame, s + 4, job.seq, 4);
+      for (int d = 8; d < 20; d += 4) begin
+        put_be(frame, s + d, 32'h0, 4);
       end
-      for (int d = 8; d < 20; d++) begin
-        head[s+d] = 8'h00;
-      end
-    end
-    head_end = (int'(layout.hdr_len) < body) ? int'(layout.hdr_len) : body;
-    for (int i = 0; i < head_end; i++) begin
-      frame[i] = head[i];
     end
 
-    // checksums over big-endian words, bytes past the end read as zero, both summed before
-    // either is placed
+    // checksums, both summed before either is placed
     begin
-      bit              [ 7:0] padded    [];
       longint unsigned        ipv4_sum;
       longint unsigned        udp_sum;
       bit              [15:0] ipv4_csum;
       bit              [15:0] udp_csum;
-      int                     ip;
-      int                     up;
-      ip = layout.ipv4_off;
-      up = layout.udp_off;
-      padded = new[body + 256];
-      for (int i = 0; i < body + 256; i++) begin
-        padded[i] = (i < body) ? frame[i] : 8'h00;
-      end
       ipv4_sum = 0;
       for (int k = 0; k < 10; k++) begin
         if (k != 5) begin
-          ipv4_sum += {padded[ip+2*k], padded[ip+2*k+1]};
+          ipv4_sum += get_word(frame, ip + 2 * k);
         end
       end
       ipv4_csum = ~ones_fold(ipv4_sum);
-      udp_sum   = 17;
+
+      udp_sum   = 0;
       for (int k = 0; k < 4; k++) begin
-        udp_sum += {padded[ip+12+2*k], padded[ip+13+2*k]};
+        udp_sum += get_word(frame, ip + 12 + 2 * k);
       end
-      udp_sum += {padded[up+4], padded[up+5]};
+      udp_sum += get_word(frame, ip + 8) & 16'h00FF;
+      udp_sum += get_word(frame, up + 4);
       for (int pos = up; pos < body; pos += 2) begin
         if (pos != up + 6) begin
-          udp_sum += {padded[pos], padded[pos+1]};
+          udp_sum += get_word(frame, pos);
         end
       end
       udp_csum = ~ones_fold(udp_sum);
       if (udp_csum == 16'h0000) begin
         udp_csum = 16'hFFFF;
       end
+
       if (layout.flags[FLAG_IPV4]) begin
-        if (ip + 10 < body) frame[ip+10] = ipv4_csum[15:8];
-        if (ip + 11 < body) frame[ip+11] = ipv4_csum[7:0];
+        put_be(frame, ip + 10, 32'(ipv4_csum), 2);
       end
       if (layout.flags[FLAG_UDP_CSUM]) begin
-        if (up + 6 < body) frame[up+6] = udp_csum[15:8];
-        if (up + 7 < body) frame[up+7] = udp_csum[7:0];
+        put_be(frame, up + 6, 32'(udp_csum), 2);
       end
     end
     return frame;

@@ -248,6 +248,10 @@ module tb;
   int                                           head_len_seen     [  129];
   int                                           straddle_seen;
   int                                           runt_seen;
+  int                                           sig_past_seen;
+  int                                           sig_line9_seen;
+  int                                           mod_past_seen;
+  int                                           udp_over_sig_seen;
 
   // sink state driven to the unit between clock edges
   logic      [      PORTS-1:0][1:0]             allow_q;
@@ -282,6 +286,7 @@ module tb;
     stg_job_t job;
     bytes_t   expect_bytes;
     int       c;
+    bit       reported;
     job = f.job;
     c   = job.be;
     if (rec[p].be !== job.be || rec[p].start !== LINE_W'(f.start) || rec[p].len !== job.len
@@ -297,6 +302,7 @@ module tb;
       fail($sformatf("port %0d: record signature position wrong", p));
     end
     expect_bytes = build(job, tmem[job.tmpl][job.tmpl_copy], lmem[job.tmpl][job.tmpl_copy]);
+    reported = 1'b0;
     for (int i = 0; i < f.lines; i++) begin
       int address;
       address = (f.start + i) % BUF_LINES;
@@ -308,7 +314,8 @@ module tb;
         bit [7:0] got;
         want = (16 * i + j < expect_bytes.size()) ? expect_bytes[16*i+j] : 8'h00;
         got  = stage_mem[p][c][address][8*j+:8];
-        if (want !== got) begin
+        if (want !== got && !reported) begin
+          reported = 1'b1;
           fail($sformatf(
                "port %0d len %0d tmpl %0d/%0d hdr_len %0d mode %0d: byte %0d is %02h, expected %02h",
                p,
@@ -321,7 +328,6 @@ module tb;
                got,
                want
                ));
-          return;
         end
       end
       stage_written[p][c][address] = 1'b0;
@@ -611,7 +617,7 @@ module tb;
     l.hdr_len = 8'(hdr_len);
     l.ipv4_off = 8'(2 * $urandom_range(20));
     l.udp_off = l.ipv4_off + 8'd20 + 8'(2 * $urandom_range(4));
-    l.sig_off = 8'(2 * $urandom_range(54));
+    l.sig_off = 8'(2 * $urandom_range(63));
     l.flags = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
     for (int k = 0; k < MODS; k++) begin
       l.mod_en[k] = ($urandom_range(3) != 0);
@@ -663,13 +669,35 @@ module tb;
   endfunction
 
   function automatic void push_job(int p, stg_job_t job);
+    layout_t l;
+    int      body;
+    int      sig_end;
     src[p][job.be].push_back(job);
+    l = lmem[job.tmpl][job.tmpl_copy];
+    body = int'(job.len) - 4;
     for (int k = 0; k < MODS; k++) begin
-      layout_t l;
-      l = lmem[job.tmpl][job.tmpl_copy];
-      if (l.mod_en[k] && (int'(l.mod_off[k]) % 16) + int'(l.mod_width_m1[k]) >= 16
-          && int'(l.mod_off[k]) + int'(l.mod_width_m1[k]) < int'(l.hdr_len)) begin
+      int first;
+      int last;
+      first = int'(l.mod_off[k]);
+      last  = first + int'(l.mod_width_m1[k]);
+      if (l.mod_en[k] && (first % 16) + int'(l.mod_width_m1[k]) >= 16
+          && last < int'(l.hdr_len)) begin
         straddle_seen++;
+      end
+      if (l.mod_en[k] && last >= int'(l.hdr_len) && first < body) begin
+        mod_past_seen++;
+      end
+    end
+
+    // signature bytes that the payload would cover
+    sig_end = int'(l.sig_off) + SIG_BYTES;
+    if (l.flags[FLAG_SIG] && sig_end > int'(l.hdr_len) && int'(l.sig_off) < body) begin
+      sig_past_seen++;
+      if (sig_end > 9 * LINE_BYTES && sig_end <= body) begin
+        sig_line9_seen++;
+      end
+      if (l.flags[FLAG_UDP_CSUM] && l.sig_off >= l.udp_off && sig_end <= body) begin
+        udp_over_sig_seen++;
       end
     end
   endfunction
@@ -946,6 +974,116 @@ module tb;
     wait_idle();
   endtask
 
+  typedef struct {
+    int       hdr_len;
+    int       ipv4_off;
+    int       udp_off;
+    int       sig_off;
+    bit [3:0] flags;
+    bit       mods;
+  } placement_t;
+
+  // receiver view of a model frame: every checksum written must verify
+  function automatic bit sums_verify(bytes_t frame, layout_t l);
+    longint unsigned sum;
+    int              ip;
+    int              up;
+    int              body;
+    body = frame.size();
+    ip   = int'(l.ipv4_off);
+    up   = int'(l.udp_off);
+    if (l.flags[FLAG_IPV4]) begin
+      sum = 0;
+      for (int k = 0; k < 10; k++) begin
+        sum += {frame[ip+2*k], frame[ip+2*k+1]};
+      end
+      if (ones_fold(sum) != 16'hFFFF) return 1'b0;
+    end
+    if (l.flags[FLAG_UDP_CSUM]) begin
+      sum = frame[ip+9];
+      for (int k = 0; k < 4; k++) begin
+        sum += {frame[ip+12+2*k], frame[ip+13+2*k]};
+      end
+      sum += {frame[up+4], frame[up+5]};
+      for (int pos = up; pos < body; pos += 2) begin
+        sum += {frame[pos], (pos + 1 < body) ? frame[pos+1] : 8'h00};
+      end
+      if (ones_fold(sum) != 16'hFFFF) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Signature, modifiers, lengths and checksums at or past hdr_len, where the payload is written
+  // first and must not cover them. The first two rows are the L2 and the IPv4/UDP templates with
+  // the signature right after the header.
+  task automatic fields_past_header();
+    placement_t cases         [8];
+    int         lens          [6];
+    int         t;
+    int         c;
+    int         frames_before;
+    int         errors_before;
+    int         n;
+    cases = '{
+      '{14, 0, 20, 14, 4'h8, 1'b0},
+      '{42, 14, 34, 42, 4'hF, 1'b0},
+      '{30, 0, 20, 20, 4'h8, 1'b0},
+      '{128, 14, 34, 126, 4'hF, 1'b0},
+      '{100, 14, 34, 126, 4'hF, 1'b0},
+      '{14, 14, 34, 42, 4'hF, 1'b1},
+      '{14, 0, 20, 60, 4'h8, 1'b1},
+      '{0, 14, 34, 80, 4'hF, 1'b1}
+    };
+    lens = '{LEN_RUNT, LEN_MIN, 65, 151, 1518, $urandom_range(152, 400)};
+    t = TEMPLATES - 2;
+    c = 1;
+    frames_before = frames_checked;
+    errors_before = errors;
+    n = 0;
+    foreach (cases[i]) begin
+      layout_t l;
+      make_layout(t, c, cases[i].hdr_len);
+      l = lmem[t][c];
+      l.ipv4_off = 8'(cases[i].ipv4_off);
+      l.udp_off = 8'(cases[i].udp_off);
+      l.sig_off = 8'(cases[i].sig_off);
+      l.flags = cases[i].flags;
+      l.mod_en = '{default: cases[i].mods};
+      l.mod_off = '{14, 30, 31, 63, 100, 127, 95, 16};
+      l.mod_width_m1 = '{1, 3, 1, 3, 0, 3, 2, 1};
+      lmem[t][c] = l;
+      load_copy(t, c);
+      for (int m = 0; m < 6; m++) begin
+        foreach (lens[k]) begin
+          stg_job_t job;
+          int       p;
+          p   = n % PORTS;
+          job = make_job(p, 1'($urandom), t, 1'(c), lens[k], stg_pay_mode_e'(m));
+          if (i == 0 && m == 0 && k == 1) begin
+            bytes_t frame;
+            job.stream = '0;
+            job.seq = '0;
+            job.be = 1'b0;
+            job.ts_flag = 1'b0;
+            frame = build(job, tmem[t][c], lmem[t][c]);
+            if ({frame[14], frame[15], frame[16], frame[17], frame[18], frame[19], frame[20],
+                 frame[21]} != 64'h0005_0000_0000_0000) begin
+              fail("model: signature of stream 0, sequence 0 not at bytes 14 to 21");
+            end
+          end
+          if (!sums_verify(build(job, tmem[t][c], lmem[t][c]), lmem[t][c])) begin
+            fail($sformatf("model: checksums do not verify, case %0d len %0d", i, lens[k]));
+          end
+          push_job(p, job);
+          n++;
+        end
+      end
+      wait_idle();
+    end
+    $display("fields past the header: %0d frames, %0d errors", frames_checked - frames_before,
+             errors - errors_before);
+  endtask
+
   // reset in mid-traffic, with jobs waiting at the first cycle after it
   function automatic void clear_model();
     for (int p = 0; p < PORTS; p++) begin
@@ -1087,6 +1225,7 @@ module tb;
 
     empty_header();
     udp_zero_sum();
+    fields_past_header();
 
     reset_in_traffic(150);
     reset_in_traffic(7);
@@ -1109,6 +1248,10 @@ module tb;
     end
     if (straddle_seen == 0) fail("no field straddled a line boundary");
     if (runt_seen == 0) fail("no runt built");
+    if (sig_past_seen == 0) fail("no signature past the header");
+    if (sig_line9_seen == 0) fail("no signature reaching line 9");
+    if (mod_past_seen == 0) fail("no modifier field past the header");
+    if (udp_over_sig_seen == 0) fail("no udp checksum over a signature");
     if (frames_by_class[0] == 0 || frames_by_class[1] == 0) fail("a class never built");
     for (int p = 0; p < PORTS; p++) begin
       if (release_gen[p].size() != 0) fail($sformatf("port %0d: template never released", p));
