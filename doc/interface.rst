@@ -1478,9 +1478,10 @@ to frame. A saved state whose low n bits are all zero is replaced by the initial
 Field modifiers
 ~~~~~~~~~~~~~~~
 
-A modifier k acts when ``L_MOD_POS[k].EN`` is set and ``F_OP`` is not none. Its value v is written
-as its low width bytes, most significant first, at the byte offset of ``L_MOD_POS[k]``. Each stream
-keeps a value or list index per modifier.
+A modifier k is written when ``L_MOD_POS[k].EN`` is set. Its value v is written as its low width
+bytes, most significant first, at the byte offset of ``L_MOD_POS[k]``. With ``F_OP`` none the value
+is zero, so a slot that is not used must have ``EN`` clear. Each stream keeps a value or list index
+per modifier.
 
 .. list-table::
    :header-rows: 1
