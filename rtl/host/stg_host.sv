@@ -62,7 +62,6 @@ module stg_host #(
   logic crossing_rst_n;
   logic core_up;
   logic core_up_at_host;
-  logic host_side_up;
   logic host_ack_at_core;
   logic host_up_at_core;
   logic link_up;
@@ -92,7 +91,8 @@ module stg_host #(
   logic core_rsp_error;
   logic [REG_DATA_W-1:0] core_rsp_rdata;
 
-  // each domain's reset seen in the other
+  // each domain's reset seen in the other. The core reset reaches the host side through a reset
+  // synchronizer so that it clears the ready signals at once and releases them on a host edge.
   stg_reset_sync u_core_reset_at_host (
     .clk(clk_host),
     .rst_n_in(rst_n),
@@ -127,15 +127,6 @@ module stg_host #(
   );
 
   stg_sync #(
-    .WIDTH(1)
-  ) u_host_side_sync (
-    .clk(clk_host),
-    .rst_n(rst_host_n),
-    .d(core_reset_at_host_n),
-    .q(host_side_up)
-  );
-
-  stg_sync #(
     .WIDTH(1),
     .RESET_VALUE(1'b1)
   ) u_host_ack_sync (
@@ -154,7 +145,9 @@ module stg_host #(
     .q(host_up_at_core)
   );
 
-  assign link_up = core_up_at_host && host_side_up;
+  // the status handshake alone would let the ready signals stay up for two host cycles into a
+  // core reset
+  assign link_up = core_up_at_host && core_reset_at_host_n;
 
   // host side
   stg_host_axi #(
@@ -277,6 +270,11 @@ module stg_host #(
 `ifndef SYNTHESIS
   // disable iff reads the reset as data, which the linter reports as a mixed use
   /* verilator lint_off SYNCASYNCNET */
+  no_ready_in_core_reset :
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+    !rst_n |-> !(s_axi_awready || s_axi_wready || s_axi_arready))
+  else $error("stg_host: ready raised while the core is in reset");
+
   no_ready_while_down :
   assert property (@(posedge clk_host) disable iff (!rst_host_n)
     !link_up |-> !(s_axi_awready || s_axi_wready || s_axi_arready))
