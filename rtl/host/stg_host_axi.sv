@@ -122,10 +122,12 @@ module stg_host_axi #(
     end
   end
 
-  // request push, alternating between reads and writes
+  // request push, alternating between reads and writes. While the core side is down, accesses
+  // already taken are pushed into the order queue alone and answered SLVERR, so that none of
+  // them reaches the core after its reset.
   assign write_waiting = aw_held && w_held;
   assign read_waiting = ar_held;
-  assign can_push = link_up && req_ready && order_in_ready;
+  assign can_push = order_in_ready && (link_up ? req_ready : !core_up);
   assign push_write = can_push && write_waiting && (!read_waiting || !prefer_read);
   assign push_read = can_push && read_waiting && !push_write;
 
@@ -137,7 +139,7 @@ module stg_host_axi #(
     end
   end
 
-  assign req_valid = push_write || push_read;
+  assign req_valid = link_up && (push_write || push_read);
   assign req_write = push_write;
   assign req_strb_ok = push_write ? w_strb_ok : 1'b1;
   assign req_addr = push_write ? aw_addr : ar_addr;
@@ -167,7 +169,7 @@ module stg_host_axi #(
     if (!rst_host_n) begin
       dead <= '0;
     end else if (!core_up) begin
-      dead <= order_count - COUNT_W'(order_pop);
+      dead <= order_count + COUNT_W'(push_write || push_read) - COUNT_W'(order_pop);
     end else if (order_pop && (dead != '0)) begin
       dead <= dead - 1'b1;
     end

@@ -605,14 +605,6 @@ module tb;
     in_flight = 0;
   endtask
 
-  task automatic mark_outstanding_either();
-    foreach (tr[id]) begin
-      if (!tr[id].done) begin
-        tr[id].either = 1;
-      end
-    end
-  endtask
-
   // a write and a read presented in the first host cycle after a reset ends
   task automatic first_cycle_access(output int write_id, output int read_id);
     logic [21:0] addr;
@@ -661,49 +653,113 @@ module tb;
     resync_model(0);
   endtask
 
+  int core_resets = 0;
   int core_resets_with_traffic = 0;
+  int core_resets_with_valid = 0;
+  int held_over = 0;
+  int cut_by_reset = 0;
 
-  task automatic core_reset_test(int hold_core_cycles);
+  // At the core reset, an access not yet taken completes normally after the release, against the
+  // cleared targets. One taken and not answered fails, unless its response is already on its
+  // channel.
+  task automatic classify_at_core_reset();
+    bit waiting[int];
+    foreach (aw_queue[i]) waiting[aw_queue[i]] = 1;
+    foreach (w_queue[i]) waiting[w_queue[i]] = 1;
+    foreach (ar_queue[i]) waiting[ar_queue[i]] = 1;
+    foreach (tr[id]) begin
+      if (tr[id].done) begin
+        continue;
+      end
+      if (waiting.exists(id)) begin
+        held_over++;
+        if (!tr[id].write && tr[id].exp_resp == OKAY) begin
+          tr[id].exp_data = fresh_value(tr[id].addr);
+        end
+      end else if ((s_axi_bvalid && b_expect.size() > 0 && b_expect[0] == id)
+          || (s_axi_rvalid && r_expect.size() > 0 && r_expect[0] == id)) begin
+        tr[id].either = 1;
+      end else begin
+        cut_by_reset++;
+        tr[id].exp_resp = SLVERR;
+        tr[id].exp_data = '0;
+      end
+    end
+  endtask
+
+  task automatic core_reset_test(int hold_core_cycles, bit presented);
     int write_id;
     int read_id;
-    bit ready_seen;
     fork
       random_traffic(40, 1);
     join_none
     host_cycles($urandom_range(5, 60));
     disable fork;
 
-    // every transfer taken by the slave, most of them still unanswered
-    while (aw_queue.size() != 0 || w_queue.size() != 0 || ar_queue.size() != 0) host_cycles(1);
+    // either every transfer is taken by the slave, or the reset meets valids still waiting
+    if (!presented) begin
+      while (aw_queue.size() != 0 || w_queue.size() != 0 || ar_queue.size() != 0) host_cycles(1);
+    end
     @(posedge clk);
     #($urandom_range(1, 200));
+    // keep the reset off the host clock edges, where the channel models would race it
+    if ($time % 500 == 0) begin
+      #1;
+    end
     rst_n = 1'b0;
+    core_resets++;
     if (in_flight > 0) begin
       core_resets_with_traffic++;
     end
-    mark_outstanding_either();
-
-    // no transfer is taken while the core is held in reset
-    ready_seen = 0;
-    for (int c = 0; c < hold_core_cycles; c++) begin
-      @(posedge clk);
-      if (c > 24 && (s_axi_awready || s_axi_wready || s_axi_arready)) begin
-        ready_seen = 1;
-      end
+    if (s_axi_awvalid || s_axi_wvalid || s_axi_arvalid) begin
+      core_resets_with_valid++;
     end
-    if (ready_seen) begin
-      $error("ready raised while the core was in reset");
-      errors++;
-    end
+    classify_at_core_reset();
 
-    // release with an access waiting in the first cycle
+    repeat (hold_core_cycles) @(posedge clk);
+
+    // release, with an access waiting in the first cycle when none is left over
     #1;
-    first_cycle_access(write_id, read_id);
+    if (!presented) begin
+      first_cycle_access(write_id, read_id);
+    end
     rst_n = 1'b1;
-    check_first_cycle(write_id, read_id, "core reset");
+    if (!presented) begin
+      check_first_cycle(write_id, read_id, "core reset");
+    end
     wait_idle();
     resync_model(1);
   endtask
+
+  // no ready while either domain is in reset: on both host clock edges, and just after a reset
+  // asserts
+  time reset_fell = 0;
+  int ready_checks_at_fall = 0;
+  int ready_checks_at_edge = 0;
+
+  function automatic void check_ready_low(string when);
+    if ((s_axi_awready !== 1'b0) || (s_axi_wready !== 1'b0) || (s_axi_arready !== 1'b0)) begin
+      $error("ready %0b%0b%0b %s, core reset %0b, host reset %0b", s_axi_awready, s_axi_wready,
+             s_axi_arready, when, !rst_n, !rst_host_n);
+      errors++;
+    end
+  endfunction
+
+  always @(negedge rst_n or negedge rst_host_n) begin
+    reset_fell = $time;
+    #1;
+    if (!rst_n || !rst_host_n) begin
+      check_ready_low("just after a reset asserted");
+      ready_checks_at_fall += !rst_n && rst_host_n;
+    end
+  end
+
+  always @(clk_host) begin
+    if ((!rst_n || !rst_host_n) && $time > reset_fell) begin
+      check_ready_low("at a host clock edge in reset");
+      ready_checks_at_edge += !rst_n && rst_host_n;
+    end
+  end
 
   // commit engine: change time against tl + lookahead with the clock held
   task automatic hold_time(stg_time_t value);
@@ -965,14 +1021,14 @@ module tb;
       host_reset_test($urandom_range(1, 6));
       random_traffic(60, 0);
       wait_idle();
-      core_reset_test(i == 0 ? 1 : $urandom_range(2, 100));
+      core_reset_test(i == 0 ? 1 : $urandom_range(2, 100), i[0]);
       random_traffic(60, 0);
       wait_idle();
     end
 
     // core resets shorter than a host cycle
     for (int i = 0; i < 8; i++) begin
-      core_reset_test($urandom_range(1, 3));
+      core_reset_test($urandom_range(1, 3), i[0]);
     end
 
     bus_start = bus_requests;
@@ -990,12 +1046,26 @@ module tb;
       $error("no core reset met a transfer in flight");
       errors++;
     end
+    if (core_resets_with_valid == 0 || held_over == 0 || cut_by_reset == 0) begin
+      $error("core resets met %0d waiting valids, %0d untaken and %0d unanswered transfers",
+             core_resets_with_valid, held_over, cut_by_reset);
+      errors++;
+    end
+    if (ready_checks_at_fall != core_resets || ready_checks_at_edge == 0) begin
+      $error("ready checked at %0d of %0d core reset edges and at %0d host edges",
+             ready_checks_at_fall, core_resets, ready_checks_at_edge);
+      errors++;
+    end
     if (most_taken != 8) begin
       $error("at most %0d accesses were outstanding, the limit of 8 was never reached", most_taken);
       errors++;
     end
     $display("host: %0d transfers, %0d register bus requests, %0d core resets in traffic",
              next_id, bus_requests, core_resets_with_traffic);
+    $display("core resets: %0d, %0d with valids waiting, %0d transfers taken after, %0d cut",
+             core_resets, core_resets_with_valid, held_over, cut_by_reset);
+    $display("ready checked low at %0d reset edges and %0d host edges", ready_checks_at_fall,
+             ready_checks_at_edge);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
