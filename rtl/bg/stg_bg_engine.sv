@@ -87,8 +87,10 @@ module stg_bg_engine #(
   logic signed [BUCKET_W-1:0]              bucket[SLOTS];
   logic [SLOTS-1:0]                        refill_owed;
   logic [SLOTS-1:0][PENDING_W-1:0]         pending;
+  logic [SLOTS-1:0]                        pending_gap_mode;
+  logic                                    req_gap_mode;
   logic [SLOTS-1:0]                        eligible;
-  logic [SLOTS-1:0]                        done_hit;
+  logic [SLOTS-1:0]                        charge;
   logic [SLOT_W-1:0]                       last_slot;
   logic [SLOT_W-1:0]                       pick;
   logic                                    pick_valid;
@@ -165,10 +167,12 @@ module stg_bg_engine #(
     end
   end
 
-  // token buckets, one slot refilled per cycle of the interval
+  // token buckets, one slot refilled per cycle of the interval. Only jobs of requests made in
+  // token bucket mode are charged.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      done_hit[s] = be_done_valid && !be_done.dropped && (be_done.slot == SLOT_W'(s));
+      charge[s] = be_done_valid && !be_done.dropped && (be_done.slot == SLOT_W'(s)) &&
+          !pending_gap_mode[s];
     end
   end
 
@@ -186,7 +190,7 @@ module stg_bg_engine #(
         logic signed [BUCKET_W-1:0] depth;
         filled = bucket[s] + BUCKET_W'(slot_rate[s]);
         depth = BUCKET_W'(slot_depth[s]);
-        if (done_hit[s]) begin
+        if (charge[s]) begin
           // a refill that meets a charge waits one cycle
           bucket[s] <= bucket[s] - BUCKET_W'(be_done.len);
           refill_owed[s] <= refill_owed[s] || (tick == TICK_W'(s));
@@ -198,10 +202,12 @@ module stg_bg_engine #(
     end
   end
 
-  // requests, round robin over eligible slots
+  // requests, round robin over eligible slots. Requests in flight all share one pacing mode, so
+  // after a mode change the slot waits for the old mode's requests before it asks again.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       eligible[s] = slot_en[s] && (32'(pending[s]) < PENDING_MAX) &&
+          (pending[s] == '0 || pending_gap_mode[s] == slot_gap_mode[s]) &&
           (slot_gap_mode[s] || !bucket[s][BUCKET_W-1]) &&
           !(be_req_valid && be_req.slot == SLOT_W'(s));
     end
@@ -223,18 +229,24 @@ module stg_bg_engine #(
     if (!rst_n) begin
       be_req_valid <= 1'b0;
       be_req <= '0;
+      req_gap_mode <= 1'b0;
       last_slot <= SLOT_W'(SLOTS - 1);
       pending <= '0;
+      pending_gap_mode <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         pending[s] <= pending[s] + PENDING_W'(req_take && be_req.slot == SLOT_W'(s)) -
             PENDING_W'(be_done_valid && be_done.slot == SLOT_W'(s));
+      end
+      if (req_take) begin
+        pending_gap_mode[be_req.slot] <= req_gap_mode;
       end
       if (!be_req_valid || req_take) begin
         be_req_valid <= pick_valid;
         if (pick_valid) begin
           be_req.slot <= pick;
           be_req.stream <= slot_stream[pick];
+          req_gap_mode <= slot_gap_mode[pick];
           last_slot <= pick;
         end
       end
@@ -377,7 +389,8 @@ module stg_bg_engine #(
   assign be_grant = head_steady && fits_q && gap_ok;
 
 `ifndef SYNTHESIS
-  localparam logic signed [BUCKET_W-1:0] DEBT_LIMIT = -(BUCKET_W'(LEN_OVERSIZE));
+  // a bucket at zero can still owe the two frames in flight
+  localparam logic signed [BUCKET_W-1:0] DEBT_LIMIT = -(BUCKET_W'(PENDING_MAX * LEN_OVERSIZE));
 
   // disable iff reads the reset as data, which the linter reports as a mixed use
   /* verilator lint_off SYNCASYNCNET */
@@ -410,10 +423,20 @@ module stg_bg_engine #(
   assert property (@(posedge clk) disable iff (!rst_n) be_grant |-> grant_fits)
   else $error("stg_bg_engine: background frame granted past the next time-triggered word");
 
+  done_within_oversize :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_done_valid && !be_done.dropped |-> 32'(be_done.len) <= LEN_OVERSIZE)
+  else $error("stg_bg_engine: job of %0d bytes for slot %0d", be_done.len, be_done.slot);
+
+  in_flight_share_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_take && pending[be_req.slot] != '0 |-> pending_gap_mode[be_req.slot] == req_gap_mode)
+  else $error("stg_bg_engine: slot %0d has requests of both pacing modes", be_req.slot);
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_bucket_check
-    bucket_above_one_frame_debt :
+    bucket_above_two_frame_debt :
     assert property (@(posedge clk) disable iff (!rst_n) bucket[s] >= DEBT_LIMIT)
-    else $error("stg_bg_engine: slot %0d bucket %0d below one frame", s, bucket[s]);
+    else $error("stg_bg_engine: slot %0d bucket %0d below two frames", s, bucket[s]);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -166,7 +166,22 @@ module tb;
   stg_be_done_t done_queue[$];
   longint bytes_made[CFG.be_slots];
   int requests_seen[CFG.be_slots];
+  int jobs_made[CFG.be_slots];
   bit count_bytes = 0;
+
+  // slots 6 and 7 belong to the directed tests, which answer them by hand or with the length
+  // chosen here (0 for long frames)
+  localparam int unsigned DIRECTED_SLOT = 6;
+  bit directed_auto = 1;
+  int directed_len = 0;
+  int directed_waiting[$];
+
+  function automatic int long_len();
+    int pick = $urandom_range(0, 3);
+    if (pick == 0) return LEN_MAX;
+    if (pick == 1) return LEN_OVERSIZE;
+    return $urandom_range(64, LEN_OVERSIZE);
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -178,13 +193,21 @@ module tb;
         d.slot = be_req[1].slot;
         d.dropped = ($urandom_range(0, 9) == 0);
         d.len = LEN_W'(d.slot == 4 ? 64 : $urandom_range(64, 1518));
+        if (d.slot >= DIRECTED_SLOT) begin
+          d.len = LEN_W'(directed_len != 0 ? directed_len : long_len());
+        end
         if (be_req[1].stream != STREAM_W'(100 + be_req[1].slot)) begin
           $error("request for slot %0d names stream %0d", be_req[1].slot, be_req[1].stream);
           errors++;
         end
-        done_queue.push_back(d);
-        // slot 4 answers at any phase of the refill interval, so charges meet refills
-        done_delay.push_back(cycle + (d.slot == 4 ? $urandom_range(2, 70) : $urandom_range(2, 20)));
+        if (d.slot >= DIRECTED_SLOT && !directed_auto) begin
+          directed_waiting.push_back(int'(d.slot));
+        end else begin
+          done_queue.push_back(d);
+          // slot 4 answers at any phase of the refill interval, so charges meet refills
+          done_delay.push_back(cycle + (d.slot == 4 ? $urandom_range(2, 70)
+                                                    : $urandom_range(2, 20)));
+        end
         requests_seen[d.slot]++;
       end
       // jobs finish in any order, one a cycle
@@ -196,12 +219,31 @@ module tb;
           be_done_valid[1] <= 1'b1;
           be_done[1] <= d;
           if (count_bytes && !d.dropped) bytes_made[d.slot] += d.len;
+          if (!d.dropped) jobs_made[d.slot]++;
           break;
         end
       end
       be_req_ready[1] <= ($urandom_range(0, 9) < 7);
     end
   end
+
+  // job made (or dropped) for the oldest request waiting on a directed slot
+  task automatic answer_directed(int len, bit dropped);
+    stg_be_done_t d;
+    d.slot = SLOT_W'(directed_waiting.pop_front());
+    d.len = LEN_W'(len);
+    d.dropped = dropped;
+    done_queue.push_back(d);
+    done_delay.push_back(cycle);
+  endtask
+
+  task automatic wait_directed(int count, int limit, output int waited);
+    waited = 0;
+    while (directed_waiting.size() < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
 
   // port 0: staging model that follows the launch rule, feeding the mac
   typedef struct {
@@ -451,6 +493,109 @@ module tb;
         end
       end
       for (int s = 0; s < 5; s++) slot_write(1, s, B_CTRL, ctrl_word(0, 0, 100 + s));
+    end
+
+    // random gap mode with long frames and no refill: the bucket is never charged, so token
+    // bucket mode afterwards runs from the refills alone
+    begin
+      automatic int gap_requests;
+      automatic int rate_cycle;
+      automatic int jobs_before;
+      automatic int bucket_jobs;
+      automatic int allowed;
+      slot_write(1, DIRECTED_SLOT, B_RATE, 0);
+      slot_write(1, DIRECTED_SLOT, B_DEPTH, 0);
+      slot_write(1, DIRECTED_SLOT, B_GAP, 0);
+      slot_write(1, DIRECTED_SLOT, B_CTRL, ctrl_word(1, 1, 100 + DIRECTED_SLOT));
+      repeat (10_000) @(posedge clk);
+      gap_requests = requests_seen[DIRECTED_SLOT];
+      directed_len = 64;
+      rate_cycle = cycle;
+      slot_write(1, DIRECTED_SLOT, B_RATE, 64);
+      slot_write(1, DIRECTED_SLOT, B_DEPTH, 20_000);
+      slot_write(1, DIRECTED_SLOT, B_CTRL, ctrl_word(1, 0, 100 + DIRECTED_SLOT));
+      jobs_before = jobs_made[DIRECTED_SLOT];
+      repeat (2000) @(posedge clk);
+      // a 64-byte job per refill since the rate was set, two in flight and two left from gap mode
+      allowed = (cycle - rate_cycle) / 64 + 1 + 4;
+      bucket_jobs = jobs_made[DIRECTED_SLOT] - jobs_before;
+      $display("random gap, long frames: %0d requests; then token bucket: %0d jobs, %0d allowed",
+               gap_requests, bucket_jobs, allowed);
+      if (gap_requests < 500) begin
+        $error("random gap slot stopped requesting");
+        errors++;
+      end
+      if (bucket_jobs < 20 || bucket_jobs > allowed) begin
+        $error("token bucket after random gap off its refills, the bucket was charged in gap mode");
+        errors++;
+      end
+      slot_write(1, DIRECTED_SLOT, B_CTRL, ctrl_word(0, 0, 100 + DIRECTED_SLOT));
+      repeat (100) @(posedge clk);
+      directed_len = 0;
+    end
+
+    // token bucket: two oversize frames charged from a bucket at zero take it to -19,200, and
+    // the next request waits for 32 refills of 600
+    begin
+      automatic int waited;
+      automatic int refill_wait;
+      directed_auto = 0;
+      slot_write(1, 7, B_RATE, 600);
+      slot_write(1, 7, B_DEPTH, 0);
+      repeat (2 * BG_RATE_CYCLES) @(posedge clk);
+      slot_write(1, 7, B_CTRL, ctrl_word(1, 0, 107));
+      wait_directed(2, 200, waited);
+      repeat (300) @(posedge clk);
+      if (directed_waiting.size() != 2) begin
+        $error("token bucket at zero gave %0d requests, two expected", directed_waiting.size());
+        errors++;
+      end
+      while (directed_waiting.size() != 0) begin
+        answer_directed(LEN_OVERSIZE, 0);
+        @(posedge clk);
+      end
+      wait_directed(1, 4000, refill_wait);
+      $display("two oversize frames from an empty bucket: next request after %0d cycles",
+               refill_wait);
+      if (refill_wait < 30 * BG_RATE_CYCLES || refill_wait > 33 * BG_RATE_CYCLES) begin
+        $error("request %0d cycles after two oversize charges, 32 refills expected", refill_wait);
+        errors++;
+      end
+
+      // requests made in random gap mode stay uncharged when the slot returns to token bucket
+      // mode before their jobs are made
+      slot_write(1, 7, B_CTRL, ctrl_word(0, 0, 107));
+      while (directed_waiting.size() != 0) begin
+        answer_directed(64, 0);
+        @(posedge clk);
+      end
+      // refilled to its depth of zero
+      repeat (40 * BG_RATE_CYCLES) @(posedge clk);
+      slot_write(1, 7, B_CTRL, ctrl_word(1, 1, 107));
+      wait_directed(2, 200, waited);
+      slot_write(1, 7, B_CTRL, ctrl_word(1, 0, 107));
+      repeat (20) @(posedge clk);
+      if (directed_waiting.size() != 2) begin
+        $error("random gap slot gave %0d requests, two expected", directed_waiting.size());
+        errors++;
+      end
+      while (directed_waiting.size() != 0) begin
+        answer_directed(LEN_OVERSIZE, 0);
+        @(posedge clk);
+      end
+      wait_directed(1, 1000, waited);
+      $display("after the switch back to token bucket: next request after %0d cycles", waited);
+      if (waited > 100) begin
+        $error("requests made in random gap mode were charged to the bucket");
+        errors++;
+      end
+      slot_write(1, 7, B_CTRL, ctrl_word(0, 0, 107));
+      while (directed_waiting.size() != 0) begin
+        answer_directed(64, 0);
+        @(posedge clk);
+      end
+      directed_auto = 1;
+      repeat (100) @(posedge clk);
     end
 
     // background only, nothing time-triggered ahead: any frame fits
