@@ -1680,8 +1680,14 @@ Token bucket
    then limited to ``B_DEPTH``. Refills continue while the slot is disabled, so a slot that is
    enabled again starts with a full bucket. When a job of the slot is made, its frame length is
    subtracted, and a refill due in that cycle is applied one cycle later. A dropped request costs
-   nothing. The slot reaches its rate only when ``B_DEPTH`` is at least ``B_RATE`` plus its
+   nothing. With two requests outstanding the bucket can reach minus twice the oversize length
+   (-19,200 bytes). The slot reaches its rate only when ``B_DEPTH`` is at least ``B_RATE`` plus its
    longest frame.
+
+Mode change
+   A request keeps the pacing mode in force when it was made, and jobs of requests made in random
+   gap mode are not charged to the bucket. After a write changes ``GAP_MODE``, the slot makes no
+   request until its requests made in the other mode are no longer outstanding.
 
 Random gap
    The slot draws a gap g from the port's background random source in [``B_GAP`` min, ``B_GAP``
