@@ -1,0 +1,1649 @@
+module tb;
+  import stg_pkg::*;
+  import stg_regmap_pkg::*;
+  import stg_strm_pkg::*;
+
+  localparam stg_cfg_t CFG = STG_CFG_FULL;
+  localparam int unsigned PORTS = CFG.ports;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned USED_STREAMS = 96;
+  localparam int unsigned USED_TEMPLATES = 8;
+  localparam int unsigned TT_JOB_DEPTH = 6;
+  localparam int unsigned BE_JOB_DEPTH = 4;
+  localparam int unsigned RATE_WINDOW = 1000;
+  localparam int unsigned DISABLED_BASE = 80;
+  localparam int unsigned LANE_STREAM = 64;
+
+  logic clk;
+  logic rst_n;
+  stg_reg_req_t reg_req;
+  stg_reg_rsp_t reg_rsp;
+  stg_time_t tl;
+  logic [NS_W-1:0] tl_inc;
+  stg_step_t step;
+  stg_commit_t strm_commit;
+  logic strm_commit_done;
+  logic strm_pending;
+  logic [PORTS-1:0] tt_req_valid;
+  stg_tt_req_t [PORTS-1:0] tt_req;
+  logic [PORTS-1:0] tt_req_ready;
+  logic [PORTS-1:0] be_req_valid;
+  stg_be_req_t [PORTS-1:0] be_req;
+  logic [PORTS-1:0] be_req_ready;
+  logic [PORTS-1:0] be_done_valid;
+  stg_be_done_t [PORTS-1:0] be_done;
+  logic [PORTS-1:0] tt_job_valid;
+  stg_job_t [PORTS-1:0] tt_job;
+  logic [PORTS-1:0] tt_job_ready;
+  logic [PORTS-1:0] be_job_valid;
+  stg_job_t [PORTS-1:0] be_job;
+  logic [PORTS-1:0] be_job_ready;
+  stg_next_t [PORTS-1:0] strm_next;
+  logic [CFG.templates-1:0] tmpl_version;
+  logic [PORTS-1:0] tmpl_release_valid;
+  logic [PORTS-1:0] tmpl_release_gen;
+  logic [PORTS-1:0] drop_evt;
+  logic [PORTS-1:0] rewind_valid;
+  stg_flush_evt_t [PORTS-1:0] rewind;
+  logic [PORTS-1:0] rewind_ready;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.28 clk = ~clk;
+  end
+
+  stg_strm #(
+    .CFG(CFG),
+    .TT_JOB_DEPTH(TT_JOB_DEPTH),
+    .BE_JOB_DEPTH(BE_JOB_DEPTH)
+  ) u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_req(reg_req),
+    .reg_rsp(reg_rsp),
+    .tl(tl),
+    .step(step),
+    .strm_commit(strm_commit),
+    .strm_commit_done(strm_commit_done),
+    .strm_pending(strm_pending),
+    .tt_req_valid(tt_req_valid),
+    .tt_req(tt_req),
+    .tt_req_ready(tt_req_ready),
+    .be_req_valid(be_req_valid),
+    .be_req(be_req),
+    .be_req_ready(be_req_ready),
+    .be_done_valid(be_done_valid),
+    .be_done(be_done),
+    .tt_job_valid(tt_job_valid),
+    .tt_job(tt_job),
+    .tt_job_ready(tt_job_ready),
+    .be_job_valid(be_job_valid),
+    .be_job(be_job),
+    .be_job_ready(be_job_ready),
+    .strm_next(strm_next),
+    .tmpl_version(tmpl_version),
+    .tmpl_release_valid(tmpl_release_valid),
+    .tmpl_release_gen(tmpl_release_gen),
+    .drop_evt(drop_evt),
+    .rewind_valid(rewind_valid),
+    .rewind(rewind),
+    .rewind_ready(rewind_ready)
+  );
+
+  int errors;
+  longint unsigned cycle;
+
+  // jump-ahead checked on its own over the full offset range
+  logic jump_in_valid;
+  logic [1:0] jump_order;
+  logic [PRBS_W-1:0] jump_offset;
+  logic jump_out_valid;
+  logic [PRBS_W-1:0] jump_state;
+
+  stg_strm_jump u_jump_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(jump_in_valid),
+    .order(jump_order),
+    .offset(jump_offset),
+    .out_valid(jump_out_valid),
+    .state(jump_state)
+  );
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= 20) begin
+      $error("%s", text);
+    end
+  endtask
+
+  // reference model state, written from the stream rules
+  strm_desc_t m_desc[CFG.streams][2];
+  bit m_version[CFG.streams];
+  bit m_mark[CFG.streams];
+  bit m_fresh[CFG.streams];
+  bit m_build_valid[CFG.streams];
+  bit m_seq_valid[CFG.streams];
+  stg_seq_state_t m_seq[CFG.streams];
+  logic [31:0] m_len_state[CFG.streams];
+  logic [31:0] m_mod_state[CFG.streams][MODS];
+  logic [PRBS_W-1:0] m_prbs[CFG.streams];
+  bit m_tmpl_version[CFG.templates];
+  bit m_tmpl_mark[CFG.templates];
+  strm_moddef_t m_moddef[CFG.templates][2][MODS];
+  logic [31:0] m_list[CFG.templates][2][MODS][LIST_LEN];
+  bit m_active;
+  stg_time_t m_change;
+  bit m_gen;
+
+  stg_job_t exp_tt[PORTS][$];
+  stg_job_t exp_be[PORTS][$];
+  stg_be_done_t exp_done[PORTS][$];
+  int exp_drops[PORTS];
+  int got_drops[PORTS];
+  int tt_jobs_seen[PORTS];
+  int be_jobs_seen[PORTS];
+  int taken_total;
+  int jobs_total;
+
+  // cover points
+  int cover_state_bypass;
+  int cover_prbs_bypass;
+  int cover_seed;
+  int cover_inject[8];
+  int cover_op[8];
+  int cover_long;
+  int cover_prbs[4];
+  int cover_len_mode[4];
+  int cover_new_copy;
+  int cover_done_held;
+
+  function automatic int prbs_order(logic [2:0] mode);
+    case (mode)
+      3'd0: return 7;
+      3'd1: return 15;
+      3'd2: return 23;
+      default: return 31;
+    endcase
+  endfunction
+
+  function automatic int prbs_tap(logic [2:0] mode);
+    case (mode)
+      3'd0: return 6;
+      3'd1: return 14;
+      3'd2: return 18;
+      default: return 28;
+    endcase
+  endfunction
+
+  // bit-serial register, one step per payload bit
+  function automatic logic [PRBS_W-1:0] prbs_run(logic [PRBS_W-1:0] state, int n, int m, int steps);
+    logic [31:0] s;
+    logic bit_new;
+    s = 32'(state);
+    for (int i = 0; i < steps; i++) begin
+      bit_new = s[n-1] ^ s[m-1];
+      s = ((s << 1) | 32'(bit_new)) & ((32'd1 << n) - 1);
+    end
+    return PRBS_W'(s);
+  endfunction
+
+  function automatic logic [31:0] draw(logic [31:0] x, logic [31:0] low, logic [31:0] high);
+    logic [63:0] range;
+    logic [63:0] product;
+    range = (high >= low) ? 64'(high) - 64'(low) + 1 : 64'd1;
+    product = 64'(x) * range;
+    return low + product[63:32];
+  endfunction
+
+  // register matrices built from the step rule, rows as in new[i] = ^(row[i] & old)
+  typedef logic [PRBS_W-1:0] matrix_t[PRBS_W];
+
+  function automatic logic [PRBS_W-1:0] mat_apply(matrix_t a, logic [PRBS_W-1:0] v);
+    logic [PRBS_W-1:0] r;
+    for (int i = 0; i < PRBS_W; i++) r[i] = ^(a[i] & v);
+    return r;
+  endfunction
+
+  function automatic matrix_t mat_mul(matrix_t a, matrix_t b);
+    matrix_t r;
+    for (int i = 0; i < PRBS_W; i++) begin
+      r[i] = '0;
+      for (int j = 0; j < PRBS_W; j++) begin
+        if (a[i][j]) r[i] ^= b[j];
+      end
+    end
+    return r;
+  endfunction
+
+  function automatic logic [PRBS_W-1:0] prbs_jump(int n, int m, logic [PRBS_W-1:0] offset);
+    matrix_t base;
+    matrix_t result;
+    for (int i = 0; i < PRBS_W; i++) begin
+      base[i] = '0;
+      result[i] = (i < n) ? PRBS_W'(1) << i : '0;
+    end
+    base[0] = (PRBS_W'(1) << (n - 1)) | (PRBS_W'(1) << (m - 1));
+    for (int i = 1; i < n; i++) base[i] = PRBS_W'(1) << (i - 1);
+    for (int b = 0; b < PRBS_W; b++) begin
+      if (offset[b]) result = mat_mul(base, result);
+      base = mat_mul(base, base);
+    end
+    return mat_apply(result, PRBS_W'((64'd1 << n) - 1));
+  endfunction
+
+  task automatic jump_checks(int count);
+    logic [PRBS_W-1:0] want[$];
+    int checked;
+    checked = 0;
+    for (int i = 0; i < count + 20; i++) begin
+      @(posedge clk);
+      if (jump_out_valid) begin
+        if (want.size() == 0) begin
+          fail("jump check: result with no input");
+        end else if (jump_state !== want[0]) begin
+          fail($sformatf("jump check: state %h, want %h", jump_state, want[0]));
+          void'(want.pop_front());
+        end else begin
+          void'(want.pop_front());
+          checked++;
+        end
+      end
+      if (i < count) begin
+        int o;
+        int n;
+        logic [PRBS_W-1:0] offset;
+        o = $urandom_range(3);
+        n = prbs_order(3'(o));
+        offset = {$urandom()} & PRBS_W'((64'd1 << n) - 1);
+        if (i % 7 == 0) offset = PRBS_W'((64'd1 << n) - 1 - $urandom_range(2));
+        if (i % 11 == 0) offset = PRBS_W'($urandom_range(3));
+        jump_in_valid <= 1'b1;
+        jump_order <= 2'(o);
+        jump_offset <= offset;
+        want.push_back(prbs_jump(n, prbs_tap(3'(o)), offset));
+      end else begin
+        jump_in_valid <= 1'b0;
+      end
+    end
+    if (checked != count) begin
+      fail($sformatf("jump check: %0d of %0d results", checked, count));
+    end
+  endtask
+
+  // offset arithmetic against plain remainders
+  task automatic offset_checks(int count);
+    for (int i = 0; i < count; i++) begin
+      int n;
+      longint unsigned period;
+      logic [PRBS_W-1:0] a;
+      logic [PRBS_W-1:0] b;
+      logic [PRBS_W-1:0] r;
+      logic [STEPS_W-1:0] steps;
+      logic [1:0] o;
+      o = 2'(i % 4);
+      n = prbs_order(3'(o));
+      period = (64'd1 << n) - 1;
+      a = PRBS_W'(longint'({$urandom()}) % (period + 1));
+      b = PRBS_W'(longint'({$urandom()}) % (period + 1));
+      if (i % 5 == 0) a = PRBS_W'(period - $urandom_range(1));
+      if (i % 3 == 0) b = PRBS_W'(period - $urandom_range(3));
+      steps = STEPS_W'($urandom());
+      r = add_mod(a, b, o);
+      if (longint'(r) > period ||
+          longint'(r) % period != (longint'(a) + longint'(b)) % period) begin
+        fail($sformatf("add_mod order %0d: %0d + %0d gave %0d", n, a, b, r));
+      end
+      r = steps_mod(steps, o);
+      if (longint'(r) > period || longint'(r) % period != longint'(steps) % period) begin
+        fail($sformatf("steps_mod order %0d: %0d gave %0d", n, steps, r));
+      end
+    end
+  endtask
+
+  // xorshift32 as the random source is defined: shift left 13, right 17, left 5
+  function automatic logic [31:0] model_xorshift(logic [31:0] x);
+    logic [31:0] y;
+    y = x;
+    y ^= y << 13;
+    y ^= y >> 17;
+    y ^= y << 5;
+    return y;
+  endfunction
+
+  // register words from the register map
+  function automatic logic [31:0] desc_word(strm_desc_t d, int offset);
+    logic [31:0] w;
+    w = '0;
+    case (offset)
+      D_CTRL: begin
+        w[D_CTRL_EN] = d.en;
+        w[D_CTRL_BE] = d.be;
+        w[D_CTRL_PORT_LSB+:2] = d.port;
+        w[D_CTRL_TS] = d.ts;
+        w[D_CTRL_TMPL_LSB+:9] = d.tmpl;
+      end
+      D_LEN_MODE: w[1:0] = d.len_mode;
+      D_LEN_MIN: w = 32'(d.len_min);
+      D_LEN_MAX: w = 32'(d.len_max);
+      D_PAY_MODE: w[2:0] = d.pay_mode;
+      D_PAY_WORD: w = d.pay_word;
+      D_START_SEC_HI: w[15:0] = d.start.sec[47:32];
+      D_START_SEC_LO: w = d.start.sec[31:0];
+      D_START_NS: w = d.start.ns;
+      D_STOP_SEC_HI: w[15:0] = d.stop.sec[47:32];
+      D_STOP_SEC_LO: w = d.stop.sec[31:0];
+      D_STOP_NS: w = d.stop.ns;
+      D_INJ_CTRL: w[2:0] = d.inj_kind;
+      D_INJ_N: w[15:0] = d.inj_n;
+      D_INJ_COUNT: w[15:0] = d.inj_count;
+      default: w = '0;
+    endcase
+    return w;
+  endfunction
+
+  function automatic logic [31:0] moddef_word(strm_moddef_t f, int offset);
+    case (offset)
+      F_OP: return {20'd0, f.last, 5'd0, f.op};
+      F_STEP: return f.step;
+      F_MIN: return f.min;
+      default: return f.max;
+    endcase
+  endfunction
+
+  function automatic bit is_prbs(logic [2:0] mode);
+    return mode <= 3'd3;
+  endfunction
+
+  // expected outcome of a request, in the order its source handed it over
+  task automatic model_take(int port, bit be, logic [STREAM_W-1:0] stream, stg_time_t sched,
+                            logic [EPOCH_W-1:0] epoch, logic [SLOT_W-1:0] slot);
+    int s;
+    bit after;
+    bit copy;
+    bit new_copy;
+    bit gen;
+    bit seed;
+    bit drop;
+    strm_desc_t d;
+    stg_time_t ref_time;
+    stg_job_t job;
+    stg_be_done_t done;
+    stg_seq_state_t row;
+    bit inject;
+    logic [15:0] phase_next;
+    bit hit;
+    int length;
+    int t;
+    bit tcopy;
+
+    s = int'(stream);
+    ref_time = be ? tl : sched;
+    after = m_active && time_ge(ref_time, m_change);
+    copy = m_version[s] ^ (m_mark[s] && after);
+    new_copy = (copy == (m_version[s] ^ (m_mark[s] && m_active)));
+    gen = m_gen ^ after;
+    d = m_desc[s][copy];
+    taken_total++;
+
+    drop = !d.en || (int'(d.port) != port) || (d.be != be) || time_lt(ref_time, d.start) ||
+      ((d.stop != '0) && time_ge(ref_time, d.stop));
+    if (drop) begin
+      exp_drops[port]++;
+      if (be) begin
+        done = '0;
+        done.slot = slot;
+        done.dropped = 1'b1;
+        exp_done[port].push_back(done);
+      end
+      return;
+    end
+
+    t = int'(d.tmpl);
+    tcopy = m_tmpl_version[t] ^ (m_tmpl_mark[t] && after);
+
+    seed = !m_build_valid[s] || (new_copy && m_fresh[s]);
+    cover_seed += int'(seed);
+    cover_new_copy += int'(m_mark[s] && after);
+    cover_len_mode[d.len_mode]++;
+    if (is_prbs(d.pay_mode)) cover_prbs[d.pay_mode[1:0]]++;
+    m_build_valid[s] = 1'b1;
+    if (new_copy) begin
+      m_fresh[s] = 1'b0;
+    end
+
+    // sequence and injection
+    row = m_seq_valid[s] ? m_seq[s] : '0;
+    m_seq_valid[s] = 1'b1;
+    job = '0;
+    job.seq_state = row;
+    phase_next = row.inj_phase + 1'b1;
+    hit = phase_next >= d.inj_n;
+    inject = hit && (d.inj_kind >= 3'd1) && (d.inj_kind <= 3'd4) &&
+             ((d.inj_count == 0) || (row.inj_done < d.inj_count));
+    m_seq[s].inj_phase = hit ? 16'd0 : phase_next;
+    m_seq[s].inj_done = row.inj_done + 16'((inject && row.inj_done != 16'hFFFF) ? 1 : 0);
+    if (inject && d.inj_kind == INJ_SKIP_SEQ) begin
+      job.seq = row.seq + 1;
+      m_seq[s].seq = row.seq + 2;
+    end else begin
+      job.seq = row.seq;
+      m_seq[s].seq = row.seq + 1;
+    end
+    job.bad_fcs = inject && (d.inj_kind == INJ_BAD_FCS);
+    if (inject) cover_inject[d.inj_kind]++;
+
+    // length
+    case (d.len_mode)
+      2'd1: begin
+        logic [31:0] l;
+        l = m_len_state[s];
+        if (seed || l < 32'(d.len_min) || l > 32'(d.len_max)) begin
+          l = 32'(d.len_min);
+        end
+        length = int'(l);
+        m_len_state[s] = (l >= 32'(d.len_max)) ? 32'(d.len_min) : l + 1;
+      end
+      2'd2: begin
+        logic [31:0] x;
+        x = seed ? (RAND_SEED ^ 32'({stream, 4'd8})) : m_len_state[s];
+        x = model_xorshift(x);
+        m_len_state[s] = x;
+        length = int'(draw(x, 32'(d.len_min), 32'(d.len_max)));
+      end
+      default: begin
+        length = int'(d.len_min);
+        if (seed) begin
+          m_len_state[s] = 32'(d.len_min);
+        end
+      end
+    endcase
+    if (length > 2000) cover_long++;
+    if (inject && d.inj_kind == INJ_RUNT) begin
+      length = LEN_RUNT;
+    end else if (inject && d.inj_kind == INJ_OVERSIZE) begin
+      length = LEN_OVERSIZE;
+    end
+
+    // field modifiers
+    for (int k = 0; k < MODS; k++) begin
+      strm_moddef_t f;
+      logic [31:0] v;
+      logic [32:0] wide;
+      f = m_moddef[t][tcopy][k];
+      cover_op[f.op]++;
+      v = m_mod_state[s][k];
+      case (f.op)
+        MOD_INC: begin
+          if (seed || v < f.min || v > f.max) v = f.min;
+          job.field[k] = v;
+          wide = 33'(v) + 33'(f.step);
+          m_mod_state[s][k] = (wide[32] || wide[31:0] > f.max) ? f.min : wide[31:0];
+        end
+        MOD_DEC: begin
+          if (seed || v < f.min || v > f.max) v = f.max;
+          job.field[k] = v;
+          wide = 33'(v) - 33'(f.step);
+          m_mod_state[s][k] = (wide[32] || wide[31:0] < f.min) ? f.max : wide[31:0];
+        end
+        MOD_RAND: begin
+          v = model_xorshift(seed ? (RAND_SEED ^ 32'({stream, 4'(k)})) : v);
+          m_mod_state[s][k] = v;
+          job.field[k] = draw(v, f.min, f.max);
+        end
+        MOD_LIST: begin
+          if (seed || v > 32'(f.last)) v = 0;
+          job.field[k] = m_list[t][tcopy][k][v[3:0]];
+          m_mod_state[s][k] = (v >= 32'(f.last)) ? 32'd0 : v + 1;
+        end
+        default: begin
+          job.field[k] = 0;
+          if (seed) m_mod_state[s][k] = 0;
+        end
+      endcase
+    end
+
+    // payload register, saved after the frame's payload bits
+    if (is_prbs(d.pay_mode)) begin
+      int n;
+      n = prbs_order(d.pay_mode);
+      if (seed) begin
+        m_prbs[s] = PRBS_W'((32'd1 << n) - 1);
+      end
+      job.prbs = m_prbs[s];
+      m_prbs[s] = prbs_run(m_prbs[s], n, prbs_tap(d.pay_mode), 8 * (length - 4));
+    end else begin
+      job.prbs = '0;
+    end
+
+    job.stream = stream;
+    job.be = be;
+    job.sched = sched;
+    job.epoch = be ? '0 : epoch;
+    job.tmpl = d.tmpl;
+    job.tmpl_copy = tcopy;
+    job.len = LEN_W'(length);
+    job.pay_mode = stg_pay_mode_e'(d.pay_mode);
+    job.pay_word = d.pay_word;
+    job.ts_flag = d.ts;
+    job.slot = be ? slot : '0;
+    job.gen = gen;
+    if (be) begin
+      exp_be[port].push_back(job);
+      done.slot = slot;
+      done.len = LEN_W'(length);
+      done.dropped = 1'b0;
+      exp_done[port].push_back(done);
+    end else begin
+      exp_tt[port].push_back(job);
+    end
+  endtask
+
+  task automatic compare_job(int port, bit be, stg_job_t got);
+    stg_job_t want;
+    string where;
+    if (be) begin
+      if (exp_be[port].size() == 0) begin
+        fail($sformatf("port %0d: unexpected be job for stream %0d", port, got.stream));
+        return;
+      end
+      want = exp_be[port].pop_front();
+    end else begin
+      if (exp_tt[port].size() == 0) begin
+        fail($sformatf("port %0d: unexpected tt job for stream %0d", port, got.stream));
+        return;
+      end
+      want = exp_tt[port].pop_front();
+    end
+    if (got !== want) begin
+      where = $sformatf(
+        "port %0d %s job stream %0d (want %0d) seq %0d (want %0d)",
+        port,
+        be ? "be" : "tt",
+        got.stream,
+        want.stream,
+        got.seq,
+        want.seq
+      );
+      if (got.len !== want.len) where = {where, $sformatf(" len %0d/%0d", got.len, want.len)};
+      if (got.prbs !== want.prbs) where = {where, $sformatf(" prbs %h/%h", got.prbs, want.prbs)};
+      if (got.field !== want.field)
+        where = {where, $sformatf(" field %h/%h", got.field, want.field)};
+      if (got.seq_state !== want.seq_state) where = {where, " seq_state"};
+      if (got.tmpl_copy !== want.tmpl_copy) where = {where, " tmpl_copy"};
+      if (got.gen !== want.gen)
+        where = {
+          where,
+          $sformatf(" gen %0d/%0d sched %0d.%09d", got.gen, want.gen, got.sched.sec, got.sched.ns)
+        };
+      if (got.bad_fcs !== want.bad_fcs) where = {where, " bad_fcs"};
+      if (got.sched !== want.sched) where = {where, " sched"};
+      if (got.pay_word !== want.pay_word || got.pay_mode !== want.pay_mode)
+        where = {where, " payload"};
+      if (got.ts_flag !== want.ts_flag || got.slot !== want.slot || got.tmpl !== want.tmpl)
+        where = {where, " flags"};
+      fail(where);
+    end
+  endtask
+
+  // request sources
+  stg_tt_req_t tt_queue[PORTS][$];
+  stg_be_req_t be_queue[PORTS][$];
+  int valid_percent;
+  int tt_ready_percent[PORTS];
+  int be_ready_percent[PORTS];
+  int release_queue[PORTS][$];
+  int release_delay[PORTS][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tt_req_valid <= '0;
+      be_req_valid <= '0;
+      tt_job_ready <= '0;
+      be_job_ready <= '0;
+      tmpl_release_valid <= '0;
+      tmpl_release_gen <= '0;
+      tl <= '{sec: 48'd5, ns: 32'd0};
+    end else begin
+      cycle++;
+      tl <= time_add_ns(tl, tl_inc);
+      if (u_dut.u_job.s1_valid && u_dut.u_job.s1_bypass && !u_dut.u_job.s1_rewind) begin
+        cover_state_bypass++;
+      end
+      if (u_dut.u_job.s7_valid && u_dut.u_job.s9_valid &&
+          u_dut.u_job.s9_stream == u_dut.u_job.s7_stream) begin
+        cover_prbs_bypass++;
+      end
+
+      // the model sees the commit in the cycle the unit does
+      if (strm_commit.valid) begin
+        m_active = 1'b1;
+        m_change = strm_commit.change;
+        for (int s = 0; s < CFG.streams; s++) begin
+          m_fresh[s] |= m_mark[s];
+        end
+      end
+
+      // commit done flips the marked copies; nothing made from the old copies may be left
+      if (strm_commit_done) begin
+        if (!m_active) begin
+          fail("commit done with no commit active");
+        end
+        for (int p = 0; p < PORTS; p++) begin
+          for (int i = 0; i < tt_queue[p].size(); i++) begin
+            if (time_lt(tt_queue[p][i].sched, m_change)) begin
+              fail($sformatf(
+                   "commit done with port %0d request at %0d.%09d queued",
+                   p,
+                   tt_queue[p][i].sched.sec,
+                   tt_queue[p][i].sched.ns
+                   ));
+              break;
+            end
+          end
+          for (int i = 0; i < exp_tt[p].size(); i++) begin
+            if (exp_tt[p][i].gen == m_gen) begin
+              fail($sformatf("commit done with an old port %0d tt job not yet made", p));
+              break;
+            end
+          end
+          for (int i = 0; i < exp_be[p].size(); i++) begin
+            if (exp_be[p][i].gen == m_gen) begin
+              fail($sformatf("commit done with an old port %0d be job not yet made", p));
+              break;
+            end
+          end
+          for (int i = 0; i < release_queue[p].size(); i++) begin
+            if (release_queue[p][i] == int'(m_gen)) begin
+              fail($sformatf("commit done with an old port %0d job still in the lane", p));
+              break;
+            end
+          end
+        end
+        for (int s = 0; s < CFG.streams; s++) begin
+          m_version[s] ^= m_mark[s];
+          m_mark[s] = 1'b0;
+        end
+        for (int t = 0; t < CFG.templates; t++) begin
+          m_tmpl_version[t] ^= m_tmpl_mark[t];
+          m_tmpl_mark[t] = 1'b0;
+        end
+        m_gen = !m_gen;
+        m_active = 1'b0;
+      end
+
+      for (int p = 0; p < PORTS; p++) begin
+        // requests handed over this cycle
+        if (tt_req_valid[p] && tt_req_ready[p]) begin
+          model_take(p, 1'b0, tt_req[p].stream, tt_req[p].sched, tt_req[p].epoch, '0);
+          void'(tt_queue[p].pop_front());
+        end
+        if (be_req_valid[p] && be_req_ready[p]) begin
+          model_take(p, 1'b1, be_req[p].stream, tl, '0, be_req[p].slot);
+          void'(be_queue[p].pop_front());
+        end
+        if ((tt_req_valid[p] && tt_req_ready[p]) || !tt_req_valid[p]) begin
+          if (tt_queue[p].size() > 0 && $urandom_range(99) < valid_percent) begin
+            tt_req_valid[p] <= 1'b1;
+            tt_req[p] <= tt_queue[p][0];
+          end else begin
+            tt_req_valid[p] <= 1'b0;
+          end
+        end
+        if ((be_req_valid[p] && be_req_ready[p]) || !be_req_valid[p]) begin
+          if (be_queue[p].size() > 0 && $urandom_range(99) < valid_percent) begin
+            be_req_valid[p] <= 1'b1;
+            be_req[p] <= be_queue[p][0];
+          end else begin
+            be_req_valid[p] <= 1'b0;
+          end
+        end
+
+        // jobs taken by the lane
+        if (tt_job_valid[p] && tt_job_ready[p]) begin
+          compare_job(p, 1'b0, tt_job[p]);
+          tt_jobs_seen[p]++;
+          jobs_total++;
+          release_queue[p].push_back(int'(tt_job[p].gen));
+          release_delay[p].push_back(int'(cycle) + $urandom_range(30));
+        end
+        if (be_job_valid[p] && be_job_ready[p]) begin
+          compare_job(p, 1'b1, be_job[p]);
+          be_jobs_seen[p]++;
+          jobs_total++;
+          release_queue[p].push_back(int'(be_job[p].gen));
+          release_delay[p].push_back(int'(cycle) + $urandom_range(30));
+        end
+        tt_job_ready[p] <= ($urandom_range(99) < tt_ready_percent[p]);
+        be_job_ready[p] <= ($urandom_range(99) < be_ready_percent[p]);
+
+        // template lines read, one release a cycle per lane
+        tmpl_release_valid[p] <= 1'b0;
+        if (release_queue[p].size() > 0 && release_delay[p][0] <= int'(cycle)) begin
+          tmpl_release_valid[p] <= 1'b1;
+          tmpl_release_gen[p] <= 1'(release_queue[p].pop_front());
+          void'(release_delay[p].pop_front());
+        end
+
+        // events
+        if (drop_evt[p]) begin
+          got_drops[p]++;
+        end
+        if (be_done_valid[p]) begin
+          int found;
+          found = -1;
+          for (int i = 0; i < exp_done[p].size(); i++) begin
+            if (found < 0 && exp_done[p][i] == be_done[p]) begin
+              found = i;
+            end
+          end
+          if (found < 0) begin
+            fail($sformatf(
+                 "port %0d: unexpected be_done slot %0d len %0d dropped %0d",
+                 p,
+                 be_done[p].slot,
+                 be_done[p].len,
+                 be_done[p].dropped
+                 ));
+          end else begin
+            exp_done[p].delete(found);
+          end
+        end
+      end
+
+    end
+  end
+
+  // host access
+  task automatic host(bit write, logic [REG_ADDR_W-1:0] addr, logic [31:0] wdata,
+                      output logic [31:0] rdata, output bit error, input bit now = 1'b0);
+    int waited;
+    if (!now) @(posedge clk);
+    reg_req.valid <= 1'b1;
+    reg_req.write <= write;
+    reg_req.addr <= addr;
+    reg_req.wdata <= wdata;
+    @(posedge clk);
+    reg_req.valid <= 1'b0;
+    waited = 0;
+    while (!reg_rsp.valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > REG_TIMEOUT) begin
+        fail($sformatf("register access %h not answered in %0d cycles", addr, REG_TIMEOUT));
+        error = 1'b1;
+        rdata = '0;
+        return;
+      end
+    end
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+  endtask
+
+  task automatic host_write(logic [REG_ADDR_W-1:0] addr, logic [31:0] wdata, bit expect_error = 0);
+    logic [31:0] rdata;
+    bit error;
+    host(1'b1, addr, wdata, rdata, error);
+    if (error != expect_error) begin
+      fail($sformatf("write %h = %h answered error %0d, want %0d", addr, wdata, error, expect_error
+           ));
+    end
+  endtask
+
+  task automatic host_read(logic [REG_ADDR_W-1:0] addr, output logic [31:0] rdata,
+                           input bit expect_error = 0, input bit now = 0);
+    bit error;
+    host(1'b0, addr, '0, rdata, error, now);
+    if (error != expect_error) begin
+      fail($sformatf("read %h answered error %0d, want %0d", addr, error, expect_error));
+    end
+  endtask
+
+  function automatic logic [REG_ADDR_W-1:0] desc_addr(int s, int offset);
+    return REG_ADDR_W'(WIN_DESC_BASE + s * DESC_STRIDE + offset);
+  endfunction
+
+  // the host writes the administrative copy, which the model mirrors
+  task automatic write_desc(int s, strm_desc_t d);
+    int copy;
+    copy = !m_version[s];
+    for (int w = 0; w <= int'(D_INJ_COUNT >> 2); w++) begin
+      host_write(desc_addr(s, w * 4), desc_word(d, w * 4));
+    end
+    m_desc[s][copy] = d;
+  endtask
+
+  task automatic write_moddef(int t, int k, strm_moddef_t f);
+    int copy;
+    logic [REG_ADDR_W-1:0] base;
+    copy = !m_tmpl_version[t];
+    base = REG_ADDR_W'(WIN_MODDEF_BASE + t * MODDEF_STRIDE + k * MODDEF_SLOT_STRIDE);
+    for (int w = 0; w < 4; w++) begin
+      host_write(base + REG_ADDR_W'(w * 4), moddef_word(f, w * 4));
+    end
+    m_moddef[t][copy][k] = f;
+  endtask
+
+  task automatic write_list(int t, int k, int i, logic [31:0] value);
+    int copy;
+    copy = !m_tmpl_version[t];
+    host_write(REG_ADDR_W'(WIN_LIST_BASE + t * LIST_STRIDE + k * LIST_SLOT_STRIDE + i * 4), value);
+    m_list[t][copy][k][i] = value;
+  endtask
+
+  task automatic mark_stream(int s);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'(s));
+    m_mark[s] = 1'b1;
+  endtask
+
+  task automatic mark_template(int t);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE), 32'(t));
+    m_tmpl_mark[t] = 1'b1;
+  endtask
+
+  // commit at the given change time and wait for it to finish
+  task automatic commit(stg_time_t change, int limit = 20_000);
+    int waited;
+    @(posedge clk);
+    strm_pending <= 1'b1;
+    strm_commit.valid <= 1'b1;
+    strm_commit.change <= change;
+    @(posedge clk);
+    strm_commit.valid <= 1'b0;
+    wait (m_active);
+    waited = 0;
+    while (m_active) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail("stream commit did not finish");
+        return;
+      end
+    end
+    strm_pending <= 1'b0;
+  endtask
+
+  function automatic strm_desc_t random_desc(int s);
+    strm_desc_t d;
+    d = '0;
+    d.en = 1'b1;
+    d.port = PORT_W'(s % PORTS);
+    d.be = ((s / PORTS) % 4) == 3;
+    d.ts = 1'($urandom_range(1));
+    d.tmpl = TMPL_W'(s % USED_TEMPLATES);
+    d.len_mode = 2'($urandom_range(2));
+    d.len_min = LEN_W'($urandom_range(64, 200));
+    d.len_max = LEN_W'(int'(d.len_min) + $urandom_range(0, 120));
+    if ($urandom_range(9) == 0) begin
+      d.len_max = LEN_W'($urandom_range(64, 70));
+    end
+    d.pay_mode = 3'($urandom_range(5));
+    d.pay_word = $urandom();
+    if (s % 8 == 1) begin
+      d.inj_kind = 3'(1 + (s / 8) % 4);
+      d.inj_n = 16'($urandom_range(1, 4));
+      d.inj_count = 16'($urandom_range(0, 3));
+    end
+    return d;
+  endfunction
+
+  function automatic strm_moddef_t random_moddef();
+    strm_moddef_t f;
+    f.op = 3'($urandom_range(4));
+    f.last = 4'($urandom_range(15));
+    f.step = ($urandom_range(3) == 0) ? $urandom() : 32'($urandom_range(1, 9));
+    f.min = ($urandom_range(3) == 0) ? 32'd0 : $urandom_range(0, 1000);
+    f.max = ($urandom_range(3) == 0) ? 32'hFFFF_FFFF : f.min + $urandom_range(0, 5000);
+    if ($urandom_range(15) == 0) begin
+      f.max = f.min - 1;
+    end
+    return f;
+  endfunction
+
+  // wait until every expected job and event has arrived
+  task automatic drain(string phase, int limit = 20_000);
+    int waited;
+    bit busy;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      busy = 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (tt_queue[p].size() != 0 || be_queue[p].size() != 0 || exp_tt[p].size() != 0 ||
+            exp_be[p].size() != 0 || exp_done[p].size() != 0 || release_queue[p].size() != 0 ||
+            tt_req_valid[p] || be_req_valid[p]) begin
+          busy = 1'b1;
+        end
+      end
+    end while (busy && waited < limit);
+    repeat (40) @(posedge clk);
+    for (int p = 0; p < PORTS; p++) begin
+      if (exp_tt[p].size() != 0 || exp_be[p].size() != 0 || exp_done[p].size() != 0) begin
+        fail($sformatf(
+             "%s: port %0d still expects %0d tt, %0d be jobs, %0d be_done",
+             phase,
+             p,
+             exp_tt[p].size(),
+             exp_be[p].size(),
+             exp_done[p].size()
+             ));
+      end
+      if (got_drops[p] != exp_drops[p]) begin
+        fail($sformatf(
+             "%s: port %0d dropped %0d requests, want %0d", phase, p, got_drops[p], exp_drops[p]));
+      end
+    end
+  endtask
+
+  task automatic set_ready(int percent);
+    for (int p = 0; p < PORTS; p++) begin
+      tt_ready_percent[p] = percent;
+      be_ready_percent[p] = percent;
+    end
+  endtask
+
+  stg_time_t sched_next[PORTS];
+
+  function automatic stg_tt_req_t tt_request(int p, int s, int gap_max);
+    stg_tt_req_t r;
+    sched_next[p] = time_add_ns(sched_next[p], NS_W'($urandom_range(1, gap_max)));
+    r.stream = STREAM_W'(s);
+    r.sched = sched_next[p];
+    r.epoch = EPOCH_W'($urandom_range(15));
+    return r;
+  endfunction
+
+  function automatic stg_be_req_t be_request(int s);
+    stg_be_req_t r;
+    r.stream = STREAM_W'(s);
+    r.slot = SLOT_W'($urandom_range(7));
+    return r;
+  endfunction
+
+  // streams of one port and class among the used ones
+  function automatic int pick_stream(int p, bit be);
+    int s;
+    do begin
+      s = $urandom_range(DISABLED_BASE - 1);
+    end while ((s % PORTS) != p || (((s / PORTS) % 4) == 3) != be || s == LANE_STREAM ||
+               s == LANE_STREAM + 1);
+    return s;
+  endfunction
+
+  // phases
+  task automatic configure();
+    strm_desc_t d;
+    for (int t = 0; t < USED_TEMPLATES; t++) begin
+      for (int k = 0; k < MODS; k++) begin
+        write_moddef(t, k, random_moddef());
+        for (int i = 0; i < LIST_LEN; i++) begin
+          write_list(t, k, i, $urandom());
+        end
+      end
+      mark_template(t);
+    end
+
+    // edge cases: full 32-bit random range, wrap by overflow and by underflow, empty range
+    write_moddef(0, 7,
+                 '{op: MOD_RAND, last: 4'd0, step: 32'd0, min: 32'd0, max: 32'hFFFF_FFFF});
+    write_moddef(
+      1, 6, '{op: MOD_INC, last: 4'd0, step: 32'h9000_0000, min: 32'd0, max: 32'hFFFF_FFFF});
+    write_moddef(
+      2, 5, '{op: MOD_DEC, last: 4'd0, step: 32'h9000_0000, min: 32'd0, max: 32'hFFFF_FFFF});
+    write_moddef(3, 4, '{op: MOD_RAND, last: 4'd0, step: 32'd0, min: 32'd50, max: 32'd10});
+    for (int s = 0; s < USED_STREAMS; s++) begin
+      d = random_desc(s);
+      if (s >= DISABLED_BASE) begin
+        d.en = 1'b0;
+      end
+      if (s == LANE_STREAM || s == LANE_STREAM + 1) begin
+        d.be = 1'b0;
+        d.port = PORT_W'(1);
+        d.pay_mode = 3'($urandom_range(3));
+        d.len_mode = 2'd2;
+        d.len_min = 14'd64;
+        d.len_max = 14'd9216;
+      end
+      write_desc(s, d);
+      mark_stream(s);
+    end
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+  endtask
+
+  task automatic random_traffic(int count);
+    valid_percent = 70;
+    set_ready(60);
+    for (int i = 0; i < count; i++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        int s;
+        int kind;
+        kind = $urandom_range(19);
+        if (kind == 0) begin
+          s = DISABLED_BASE + $urandom_range(USED_STREAMS - DISABLED_BASE - 1);
+        end else if (kind == 1) begin
+          s = pick_stream((p + 1) % PORTS, 1'b0);
+        end else if (kind == 2) begin
+          s = pick_stream(p, 1'b1);
+        end else begin
+          s = pick_stream(p, 1'b0);
+        end
+        tt_queue[p].push_back(tt_request(p, s, 400));
+        if ($urandom_range(2) == 0) begin
+          kind = $urandom_range(9);
+          if (kind == 0) begin
+            s = pick_stream(p, 1'b0);
+          end else if (kind == 1) begin
+            s = pick_stream((p + 1) % PORTS, 1'b1);
+          end else begin
+            s = pick_stream(p, 1'b1);
+          end
+          be_queue[p].push_back(be_request(s));
+        end
+      end
+    end
+    drain("random traffic", 200_000);
+  endtask
+
+  // start and stop windows of tt streams, and be windows far from the test time
+  task automatic window_drops();
+    strm_desc_t d;
+    int s_tt;
+    int s_be;
+    int earlier;
+    s_tt = 2;
+    s_be = 15;
+    d = m_desc[s_tt][m_version[s_tt]];
+    d.start = time_add_ns(tl, 32'd100_000);
+    d.stop = time_add_ns(tl, 32'd200_000);
+    write_desc(s_tt, d);
+    mark_stream(s_tt);
+    d = m_desc[s_be][m_version[s_be]];
+    d.start = '{sec: 48'd1000, ns: 32'd0};
+    write_desc(s_be, d);
+    mark_stream(s_be);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+    earlier = exp_drops[2] + exp_drops[3];
+    sched_next[2] = tl;
+    valid_percent = 100;
+    set_ready(100);
+    for (int i = 0; i < 12; i++) begin
+      tt_queue[2].push_back(tt_request(2, s_tt, 40_000));
+      be_queue[3].push_back(be_request(s_be));
+    end
+    drain("window drops");
+    if (exp_drops[2] + exp_drops[3] - earlier < 12 + 2) begin
+      fail($sformatf("window drops: only %0d drops", exp_drops[2] + exp_drops[3] - earlier));
+    end
+    d = m_desc[s_be][m_version[s_be]];
+    d.start = '0;
+    d.stop = '{sec: 48'd0, ns: 32'd1};
+    write_desc(s_be, d);
+    mark_stream(s_be);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+    earlier = exp_drops[3];
+    for (int i = 0; i < 6; i++) begin
+      be_queue[3].push_back(be_request(s_be));
+    end
+    drain("be stop");
+    if (exp_drops[3] - earlier != 6) begin
+      fail("be requests past their stop time were not all dropped");
+    end
+  endtask
+
+  // one stream back to back, and pairs that meet in the bypass at one and two slots
+  task automatic bypass_traffic();
+    valid_percent = 100;
+    set_ready(100);
+    for (int i = 0; i < 60; i++) begin
+      tt_queue[1].push_back(tt_request(1, LANE_STREAM, 50));
+    end
+    drain("same stream back to back", 200_000);
+    for (int i = 0; i < 60; i++) begin
+      tt_queue[1].push_back(tt_request(1, (i % 3 == 2) ? LANE_STREAM + 1 : LANE_STREAM, 50));
+    end
+    for (int i = 0; i < 40; i++) begin
+      tt_queue[0].push_back(tt_request(0, pick_stream(0, 1'b0), 50));
+      tt_queue[1].push_back(tt_request(1, (i % 2) ? LANE_STREAM + 1 : LANE_STREAM, 50));
+    end
+    drain("stream pairs", 400_000);
+  endtask
+
+  task automatic request_rate();
+    int  taken;
+    int  start;
+    real rate;
+    valid_percent = 100;
+    set_ready(100);
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < RATE_WINDOW + 600; i++) begin
+        tt_queue[p].push_back(tt_request(p, DISABLED_BASE + p, 10));
+      end
+    end
+    repeat (100) @(posedge clk);
+    start = taken_total;
+    repeat (RATE_WINDOW) @(posedge clk);
+    taken = taken_total - start;
+    rate = real'(taken) / real'(RATE_WINDOW);
+    $display("request rate: %0d requests in %0d cycles (%.3f a cycle)", taken, RATE_WINDOW, rate);
+    if (rate < 0.99) begin
+      fail($sformatf("request rate %.3f below one a cycle", rate));
+    end
+
+    // descriptor accesses while the request stage is saturated
+    for (int i = 0; i < 8; i++) begin
+      logic [31:0] rdata;
+      write_desc(i + 44, m_desc[i+44][m_version[i+44]]);
+      host_read(desc_addr(i + 44, D_PAY_WORD), rdata);
+      if (rdata != m_desc[i+44][!m_version[i+44]].pay_word) begin
+        fail($sformatf("PAY_WORD read %h under load", rdata));
+      end
+    end
+    if (tt_queue[0].size() == 0) begin
+      fail("request rate: traffic ended before the host accesses");
+    end
+    drain("request rate");
+  endtask
+
+  task automatic job_rate();
+    int made;
+    int start;
+    real rate;
+    logic [31:0] rdata;
+    valid_percent = 100;
+    set_ready(100);
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < RATE_WINDOW / 2; i++) begin
+        tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 10));
+      end
+    end
+    repeat (100) @(posedge clk);
+    start = jobs_total;
+    fork
+      repeat (RATE_WINDOW) @(posedge clk);
+      begin
+        // host accesses under full load still answer in time and leave the datapath alone
+        for (int i = 0; i < 4; i++) begin
+          strm_moddef_t f;
+          logic [31:0] value;
+          f = random_moddef();
+          value = $urandom();
+          write_moddef(i, i, f);
+          write_list(i + 1, 7 - i, i, value);
+          write_desc(i + 40, m_desc[i+40][m_version[i+40]]);
+          host_read(
+            REG_ADDR_W'(WIN_MODDEF_BASE + i * MODDEF_STRIDE + i * MODDEF_SLOT_STRIDE + F_MAX),
+            rdata);
+          if (rdata != f.max) fail($sformatf("F_MAX read %h under load, want %h", rdata, f.max));
+          host_read(
+            REG_ADDR_W'(WIN_LIST_BASE + (i + 1) * LIST_STRIDE + (7 - i) * LIST_SLOT_STRIDE + i * 4),
+            rdata);
+          if (rdata != value) fail($sformatf("list read %h under load, want %h", rdata, value));
+          host_read(desc_addr(i, D_LEN_MIN), rdata);
+        end
+      end
+    join
+    made = jobs_total - start;
+    rate = real'(made) / real'(RATE_WINDOW);
+    $display("job rate: %0d jobs in %0d cycles (%.3f a cycle)", made, RATE_WINDOW, rate);
+    if (rate < 0.49) begin
+      fail($sformatf("job rate %.3f below one every two cycles", rate));
+    end
+    drain("job rate", 100_000);
+  endtask
+
+  task automatic blocked_port();
+    int earlier[PORTS];
+    int start_cycle;
+    int others;
+    valid_percent = 100;
+    set_ready(100);
+    tt_ready_percent[0] = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      earlier[p] = tt_jobs_seen[p];
+      for (int i = 0; i < 300; i++) begin
+        tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 10));
+      end
+    end
+    start_cycle = int'(cycle);
+    repeat (1200) @(posedge clk);
+    if (tt_jobs_seen[0] != earlier[0]) begin
+      fail("blocked port took jobs");
+    end
+    if (!tt_job_valid[0] || !tt_req_valid[0]) begin
+      fail("blocked port: no job waiting or no request held back");
+    end
+    // the other ports share the job stage, so together they keep its full rate
+    others = 0;
+    for (int p = 1; p < PORTS; p++) begin
+      $display("blocked port 0: port %0d made %0d jobs in %0d cycles", p,
+               tt_jobs_seen[p] - earlier[p], int'(cycle) - start_cycle);
+      others += tt_jobs_seen[p] - earlier[p];
+      if (tt_jobs_seen[p] - earlier[p] < 150) begin
+        fail(
+          $sformatf(
+          "port %0d stalled behind the blocked port 0 (%0d jobs)", p, tt_jobs_seen[p] - earlier[p]
+          ));
+      end
+    end
+    if (real'(others) / real'(int'(cycle) - start_cycle) < 0.45) begin
+      fail($sformatf(
+           "ports 1 to 3 made %0d jobs in %0d cycles behind the blocked port",
+           others,
+           int'(cycle) - start_cycle
+           ));
+    end
+    tt_ready_percent[0] = 100;
+    drain("blocked port");
+  endtask
+
+  // a commit must wait for queued requests scheduled earlier its change time
+  task automatic commit_with_queue();
+    strm_desc_t d;
+    stg_time_t change;
+    int s;
+    int waited;
+    bit done_seen;
+    valid_percent = 100;
+    set_ready(100);
+    tt_ready_percent[2] = 0;
+    s = pick_stream(2, 1'b0);
+    sched_next[2] = tl;
+    for (int i = 0; i < 40; i++) begin
+      tt_queue[2].push_back(tt_request(2, s, 60));
+    end
+    change = time_add_ns(sched_next[2], 32'd1);
+    repeat (200) @(posedge clk);
+
+    d = m_desc[s][m_version[s]];
+    d.pay_word = ~d.pay_word;
+    d.len_mode = 2'd1;
+    write_desc(s, d);
+    mark_stream(s);
+    for (int k = 0; k < MODS; k++) begin
+      write_moddef(int'(d.tmpl), k, random_moddef());
+      for (int i = 0; i < LIST_LEN; i++) begin
+        write_list(int'(d.tmpl), k, i, $urandom());
+      end
+    end
+    mark_template(int'(d.tmpl));
+
+    // the old copies are locked while the commit is pending
+    fork
+      commit(change, 60_000);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        host_write(desc_addr(s, D_PAY_WORD), 32'h1234_5678, 1'b1);
+        host_write(REG_ADDR_W'(WIN_MODDEF_BASE + F_MIN), 32'd1, 1'b1);
+        host_write(REG_ADDR_W'(WIN_LIST_BASE), 32'd1, 1'b1);
+        host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_CLEAR), 32'd0, 1'b1);
+        host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'd3, 1'b1);
+        tl_inc = 32'd100;
+        waited = 0;
+        done_seen = 1'b0;
+        while (waited < 800) begin
+          @(posedge clk);
+          waited++;
+          if (strm_commit_done) begin
+            done_seen = 1'b1;
+          end
+        end
+        if (done_seen) begin
+          fail("commit finished while requests before the change time were queued");
+        end
+        if (tt_queue[2].size() > 0 && time_lt(tt_queue[2][0].sched, change)) begin
+          cover_done_held++;
+        end
+        if (!time_ge(tl, time_add_ns(change, 32'(CFG.lookahead_ns)))) begin
+          fail("commit test did not move the time past the lookahead");
+        end
+        for (int i = 0; i < 20; i++) begin
+          tt_queue[2].push_back(tt_request(2, s, 60));
+        end
+        tt_ready_percent[2] = 60;
+      end
+    join
+    tl_inc = 32'd3;
+    drain("commit with queue");
+  endtask
+
+  // background requests use the new copies once the time at the request stage reaches the
+  // change time; tt requests after the change time stand at every port so the commit can end
+  // in the first cycle the time allows
+  task automatic commit_with_background();
+    strm_desc_t d;
+    stg_time_t change;
+    int s_be;
+    valid_percent = 100;
+    set_ready(100);
+    s_be = pick_stream(3, 1'b1);
+    d = m_desc[s_be][m_version[s_be]];
+    d.pay_word = ~d.pay_word;
+    d.len_min = 14'd64;
+    d.len_max = 14'd64;
+    d.len_mode = 2'd0;
+    write_desc(s_be, d);
+    mark_stream(s_be);
+    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 300));
+    for (int i = 0; i < 2000; i++) begin
+      be_queue[3].push_back(be_request(s_be));
+    end
+    fork
+      commit(change, 20_000);
+      begin
+        // requests after the change time exist only once the commit is known
+        wait (m_active);
+        for (int p = 0; p < PORTS; p++) begin
+          sched_next[p] = time_add_ns(change, 32'd10);
+          for (int i = 0; i < 400; i++) begin
+            tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 20));
+          end
+        end
+      end
+    join
+    // the request on the port stays until it is taken
+    while (be_queue[3].size() > (be_req_valid[3] ? 1 : 0)) void'(be_queue[3].pop_back());
+    drain("commit with background", 100_000);
+  endtask
+
+  // a background request whose copy was chosen just before the change time is still in the
+  // request stage when every other condition of the commit holds
+  task automatic commit_be_race();
+    strm_desc_t d;
+    stg_time_t change;
+    int s_be;
+    s_be = pick_stream(3, 1'b1);
+    for (int k = 0; k < 5; k++) begin
+      valid_percent = 100;
+      set_ready(100);
+      drain("before the race");
+      d = m_desc[s_be][m_version[s_be]];
+      d.pay_word = d.pay_word + 1;
+      write_desc(s_be, d);
+      mark_stream(s_be);
+      change = time_add_ns(tl, 32'(CFG.lookahead_ns + 300));
+      for (int p = 0; p < PORTS; p++) tt_ready_percent[p] = 0;
+      fork
+        commit(change, 20_000);
+        begin
+          wait (m_active);
+          for (int p = 0; p < PORTS; p++) begin
+            sched_next[p] = time_add_ns(change, 32'd10);
+            for (int i = 0; i < TT_JOB_DEPTH + 4; i++) begin
+              tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 20));
+            end
+          end
+          while (!time_ge(time_add_ns(tl, tl_inc * 32'(k + 1)), change)) @(posedge clk);
+          be_queue[3].push_back(be_request(s_be));
+          be_queue[3].push_back(be_request(s_be));
+        end
+      join
+      set_ready(100);
+      drain("background request at the change time");
+    end
+  endtask
+
+  // with no request at a port's head, the commit waits for the lookahead to pass the change time
+  task automatic commit_idle();
+    stg_time_t change;
+    stg_time_t limit;
+    int waited;
+    change = time_add_ns(tl, 32'd2000);
+    limit = time_add_ns(change, 32'(CFG.lookahead_ns));
+    write_desc(5, m_desc[5][m_version[5]]);
+    mark_stream(5);
+    fork
+      commit(change, 10_000);
+      begin
+        wait (m_active);
+        waited = 0;
+        while (m_active) begin
+          @(posedge clk);
+          waited++;
+          if (strm_commit_done && time_lt(tl, limit)) begin
+            fail("commit finished before the lookahead passed the change time");
+          end
+        end
+        if (time_lt(tl, limit) || time_ge(tl, time_add_ns(limit, 32'd300))) begin
+          fail($sformatf(
+               "idle commit finished at %0d.%09d, lookahead limit %0d.%09d",
+               tl.sec,
+               tl.ns,
+               limit.sec,
+               limit.ns
+               ));
+        end
+      end
+    join
+  endtask
+
+  // core reset in mid-traffic: state restarts, descriptors survive in memory
+  task automatic reset_in_traffic();
+    logic [31:0] rdata;
+    valid_percent = 80;
+    set_ready(70);
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < 100; i++) begin
+        tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 50));
+      end
+    end
+    repeat (150) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+
+    // nothing is accepted while in reset
+    valid_percent = 100;
+    for (int p = 0; p < PORTS; p++) begin
+      tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 50));
+      be_queue[p].push_back(be_request(pick_stream(p, 1'b1)));
+    end
+    force tt_req_valid = '1;
+    force be_req_valid = '1;
+    rewind_valid <= '1;
+    repeat (3) begin
+      @(posedge clk);
+      if (tt_req_ready != '0 || be_req_ready != '0 || rewind_ready != '0 || reg_rsp.valid) begin
+        fail("a port accepted a transfer in reset");
+      end
+    end
+    release tt_req_valid;
+    release be_req_valid;
+    tt_req_valid <= '0;
+    be_req_valid <= '0;
+    rewind_valid <= '0;
+    @(posedge clk);
+    for (int p = 0; p < PORTS; p++) begin
+      tt_queue[p].delete();
+      be_queue[p].delete();
+      exp_tt[p].delete();
+      exp_be[p].delete();
+      exp_done[p].delete();
+      release_queue[p].delete();
+      release_delay[p].delete();
+      exp_drops[p] = 0;
+      got_drops[p] = 0;
+    end
+    for (int s = 0; s < CFG.streams; s++) begin
+      m_version[s] = 1'b0;
+      m_mark[s] = 1'b0;
+      m_fresh[s] = 1'b0;
+      m_build_valid[s] = 1'b0;
+      m_seq_valid[s] = 1'b0;
+    end
+    for (int t = 0; t < CFG.templates; t++) begin
+      m_tmpl_version[t] = 1'b0;
+      m_tmpl_mark[t] = 1'b0;
+    end
+    m_gen = 1'b0;
+    m_active = 1'b0;
+    strm_pending <= 1'b0;
+    tt_req_valid <= '0;
+    be_req_valid <= '0;
+    rst_n <= 1'b1;
+
+    // an access in the first cycle after reset
+    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_COUNT), rdata, 1'b0, 1'b1);
+    if (rdata != 0) fail($sformatf("mark count %h after reset", rdata));
+    if (tmpl_version != '0 || tt_job_valid != '0 || be_job_valid != '0 || tt_req_ready != '0) begin
+      fail("state left over after reset");
+    end
+    configure();
+    random_traffic(60);
+  endtask
+
+  task automatic rewind_check();
+    int s;
+    stg_seq_state_t value;
+    valid_percent = 100;
+    set_ready(100);
+    s = pick_stream(3, 1'b0);
+    tt_queue[3].push_back(tt_request(3, s, 10));
+    drain("rewind before");
+    value.seq = $urandom();
+    value.inj_phase = 16'd0;
+    value.inj_done = 16'd0;
+    @(posedge clk);
+    rewind_valid[3] <= 1'b1;
+    rewind[3].stream <= STREAM_W'(s);
+    rewind[3].len <= '0;
+    rewind[3].seq_state <= value;
+    do @(posedge clk); while (!rewind_ready[3]);
+    rewind_valid[3] <= 1'b0;
+    m_seq[s] = value;
+    m_seq_valid[s] = 1'b1;
+    repeat (4) @(posedge clk);
+    for (int i = 0; i < 3; i++) begin
+      tt_queue[3].push_back(tt_request(3, s, 10));
+    end
+    drain("rewind after");
+  endtask
+
+  task automatic register_checks();
+    logic [31:0] rdata;
+    strm_desc_t d;
+    int s;
+    s = 7;
+    d = m_desc[s][!m_version[s]];
+    host_write(desc_addr(s, D_LEN_MIN), 32'd63, 1'b1);
+    host_write(desc_addr(s, D_LEN_MAX), 32'd9217, 1'b1);
+    host_write(desc_addr(s, D_LEN_MAX), 32'd9216);
+    host_read(desc_addr(s, D_LEN_MAX), rdata);
+    if (rdata != 32'd9216) fail($sformatf("LEN_MAX read %0d", rdata));
+    host_write(desc_addr(s, D_PAY_WORD), 32'hA5A5_0001);
+    host_read(desc_addr(s, D_PAY_WORD), rdata);
+    if (rdata != 32'hA5A5_0001) fail($sformatf("PAY_WORD read %h", rdata));
+    host_read(desc_addr(s, 'h3C), rdata, 1'b1);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'(CFG.streams), 1'b1);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE), 32'(CFG.templates), 1'b1);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'd9);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'd9);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE), 32'd3);
+    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_COUNT), rdata);
+    if (rdata != {16'd1, 16'd1}) fail($sformatf("mark count %h", rdata));
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_CLEAR), 32'd0);
+    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_COUNT), rdata);
+    if (rdata != 32'd0) fail($sformatf("mark count after clear %h", rdata));
+    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + 'h10), rdata, 1'b1);
+    host_write(REG_ADDR_W'(WIN_MODDEF_BASE + 2 * MODDEF_STRIDE + MODDEF_SLOT_STRIDE + F_STEP),
+               32'h0BAD_F00D);
+    host_read(REG_ADDR_W'(WIN_MODDEF_BASE + 2 * MODDEF_STRIDE + MODDEF_SLOT_STRIDE + F_STEP),
+              rdata);
+    if (rdata != 32'h0BAD_F00D) fail($sformatf("F_STEP read %h", rdata));
+    host_write(REG_ADDR_W'(WIN_LIST_BASE + 5 * LIST_STRIDE + 7 * LIST_SLOT_STRIDE + 15 * 4),
+               32'hFEED_0005);
+    host_read(REG_ADDR_W'(WIN_LIST_BASE + 5 * LIST_STRIDE + 7 * LIST_SLOT_STRIDE + 15 * 4), rdata);
+    if (rdata != 32'hFEED_0005) fail($sformatf("list read %h", rdata));
+    // restore the model of what was written
+    d.len_max = 14'd9216;
+    d.pay_word = 32'hA5A5_0001;
+    m_desc[s][!m_version[s]] = d;
+    m_moddef[2][!m_tmpl_version[2]][1].step = 32'h0BAD_F00D;
+    m_list[5][!m_tmpl_version[5]][7][15] = 32'hFEED_0005;
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    reg_req = '0;
+    strm_commit = '0;
+    strm_pending = 1'b0;
+    step = '0;
+    rewind_valid = '0;
+    rewind = '0;
+    tl_inc = 32'd3;
+    valid_percent = 0;
+    set_ready(0);
+    m_gen = 1'b0;
+    m_active = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      sched_next[p] = '{sec: 48'd5, ns: 32'd0};
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    jump_in_valid = 1'b0;
+    jump_order = '0;
+    jump_offset = '0;
+    repeat (5) @(posedge clk);
+
+    jump_checks(300);
+    offset_checks(4000);
+    configure();
+    register_checks();
+    random_traffic(300);
+    window_drops();
+    bypass_traffic();
+    request_rate();
+    job_rate();
+    blocked_port();
+    commit_with_queue();
+    commit_with_background();
+    commit_be_race();
+    commit_idle();
+    rewind_check();
+    random_traffic(100);
+    reset_in_traffic();
+
+    $display("requests %0d, jobs %0d, drops %0d %0d %0d %0d", taken_total, jobs_total,
+             got_drops[0], got_drops[1], got_drops[2], got_drops[3]);
+    $display("covered: state bypass %0d, prbs bypass %0d, seeds %0d, new copies %0d, long %0d",
+             cover_state_bypass, cover_prbs_bypass, cover_seed, cover_new_copy, cover_long);
+    $display("covered: injections %p, modifier ops %p, prbs orders %p, length modes %p",
+             cover_inject, cover_op, cover_prbs, cover_len_mode);
+    if (cover_state_bypass == 0 || cover_prbs_bypass == 0 || cover_seed == 0 ||
+        cover_new_copy == 0 || cover_long == 0 || cover_done_held == 0) begin
+      fail("a cover point was not reached");
+    end
+    for (int i = 1; i <= 4; i++) begin
+      if (cover_inject[i] == 0 || cover_op[i] == 0 || cover_prbs[i-1] == 0) begin
+        fail($sformatf("cover point %0d of injection, modifier or prbs not reached", i));
+      end
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(2.56 * WATCHDOG_CYCLES);
+    $error("watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,209 @@
+module stg_strm_next
+  import stg_pkg::*;
+  import stg_strm_pkg::*;
+(
+  input  logic                                         clk,
+  input  logic                                         rst_n,
+  input  logic                                         check,
+  input  strm_work_t                                   work,
+  input  logic                                         rewind,
+  input  stg_seq_state_t                               rewind_state,
+  input  stg_seq_state_t                               seq,
+  input  strm_build_t                                  build,
+  input  strm_moddef_row_t                             moddef,
+  input  logic                                         seed,
+  input  logic                                         len_restart,
+  input  logic             [ MODS-1:0]                 mod_restart,
+  input  logic             [ MODS-1:0][          32:0] inc_limit,
+  input  logic             [ MODS-1:0][          32:0] dec_limit,
+  input  logic             [ MODS-1:0][          31:0] addend,
+  input  logic             [ MODS-1:0]                 addend_carry,
+  input  logic             [ MODS-1:0]                 op_inc,
+  input  logic             [ MODS-1:0]                 op_dec,
+  input  logic             [ MODS-1:0]                 op_rand,
+  input  logic             [ MODS-1:0]                 op_list,
+  output stg_seq_state_t                               next_seq,
+  output strm_build_t                                  next_build,
+  output logic             [SEQ_W-1:0]                 frame_seq,
+  output strm_override_e                               len_override,
+  output logic                                         bad_fcs,
+  output logic             [LEN_W-1:0]                 len_base,
+  output logic                                         len_random,
+  output logic             [     31:0]                 len_x,
+  output logic             [     32:0]                 len_range,
+  output logic             [ MODS-1:0][          31:0] mod_value,
+  output logic             [ MODS-1:0][LIST_IDX_W-1:0] mod_index,
+  output logic             [ MODS-1:0][          31:0] mod_x,
+  output logic             [ MODS-1:0][          32:0] mod_range
+);
+
+  // next value after a restart, from min + step or max - step
+  function automatic logic [31:0] restart_next(logic [32:0] stepped, logic [31:0] start,
+                                               logic [31:0] bound, logic up);
+    if (stepped[32] || (up ? stepped[31:0] > bound : stepped[31:0] < bound)) begin
+      return start;
+    end
+    return stepped[31:0];
+  endfunction
+
+  logic inject;
+  logic unused_work;
+
+  // the rest of the work item passes beside this stage; the clock serves the checks alone
+  assign unused_work = ^{work, clk, rst_n, check};
+
+  // The step arrives already negated for a decrement, so the one adder of a slot has no
+  // multiplexer in front of it.
+  logic [MODS-1:0][31:0] stepped;
+  logic [MODS-1:0][31:0] inc_restart_next;
+  logic [MODS-1:0][31:0] dec_restart_next;
+
+  always_comb begin
+    for (int k = 0; k < MODS; k++) begin
+      stepped[k] = build.mod_state[k] + addend[k] + 32'(addend_carry[k]);
+      inc_restart_next[k] = restart_next(dec_limit[k], moddef[k].min, moddef[k].max, 1'b1);
+      dec_restart_next[k] = restart_next(inc_limit[k], moddef[k].max, moddef[k].min, 1'b0);
+    end
+  end
+
+
+  always_comb begin
+    logic [15:0] phase_next;
+    logic hit;
+    logic kind_ok;
+
+    phase_next = seq.inj_phase + 1'b1;
+    hit = (phase_next >= work.inj_n);
+    kind_ok = (work.inj_kind == INJ_BAD_FCS) || (work.inj_kind == INJ_RUNT) ||
+              (work.inj_kind == INJ_OVERSIZE) || (work.inj_kind == INJ_SKIP_SEQ);
+    inject = hit && kind_ok && ((work.inj_count == '0) || (seq.inj_done < work.inj_count));
+
+    next_seq.inj_phase = hit ? '0 : phase_next;
+    next_seq.inj_done = seq.inj_done + 16'(inject && (seq.inj_done != '1));
+    if (inject && work.inj_kind == INJ_SKIP_SEQ) begin
+      frame_seq = seq.seq + 1'b1;
+      next_seq.seq = seq.seq + SEQ_W'(2);
+    end else begin
+      frame_seq = seq.seq;
+      next_seq.seq = seq.seq + 1'b1;
+    end
+    if (rewind) begin
+      next_seq = rewind_state;
+    end
+
+    bad_fcs = inject && (work.inj_kind == INJ_BAD_FCS);
+    if (inject && work.inj_kind == INJ_RUNT) begin
+      len_override = OVERRIDE_RUNT;
+    end else if (inject && work.inj_kind == INJ_OVERSIZE) begin
+      len_override = OVERRIDE_OVERSIZE;
+    end else begin
+      len_override = OVERRIDE_NONE;
+    end
+  end
+
+  always_comb begin
+    logic [31:0] current;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] length;
+
+    // frame length
+    current = build.len_state;
+    length = '0;
+    low = 32'(work.len_min);
+    high = 32'(work.len_max);
+    len_random = 1'b0;
+    len_x = '0;
+    len_range = (high >= low) ? 33'(high) - 33'(low) + 1'b1 : 33'd1;
+    case (work.len_mode)
+      LEN_INCR: begin
+        length = len_restart ? low : current;
+        len_base = LEN_W'(length);
+        next_build.len_state = (length >= high) ? low : length + 1'b1;
+      end
+      LEN_RAND: begin
+        len_random = 1'b1;
+        len_x = xorshift32(seed ? rand_seed(work.stream, LEN_SEED_INDEX) : current);
+        len_base = work.len_min;
+        next_build.len_state = len_x;
+      end
+      default: begin
+        len_base = work.len_min;
+        next_build.len_state = seed ? low : current;
+      end
+    endcase
+  end
+
+  always_comb begin
+    for (int k = 0; k < MODS; k++) begin
+      logic [31:0] current;
+      logic [31:0] value;
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [LIST_IDX_W-1:0] last;
+
+      low = moddef[k].min;
+      high = moddef[k].max;
+      last = moddef[k].last;
+      value = '0;
+      current = build.mod_state[k];
+      mod_value[k] = '0;
+      mod_index[k] = '0;
+      mod_x[k] = '0;
+      mod_range[k] = (high >= low) ? 33'(high) - 33'(low) + 1'b1 : 33'd1;
+      next_build.mod_state[k] = seed ? '0 : current;
+      case (1'b1)
+        // v + step passes max exactly when v > max - step, so the compare runs beside the add
+        op_inc[k]: begin
+          mod_value[k] = mod_restart[k] ? low : current;
+          if (mod_restart[k]) begin
+            next_build.mod_state[k] = inc_restart_next[k];
+          end else if (inc_limit[k][32] || current > inc_limit[k][31:0]) begin
+            next_build.mod_state[k] = low;
+          end else begin
+            next_build.mod_state[k] = stepped[k];
+          end
+        end
+        op_dec[k]: begin
+          mod_value[k] = mod_restart[k] ? high : current;
+          if (mod_restart[k]) begin
+            next_build.mod_state[k] = dec_restart_next[k];
+          end else if (dec_limit[k][32] || current < dec_limit[k][31:0]) begin
+            next_build.mod_state[k] = high;
+          end else begin
+            next_build.mod_state[k] = stepped[k];
+          end
+        end
+        op_rand[k]: begin
+          mod_x[k] = xorshift32(seed ? rand_seed(work.stream, 4'(k)) : current);
+          next_build.mod_state[k] = mod_x[k];
+        end
+        op_list[k]: begin
+          value = mod_restart[k] ? '0 : current;
+          mod_index[k] = LIST_IDX_W'(value);
+          next_build.mod_state[k] = (value >= 32'(last)) ? '0 : value + 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  // checked while a job is in this stage
+  for (genvar k = 0; k < MODS; k++) begin : g_check
+    one_operation :
+    assert property (@(posedge clk) disable iff (!rst_n) check |-> $onehot0(
+      {op_inc[k], op_dec[k], op_rand[k], op_list[k]}
+    ))
+    else $error("stg_strm_next: slot %0d has several operations", k);
+  end
+
+  sequence_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check |-> (next_seq.seq - seq.seq == (frame_seq - seq.seq) + 1) && (frame_seq - seq.seq <= 1))
+  else
+    $error("stg_strm_next: sequence %0d carried %0d, next %0d", seq.seq, frame_seq, next_seq.seq);
+`endif
+
+endmodule

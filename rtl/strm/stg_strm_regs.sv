@@ -1,0 +1,544 @@
+module stg_strm_regs
+  import stg_pkg::*;
+  import stg_regmap_pkg::*;
+  import stg_strm_pkg::*;
+#(
+  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+  parameter type req_t = stg_pkg::stg_reg_req_t,
+  parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
+  localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams),
+  localparam int unsigned TMPL_IDX_W = $clog2(CFG.templates),
+  localparam int unsigned LIST_ADDR_W = TMPL_IDX_W + 1 + LIST_IDX_W
+) (
+  input  logic      clk,
+  input  logic      rst_n,
+  input  req_t      reg_req,
+  output rsp_t      reg_rsp,
+  input  stg_time_t tl,
+
+  // commit
+  input  stg_commit_t                 strm_commit,
+  output logic                        strm_commit_done,
+  input  logic                        strm_pending,
+  input  logic        [CFG.ports-1:0] tt_req_valid,
+  input  stg_tt_req_t [CFG.ports-1:0] tt_req,
+  input  logic                        pre_change_busy,
+  input  logic                        gen_take_valid,
+  input  logic                        gen_take,
+  input  logic                        gen_drop_valid,
+  input  logic                        gen_drop,
+  input  logic        [CFG.ports-1:0] tmpl_release_valid,
+  input  logic        [CFG.ports-1:0] tmpl_release_gen,
+
+  // version bits and marks
+  output logic      [  CFG.streams-1:0] stream_version,
+  output logic      [  CFG.streams-1:0] stream_mark,
+  output logic      [CFG.templates-1:0] tmpl_version,
+  output logic      [CFG.templates-1:0] tmpl_mark,
+  output logic                          commit_active,
+  output stg_time_t                     commit_time,
+  output logic                          gen,
+
+  // descriptor memory
+  output logic                        desc_host_valid,
+  output logic                        desc_host_write,
+  output logic       [STREAM_IDX_W:0] desc_host_addr,
+  output strm_desc_t                  desc_host_wdata,
+  input  logic                        desc_host_grant,
+  input  strm_desc_t                  desc_host_rdata,
+
+  // modifier definition memory
+  output logic                            moddef_host_valid,
+  output logic                            moddef_host_write,
+  output logic             [TMPL_IDX_W:0] moddef_host_addr,
+  output strm_moddef_row_t                moddef_host_wdata,
+  input  logic                            moddef_host_grant,
+  input  strm_moddef_row_t                moddef_host_rdata,
+
+  // list banks
+  output logic                   list_host_valid,
+  output logic                   list_host_write,
+  output logic [  MOD_IDX_W-1:0] list_host_bank,
+  output logic [LIST_ADDR_W-1:0] list_host_addr,
+  output logic [           31:0] list_host_wdata,
+  input  logic                   list_host_grant,
+  input  logic [           31:0] list_host_rdata
+);
+
+  localparam int unsigned DESC_LSB = $clog2(DESC_STRIDE);
+  localparam int unsigned MODDEF_LSB = $clog2(MODDEF_STRIDE);
+  localparam int unsigned MODDEF_SLOT_LSB = $clog2(MODDEF_SLOT_STRIDE);
+  localparam int unsigned LIST_LSB = $clog2(LIST_STRIDE);
+  localparam int unsigned LIST_SLOT_LSB = $clog2(LIST_SLOT_STRIDE);
+  localparam int unsigned CTRL_OFFSET_W = $clog2(WIN_STRM_CTRL_SIZE);
+  localparam int unsigned MARK_COUNT_W = 16;
+  localparam int unsigned GEN_COUNT_W = 12;
+
+  typedef enum logic [2:0] {
+    H_IDLE,
+    H_READ,
+    H_DATA,
+    H_WRITE,
+    H_REPLY
+  } host_state_e;
+
+  typedef enum logic [1:0] {
+    T_DESC,
+    T_MODDEF,
+    T_LIST
+  } target_e;
+
+  // decode
+  logic [REG_ADDR_W-1:0] addr;
+  logic in_ctrl;
+  logic in_desc;
+  logic in_moddef;
+  logic in_list;
+  logic [STREAM_W-1:0] desc_stream;
+  logic [DESC_WORD_W-1:0] desc_word;
+  logic [TMPL_W-1:0] moddef_tmpl;
+  logic [MOD_IDX_W-1:0] moddef_slot;
+  logic [MODDEF_WORD_W-1:0] moddef_word;
+  logic [TMPL_W-1:0] list_tmpl;
+  logic [MOD_IDX_W-1:0] list_slot;
+  logic [LIST_IDX_W-1:0] list_index;
+  logic [CTRL_OFFSET_W-1:0] ctrl_offset;
+  logic locked;
+
+  assign addr = reg_req.addr;
+  assign in_ctrl = (addr & ~(WIN_STRM_CTRL_SIZE - 1'b1)) == WIN_STRM_CTRL_BASE;
+  assign in_desc = (addr & ~(WIN_DESC_SIZE - 1'b1)) == WIN_DESC_BASE;
+  assign in_moddef = (addr & ~(WIN_MODDEF_SIZE - 1'b1)) == WIN_MODDEF_BASE;
+  assign in_list = (addr & ~(WIN_LIST_SIZE - 1'b1)) == WIN_LIST_BASE;
+  assign desc_stream = addr[DESC_LSB+:STREAM_W];
+  assign desc_word = addr[2+:DESC_WORD_W];
+  assign moddef_tmpl = addr[MODDEF_LSB+:TMPL_W];
+  assign moddef_slot = addr[MODDEF_SLOT_LSB+:MOD_IDX_W];
+  assign moddef_word = addr[2+:MODDEF_WORD_W];
+  assign list_tmpl = addr[LIST_LSB+:TMPL_W];
+  assign list_slot = addr[LIST_SLOT_LSB+:MOD_IDX_W];
+  assign list_index = addr[2+:LIST_IDX_W];
+  assign ctrl_offset = addr[CTRL_OFFSET_W-1:0];
+  assign locked = strm_pending || commit_active;
+
+  // host access state
+  host_state_e host_state;
+  target_e target;
+  logic host_write;
+  logic [31:0] host_wdata;
+  logic [DESC_WORD_W-1:0] host_desc_word;
+  logic [MOD_IDX_W-1:0] host_slot;
+  logic [MODDEF_WORD_W-1:0] host_moddef_word;
+  logic [LIST_IDX_W-1:0] host_list_index;
+  logic [STREAM_IDX_W:0] host_desc_addr;
+  logic [TMPL_IDX_W:0] host_tmpl_addr;
+  logic rsp_error;
+  logic [31:0] rsp_rdata;
+  strm_desc_t desc_row;
+  strm_moddef_row_t moddef_row;
+
+  // marks
+  logic [MARK_COUNT_W-1:0] stream_mark_count;
+  logic [MARK_COUNT_W-1:0] tmpl_mark_count;
+  logic mark_stream_set;
+  logic mark_tmpl_set;
+  logic mark_clear;
+  logic [STREAM_IDX_W-1:0] mark_stream_index;
+  logic [TMPL_IDX_W-1:0] mark_tmpl_index;
+
+  // commit
+  stg_time_t commit_limit;
+  logic limit_known;
+  logic commit_ready;
+  logic commit_finish;
+  logic [CFG.ports-1:0] port_past;
+  logic [1:0][GEN_COUNT_W-1:0] gen_count;
+  logic [1:0][GEN_COUNT_W-1:0] gen_release;
+
+  // request decode, done in the cycle of the request
+  logic ctrl_error;
+  logic [31:0] ctrl_rdata;
+
+  always_comb begin
+    ctrl_error = 1'b0;
+    ctrl_rdata = '0;
+    mark_stream_set = 1'b0;
+    mark_tmpl_set = 1'b0;
+    mark_clear = 1'b0;
+    mark_stream_index = reg_req.wdata[STREAM_IDX_W-1:0];
+    mark_tmpl_index = reg_req.wdata[TMPL_IDX_W-1:0];
+    case (32'(ctrl_offset))
+      M_MARK_STREAM: begin
+        if (reg_req.write) begin
+          ctrl_error = locked || (reg_req.wdata >= CFG.streams);
+          mark_stream_set = !ctrl_error;
+        end
+      end
+      M_MARK_TEMPLATE: begin
+        if (reg_req.write) begin
+          ctrl_error = locked || (reg_req.wdata >= CFG.templates);
+          mark_tmpl_set = !ctrl_error;
+        end
+      end
+      M_MARK_CLEAR: begin
+        if (reg_req.write) begin
+          ctrl_error = locked;
+          mark_clear = !ctrl_error;
+        end
+      end
+      M_MARK_COUNT: begin
+        ctrl_error = reg_req.write;
+        ctrl_rdata = {tmpl_mark_count, stream_mark_count};
+      end
+      default: ctrl_error = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_state <= H_IDLE;
+      target <= T_DESC;
+      host_write <= 1'b0;
+      host_wdata <= '0;
+      host_desc_word <= '0;
+      host_slot <= '0;
+      host_moddef_word <= '0;
+      host_list_index <= '0;
+      host_desc_addr <= '0;
+      host_tmpl_addr <= '0;
+      rsp_error <= 1'b0;
+      rsp_rdata <= '0;
+    end else begin
+      case (host_state)
+        H_IDLE: begin
+          if (reg_req.valid) begin
+            host_write <= reg_req.write;
+            host_wdata <= reg_req.wdata;
+            host_desc_word <= desc_word;
+            host_slot <= in_list ? list_slot : moddef_slot;
+            host_moddef_word <= moddef_word;
+            host_list_index <= list_index;
+            host_desc_addr <= {
+              desc_stream[STREAM_IDX_W-1:0], !stream_version[desc_stream[STREAM_IDX_W-1:0]]
+            };
+            rsp_error <= 1'b0;
+            rsp_rdata <= '0;
+            if (in_ctrl) begin
+              rsp_error <= ctrl_error;
+              rsp_rdata <= ctrl_rdata;
+              host_state <= H_REPLY;
+            end else if (in_desc) begin
+              target <= T_DESC;
+              if (32'(desc_stream) >= CFG.streams || !desc_word_mapped(
+                  desc_word
+                ) || (reg_req.write && (locked || ((32'(desc_word) << 2 == D_LEN_MIN ||
+                                                    32'(desc_word) << 2 == D_LEN_MAX) && !len_ok(
+                  reg_req.wdata
+                ))))) begin
+                rsp_error <= 1'b1;
+                host_state <= H_REPLY;
+              end else begin
+                host_state <= H_READ;
+              end
+            end else if (in_moddef) begin
+              target <= T_MODDEF;
+              host_tmpl_addr <= {
+                moddef_tmpl[TMPL_IDX_W-1:0], !tmpl_version[moddef_tmpl[TMPL_IDX_W-1:0]]
+              };
+              if (32'(moddef_tmpl) >= CFG.templates || (reg_req.write && locked)) begin
+                rsp_error <= 1'b1;
+                host_state <= H_REPLY;
+              end else begin
+                host_state <= H_READ;
+              end
+            end else if (in_list) begin
+              target <= T_LIST;
+              host_tmpl_addr <= {
+                list_tmpl[TMPL_IDX_W-1:0], !tmpl_version[list_tmpl[TMPL_IDX_W-1:0]]
+              };
+              if (32'(list_tmpl) >= CFG.templates || (reg_req.write && locked)) begin
+                rsp_error <= 1'b1;
+                host_state <= H_REPLY;
+              end else begin
+                host_state <= reg_req.write ? H_WRITE : H_READ;
+              end
+            end
+          end
+        end
+
+        H_READ: begin
+          if ((target == T_DESC && desc_host_grant) || (target == T_MODDEF && moddef_host_grant) ||
+              (target == T_LIST && list_host_grant)) begin
+            host_state <= H_DATA;
+          end
+        end
+
+        H_DATA: begin
+          case (target)
+            T_DESC: rsp_rdata <= desc_read_word(desc_host_rdata, host_desc_word);
+            T_MODDEF: rsp_rdata <= moddef_read_word(moddef_host_rdata[host_slot], host_moddef_word);
+            default: rsp_rdata <= list_host_rdata;
+          endcase
+          host_state <= host_write ? H_WRITE : H_REPLY;
+        end
+
+        H_WRITE: begin
+          if ((target == T_DESC && desc_host_grant) || (target == T_MODDEF && moddef_host_grant) ||
+              (target == T_LIST && list_host_grant)) begin
+            rsp_rdata <= '0;
+            host_state <= H_REPLY;
+          end
+        end
+
+        default: begin
+          host_state <= H_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // modified rows for writes, taken from the row just read
+  always_ff @(posedge clk) begin
+    if (host_state == H_DATA) begin
+      desc_row <= desc_write_word(desc_host_rdata, host_desc_word, host_wdata);
+      moddef_row <= moddef_host_rdata;
+      moddef_row[host_slot] <= moddef_write_word(
+        moddef_host_rdata[host_slot], host_moddef_word, host_wdata
+      );
+    end
+  end
+
+  // memory requests
+  assign desc_host_valid = (target == T_DESC) && (host_state == H_READ || host_state == H_WRITE);
+  assign desc_host_write = (host_state == H_WRITE);
+  assign desc_host_addr = host_desc_addr;
+  assign desc_host_wdata = desc_row;
+  assign moddef_host_valid = (target == T_MODDEF) &&
+                             (host_state == H_READ || host_state == H_WRITE);
+  assign moddef_host_write = (host_state == H_WRITE);
+  assign moddef_host_addr = host_tmpl_addr;
+  assign moddef_host_wdata = moddef_row;
+  assign list_host_valid = (target == T_LIST) && (host_state == H_READ || host_state == H_WRITE);
+  assign list_host_write = (host_state == H_WRITE);
+  assign list_host_bank = host_slot;
+  assign list_host_addr = {host_tmpl_addr, host_list_index};
+  assign list_host_wdata = host_wdata;
+
+  always_comb begin
+    reg_rsp = '0;
+    if (host_state == H_REPLY) begin
+      reg_rsp.valid = 1'b1;
+      reg_rsp.error = rsp_error;
+      reg_rsp.rdata = rsp_rdata;
+    end
+  end
+
+  // commit readiness, with the wide compares split over two cycles
+  logic [CFG.ports-1:0] head_valid_q;
+  logic [CFG.ports-1:0] head_sec_above;
+  logic [CFG.ports-1:0] head_sec_equal;
+  logic [CFG.ports-1:0] head_ns_reached;
+  logic limit_sec_above;
+  logic limit_sec_equal;
+  logic limit_ns_reached;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= '0;
+      head_sec_above <= '0;
+      head_sec_equal <= '0;
+      head_ns_reached <= '0;
+      limit_sec_above <= 1'b0;
+      limit_sec_equal <= 1'b0;
+      limit_ns_reached <= 1'b0;
+    end else begin
+      for (int p = 0; p < CFG.ports; p++) begin
+        head_valid_q[p] <= tt_req_valid[p];
+        head_sec_above[p] <= tt_req[p].sched.sec > commit_time.sec;
+        head_sec_equal[p] <= tt_req[p].sched.sec == commit_time.sec;
+        head_ns_reached[p] <= tt_req[p].sched.ns >= commit_time.ns;
+      end
+      limit_sec_above <= tl.sec > commit_limit.sec;
+      limit_sec_equal <= tl.sec == commit_limit.sec;
+      limit_ns_reached <= tl.ns >= commit_limit.ns;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < CFG.ports; p++) begin
+      port_past[p] = head_valid_q[p] ?
+                     (head_sec_above[p] || (head_sec_equal[p] && head_ns_reached[p])) :
+                     (limit_sec_above || (limit_sec_equal && limit_ns_reached));
+    end
+  end
+
+  always_comb begin
+    gen_release = '0;
+    for (int p = 0; p < CFG.ports; p++) begin
+      if (tmpl_release_valid[p]) begin
+        gen_release[tmpl_release_gen[p]] = gen_release[tmpl_release_gen[p]] + 1'b1;
+      end
+    end
+  end
+
+  // The time, head and busy checks are taken from up to two cycles before. Time only grows and
+  // the heads come in order, so a condition seen then still holds, and a request taken since
+  // then stood at a head that the checks still show.
+  logic [CFG.ports-1:0] port_past_q;
+  logic change_sec_above;
+  logic change_sec_equal;
+  logic change_ns_reached;
+  logic change_reached_q;
+  logic pre_change_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_past_q <= '0;
+      change_sec_above <= 1'b0;
+      change_sec_equal <= 1'b0;
+      change_ns_reached <= 1'b0;
+      change_reached_q <= 1'b0;
+      pre_change_busy_q <= 1'b1;
+    end else begin
+      port_past_q <= port_past;
+      change_sec_above <= tl.sec > commit_time.sec;
+      change_sec_equal <= tl.sec == commit_time.sec;
+      change_ns_reached <= tl.ns >= commit_time.ns;
+      change_reached_q <= change_sec_above || (change_sec_equal && change_ns_reached);
+      pre_change_busy_q <= pre_change_busy;
+    end
+  end
+
+  assign commit_ready = commit_active && !commit_finish && limit_known && change_reached_q &&
+                        (&port_past_q) && (gen_count[gen] == '0) && !pre_change_busy_q;
+
+  // The flip follows a cycle after the check, away from the wide compares. Requests decided
+  // in that cycle are after the change time, so they already use the new copies.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_finish <= 1'b0;
+    end else begin
+      commit_finish <= commit_ready;
+    end
+  end
+
+  // marks, version bits and generation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_version <= '0;
+      stream_mark <= '0;
+      tmpl_version <= '0;
+      tmpl_mark <= '0;
+      stream_mark_count <= '0;
+      tmpl_mark_count <= '0;
+      commit_active <= 1'b0;
+      commit_time <= '0;
+      gen <= 1'b0;
+      strm_commit_done <= 1'b0;
+    end else begin
+      strm_commit_done <= 1'b0;
+
+      if (reg_req.valid && in_ctrl && host_state == H_IDLE) begin
+        if (mark_stream_set && !stream_mark[mark_stream_index]) begin
+          stream_mark[mark_stream_index] <= 1'b1;
+          stream_mark_count <= stream_mark_count + 1'b1;
+        end
+        if (mark_tmpl_set && !tmpl_mark[mark_tmpl_index]) begin
+          tmpl_mark[mark_tmpl_index] <= 1'b1;
+          tmpl_mark_count <= tmpl_mark_count + 1'b1;
+        end
+        if (mark_clear) begin
+          stream_mark <= '0;
+          tmpl_mark <= '0;
+          stream_mark_count <= '0;
+          tmpl_mark_count <= '0;
+        end
+      end
+
+      if (strm_commit.valid && !commit_active) begin
+        commit_active <= 1'b1;
+        commit_time <= strm_commit.change;
+      end else if (commit_finish) begin
+        commit_active <= 1'b0;
+        stream_version <= stream_version ^ stream_mark;
+        tmpl_version <= tmpl_version ^ tmpl_mark;
+        stream_mark <= '0;
+        tmpl_mark <= '0;
+        stream_mark_count <= '0;
+        tmpl_mark_count <= '0;
+        gen <= !gen;
+        strm_commit_done <= 1'b1;
+      end
+    end
+  end
+
+  // the limit follows the change time two cycles later, its compares two more
+  logic [NS_W:0] limit_ns;
+  logic [SEC_W-1:0] limit_sec;
+  logic [SEC_W-1:0] limit_sec_next;
+  logic [2:0] limit_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_ns <= '0;
+      limit_sec <= '0;
+      limit_sec_next <= '0;
+      commit_limit <= '0;
+      limit_age <= '0;
+    end else begin
+      limit_ns <= {1'b0, commit_time.ns} + (NS_W + 1)'(CFG.lookahead_ns);
+      limit_sec <= commit_time.sec;
+      limit_sec_next <= commit_time.sec + 1'b1;
+      if (limit_ns >= {1'b0, NS_PER_SEC}) begin
+        commit_limit.ns <= NS_W'(limit_ns - {1'b0, NS_PER_SEC});
+        commit_limit.sec <= limit_sec_next;
+      end else begin
+        commit_limit.ns <= limit_ns[NS_W-1:0];
+        commit_limit.sec <= limit_sec;
+      end
+      if (strm_commit.valid && !commit_active) begin
+        limit_age <= '0;
+      end else if (limit_age != 3'd7) begin
+        limit_age <= limit_age + 1'b1;
+      end
+    end
+  end
+
+  assign limit_known = (limit_age >= 3'd5);
+
+  // jobs per generation, from copy choice to the lane release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_count <= '0;
+    end else begin
+      for (int g = 0; g < 2; g++) begin
+        gen_count[g] <= gen_count[g] + GEN_COUNT_W'(gen_take_valid && gen_take == 1'(g)) -
+                        GEN_COUNT_W'(gen_drop_valid && gen_drop == 1'(g)) - gen_release[g];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar g = 0; g < 2; g++) begin : g_gen_check
+    gen_count_not_negative :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (gen_count[g] + GEN_COUNT_W'(gen_take_valid && gen_take == 1'(g))) >=
+      (GEN_COUNT_W'(gen_drop_valid && gen_drop == 1'(g)) + gen_release[g]))
+    else $error("stg_strm_regs: generation %0d count would go negative", g);
+  end
+
+  commit_while_active :
+  assert property (@(posedge clk) disable iff (!rst_n) strm_commit.valid |-> !commit_active)
+  else $error("stg_strm_regs: commit received while one is active");
+
+  one_request_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_req.valid && (in_ctrl || in_desc || in_moddef || in_list) |-> host_state == H_IDLE)
+  else $error("stg_strm_regs: request while busy");
+
+  response_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.valid |=> !reg_rsp.valid)
+  else $error("stg_strm_regs: response longer than one cycle");
+`endif
+
+endmodule
