@@ -71,7 +71,10 @@ module stg_top
   stg_reg_rsp_t [TGT_COUNT-1:0] reg_rsp;
   stg_time_t                    tl;
   stg_time_t                    tl_next;
+  // the pin time is read through the clock's own registers and drives no other unit
+  /* verilator lint_off UNUSEDSIGNAL */
   stg_time_t                    pin_time;
+  /* verilator lint_on UNUSEDSIGNAL */
   stg_step_t                    step;
 
   // commits
@@ -131,7 +134,10 @@ module stg_top
   stg_flush_evt_t  [PORTS-1:0] flush_evt;
   logic            [PORTS-1:0] rewind_valid;
   stg_flush_evt_t  [PORTS-1:0] rewind;
+  // the staging rewind is not built, so nothing waits on the rewind handshake yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [PORTS-1:0] rewind_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            [PORTS-1:0] skip_evt;
   logic            [PORTS-1:0] drop_evt;
 
