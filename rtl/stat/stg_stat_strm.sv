@@ -24,7 +24,7 @@ module stg_stat_strm #(
   import stg_pkg::*;
 
   localparam int unsigned ROWS = CFG.streams / 2;
-  localparam int unsigned ROW_ADDR_W = STREAM_W - 1;
+  localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
   localparam int unsigned FRAMES = 0;
   localparam int unsigned BYTES = (COUNTERS > 1) ? 1 : 0;
   localparam int unsigned LATE = (COUNTERS > 2) ? 2 : 0;
@@ -72,7 +72,7 @@ module stg_stat_strm #(
   logic [ROW_ADDR_W-1:0] copy_addr;
 
   assign issue = issue_valid && slot;
-  assign issue_row = issue_stream[STREAM_W-1:1];
+  assign issue_row = issue_stream[ROW_ADDR_W:1];
 
   // copied and written flags. A snapshot in the issue cycle comes first, and a reset,
   // which clears both, reads as a snapshot of zeros.
@@ -164,10 +164,10 @@ module stg_stat_strm #(
   always_comb begin
     live_en   = issue || write_pending;
     live_we   = write_pending;
-    live_addr = write_pending ? write_stream[STREAM_W-1:1] : issue_row;
+    live_addr = write_pending ? write_stream[ROW_ADDR_W:1] : issue_row;
     copy_en   = (issue && issue_read) || (write_pending && write_copy);
     copy_we   = write_pending;
-    copy_addr = write_pending ? write_stream[STREAM_W-1:1] : issue_row;
+    copy_addr = write_pending ? write_stream[ROW_ADDR_W:1] : issue_row;
   end
 
   stg_ram_sp #(
