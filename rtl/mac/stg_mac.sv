@@ -38,6 +38,14 @@ module stg_mac #(
   localparam logic [WIRE_W-1:0] PREAMBLE_WORD = {GMII_SFD, {6{GMII_PREAMBLE}}, GMII_START};
   localparam logic [LANES-1:0] PREAMBLE_CTRL = 8'h01;
 
+  // what the signature patch writes into a byte lane
+  localparam int unsigned PATCH_W = 4;
+  localparam logic [PATCH_W-1:0] PATCH_NONE = 4'd0;
+  localparam logic [PATCH_W-1:0] PATCH_FLAGS = 4'd1;
+  localparam logic [PATCH_W-1:0] PATCH_COMP_HI = 4'd2;
+  localparam logic [PATCH_W-1:0] PATCH_COMP_LO = 4'd3;
+  localparam logic [PATCH_W-1:0] PATCH_TIME = 4'd4;
+
   // crc-32 over the low nbytes of a word, reflected, byte 0 first
   function automatic logic [CRC_W-1:0] crc_bytes(logic [CRC_W-1:0] crc, logic [WIRE_W-1:0] data,
                                                  int unsigned nbytes);
@@ -54,6 +62,19 @@ module stg_mac #(
     return value;
   endfunction
 
+  function automatic logic [PATCH_W-1:0] patch_kind(int unsigned sig_byte);
+    if (sig_byte == SIG_FLAGS_OFF) begin
+      return PATCH_FLAGS;
+    end else if (sig_byte == SIG_COMP_OFF) begin
+      return PATCH_COMP_HI;
+    end else if (sig_byte == SIG_COMP_OFF + 1) begin
+      return PATCH_COMP_LO;
+    end else if (sig_byte >= SIG_TIME_OFF && sig_byte < SIG_TIME_OFF + TIME_W / 8) begin
+      return PATCH_TIME + PATCH_W'(sig_byte - SIG_TIME_OFF);
+    end
+    return PATCH_NONE;
+  endfunction
+
   function automatic logic [15:0] ones_fold(logic [18:0] sum);
     logic [16:0] once;
     once = 17'(sum[15:0]) + 17'(sum[18:16]);
@@ -64,8 +85,8 @@ module stg_mac #(
   logic                   r0_valid;
   logic [WIRE_W-1:0]      r0_data;
   logic                   r0_first;
-  logic [3:0]             r0_nbytes;
-  logic signed [REL_W-1:0] r0_rel;
+  logic [LANES-1:0]       r0_last_lane;
+  logic [LANES-1:0][PATCH_W-1:0] r0_patch;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // read only by the assertions
@@ -76,6 +97,7 @@ module stg_mac #(
   logic [LEN_W-1:0]       left_now;
   logic signed [REL_W-1:0] rel_now;
   logic                   last_now;
+  logic [LANES-1:0][PATCH_W-1:0] patch_now;
 
   // signature context
   logic                   sig_en;
@@ -90,11 +112,16 @@ module stg_mac #(
   logic                   r1_valid;
   logic [WIRE_W-1:0]      r1_data;
   logic                   r1_first;
-  logic [3:0]             r1_nbytes;
+  logic [LANES-1:0]       r1_last_lane;
+  logic [CRC_W-1:0]       state_crc;
+  logic [CRC_W-1:0]       init_crc;
   logic [WIRE_W-1:0]      patched;
   logic [CRC_W-1:0]       crc_q;
-  logic [CRC_W-1:0]       crc_in;
-  logic [CRC_W-1:0]       crc_part[LANES];
+  logic [WIRE_W-1:0]      aligned;
+  logic [CRC_W-1:0]       data_crc;
+  logic [CRC_W-1:0]       r1_data_crc;
+  logic [CRC_W-1:0]       state_part[LANES];
+  logic [CRC_W-1:0]       init_part[LANES];
   logic [WIRE_W-1:0]      r2_data;
 
   // transmit stage
@@ -134,6 +161,22 @@ module stg_mac #(
   assign rel_now = launch_valid ? -REL_W'(launch.rec.sig_off) : in_rel;
   assign last_now = (left_now <= LEN_W'(LANES));
 
+  // Lane j holds signature byte k when the word starts k - j bytes into the signature. A first word
+  // starts sig_off bytes before it, so the launch offset is compared without a negation.
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      patch_now[j] = PATCH_NONE;
+      for (int k = 0; k < SIG_BYTES; k++) begin
+        if (patch_kind(k) != PATCH_NONE) begin
+          if (launch_valid ? launch.rec.sig_en && REL_W'(launch.rec.sig_off) == REL_W'(j - k)
+                           : sig_en && in_rel == REL_W'(k - j)) begin
+            patch_now[j] = patch_kind(k);
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r0_valid <= 1'b0;
@@ -154,8 +197,8 @@ module stg_mac #(
     if (word_valid) begin
       r0_data <= word;
       r0_first <= launch_valid;
-      r0_nbytes <= last_now ? 4'(left_now) : 4'(LANES);
-      r0_rel <= rel_now;
+      r0_last_lane <= last_now ? LANES'(1) << 3'(left_now - 1'b1) : LANES'(1) << (LANES - 1);
+      r0_patch <= patch_now;
     end
   end
 
@@ -175,26 +218,23 @@ module stg_mac #(
     comp <= ~comp_folded;
   end
 
-  // signature patch
+  // signature patch, each lane decoded a stage ahead
   always_comb begin
-    logic signed [REL_W-1:0] rel;
     patched = r0_data;
     for (int j = 0; j < LANES; j++) begin
-      rel = r0_rel + REL_W'(j);
-      if (sig_en && rel >= 0 && rel < REL_W'(SIG_BYTES)) begin
-        if (rel == REL_W'(SIG_FLAGS_OFF)) begin
-          patched[8*j+7] = r0_data[8*j+7] | sig_late;
-        end else if (rel == REL_W'(SIG_COMP_OFF)) begin
-          patched[8*j+:8] = comp[15:8];
-        end else if (rel == REL_W'(SIG_COMP_OFF + 1)) begin
-          patched[8*j+:8] = comp[7:0];
-        end
-        for (int t = 0; t < TIME_W / 8; t++) begin
-          if (rel == REL_W'(SIG_TIME_OFF + t)) begin
-            patched[8*j+:8] = sig_time[TIME_W-8-8*t+:8];
+      case (r0_patch[j])
+        PATCH_NONE: ;
+        PATCH_FLAGS: patched[8*j+7] = r0_data[8*j+7] | sig_late;
+        PATCH_COMP_HI: patched[8*j+:8] = comp[15:8];
+        PATCH_COMP_LO: patched[8*j+:8] = comp[7:0];
+        default: begin
+          for (int t = 0; t < TIME_W / 8; t++) begin
+            if (r0_patch[j] == PATCH_TIME + PATCH_W'(t)) begin
+              patched[8*j+:8] = sig_time[TIME_W-8-8*t+:8];
+            end
           end
         end
-      end
+      endcase
     end
   end
 
@@ -206,25 +246,56 @@ module stg_mac #(
     end
   end
 
+  // The crc is linear, so the share of the data is found a stage ahead and only the share of the
+  // running value stays in the word-to-word loop. The data bytes are moved to the top of the word
+  // first, because leading zero bytes leave a zero crc unchanged and one tree then serves every
+  // byte count.
+  always_comb begin
+    aligned = '0;
+    for (int last = 0; last < LANES; last++) begin
+      if (r0_last_lane[last]) begin
+        aligned = patched << (8 * (LANES - 1 - last));
+      end
+    end
+  end
+
+  assign data_crc = crc_bytes('0, aligned, LANES);
+
   always_ff @(posedge clk) begin
     if (r0_valid) begin
       r1_data <= patched;
+      r1_data_crc <= data_crc;
       r1_first <= r0_first;
-      r1_nbytes <= r0_nbytes;
+      r1_last_lane <= r0_last_lane;
     end
     r2_data <= r1_data;
   end
 
   // crc over the patched words
-  assign crc_in = r1_first ? CRC_INIT : crc_q;
+  for (genvar n = 0; n < LANES; n++) begin : g_state_crc
+    assign state_part[n] = crc_bytes(crc_q, '0, n + 1);
+    assign init_part[n] = crc_bytes(CRC_INIT, '0, n + 1);
+  end
 
-  for (genvar n = 0; n < LANES; n++) begin : g_crc
-    assign crc_part[n] = crc_bytes(crc_in, r1_data, n + 1);
+  // the last byte lane of a word is held one-hot, so a byte count costs one and-or level
+  always_comb begin
+    state_crc = '0;
+    init_crc = '0;
+    for (int n = 0; n < LANES; n++) begin
+      if (r1_last_lane[n]) begin
+        state_crc = state_crc | state_part[n];
+        init_crc = init_crc | init_part[n];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     if (r1_valid) begin
-      crc_q <= crc_part[3'(r1_nbytes-1'b1)];
+      if (r1_first) begin
+        crc_q <= init_crc ^ r1_data_crc;
+      end else begin
+        crc_q <= state_crc ^ r1_data_crc;
+      end
     end
   end
 
@@ -402,6 +473,10 @@ module stg_mac #(
   dic_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> dic_now <= 4'(DIC_MAX))
   else $error("stg_mac: deficit idle count %0d above %0d", dic_now, DIC_MAX);
+
+  last_lane_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_valid |-> $onehot(r1_last_lane))
+  else $error("stg_mac: last byte lane %b not one-hot", r1_last_lane);
 
   preamble_on_idle :
   assert property (@(posedge clk) disable iff (!rst_n) l2_valid |-> !tx_active)
