@@ -82,8 +82,9 @@ module stg_host_core #(
 
   // commit checks
   stg_time_t change_floor;
+  logic floor_wrap;
   logic [NS_W-1:0] floor_sum;
-  logic signed [NS_W+1:0] floor_wrap;
+  logic [NS_W-1:0] floor_sum_wrapped;
   logic cal_hit;
   logic [PORT_W-1:0] cal_port;
   logic [4:0] cal_word;
@@ -213,21 +214,16 @@ module stg_host_core #(
   assign rsp_valid = (state == ENGINE_RESP) && !stale && host_up;
 
   // lead time plus lookahead, valid for the current word
+  assign floor_wrap = (tl_next.ns >= NS_W'(NS_PER_SEC - CFG.lookahead_ns));
   assign floor_sum = tl_next.ns + NS_W'(CFG.lookahead_ns);
-  assign floor_wrap = $signed(
-    {2'b00, tl_next.ns}
-  ) + $signed(
-    (NS_W + 2)'(CFG.lookahead_ns)
-  ) - $signed(
-    {2'b00, NS_PER_SEC}
-  );
+  assign floor_sum_wrapped = tl_next.ns - NS_W'(NS_PER_SEC - CFG.lookahead_ns);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       change_floor <= '0;
-    end else if (floor_wrap >= 0) begin
+    end else if (floor_wrap) begin
       change_floor.sec <= tl_next.sec + 1'b1;
-      change_floor.ns  <= NS_W'(floor_wrap);
+      change_floor.ns  <= floor_sum_wrapped;
     end else begin
       change_floor.sec <= tl_next.sec;
       change_floor.ns  <= floor_sum;
