@@ -144,6 +144,18 @@ package stg_strm_pkg;
     return 32'(word) <= (D_INJ_COUNT >> 2);
   endfunction
 
+  // field values that a descriptor write refuses; bits outside the fields are ignored
+  function automatic logic desc_value_ok(logic [DESC_WORD_W-1:0] word, logic [INJ_W-1:0] value);
+    case (32'(word) << 2)
+      D_LEN_MODE: return value[1:0] != 2'd3;
+      D_LEN_MIN, D_LEN_MAX: return len_ok(32'(value[LEN_W-1:0]));
+      D_PAY_MODE: return value[2:0] <= PAY_FIXED;
+      D_INJ_CTRL: return value[2:0] <= INJ_SKIP_SEQ;
+      D_INJ_N: return value != '0;
+      default: return 1'b1;
+    endcase
+  endfunction
+
   function automatic logic [31:0] desc_read_word(strm_desc_t desc, logic [DESC_WORD_W-1:0] word);
     logic [31:0] value;
     value = '0;
@@ -221,6 +233,10 @@ package stg_strm_pkg;
       default: value = '0;
     endcase
     return value;
+  endfunction
+
+  function automatic logic moddef_value_ok(logic [MODDEF_WORD_W-1:0] word, logic [2:0] op);
+    return ((32'(word) << 2) != F_OP) || (op <= MOD_LIST);
   endfunction
 
   function automatic strm_moddef_t moddef_write_word(

@@ -121,6 +121,13 @@ module stg_strm_regs
   assign ctrl_offset = addr[CTRL_OFFSET_W-1:0];
   assign locked = strm_pending || commit_active;
 
+  // field values that a write refuses
+  logic desc_value_refused;
+  logic moddef_value_refused;
+
+  assign desc_value_refused = !desc_value_ok(desc_word, reg_req.wdata[INJ_W-1:0]);
+  assign moddef_value_refused = !moddef_value_ok(moddef_word, reg_req.wdata[2:0]);
+
   // host access state
   host_state_e host_state;
   target_e target;
@@ -231,10 +238,7 @@ module stg_strm_regs
               target <= T_DESC;
               if (32'(desc_stream) >= CFG.streams || !desc_word_mapped(
                   desc_word
-                ) || (reg_req.write && (locked || ((32'(desc_word) << 2 == D_LEN_MIN ||
-                                                    32'(desc_word) << 2 == D_LEN_MAX) && !len_ok(
-                  reg_req.wdata
-                ))))) begin
+                ) || (reg_req.write && (locked || desc_value_refused))) begin
                 rsp_error <= 1'b1;
                 host_state <= H_REPLY;
               end else begin
@@ -245,7 +249,8 @@ module stg_strm_regs
               host_tmpl_addr <= {
                 moddef_tmpl[TMPL_IDX_W-1:0], !tmpl_version[moddef_tmpl[TMPL_IDX_W-1:0]]
               };
-              if (32'(moddef_tmpl) >= CFG.templates || (reg_req.write && locked)) begin
+              if (32'(moddef_tmpl) >= CFG.templates ||
+                  (reg_req.write && (locked || moddef_value_refused))) begin
                 rsp_error <= 1'b1;
                 host_state <= H_REPLY;
               end else begin

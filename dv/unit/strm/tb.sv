@@ -879,6 +879,7 @@ module tb;
     end
     d.pay_mode = 3'($urandom_range(5));
     d.pay_word = $urandom();
+    d.inj_n = 16'd1;
     if (s % 8 == 1) begin
       d.inj_kind = 3'(1 + (s / 8) % 4);
       d.inj_n = 16'($urandom_range(1, 4));
@@ -1568,6 +1569,116 @@ module tb;
     m_list[5][!m_tmpl_version[5]][7][15] = 32'hFEED_0005;
   endtask
 
+  // Refused field values answer an error and leave the stored word as it was. The unnamed bits
+  // of a word are ignored, so only the field decides. A stream and template beyond the traffic
+  // streams keep the model out of it.
+  typedef struct {
+    int offset;
+    logic [31:0] mask;
+    logic [31:0] start;
+    logic [31:0] refused[$];
+    logic [31:0] legal[$];
+  } field_case_t;
+
+  task automatic refused_values();
+    field_case_t cases[$];
+    field_case_t c;
+    logic [REG_ADDR_W-1:0] addr;
+    logic [31:0] rdata;
+    logic [31:0] pay_word;
+    int s;
+    int t;
+    s = USED_STREAMS + 3;
+    t = USED_TEMPLATES + 2;
+
+    c.offset = D_LEN_MODE;
+    c.mask = 32'h0000_0003;
+    c.start = 32'd1;
+    c.refused = '{32'd3, 32'hFFFF_FFFF};
+    c.legal = '{32'd0, 32'd2, 32'hFFFF_FFF2};
+    cases.push_back(c);
+    c.offset = D_LEN_MIN;
+    c.mask = 32'h0000_3FFF;
+    c.start = 32'd100;
+    c.refused = '{32'd0, 32'd63, 32'd9217, 32'h0000_3FFF, 32'h0001_003F};
+    c.legal = '{32'd64, 32'd9216, 32'h0000_4040};
+    cases.push_back(c);
+    c.offset = D_LEN_MAX;
+    c.start = 32'd200;
+    c.legal = '{32'd9216, 32'd64, 32'h0001_2400};
+    cases.push_back(c);
+    c.offset = D_PAY_MODE;
+    c.mask = 32'h0000_0007;
+    c.start = 32'd2;
+    c.refused = '{32'd6, 32'd7, 32'hFFFF_FFFE};
+    c.legal = '{32'd0, 32'd5, 32'hFFFF_FFFD};
+    cases.push_back(c);
+    c.offset = D_INJ_CTRL;
+    c.start = 32'd1;
+    c.refused = '{32'd5, 32'd6, 32'd7, 32'h0000_0105};
+    c.legal = '{32'd0, 32'd4};
+    cases.push_back(c);
+    c.offset = D_INJ_N;
+    c.mask = 32'h0000_FFFF;
+    c.start = 32'd3;
+    c.refused = '{32'd0, 32'h0001_0000, 32'hABCD_0000};
+    c.legal = '{32'd1, 32'hFFFF, 32'h0007_0002};
+    cases.push_back(c);
+    c.offset = D_INJ_COUNT;
+    c.start = 32'd9;
+    c.refused.delete();
+    c.legal = '{32'd0, 32'hFFFF};
+    cases.push_back(c);
+    c.offset = -1;
+    c.mask = 32'h0000_0F07;
+    c.start = 32'h0000_0A03;
+    c.refused = '{32'd5, 32'd6, 32'd7, 32'h0000_0F05, 32'hFFFF_FFFF};
+    c.legal = '{32'h0000_0F00, 32'h0000_0004, 32'h0000_0F04, 32'hFFFF_F0F1};
+    cases.push_back(c);
+
+    pay_word = 32'h5EED_0099;
+    host_write(desc_addr(s, D_PAY_WORD), pay_word);
+    foreach (cases[i]) begin
+      c = cases[i];
+      if (c.offset < 0) begin
+        addr = REG_ADDR_W'(WIN_MODDEF_BASE + t * MODDEF_STRIDE + 3 * MODDEF_SLOT_STRIDE + F_OP);
+      end else begin
+        addr = desc_addr(s, c.offset);
+      end
+      host_write(addr, c.start);
+      foreach (c.refused[j]) begin
+        host_write(addr, c.refused[j], 1'b1);
+        host_read(addr, rdata);
+        if (rdata !== (c.start & c.mask)) begin
+          fail($sformatf(
+               "refused write %h to %h changed the word to %h, want %h",
+               c.refused[j],
+               addr,
+               rdata,
+               c.start & c.mask
+               ));
+        end
+      end
+      foreach (c.legal[j]) begin
+        host_write(addr, c.legal[j]);
+        host_read(addr, rdata);
+        if (rdata !== (c.legal[j] & c.mask)) begin
+          fail($sformatf(
+               "legal write %h to %h read back %h, want %h",
+               c.legal[j],
+               addr,
+               rdata,
+               c.legal[j] & c.mask
+               ));
+        end
+      end
+    end
+    host_read(desc_addr(s, D_PAY_WORD), rdata);
+    if (rdata !== pay_word) begin
+      fail($sformatf("refused writes changed PAY_WORD of the same row to %h", rdata));
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1603,6 +1714,7 @@ module tb;
     offset_checks(4000);
     configure();
     register_checks();
+    refused_values();
     random_traffic(300);
     window_drops();
     bypass_traffic();
