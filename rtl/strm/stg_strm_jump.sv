@@ -2,7 +2,7 @@ module stg_strm_jump
   import stg_pkg::*;
   import stg_prbs_jump_table::*;
 #(
-  parameter int unsigned BITS_PER_CYCLE = 4,
+  parameter int unsigned BITS_PER_CYCLE = 3,
   localparam int unsigned CYCLES = (JUMP_BITS + BITS_PER_CYCLE - 1) / BITS_PER_CYCLE
 ) (
   input  logic              clk,

@@ -207,11 +207,21 @@ module stg_strm_req
   assign r1_version = stream_version[r1.stream[STREAM_IDX_W-1:0]];
   assign r1_mark = stream_mark[r1.stream[STREAM_IDX_W-1:0]];
 
+  // The seconds and nanoseconds are compared side by side, because one 80-bit compare was
+  // built as a ripple chain that missed the cycle.
+  logic r1_sec_above;
+  logic r1_sec_equal;
+  logic r1_ns_reached;
+
+  assign r1_sec_above = r1.sched.sec > commit_time.sec;
+  assign r1_sec_equal = r1.sched.sec == commit_time.sec;
+  assign r1_ns_reached = r1.sched.ns >= commit_time.ns;
+
   always_comb begin
     r1_choice.take = r1;
     r1_choice.ref_time = r1.sched;
     r1_choice.after_change = commit_active &&
-      (r1.be ? time_ge(r1.sched, commit_time) : time_ge(r1.sched, commit_time));
+      (r1_sec_above || (r1_sec_equal && r1_ns_reached));
     r1_choice.copy = r1_version ^ (r1_mark && r1_choice.after_change);
     r1_choice.gen = gen ^ r1_choice.after_change;
     r1_choice.new_copy = r1_choice.copy == (r1_version ^ (r1_mark && commit_active));
