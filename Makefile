@@ -15,7 +15,7 @@ VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
 SLANG_LINT := slang -Werror --quiet
 RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: ci lint test elab mutants synth regs versions check-tools clean
+.PHONY: ci lint test elab mutants formal synth regs versions check-tools clean
 .PHONY: lint-lib lint-units lint-full lint-reduced elab-full elab-reduced
 .PHONY: full-design mutant-build mutant-test
 
@@ -130,6 +130,10 @@ synth: full-design
 	$(call SYNTH_CMD,stg_top,$(BUILD)/synth,syn/constraints.sdc,rtl/stg.f) > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
 	@cat $(BUILD)/synth/results.rpt
+
+# proofs and their simulation twins, outside the per-landing CI
+formal:
+	@SIM_CMD='$(SIM_CMD)' bash formal/run.sh
 
 regs:
 	python3 sw/gen_regs.py

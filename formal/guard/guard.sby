@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 5
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_bg_engine.sv fv_guard.sv --top fv_guard
+prep -top fv_guard
+
+[files]
+rtl/stg_pkg.sv
+rtl/stg_regmap_pkg.sv
+rtl/bg/stg_bg_engine.sv
+formal/guard/fv_guard.sv

@@ -1,0 +1,4 @@
+-f rtl/stg_common.f
+rtl/bg/stg_bg_engine.sv
+formal/guard/fv_guard.sv
+formal/guard/tb.sv

@@ -1,0 +1,150 @@
+module tb;
+
+  import stg_pkg::*;
+
+  localparam int unsigned RUNS = 40;
+  localparam int unsigned RUN_CYCLES = 3000;
+
+  logic                clk;
+  logic                rst_n;
+  logic [34:0]         time_init;
+  logic [5:0]          increment;
+  logic [30:0]         tt_ns;
+  logic                cfg_write;
+  logic [SLOT_W-1:0]   cfg_slot;
+  logic [1:0]          cfg_word;
+  logic [31:0]         cfg_wdata;
+  logic                be_req_ready;
+  logic                be_done_valid;
+  stg_be_done_t        be_done;
+  logic [3:0]          next_valid;
+  logic [3:0][30:0]    next_ns;
+  logic                be_head_valid;
+  logic [LEN_W-1:0]    be_head_len;
+  logic [SLOT_W-1:0]   be_head_slot;
+  logic                wire_free;
+  logic                start_choice;
+  int                  starts;
+  int                  close_starts;
+
+  fv_guard u_harness (
+    .clk(clk),
+    .rst_n(rst_n),
+    .time_init(time_init),
+    .increment(increment),
+    .tt_ns(tt_ns),
+    .cfg_write(cfg_write),
+    .cfg_slot(cfg_slot),
+    .cfg_word(cfg_word),
+    .cfg_wdata(cfg_wdata),
+    .be_req_ready(be_req_ready),
+    .be_done_valid(be_done_valid),
+    .be_done(be_done),
+    .next_valid(next_valid),
+    .next_ns(next_ns),
+    .be_head_valid(be_head_valid),
+    .be_head_len(be_head_len),
+    .be_head_slot(be_head_slot),
+    .wire_free(wire_free),
+    .start_choice(start_choice)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // starts that leave less than 50 ns between the frame's last word and the tracked frame
+  always @(posedge clk) begin
+    if (rst_n && u_harness.be_start) begin
+      starts <= starts + 1;
+      if (36'(u_harness.exact) + 36'd41 * 36'(u_harness.frame_words) + 36'd800 >
+          36'(u_harness.tt) * 36'd16) begin
+        close_starts <= close_starts + 1;
+      end
+    end
+  end
+
+  // bounds: the first present one rises toward the tracked frame and never falls, the later ones
+  // lie between it and the frame. with none present the frame lies past the lookahead
+  logic [30:0] floor_ns;
+
+  task automatic drive_bounds();
+    logic [30:0] tt;
+    int          first;
+    tt = u_harness.tt;
+    if (floor_ns < u_harness.tl_ns && tt > u_harness.tl_ns) begin
+      floor_ns = u_harness.tl_ns;
+    end
+    if (tt > floor_ns && $urandom_range(3) == 0) begin
+      floor_ns = floor_ns + 31'($urandom_range(int'(tt - floor_ns)));
+    end
+    next_valid = 4'($urandom);
+    if (next_valid == '0 && 32'(tt) < 32'(u_harness.tl_ns) + 4000) begin
+      next_valid[3] = 1'b1;
+    end
+    first = 4;
+    for (int i = 3; i >= 0; i--) begin
+      if (next_valid[i]) begin
+        first = i;
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      next_ns[i] = (i == first || tt <= floor_ns) ? floor_ns
+                 : floor_ns + 31'($urandom_range(int'(tt - floor_ns)));
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    time_init = '0;
+    increment = 6'd41;
+    tt_ns = '0;
+    cfg_write = 1'b0;
+    cfg_slot = '0;
+    cfg_word = '0;
+    cfg_wdata = '0;
+    be_req_ready = 1'b0;
+    be_done_valid = 1'b0;
+    be_done = '0;
+    next_valid = '0;
+    next_ns = '0;
+    be_head_valid = 1'b0;
+    be_head_len = LEN_W'(LEN_MIN);
+    be_head_slot = '0;
+    wire_free = 1'b0;
+    start_choice = 1'b0;
+    starts = 0;
+    close_starts = 0;
+
+    for (int run = 0; run < RUNS; run++) begin
+      rst_n = 1'b0;
+      time_init = 35'($urandom_range(32'h7FFF_FFFF));
+      tt_ns = 31'((time_init >> 4) + 35'($urandom_range(9000, 200)));
+      @(negedge clk);
+      @(negedge clk);
+      floor_ns = 31'(time_init >> 4);
+      rst_n = 1'b1;
+      for (int cycle = 0; cycle < RUN_CYCLES; cycle++) begin
+        increment = 6'($urandom_range(41, 32));
+        drive_bounds();
+        if ($urandom_range(20) == 0) begin
+          be_head_valid = ($urandom_range(3) != 0);
+          be_head_len = LEN_W'($urandom_range(($urandom_range(1) == 0) ? 200 : LEN_OVERSIZE, LEN_RUNT));
+        end
+        wire_free = ($urandom_range(7) != 0);
+        start_choice = ($urandom_range(1) == 0);
+        be_req_ready = ($urandom_range(1) == 0);
+        @(negedge clk);
+      end
+    end
+
+    if (starts < 100 || close_starts < 5) begin
+      $error("%0d background starts, %0d of them close to the tracked frame", starts, close_starts);
+    end
+    $display("%0d background starts, %0d close to the tracked frame", starts, close_starts);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

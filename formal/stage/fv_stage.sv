@@ -1,0 +1,309 @@
+module fv_stage #(
+  parameter int unsigned LINES = 8,
+  parameter int unsigned SETTLE = 12,
+  localparam int unsigned ADDR_W = $clog2(LINES)
+) (
+  input logic                            clk,
+  input logic                            rst_n,
+  input logic                            new_frame,
+  input logic [stg_pkg::LEN_W-1:0]       len_choice,
+  input logic                            write_choice,
+  input logic [ADDR_W-1:0]               offset_choice,
+  input logic [stg_pkg::LINE_DATA_W-1:0] data_choice,
+  input logic                            push_choice,
+  input stg_pkg::stg_rec_t               rec_choice,
+  input logic                            start_choice,
+  input logic                            pick
+);
+
+  import stg_pkg::*;
+
+  localparam int unsigned WORDS_W = LEN_W - 2;
+  localparam int unsigned COUNT_W = 4;
+
+  typedef enum logic [1:0] {
+    LANE_IDLE  = 2'd0,
+    LANE_ALLOC = 2'd1,
+    LANE_WRITE = 2'd2,
+    LANE_PUSH  = 2'd3
+  } lane_state_e;
+
+  // lines hold len - 4 bytes, the fcs is added at egress
+  function automatic logic [ADDR_W:0] frame_lines(logic [LEN_W-1:0] len);
+    return (ADDR_W + 1)'((32'(len) - 4 + 15) / 16);
+  endfunction
+
+  function automatic logic [WORDS_W-1:0] frame_words(logic [LEN_W-1:0] len);
+    return WORDS_W'((32'(len) - 4 + 7) / 8);
+  endfunction
+
+  logic                   alloc_valid;
+  logic [ADDR_W:0]        alloc_lines;
+  logic                   alloc_ready;
+  logic [ADDR_W-1:0]      alloc_start;
+  logic                   line_valid;
+  logic [LINE_DATA_W-1:0] line_data;
+  logic [ADDR_W-1:0]      line_addr;
+  logic                   rec_valid;
+  stg_rec_t               rec;
+  logic                   head_valid;
+  stg_rec_t               head;
+  logic                   head_primed;
+  logic                   queue_valid;
+  stg_time_t              queue_sched;
+  logic                   start;
+  logic                   word_valid;
+  logic [WIRE_W-1:0]      word;
+
+  stg_stage_buf #(
+    .LINES(LINES)
+  ) u_buf (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_valid(alloc_valid),
+    .alloc_lines(alloc_lines),
+    .alloc_ready(alloc_ready),
+    .alloc_start(alloc_start),
+    .line_valid(line_valid),
+    .line_addr(line_addr),
+    .line_data(line_data),
+    .rec_valid(rec_valid),
+    .rec(rec),
+    .head_valid(head_valid),
+    .head(head),
+    .head_primed(head_primed),
+    .queue_valid(queue_valid),
+    .queue_sched(queue_sched),
+    .start(start),
+    .word_valid(word_valid),
+    .word(word)
+  );
+
+  // start from reset
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+
+  // lane: one frame at a time, every reserved line written once in any order, record last
+  lane_state_e      lane_state;
+  logic [LEN_W-1:0] len;
+  logic [ADDR_W-1:0] base;
+  logic [LINES-1:0] written;
+  logic [LINES-1:0] frame_mask;
+  logic             all_written;
+
+  always_comb begin
+    for (int i = 0; i < LINES; i++) begin
+      frame_mask[i] = (32'(i) < 32'(frame_lines(len)));
+    end
+  end
+
+  assign all_written = (written == frame_mask);
+  assign alloc_valid = (lane_state == LANE_ALLOC);
+  assign alloc_lines = frame_lines(len);
+  assign line_valid = (lane_state == LANE_WRITE) && write_choice && !all_written
+                   && frame_mask[offset_choice] && !written[offset_choice];
+  assign line_addr = base + offset_choice;
+  assign rec_valid = (lane_state == LANE_PUSH) && push_choice;
+
+  always_comb begin
+    rec = rec_choice;
+    rec.start = LINE_W'(base);
+    rec.len = len;
+  end
+
+  always_comb begin
+    if (lane_state == LANE_IDLE && new_frame) begin
+      assume (32'(len_choice) >= LEN_RUNT && 32'(len_choice) <= 16 * LINES + 4);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_state <= LANE_IDLE;
+      len <= LEN_W'(LEN_MIN);
+      base <= '0;
+      written <= '0;
+    end else begin
+      case (lane_state)
+        LANE_IDLE: begin
+          if (new_frame) begin
+            len <= len_choice;
+            lane_state <= LANE_ALLOC;
+          end
+        end
+        LANE_ALLOC: begin
+          if (alloc_ready) begin
+            base <= alloc_start;
+            written <= '0;
+            lane_state <= LANE_WRITE;
+          end
+        end
+        LANE_WRITE: begin
+          if (line_valid) begin
+            written[offset_choice] <= 1'b1;
+          end
+          if (all_written) begin
+            lane_state <= LANE_PUSH;
+          end
+        end
+        default: begin
+          if (rec_valid) begin
+            lane_state <= LANE_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // egress: a head starts once the previous frame has streamed its words
+  logic [WORDS_W-1:0] words_left;
+  logic [COUNT_W-1:0] held;
+
+  assign start = head_valid && head_primed && start_choice && words_left <= WORDS_W'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_left <= '0;
+      held <= '0;
+    end else begin
+      if (start) begin
+        words_left <= frame_words(head.len);
+      end else if (word_valid) begin
+        words_left <= words_left - 1'b1;
+      end
+      held <= held + COUNT_W'(rec_valid) - COUNT_W'(start);
+    end
+  end
+
+  // one line, picked when it is written, is followed with its frame's record to the wire
+  typedef enum logic [1:0] {
+    TRACK_IDLE  = 2'd0,
+    TRACK_BUILD = 2'd1,
+    TRACK_HELD  = 2'd2,
+    TRACK_WIRE  = 2'd3
+  } track_state_e;
+
+  track_state_e          track;
+  logic [ADDR_W-1:0]     track_offset;
+  logic [LINE_DATA_W-1:0] track_data;
+  stg_rec_t              track_rec;
+  logic [COUNT_W-1:0]    ahead;
+  logic [WORDS_W-1:0]    word_index;
+  logic                  track_start;
+  logic                  low_word;
+  logic                  high_word;
+
+  assign track_start = (track == TRACK_HELD) && start && ahead == '0;
+
+  // only the picked line carries data, the others are written as zero. the buffer never looks at
+  // line data, so following one nonzero line covers every value
+  assign line_data = (track == TRACK_IDLE && pick) ? data_choice : '0;
+  assign low_word = (track == TRACK_WIRE) && word_valid && word_index == WORDS_W'(2 * track_offset);
+  assign high_word = (track == TRACK_WIRE) && word_valid
+                  && word_index == WORDS_W'(2 * track_offset + 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track <= TRACK_IDLE;
+      track_offset <= '0;
+      track_data <= '0;
+      track_rec <= '0;
+      ahead <= '0;
+      word_index <= '0;
+    end else begin
+      case (track)
+        TRACK_IDLE: begin
+          if (line_valid && pick) begin
+            track <= TRACK_BUILD;
+            track_offset <= offset_choice;
+            track_data <= data_choice;
+          end
+        end
+        TRACK_BUILD: begin
+          if (rec_valid) begin
+            track <= TRACK_HELD;
+            track_rec <= rec;
+            ahead <= held - COUNT_W'(start);
+          end
+        end
+        TRACK_HELD: begin
+          if (start) begin
+            ahead <= ahead - 1'b1;
+            if (ahead == '0) begin
+              track <= TRACK_WIRE;
+              word_index <= '0;
+            end
+          end
+        end
+        default: begin
+          if (word_valid) begin
+            word_index <= word_index + 1'b1;
+            if (word_index == frame_words(track_rec.len) - 1'b1) begin
+              track <= TRACK_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // bounded progress: a held frame with an idle wire is primed at the head within SETTLE cycles
+  logic [4:0] waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= '0;
+    end else if (held != '0 && words_left == '0 && !(head_valid && head_primed)) begin
+      waiting <= waiting + 5'(waiting != '1);
+    end else begin
+      waiting <= '0;
+    end
+  end
+
+  // proof properties
+  always_comb begin
+    if (rst_n && started) begin
+      frames_bounded : assert (32'(held) <= LINES / 4);
+      tracked_still_held : assert (track != TRACK_HELD || ahead < held);
+      record_in_order : assert (!track_start || head == track_rec);
+      line_low_word : assert (!low_word || word == track_data[WIRE_W-1:0]);
+      line_high_word : assert (!high_word || word == track_data[LINE_DATA_W-1:WIRE_W]);
+      no_word_between_frames : assert (!word_valid || words_left != '0);
+      head_in_time : assert (32'(waiting) <= SETTLE);
+    end
+  end
+
+`ifndef FORMAL
+  frames_bounded_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held) <= LINES / 4);
+
+  tracked_still_held_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) track == TRACK_HELD |-> ahead < held);
+
+  record_in_order_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) track_start |-> head == track_rec);
+
+  line_words_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (low_word |-> word == track_data[WIRE_W-1:0])
+    and (high_word |-> word == track_data[LINE_DATA_W-1:WIRE_W]));
+
+  no_word_between_frames_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> words_left != '0);
+
+  head_in_time_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held != '0 && words_left == '0 && !(head_valid && head_primed) [* SETTLE]
+    |=> head_valid && head_primed || held == '0 || words_left != '0);
+`endif
+
+endmodule

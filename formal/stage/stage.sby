@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 17
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_fifo.sv stg_ram_sp.sv stg_stage_buf.sv fv_stage.sv --top fv_stage
+prep -top fv_stage
+
+[files]
+rtl/stg_pkg.sv
+rtl/lib/stg_fifo.sv
+rtl/lib/stg_ram_sp.sv
+rtl/stage/stg_stage_buf.sv
+formal/stage/fv_stage.sv

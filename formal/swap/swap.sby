@@ -1,0 +1,31 @@
+[tasks]
+expected
+order
+old
+new
+bound
+
+[options]
+mode bmc
+depth 15
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv fv_cal_anchor.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
+prep -top fv_swap
+expected: chformal -assert -remove w:request_in_order w:old_before_swap w:new_from_swap w:swap_instant w:request_in_time
+order: chformal -assert -remove w:request_expected w:old_before_swap w:new_from_swap w:swap_instant w:request_in_time
+old: chformal -assert -remove w:request_expected w:request_in_order w:new_from_swap w:swap_instant w:request_in_time
+new: chformal -assert -remove w:request_expected w:request_in_order w:old_before_swap w:swap_instant w:request_in_time
+bound: chformal -assert -remove w:request_expected w:request_in_order w:old_before_swap w:new_from_swap
+
+[files]
+rtl/stg_pkg.sv
+rtl/stg_regmap_pkg.sv
+rtl/lib/stg_fifo.sv
+rtl/lib/stg_ram_sp.sv
+formal/swap/fv_cal_anchor.sv
+rtl/cal/stg_cal_engine.sv
+formal/swap/fv_swap.sv
