@@ -15,7 +15,7 @@ VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
 SLANG_LINT := slang -Werror --quiet
 RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: ci lint test elab mutants formal synth regs versions check-tools clean
+.PHONY: ci lint test elab mutants formal coverage synth regs versions check-tools clean
 .PHONY: lint-lib lint-units lint-full lint-reduced elab-full elab-reduced
 .PHONY: full-design mutant-build mutant-test
 
@@ -131,6 +131,10 @@ synth: full-design
 	  || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
 	@cat $(BUILD)/synth/results.rpt
 
+# line and branch coverage of the RTL from every testbench, outside the per-landing CI
+coverage:
+	@python3 dv/coverage/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seeds $(SEEDS)
+
 # proofs and their simulation twins, outside the per-landing CI
 formal:
 	@SIM_CMD='$(SIM_CMD)' bash formal/run.sh
@@ -149,4 +153,4 @@ versions:
 	@verilator --version; slang --version; $(TOOL_VERSIONS)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants $(BUILD)/mutant
+	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants $(BUILD)/mutant $(BUILD)/coverage

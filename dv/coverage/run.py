@@ -1,0 +1,461 @@
+#!/usr/bin/env python3
+"""Measure line and branch coverage of the RTL with Verilator over the unit and top-level tests."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import pathlib
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+
+PASS_LINE = "TEST PASSED"
+VERILATOR_MESSAGE = re.compile(r"^- (S i m u l a t i o n|Verilator:|\S+:\d+: Verilog \$finish)")
+COVER_DIR = pathlib.Path("dv/coverage/cover")
+POINT_FIELDS = re.compile("\x01([^\x02]+)\x02([^\x01']*)")
+
+BUILD_OPTIONS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "--coverage-line",
+    "--coverage-user",
+    "--top-module",
+    "tb",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+]
+
+
+class Bench:
+    def __init__(self, name, filelist):
+        self.name = name
+        self.filelist = filelist
+        self.covers = cover_files(filelist)
+        self.error = ""
+        self.sources = set()
+        self.seconds = 0.0
+
+
+class Run:
+    def __init__(self, bench, label, seed, plusargs):
+        self.bench = bench
+        self.label = label
+        self.seed = seed
+        self.plusargs = plusargs
+        self.error = ""
+        self.data = None
+        self.log = None
+        self.seconds = 0.0
+
+
+def read_lines(path):
+    lines = []
+    for raw in path.read_text().splitlines():
+        text = raw.split("#", 1)[0].strip()
+        if text:
+            lines.append(text)
+    return lines
+
+
+def listed_files(filelist):
+    files = []
+    words = filelist.read_text().split()
+    for index, word in enumerate(words):
+        if index > 0 and words[index - 1] == "-f":
+            files += [word] + listed_files(pathlib.Path(word))
+        elif word != "-f":
+            files.append(word)
+    return files
+
+
+def cover_files(filelist):
+    """Bind the cover points of every unit whose file list the testbench reads."""
+    listed = listed_files(filelist)
+    covers = []
+    for path in sorted(COVER_DIR.glob("*.sv")):
+        if f"rtl/{path.stem}/{path.stem}.f" in listed:
+            covers.append(str(path))
+    return covers
+
+
+def read_exclusions(path):
+    exclusions = []
+    if not path.exists():
+        return exclusions
+    for line in read_lines(path):
+        where, _, reason = line.partition(" ")
+        if not reason.strip():
+            sys.exit(f"{path}: {where} has no reason")
+        pattern, _, lines = where.partition(":")
+        if lines and not re.fullmatch(r"\d+(-\d+)?", lines):
+            sys.exit(f"{path}: cannot read line range in {where}")
+        exclusions.append((pattern, lines, reason.strip()))
+    return exclusions
+
+
+def write_exclusion_config(exclusions, path):
+    text = ["`verilator_config"]
+    for pattern, lines, _ in exclusions:
+        entry = f'coverage_off -file "*{pattern}"'
+        if lines:
+            entry += f" -lines {lines}"
+        text.append(entry)
+    path.write_text("\n".join(text) + "\n")
+
+
+def whole_file_excluded(path, exclusions):
+    return any(not lines and fnmatch.fnmatch(path, pattern) for pattern, lines, _ in exclusions)
+
+
+def collect(args):
+    benches = []
+    runs = []
+    for filelist in sorted(pathlib.Path("dv/unit").glob("*/sim.f")):
+        bench = Bench(filelist.parent.name, filelist)
+        benches.append(bench)
+        seeds_file = filelist.parent / "seeds"
+        seeds = read_lines(seeds_file) if seeds_file.exists() else args.seeds
+        for seed in seeds:
+            runs.append(Run(bench, f"{bench.name} seed {seed}", seed, []))
+
+    top_filelist = pathlib.Path("dv/top/sim.f")
+    top_list = pathlib.Path("dv/top/tests.list")
+    if top_filelist.exists() and top_list.exists():
+        bench = Bench("top", top_filelist)
+        benches.append(bench)
+        for line in read_lines(top_list):
+            words = line.split()
+            if len(words) < 2:
+                sys.exit(f"{top_list}: cannot read line '{line}'")
+            name, seed, plusargs = words[0], words[1], words[2:]
+            label = f"top {name} seed {seed}"
+            if plusargs:
+                label += " " + " ".join(plusargs)
+            runs.append(Run(bench, label, seed, [f"+test={name}"] + plusargs))
+    elif top_filelist.exists() or top_list.exists():
+        sys.exit("dv/top/sim.f and dv/top/tests.list must exist together")
+    return benches, runs
+
+
+def first_errors(log_text, count=6):
+    lines = [line for line in log_text.splitlines() if line.startswith("%Error")]
+    if not lines:
+        lines = [line for line in log_text.splitlines() if "error" in line.lower()]
+    return "\n".join(lines[:count]) or "no error message; see the log"
+
+
+def build(bench, out, config, build_jobs, timeout):
+    obj = out / "obj" / bench.name
+    log = out / "logs" / f"{bench.name}.build.log"
+    command = (
+        ["verilator"]
+        + BUILD_OPTIONS
+        + ["--build-jobs", str(build_jobs), "-Mdir", str(obj), "-o", "Vtb"]
+        + ["-f", str(bench.filelist), str(config)]
+        + bench.covers
+    )
+    if bench.name == "top":
+        # the top-level test sequence becomes one C++ function of about 400,000 lines, which the
+        # compiler did not finish optimizing in 15 minutes, so this build is not optimized
+        command += ["-MAKEFLAGS", "OPT_FAST=-O0"]
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        handle.write("# " + shlex.join(command) + "\n")
+        handle.flush()
+        try:
+            status = subprocess.run(
+                command, stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                timeout=timeout,
+            ).returncode
+        except subprocess.TimeoutExpired:
+            status = None
+    bench.seconds = time.monotonic() - start
+    if status is None:
+        bench.error = f"build timed out after {timeout} s"
+    elif status != 0:
+        bench.error = first_errors(log.read_text(errors="replace"))
+    else:
+        listing = obj / "Vtb__verFiles.dat"
+        for line in listing.read_text(errors="replace").splitlines():
+            words = line.split()
+            if len(words) >= 3 and words[0] == "S":
+                bench.sources.add(os.path.relpath(words[-1].strip('"')))
+    return bench
+
+
+def run(item, out, timeout):
+    name = re.sub(r"[^A-Za-z0-9_.=+-]+", "_", item.label)
+    item.log = out / "logs" / f"{name}.log"
+    item.data = out / "data" / f"{name}.dat"
+    binary = out / "obj" / item.bench.name / "Vtb"
+    command = [
+        str(binary),
+        f"+seed={item.seed}",
+        f"+verilator+seed+{item.seed}",
+        f"+verilator+coverage+file+{item.data}",
+    ] + item.plusargs
+    start = time.monotonic()
+    with open(item.log, "w") as handle:
+        handle.write("# " + shlex.join(command) + "\n")
+        handle.flush()
+        process = subprocess.Popen(
+            command, stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = None
+    item.seconds = time.monotonic() - start
+
+    lines = [line.strip() for line in item.log.read_text(errors="replace").splitlines()[1:]]
+    lines = [line for line in lines if line and not VERILATOR_MESSAGE.match(line)]
+    if status is None:
+        item.error = f"timed out after {timeout} s"
+    elif status != 0:
+        item.error = f"exit status {status}: " + first_errors("\n".join(lines), 2)
+    elif not lines or lines[-1] != PASS_LINE:
+        item.error = f"last line is not {PASS_LINE}"
+    elif not item.data.exists():
+        item.error = "no coverage data written"
+    return item
+
+
+def coverage_tool(arguments, log):
+    command = ["verilator_coverage"] + arguments
+    result = subprocess.run(command, capture_output=True, text=True)
+    log.write_text("# " + shlex.join(command) + "\n" + result.stdout + result.stderr)
+    if result.returncode != 0:
+        sys.exit(f"verilator_coverage failed, see {log}")
+    return result.stdout
+
+
+def source_points(merged):
+    """Counts of the RTL line and branch points, keyed by their place in the source."""
+    points = {}
+    for line in merged.read_text(errors="replace").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = dict(POINT_FIELDS.findall(match.group(1)))
+        kind = fields.get("t")
+        path = fields.get("f", "")
+        if kind not in ("line", "branch") or not path.startswith("rtl/"):
+            continue
+        place = (fields.get("l"), fields.get("n"), fields.get("o"))
+        hits = points.setdefault((path, kind), {})
+        hits[place] = max(hits.get(place, 0), int(match.group(2)))
+    return points
+
+
+def cover_counts(merged):
+    """Hits of each cover property and covergroup bin, summed over instances."""
+    counts = {}
+    for line in merged.read_text(errors="replace").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = dict(POINT_FIELDS.findall(match.group(1)))
+        if fields.get("t") == "user":
+            name = fields.get("o", "")
+        elif fields.get("t") == "covergroup":
+            name = fields.get("h", "").split(".", 1)[-1]
+        else:
+            continue
+        counts[name] = counts.get(name, 0) + int(match.group(2))
+    return counts
+
+
+def rtl_misses(points):
+    """RTL line and branch points that no run reached in any instance, as file, line and kind."""
+    misses = []
+    for (path, kind), hits in points.items():
+        for (line, _, what), count in hits.items():
+            if count == 0:
+                misses.append((path, int(line or 0), kind, what))
+    return sorted(misses)
+
+
+def plan_report(plan, counts):
+    rows = []
+    used = set()
+    for line in plan.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        key, _, point = line.partition(" ")
+        point = point.strip()
+        if key == "-":
+            rows.append(("not measured", point))
+            continue
+        names = sorted(name for name in counts if fnmatch.fnmatch(name, key))
+        used.update(names)
+        if not names:
+            rows.append(("not built", f"{point} ({key})"))
+        else:
+            missed = [name for name in names if counts[name] == 0]
+            state = "missed" if missed else "hit"
+            detail = f"{key}: " + ", ".join(f"{name} {counts[name]}" for name in names)
+            rows.append((state, f"{point} ({detail})"))
+    for name in sorted(set(counts) - used):
+        rows.append(("extra", f"{name} {counts[name]}"))
+    return rows
+
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:.1f}" if total else "-"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="line and branch coverage of the RTL")
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--seeds", nargs="+", default=["1", "2"], help="seeds of a unit without a seeds file")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per run, seconds")
+    parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions")
+    parser.add_argument("--plan", default="dv/coverage/plan_points")
+    args = parser.parse_args()
+
+    out = pathlib.Path(args.out)
+    for folder in ("logs", "data", "obj"):
+        (out / folder).mkdir(parents=True, exist_ok=True)
+    for stale in (out / "data").glob("*.dat"):
+        stale.unlink()
+
+    exclusions = read_exclusions(pathlib.Path(args.exclusions))
+    config = out / "exclusions.vlt"
+    write_exclusion_config(exclusions, config)
+    benches, runs = collect(args)
+    failures = []
+
+    # each testbench runs as soon as its own build is done; the top level starts first as the largest
+    benches.sort(key=lambda bench: bench.name != "top")
+    build_jobs = max(1, args.jobs // 2)
+    runnable = []
+    run_futures = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as build_pool:
+            futures = [build_pool.submit(build, bench, out, config, build_jobs, args.build_timeout)
+                       for bench in benches]
+            for future in concurrent.futures.as_completed(futures):
+                bench = future.result()
+                if bench.error:
+                    failures.append(f"build {bench.name} failed:\n{bench.error}")
+                    print(f"BUILD FAIL {bench.name} ({bench.seconds:.0f} s), "
+                          f"log {out}/logs/{bench.name}.build.log", flush=True)
+                    continue
+                print(f"BUILD      {bench.name} ({bench.seconds:.0f} s)", flush=True)
+                for item in runs:
+                    if item.bench is bench:
+                        runnable.append(item)
+                        run_futures.append(run_pool.submit(run, item, out, args.timeout))
+        for future in concurrent.futures.as_completed(run_futures):
+            item = future.result()
+            if item.error:
+                failures.append(f"run {item.label} failed: {item.error}")
+                print(f"RUN FAIL   {item.label}: {item.error}, log {item.log}", flush=True)
+            else:
+                print(f"RUN        {item.label} ({item.seconds:.1f} s)", flush=True)
+
+    # merge the passing runs
+    passed = [item for item in runnable if not item.error]
+    if not passed:
+        print("no run passed, nothing to merge")
+        return 1
+    merged = out / "merged.dat"
+    coverage_tool(["--write", str(merged)] + [str(item.data) for item in passed], out / "logs" / "merge.log")
+    coverage_tool(["--report", "summary,hier", str(merged)], out / "report.txt")
+    coverage_tool(["--annotate", str(out / "annotated"), "--annotate-points", "--annotate-min", "1", str(merged)],
+                  out / "logs" / "annotate.log")
+
+    # per-file table; a point counts once however many instances and parameter sets share it
+    points = source_points(merged)
+    per_file = {}
+    for (path, kind), hits in points.items():
+        entry = per_file.setdefault(path, {"line": [0, 0], "branch": [0, 0]})
+        entry[kind][0] += sum(1 for count in hits.values() if count > 0)
+        entry[kind][1] += len(hits)
+
+    compiled = set()
+    for bench in benches:
+        if not bench.error:
+            compiled |= bench.sources
+    rtl_files = sorted(str(path) for path in pathlib.Path("rtl").rglob("*.sv"))
+    rows = []
+    totals = {"line": [0, 0], "branch": [0, 0]}
+    for path in rtl_files:
+        if whole_file_excluded(path, exclusions):
+            rows.append((path, "excluded", "excluded"))
+            continue
+        if path not in compiled:
+            failures.append(f"{path} is built by no passing testbench")
+            rows.append((path, "not built", "not built"))
+            continue
+        entry = per_file.get(path)
+        if entry is None:
+            # a file read by a build but without points is fine for packages and plain assigns only
+            if re.search(r"\balways(_ff|_comb|_latch)?\b", pathlib.Path(path).read_text()):
+                failures.append(f"{path} has procedural code but no coverage points, so no test reached it")
+                rows.append((path, "not reached", "not reached"))
+                continue
+            entry = {"line": [0, 0], "branch": [0, 0]}
+        cells = []
+        for kind in ("line", "branch"):
+            hit, total = entry[kind]
+            totals[kind][0] += hit
+            totals[kind][1] += total
+            cells.append(f"{percent(hit, total)} ({hit}/{total})" if total else "no points")
+        rows.append((path, *cells))
+    cells = [f"{percent(*totals[kind])} ({totals[kind][0]}/{totals[kind][1]})" for kind in ("line", "branch")]
+    rows.append(("total", *cells))
+
+    width = max(len(row[0]) for row in rows)
+    table = [f"{'file':<{width}}  {'lines':>20}  {'branches':>20}"]
+    table += [f"{row[0]:<{width}}  {row[1]:>20}  {row[2]:>20}" for row in rows]
+    (out / "table.txt").write_text("\n".join(table) + "\n")
+
+    misses = rtl_misses(points)
+    (out / "misses.txt").write_text("".join(f"{path}:{line} {kind} {what}\n" for path, line, kind, what in misses))
+
+    # test plan cover points
+    points = plan_report(pathlib.Path(args.plan), cover_counts(merged))
+    (out / "cover_points.txt").write_text("".join(f"{state:<13} {text}\n" for state, text in points))
+    states = [state for state, _ in points]
+    for state in ("missed", "not built", "not measured"):
+        if state in states:
+            failures.append(f"{states.count(state)} test plan cover points {state}, see {out}/cover_points.txt")
+    cover_text = (f"test plan cover points: {states.count('hit')} hit, {states.count('missed')} missed, "
+                  f"{states.count('not built')} not built, {states.count('not measured')} not measured")
+
+    print()
+    print("\n".join(table))
+    print(cover_text)
+    print(f"annotated sources in {out}/annotated, summary in {out}/report.txt, "
+          f"unreached RTL points in {out}/misses.txt")
+    for pattern, lines, reason in exclusions:
+        print(f"excluded {pattern}{':' + lines if lines else ''}: {reason}")
+
+    for kind in ("line", "branch"):
+        hit, total = totals[kind]
+        if not total or 100.0 * hit / total < args.target:
+            failures.append(f"RTL {kind} coverage {percent(hit, total)} % is below the target of {args.target} %")
+    if failures:
+        print()
+        print("\n".join(failures))
+        return 1
+    print(f"RTL line and branch coverage meet the target of {args.target} %")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
