@@ -25,27 +25,35 @@ module stg_cal
   localparam int unsigned INDEX_W = (CFG.entries > 1) ? $clog2(CFG.entries) : 1;
   localparam int unsigned COUNT_W = $clog2(CFG.entries + 1);
   localparam logic [NS_W-1:0] LOOKAHEAD_NS = NS_W'(CFG.lookahead_ns);
+  localparam logic [NS_W-1:0] WRAP_NS = NS_PER_SEC - LOOKAHEAD_NS;
+  localparam int unsigned SEC_LOW_W = SEC_W / 2;
 
-  // lookahead limit, two cycles behind tl
-  logic [NS_W:0] limit_sum;
-  logic [SEC_W-1:0] limit_sec;
-  stg_time_t limit;
+  // The limit is formed from tl in one cycle, so the engines can compare against it a cycle
+  // before they use it.
+  stg_time_t limit_next;
+  logic [NS_W-1:0] tl_ns_plus;
+  logic [NS_W:0] tl_ns_wrap;
+  logic [SEC_W-1:0] tl_sec_inc;
+
+  // Both sums are formed and the borrow of the second one selects. A compare in front of one
+  // shared adder was the slower path in synthesis.
+  assign tl_ns_plus = tl.ns + LOOKAHEAD_NS;
+  assign tl_ns_wrap = {1'b0, tl.ns} - {1'b0, WRAP_NS};
+
+  // seconds plus one with the two halves formed side by side
+  assign tl_sec_inc[SEC_LOW_W-1:0] = tl.sec[SEC_LOW_W-1:0] + 1'b1;
+  assign tl_sec_inc[SEC_W-1:SEC_LOW_W] = (&tl.sec[SEC_LOW_W-1:0]) ? tl.sec[SEC_W-1:SEC_LOW_W] + 1'b1
+                                                                  : tl.sec[SEC_W-1:SEC_LOW_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      limit_sum <= '0;
-      limit_sec <= '0;
-      limit <= '0;
+      limit_next <= '0;
+    end else if (!tl_ns_wrap[NS_W]) begin
+      limit_next.ns <= tl_ns_wrap[NS_W-1:0];
+      limit_next.sec <= tl_sec_inc;
     end else begin
-      limit_sum <= {1'b0, tl.ns} + {1'b0, LOOKAHEAD_NS};
-      limit_sec <= tl.sec;
-      if (limit_sum >= {1'b0, NS_PER_SEC}) begin
-        limit.ns <= NS_W'(limit_sum - {1'b0, NS_PER_SEC});
-        limit.sec <= limit_sec + 1'b1;
-      end else begin
-        limit.ns <= limit_sum[NS_W-1:0];
-        limit.sec <= limit_sec;
-      end
+      limit_next.ns <= tl_ns_plus;
+      limit_next.sec <= tl.sec;
     end
   end
 
@@ -63,7 +71,7 @@ module stg_cal
   logic host_write;
   logic host_word;
   logic [INDEX_W-1:0] host_entry;
-  logic [31:0] host_wdata;
+  logic [CFG.ports-1:0][31:0] host_wdata;
   logic [CFG.ports-1:0][31:0] host_rdata;
 
   stg_cal_regs #(
@@ -102,7 +110,7 @@ module stg_cal
       .clk(clk),
       .rst_n(rst_n),
       .tl(tl),
-      .limit(limit),
+      .limit_next(limit_next),
       .step(step),
       .commit(cal_commit[p]),
       .commit_done(cal_commit_done[p]),
@@ -120,7 +128,7 @@ module stg_cal
       .host_write(host_write),
       .host_word(host_word),
       .host_entry(host_entry),
-      .host_wdata(host_wdata),
+      .host_wdata(host_wdata[p]),
       .host_rdata(host_rdata[p]),
       .req_valid(tt_req_valid[p]),
       .req(tt_req[p]),
@@ -132,7 +140,7 @@ module stg_cal
 
 `ifndef SYNTHESIS
   limit_normalized :
-  assert property (@(posedge clk) disable iff (!rst_n) limit.ns < NS_PER_SEC)
+  assert property (@(posedge clk) disable iff (!rst_n) limit_next.ns < NS_PER_SEC)
   else $error("stg_cal: lookahead limit not normalized");
 
   for (genvar p = 0; p < CFG.ports; p++) begin : g_check

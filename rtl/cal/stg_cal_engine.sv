@@ -8,7 +8,7 @@ module stg_cal_engine
   input  logic                clk,
   input  logic                rst_n,
   input  stg_time_t           tl,
-  input  stg_time_t           limit,
+  input  stg_time_t           limit_next,
   input  stg_step_t           step,
 
   // commit
@@ -59,20 +59,102 @@ module stg_cal_engine
   localparam logic [1:0] REANCHOR_WAIT = 2'd1;
   localparam logic [1:0] REANCHOR_RUN = 2'd2;
 
-  function automatic stg_time_t normalize(logic [NS_W:0] sum, logic [SEC_W-1:0] sec);
+  localparam int unsigned NS_LOW_W = NS_W / 2;
+  localparam int unsigned NS_HIGH_W = NS_W - NS_LOW_W;
+  localparam int unsigned SEC_LOW_W = SEC_W / 2;
+  localparam int unsigned SEC_HIGH_W = SEC_W - SEC_LOW_W;
+  localparam logic [NS_W:0] MINUS_SEC = -{1'b0, NS_PER_SEC};
+
+  // A time plus a delta below one second, over two stages so that the second has no carry chain.
+  // time_sum adds the low halves of start + delta and of start + delta - 10^9, the high halves for
+  // every carry the low halves can give, and each half of the seconds plus one. time_pick selects
+  // by the carries, and takes the second sum when it is not negative. The adds are kept out of
+  // time_pick because synthesis merged them with the select into one slow carry chain.
+  typedef struct packed {
+    logic [SEC_HIGH_W-1:0]     sec_high;
+    logic [SEC_LOW_W-1:0]      sec_low;
+    logic [SEC_HIGH_W-1:0]     sec_high_inc;
+    logic [SEC_LOW_W-1:0]      sec_low_inc;
+    logic                      sec_low_full;
+    logic [1:0][NS_HIGH_W-1:0] ns_high;
+    logic [2:0][NS_HIGH_W:0]   wrap_high;
+    logic [NS_LOW_W:0]         ns_low;
+    logic [NS_LOW_W+1:0]       wrap_low;
+  } time_sum_t;
+
+  function automatic time_sum_t time_sum(stg_time_t start, logic [NS_W-1:0] delta);
+    time_sum_t sum;
+    logic [NS_HIGH_W:0] high;
+    high = {1'b0, start.ns[NS_W-1:NS_LOW_W]} + {1'b0, delta[NS_W-1:NS_LOW_W]};
+    sum.sec_high = start.sec[SEC_W-1:SEC_LOW_W];
+    sum.sec_low = start.sec[SEC_LOW_W-1:0];
+    sum.sec_high_inc = start.sec[SEC_W-1:SEC_LOW_W] + 1'b1;
+    sum.sec_low_inc = start.sec[SEC_LOW_W-1:0] + 1'b1;
+    sum.sec_low_full = &start.sec[SEC_LOW_W-1:0];
+    for (int carry = 0; carry < 2; carry++) begin
+      sum.ns_high[carry] = high[NS_HIGH_W-1:0] + NS_HIGH_W'(carry);
+    end
+    for (int carry = 0; carry < 3; carry++) begin
+      sum.wrap_high[carry] = high + MINUS_SEC[NS_W:NS_LOW_W] + (NS_HIGH_W + 1)'(carry);
+    end
+    sum.ns_low = {1'b0, start.ns[NS_LOW_W-1:0]} + {1'b0, delta[NS_LOW_W-1:0]};
+    sum.wrap_low = {2'b0, start.ns[NS_LOW_W-1:0]} + {2'b0, delta[NS_LOW_W-1:0]}
+                 + {2'b0, MINUS_SEC[NS_LOW_W-1:0]};
+    return sum;
+  endfunction
+
+  function automatic stg_time_t time_pick(time_sum_t sum);
+    logic [NS_HIGH_W-1:0] ns_high;
+    logic [NS_HIGH_W:0] wrap_high;
     stg_time_t t;
-    if (sum >= {1'b0, NS_PER_SEC}) begin
-      t.ns = NS_W'(sum - {1'b0, NS_PER_SEC});
-      t.sec = sec + 1'b1;
+    ns_high = sum.ns_high[sum.ns_low[NS_LOW_W]];
+    wrap_high = sum.wrap_low[NS_LOW_W+1] ? sum.wrap_high[2] : sum.wrap_high[sum.wrap_low[NS_LOW_W]];
+    if (wrap_high[NS_HIGH_W]) begin
+      t.sec = {sum.sec_high, sum.sec_low};
+      t.ns = {ns_high, sum.ns_low[NS_LOW_W-1:0]};
     end else begin
-      t.ns = sum[NS_W-1:0];
-      t.sec = sec;
+      t.sec = {sum.sec_low_full ? sum.sec_high_inc : sum.sec_high, sum.sec_low_inc};
+      t.ns = {wrap_high[NS_HIGH_W-1:0], sum.wrap_low[NS_LOW_W-1:0]};
     end
     return t;
   endfunction
 
+  // Order of two times, compared in four parts side by side. Where it is registered, the parts
+  // are kept and joined after the register, so no compare is longer than half a field.
+  typedef struct packed {
+    logic sec_high_lt;
+    logic sec_high_eq;
+    logic sec_low_lt;
+    logic sec_low_eq;
+    logic ns_high_lt;
+    logic ns_high_eq;
+    logic ns_low_lt;
+  } order_t;
+
+  function automatic order_t order(stg_time_t a, stg_time_t b);
+    order_t o;
+    o.sec_high_lt = (a.sec[SEC_W-1:SEC_LOW_W] < b.sec[SEC_W-1:SEC_LOW_W]);
+    o.sec_high_eq = (a.sec[SEC_W-1:SEC_LOW_W] == b.sec[SEC_W-1:SEC_LOW_W]);
+    o.sec_low_lt = (a.sec[SEC_LOW_W-1:0] < b.sec[SEC_LOW_W-1:0]);
+    o.sec_low_eq = (a.sec[SEC_LOW_W-1:0] == b.sec[SEC_LOW_W-1:0]);
+    o.ns_high_lt = (a.ns[NS_W-1:NS_LOW_W] < b.ns[NS_W-1:NS_LOW_W]);
+    o.ns_high_eq = (a.ns[NS_W-1:NS_LOW_W] == b.ns[NS_W-1:NS_LOW_W]);
+    o.ns_low_lt = (a.ns[NS_LOW_W-1:0] < b.ns[NS_LOW_W-1:0]);
+    return o;
+  endfunction
+
+  function automatic logic earlier(order_t o);
+    return o.sec_high_lt
+        || (o.sec_high_eq && (o.sec_low_lt
+        || (o.sec_low_eq && (o.ns_high_lt || (o.ns_high_eq && o.ns_low_lt)))));
+  endfunction
+
   // swap control
+  stg_time_t limit;
   stg_time_t change;
+  stg_time_t block_time;
+  logic block_fresh;
+  logic blocked;
   stg_time_t pend_base;
   logic [NS_W-1:0] pend_cycle;
   logic [COUNT_W-1:0] pend_count;
@@ -99,6 +181,8 @@ module stg_cal_engine
   logic reanchor_again;
   logic [1:0] step_delay;
   logic point_ok;
+  logic point_settled;
+  order_t point_order;
   stg_time_t point;
   logic hold;
   logic step_anchor_go;
@@ -109,14 +193,15 @@ module stg_cal_engine
   logic [INDEX_W-1:0] index;
   logic [INDEX_W-1:0] last_index;
   stg_time_t cycle_start;
-  logic [NS_W:0] next_start_sum;
-  logic [SEC_W-1:0] next_start_sec;
+  time_sum_t next_start_sum;
   stg_time_t next_start;
   logic [1:0] next_start_age;
   stg_time_t last_sched;
+  logic last_moved;
+  order_t last_order;
   logic [EPOCH_W-1:0] epoch;
 
-  // pipeline: ram output, operand, sum, head
+  // pipeline: ram output, operand, sum, normalized time, head
   logic read_valid;
   stg_time_t read_start;
   logic op_valid;
@@ -125,18 +210,26 @@ module stg_cal_engine
   logic [STREAM_W-1:0] op_stream;
   logic op_skip;
   logic sum_valid;
-  logic [NS_W:0] sum_ns;
-  logic [SEC_W-1:0] sum_sec;
+  time_sum_t sum;
   logic [STREAM_W-1:0] sum_stream;
   logic sum_skip;
+  logic norm_valid;
+  stg_time_t norm_sched;
+  logic [STREAM_W-1:0] norm_stream;
+  logic norm_skip;
   logic head_valid;
   stg_time_t head_sched;
   logic [STREAM_W-1:0] head_stream;
   logic head_skip;
 
+  // head flags, formed a cycle ahead for both a new head and a waiting one
+  logic head_moved;
+  order_t due_moved;
+  order_t due_stayed;
+  order_t block_moved;
+  order_t block_stayed;
   logic head_due;
-  logic head_before_change;
-  logic head_before_swap;
+  logic head_before_block;
   logic head_held;
   logic emit;
   logic skip_take;
@@ -160,12 +253,42 @@ module stg_cal_engine
   logic host_bank_q;
   logic host_word_q;
 
+  // lookahead limit of the current cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit <= '0;
+    end else begin
+      limit <= limit_next;
+    end
+  end
+
+  // The head flags are compared against the limit and block time of the next cycle. A new head
+  // and a waiting one each have their own register, because synthesis turned a select between
+  // the two compares into one compare behind an operand select on the advance path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_moved <= 1'b0;
+      due_moved <= '0;
+      due_stayed <= '0;
+      block_moved <= '0;
+      block_stayed <= '0;
+    end else begin
+      head_moved <= advance;
+      due_moved <= order(norm_sched, limit_next);
+      due_stayed <= order(head_sched, limit_next);
+      block_moved <= order(norm_sched, block_time);
+      block_stayed <= order(head_sched, block_time);
+    end
+  end
+
   // head decisions
-  assign head_due = time_lt(head_sched, limit);
-  assign head_before_change = time_lt(head_sched, change);
-  assign head_before_swap = time_lt(head_sched, swap_time);
-  assign head_held = (phase == PHASE_ANCHOR && !head_before_change)
-                  || (phase == PHASE_ARMED && !head_before_swap);
+  assign head_due = earlier(head_moved ? due_moved : due_stayed);
+  assign head_before_block = earlier(head_moved ? block_moved : block_stayed);
+
+  // The block time is the change time while anchoring and the swap instant once armed. For the
+  // cycle after it is loaded the head flag is stale, so the head waits.
+  assign blocked = (phase == PHASE_ANCHOR) || (phase == PHASE_ARMED);
+  assign head_held = blocked && (block_fresh || !head_before_block);
   assign hold = (reanchor != REANCHOR_IDLE) || step.valid;
   assign emit = head_valid && !head_skip && head_due && !head_held && fifo_in_ready && !hold;
   assign skip_take = head_valid && head_skip && head_due && !head_held && !hold;
@@ -173,7 +296,8 @@ module stg_cal_engine
 
   // the old walk ends at its first entry at or after the swap instant
   assign switch_now = (phase == PHASE_ARMED) && !hold
-                   && (!running || oper_count == '0 || (head_valid && !head_before_swap));
+                   && (!running || oper_count == '0
+                       || (head_valid && !block_fresh && !head_before_block));
 
   assign wrap = (index == last_index);
   assign issue = running && oper_count != '0 && !switch_now && advance && !hold
@@ -181,10 +305,10 @@ module stg_cal_engine
 
   // one anchor unit for commits and steps, a step waits behind a commit
   assign commit_anchor_go = (phase == PHASE_ANCHOR) && (anchor_owner == OWNER_NONE);
-  assign step_switch = (phase == PHASE_ARMED) && !time_lt(point, swap_time);
+  assign step_switch = (phase == PHASE_ARMED) && !earlier(point_order);
   assign step_skip_anchor = !step_switch && (!running || oper_count == '0);
-  assign step_anchor_go = (reanchor == REANCHOR_WAIT) && point_ok && !step.valid
-                       && (phase != PHASE_ANCHOR) && (anchor_owner == OWNER_NONE);
+  assign step_anchor_go = (reanchor == REANCHOR_WAIT) && point_settled && !block_fresh
+                       && !step.valid && (phase != PHASE_ANCHOR) && (anchor_owner == OWNER_NONE);
   assign anchor_start = commit_anchor_go || (step_anchor_go && !step_skip_anchor);
 
   always_comb begin
@@ -268,6 +392,8 @@ module stg_cal_engine
     if (!rst_n) begin
       phase <= PHASE_IDLE;
       change <= '0;
+      block_time <= '0;
+      block_fresh <= 1'b0;
       swap_time <= '0;
       pend_base <= '0;
       pend_cycle <= '0;
@@ -288,10 +414,13 @@ module stg_cal_engine
       reanchor_again <= 1'b0;
       step_delay <= '0;
       point_ok <= 1'b0;
+      point_settled <= 1'b0;
+      point_order <= '0;
       point <= '0;
       commit_done <= 1'b0;
     end else begin
       commit_done <= 1'b0;
+      block_fresh <= 1'b0;
 
       // anchor ownership
       if (anchor_start) begin
@@ -304,6 +433,8 @@ module stg_cal_engine
         PHASE_IDLE: begin
           if (commit.valid) begin
             change <= commit.change;
+            block_time <= commit.change;
+            block_fresh <= 1'b1;
             pend_base <= admin_base;
             pend_cycle <= admin_cycle;
             pend_count <= admin_count;
@@ -314,12 +445,14 @@ module stg_cal_engine
         PHASE_ANCHOR: begin
           if (anchor_done && anchor_owner == OWNER_COMMIT) begin
             swap_time <= anchor_result;
+            block_time <= anchor_result;
+            block_fresh <= 1'b1;
             phase <= PHASE_ARMED;
           end
         end
 
         PHASE_LOCKED: begin
-          if (time_lt(swap_time, tl) && !step.valid) begin
+          if (earlier(order(swap_time, tl)) && !step.valid) begin
             commit_done <= 1'b1;
             phase <= PHASE_IDLE;
           end
@@ -363,6 +496,10 @@ module stg_cal_engine
         point <= limit;
         point_ok <= 1'b1;
       end
+
+      // The swap test of the point is registered, so it is used from the cycle after the point.
+      point_settled <= point_ok && !step.valid && !step_delay[1];
+      point_order <= order(point, swap_time);
 
       case (reanchor)
         REANCHOR_IDLE: begin
@@ -430,12 +567,10 @@ module stg_cal_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_start_sum <= '0;
-      next_start_sec <= '0;
       next_start <= '0;
     end else begin
-      next_start_sum <= {1'b0, cycle_start.ns} + {1'b0, oper_cycle};
-      next_start_sec <= cycle_start.sec;
-      next_start <= normalize(next_start_sum, next_start_sec);
+      next_start_sum <= time_sum(cycle_start, oper_cycle);
+      next_start <= time_pick(next_start_sum);
     end
   end
 
@@ -450,10 +585,13 @@ module stg_cal_engine
       op_stream <= '0;
       op_skip <= 1'b0;
       sum_valid <= 1'b0;
-      sum_ns <= '0;
-      sum_sec <= '0;
+      sum <= '0;
       sum_stream <= '0;
       sum_skip <= 1'b0;
+      norm_valid <= 1'b0;
+      norm_sched <= '0;
+      norm_stream <= '0;
+      norm_skip <= 1'b0;
       head_valid <= 1'b0;
       head_sched <= '0;
       head_stream <= '0;
@@ -462,6 +600,7 @@ module stg_cal_engine
       read_valid <= 1'b0;
       op_valid <= 1'b0;
       sum_valid <= 1'b0;
+      norm_valid <= 1'b0;
       head_valid <= 1'b0;
     end else if (advance) begin
       read_valid <= issue;
@@ -475,15 +614,19 @@ module stg_cal_engine
       op_delta <= (offset_rdata[oper_bank] >= oper_cycle) ? oper_cycle : offset_rdata[oper_bank];
 
       sum_valid <= op_valid;
-      sum_ns <= {1'b0, op_start.ns} + {1'b0, op_delta};
-      sum_sec <= op_start.sec;
+      sum <= time_sum(op_start, op_delta);
       sum_stream <= op_stream;
       sum_skip <= op_skip;
 
-      head_valid <= sum_valid;
-      head_sched <= normalize(sum_ns, sum_sec);
-      head_stream <= sum_stream;
-      head_skip <= sum_skip;
+      norm_valid <= sum_valid;
+      norm_sched <= time_pick(sum);
+      norm_stream <= sum_stream;
+      norm_skip <= sum_skip;
+
+      head_valid <= norm_valid;
+      head_sched <= norm_sched;
+      head_stream <= norm_stream;
+      head_skip <= norm_skip;
     end
   end
 
@@ -491,10 +634,14 @@ module stg_cal_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_sched <= '0;
+      last_moved <= 1'b0;
+      last_order <= '0;
       epoch <= '0;
       skip_evt <= 1'b0;
     end else begin
       skip_evt <= skip_take;
+      last_moved <= switch_now || reanchor_done || emit || skip_take;
+      last_order <= order(last_sched, block_time);
       if (switch_now) begin
         last_sched <= swap_time;
       end else if (reanchor_done) begin
@@ -510,13 +657,18 @@ module stg_cal_engine
 
   stg_next_t bound;
   stg_time_t bound_candidate;
-  logic bound_blocked;
-  stg_time_t bound_block_time;
+  logic candidate_before_block;
+  logic bound_known;
+
+  // The bound is decided on registered flags. For the cycle after the block time or last_sched is
+  // loaded the flag is stale and the bound keeps its value, which is at or below the new bound. The
+  // exception is a commit with the head past the change time, where the bound stays at the head a
+  // cycle longer. Nothing at or after the change time is emitted before the anchor unit finishes.
+  assign bound_known = !block_fresh && (head_valid || !last_moved);
 
   always_comb begin
     bound_candidate = head_valid ? head_sched : last_sched;
-    bound_block_time = (phase == PHASE_ANCHOR) ? change : swap_time;
-    bound_blocked = (phase == PHASE_ANCHOR || phase == PHASE_ARMED);
+    candidate_before_block = head_valid ? head_before_block : earlier(last_order);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -525,14 +677,13 @@ module stg_cal_engine
     end else if (hold) begin
       bound.valid <= (running && oper_count != '0) || phase != PHASE_IDLE;
       bound.sched <= point_ok ? point : limit;
-    end else begin
-      if (running && oper_count != '0
-          && !(bound_blocked && time_lt(bound_block_time, bound_candidate))) begin
+    end else if (bound_known) begin
+      if (running && oper_count != '0 && !(blocked && !candidate_before_block)) begin
         bound.valid <= 1'b1;
         bound.sched <= bound_candidate;
       end else begin
-        bound.valid <= bound_blocked;
-        bound.sched <= bound_block_time;
+        bound.valid <= blocked;
+        bound.sched <= block_time;
       end
     end
   end
@@ -622,6 +773,33 @@ module stg_cal_engine
   emit_below_limit :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> time_lt(head_sched, limit))
   else $error("stg_cal_engine: entry emitted outside the lookahead");
+
+  due_flag_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid |-> head_due == time_lt(head_sched, limit))
+  else $error("stg_cal_engine: head due flag differs from its compare");
+
+  block_flag_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid && !block_fresh |-> head_before_block == time_lt(head_sched, block_time))
+  else $error("stg_cal_engine: head block flag differs from its compare");
+
+  head_waits_while_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    block_fresh |-> !emit && !skip_take && !(switch_now && head_valid))
+  else $error("stg_cal_engine: head decided on a block flag formed before the block time");
+
+  block_time_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (phase != PHASE_ANCHOR || block_time == change)
+    && (phase != PHASE_ARMED || block_time == swap_time))
+  else $error("stg_cal_engine: block time differs from the change time or swap instant");
+
+  swap_flag_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    point_settled && !block_fresh && phase == PHASE_ARMED
+    |-> step_switch == !time_lt(point, swap_time))
+  else $error("stg_cal_engine: registered swap test of the point differs from its compare");
 
   commit_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> phase == PHASE_IDLE)

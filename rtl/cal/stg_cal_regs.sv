@@ -34,7 +34,7 @@ module stg_cal_regs
   output logic                                host_write,
   output logic                                host_word,
   output logic [INDEX_W-1:0]                  host_entry,
-  output logic [31:0]                         host_wdata,
+  output logic [CFG.ports-1:0][31:0]          host_wdata,
   input  logic [CFG.ports-1:0][31:0]          host_rdata
 );
 
@@ -262,13 +262,17 @@ module stg_cal_regs
       host_valid <= '0;
       bank_wait <= |host_valid;
       if (bank_go) begin
+        // One copy of the write data is kept per port, because each bit drives the data pins of
+        // every bank macro of its port.
         for (int p = 0; p < CFG.ports; p++) begin
-          if (bank_sel == PORT_W'(p)) host_valid[p] <= 1'b1;
+          if (bank_sel == PORT_W'(p)) begin
+            host_valid[p] <= 1'b1;
+            host_wdata[p] <= reg_req.wdata;
+          end
         end
         host_write <= reg_req.write;
         host_word <= bank_word;
         host_entry <= INDEX_W'(bank_entry);
-        host_wdata <= reg_req.wdata;
         bank_wait_write <= reg_req.write;
         bank_wait_sel <= bank_sel;
       end
