@@ -1,3 +1,6 @@
+// testbench arithmetic mixes int, longint and 128-bit times on purpose
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
 package stg_dv_pkg;
 
   import stg_pkg::*;
@@ -114,6 +117,8 @@ package stg_dv_pkg;
     return value;
   endfunction
 
+  typedef class stg_stream_state;
+
   // one frame as built, before the egress patch
   class stg_frame;
     int            port;
@@ -127,6 +132,13 @@ package stg_dv_pkg;
     bit            bad_fcs;
     byte unsigned  data[$];
 
+    // sequence row the frame started from, and the stream state after it
+    logic [31:0]     seq_before;
+    logic [15:0]     inj_phase_before;
+    logic [15:0]     inj_done_before;
+    fixed_t          chosen;
+    stg_stream_state after;
+
     function string describe();
       return $sformatf("port %0d stream %0d seq %0d len %0d sched %s", port, stream, seq, len,
                        time_str(sched));
@@ -138,6 +150,57 @@ package stg_dv_pkg;
     byte unsigned data[$];
     longint       start_word;
     longint       term_byte;
+  endclass
+
+  // words of a 25gmii port held by word number, for the testbench's own transmitter
+  class stg_loop_wire;
+    logic [63:0] word_d[longint];
+    logic [7:0]  word_c[longint];
+
+    function void clear();
+      word_d.delete();
+      word_c.delete();
+    endfunction
+
+    function void emit_frame(longint start, const ref byte unsigned data[$]);
+      logic [63:0] d;
+      logic [7:0] c;
+      longint w;
+      int lane;
+      word_d[start] = 64'hD555_5555_5555_55FB;
+      word_c[start] = 8'h01;
+      w = start + 1;
+      lane = 0;
+      d = {8{GMII_IDLE}};
+      c = 8'hFF;
+      foreach (data[i]) begin
+        d[8*lane+:8] = data[i];
+        c[lane] = 0;
+        lane++;
+        if (lane == 8) begin
+          word_d[w] = d;
+          word_c[w] = c;
+          w++;
+          lane = 0;
+          d = {8{GMII_IDLE}};
+          c = 8'hFF;
+        end
+      end
+      d[8*lane+:8] = GMII_TERM;
+      c[lane] = 1;
+      word_d[w] = d;
+      word_c[w] = c;
+    endfunction
+
+    function void word_at(longint w, output logic [63:0] d, output logic [7:0] c);
+      if (word_d.exists(w)) begin
+        d = word_d[w];
+        c = word_c[w];
+      end else begin
+        d = {8{GMII_IDLE}};
+        c = 8'hFF;
+      end
+    endfunction
   endclass
 
   class stg_desc;
@@ -278,7 +341,35 @@ package stg_dv_pkg;
     logic [31:0] mod_value[MODS];
     int          mod_index[MODS];
     logic [31:0] mod_x[MODS];
+
+    function stg_stream_state copy();
+      copy = new();
+      copy.valid = valid;
+      copy.version = version;
+      copy.seq = seq;
+      copy.inj_phase = inj_phase;
+      copy.inj_done = inj_done;
+      copy.len_next = len_next;
+      copy.len_x = len_x;
+      copy.prbs = prbs;
+      copy.mod_value = mod_value;
+      copy.mod_index = mod_index;
+      copy.mod_x = mod_x;
+    endfunction
   endclass
+
+  // first boundary base + k * cycle (k >= 0) at or after a time
+  function automatic fixed_t first_boundary(fixed_t base, longint cycle_ns, fixed_t at);
+    fixed_t cycle;
+    cycle = ns_fixed(cycle_ns);
+    if (base >= at) return base;
+    return at + (cycle - ((at - base) % cycle)) % cycle;
+  endfunction
+
+  // swap instant: first boundary of the new calendar at or after the change time
+  function automatic fixed_t swap_instant(fixed_t base, longint cycle_ns, fixed_t change);
+    return first_boundary(base, cycle_ns, change);
+  endfunction
 
   // calendar engine of one port
   class stg_cal_engine;
@@ -286,13 +377,66 @@ package stg_dv_pkg;
     fixed_t       cycle_start;
     int           index;
     cal_version_t pending[$];
+    cal_version_t history[$];
     int           skipped;
 
     function void reset();
+      cal_version_t idle;
       current = null;
       index = 0;
       pending.delete();
+      history.delete();
+      idle.swap = '0;
+      idle.cal = null;
+      history.push_back(idle);
       skipped = 0;
+    endfunction
+
+    function stg_cal_engine copy();
+      copy = new();
+      copy.current = current;
+      copy.cycle_start = cycle_start;
+      copy.index = index;
+      copy.pending = pending;
+      copy.history = history;
+      copy.skipped = skipped;
+    endfunction
+
+    // entries still to emit below a time, dropped ones included
+    function int entries_before(fixed_t limit);
+      stg_cal_engine probe;
+      int stream;
+      fixed_t sched;
+      probe = copy();
+      entries_before = 0;
+      while (probe.next(stream, sched) && sched < limit) entries_before++;
+    endfunction
+
+    function void commit(cal_version_t v);
+      pending.push_back(v);
+      history.push_back(v);
+    endfunction
+
+    function void switch_to_pending();
+      current = pending[0].cal;
+      cycle_start = pending[0].swap;
+      index = 0;
+      void'(pending.pop_front());
+    endfunction
+
+    // restart after a time step at the first boundary at or after a point of the calendar in force
+    // there, with commits whose swap instant was passed before the step kept done
+    function void restart(fixed_t at, fixed_t done_before);
+      int chosen;
+      chosen = 0;
+      for (int i = 1; i < history.size(); i++) begin
+        if (history[i].swap < done_before || history[i].swap <= at) chosen = i;
+      end
+      current = history[chosen].cal;
+      pending.delete();
+      for (int i = chosen + 1; i < history.size(); i++) pending.push_back(history[i]);
+      index = 0;
+      if (current != null && current.count != 0) cycle_start = first_boundary(current.base, current.cycle_ns, at);
     endfunction
 
     // next (stream, scheduled time) or 0 when idle
@@ -300,28 +444,23 @@ package stg_dv_pkg;
       forever begin
         if (current == null || current.count == 0) begin
           if (pending.size() == 0) return 0;
-          current = pending[0].cal;
-          cycle_start = pending[0].swap;
-          index = 0;
-          void'(pending.pop_front());
+          switch_to_pending();
           continue;
         end
         if (index >= current.count) begin
           cycle_start += ns_fixed(current.cycle_ns);
           index = 0;
+          if (pending.size() != 0 && cycle_start >= pending[0].swap) switch_to_pending();
           continue;
         end
         if (longint'(current.offset[index]) >= current.cycle_ns) begin
-          skipped++;
+          if (pending.size() == 0 || cycle_start + ns_fixed(current.cycle_ns) < pending[0].swap) skipped++;
           index++;
           continue;
         end
         sched = cycle_start + ns_fixed(current.offset[index]);
         if (pending.size() != 0 && sched >= pending[0].swap) begin
-          current = pending[0].cal;
-          cycle_start = pending[0].swap;
-          index = 0;
-          void'(pending.pop_front());
+          switch_to_pending();
           continue;
         end
         stream = current.stream[index];
@@ -330,16 +469,6 @@ package stg_dv_pkg;
       end
     endfunction
   endclass
-
-  // swap instant: first boundary of the new calendar at or after the change time
-  function automatic fixed_t swap_instant(fixed_t base, longint cycle_ns, fixed_t change);
-    fixed_t cycle;
-    fixed_t remainder;
-    cycle = ns_fixed(cycle_ns);
-    if (base >= change) remainder = (base - change) % cycle;
-    else remainder = (cycle - ((change - base) % cycle)) % cycle;
-    return change + remainder;
-  endfunction
 
   // word time: the exact time rounded up to a whole nanosecond
   function automatic fixed_t word_time(fixed_t exact);

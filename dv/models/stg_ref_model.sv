@@ -1,3 +1,6 @@
+// testbench arithmetic mixes int, longint and 128-bit times on purpose
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
 package stg_ref_pkg;
 
   import stg_pkg::*;
@@ -22,6 +25,7 @@ package stg_ref_pkg;
     stg_cal_engine   engine[MAX_PORTS];
     int              commit_count;
 
+    fixed_t          be_floor[int];
     bit              mark_stream[int];
     bit              mark_tmpl[int];
 
@@ -51,6 +55,7 @@ package stg_ref_pkg;
       mark_tmpl.delete();
       desc_admin.delete();
       tmpl_admin.delete();
+      be_floor.delete();
       for (int p = 0; p < MAX_PORTS; p++) begin
         engine[p].reset();
         cal_oper[p] = null;
@@ -158,7 +163,7 @@ package stg_ref_pkg;
       stg_cal retired;
       v.cal = cal_admin[port].copy();
       v.swap = swap_instant(v.cal.base, v.cal.cycle_ns, change);
-      engine[port].pending.push_back(v);
+      engine[port].commit(v);
       retired = cal_oper[port];
       cal_oper[port] = v.cal;
 
@@ -171,17 +176,40 @@ package stg_ref_pkg;
       return v.swap;
     endfunction
 
-    // restart a port's emission at a cycle boundary of its current calendar, as after a time step
-    function void reanchor(int port, fixed_t boundary);
-      engine[port].cycle_start = boundary;
-      engine[port].index = 0;
+    // restart a port's emission after a time step
+    function void restart_engine(int port, fixed_t at, fixed_t done_before);
+      engine[port].restart(at, done_before);
     endfunction
 
-    // a time step rewinds the sequence number of a stream to the frame after its last one sent
-    function void rewind_sequence(int stream, logic [31:0] next_seq);
-      stg_stream_state st;
-      st = stream_state(stream);
-      st.seq = next_seq;
+    // after a time step the version bits of done commits hold in either time line, so their copies
+    // apply to every frame built later whatever its scheduled time
+    function void settle(fixed_t done_before);
+      foreach (desc_hist[stream]) begin
+        for (int i = 0; i < desc_hist[stream].size(); i++) if (desc_hist[stream][i].change < done_before) desc_hist[stream][i].change = '0;
+      end
+      foreach (tmpl_hist[t]) begin
+        for (int i = 0; i < tmpl_hist[t].size(); i++) if (tmpl_hist[t][i].change < done_before) tmpl_hist[t][i].change = '0;
+      end
+    endfunction
+
+    // frames flushed by a step: their build state stays advanced, and each stream's sequence row
+    // returns to the value its oldest flushed frame started from
+    function void flush(int port, int count, stg_frame held);
+      bit seen[int];
+      stg_frame f;
+      for (int i = 0; i < count; i++) begin
+        if (i == 0 && held != null) f = held;
+        else f = next_tt(port);
+        if (f == null) break;
+        if (!seen.exists(f.stream)) begin
+          stg_stream_state st;
+          st = stream_state(f.stream);
+          seen[f.stream] = 1;
+          st.seq = f.seq_before;
+          st.inj_phase = f.inj_phase_before;
+          st.inj_done = f.inj_done_before;
+        end
+      end
     endfunction
 
     // stream commit accepted
@@ -229,6 +257,26 @@ package stg_ref_pkg;
       tmpl_at = null;
       if (!tmpl_hist.exists(tmpl)) return null;
       for (int i = 0; i < tmpl_hist[tmpl].size(); i++) if (tmpl_hist[tmpl][i].change <= when) tmpl_at = tmpl_hist[tmpl][i].tmpl;
+    endfunction
+
+    function int tmpl_index(int tmpl, fixed_t when);
+      tmpl_index = -1;
+      if (!tmpl_hist.exists(tmpl)) return -1;
+      for (int i = 0; i < tmpl_hist[tmpl].size(); i++) if (tmpl_hist[tmpl][i].change <= when) tmpl_index = i;
+    endfunction
+
+    // a stream whose template has had its signature at this offset in any committed version
+    function bit sig_offset_possible(int stream, int offset, bit be);
+      if (!desc_hist.exists(stream)) return 0;
+      for (int i = 0; i < desc_hist[stream].size(); i++) begin
+        stg_desc d;
+        d = desc_hist[stream][i].desc;
+        if (d.be() != be || !tmpl_hist.exists(d.tmpl())) continue;
+        for (int j = 0; j < tmpl_hist[d.tmpl()].size(); j++) begin
+          if (tmpl_hist[d.tmpl()][j].tmpl.flag(L_FLAG_SIG) && tmpl_hist[d.tmpl()][j].tmpl.sig_off() == offset) return 1;
+        end
+      end
+      return 0;
     endfunction
 
     // signature offset of a stream's current template, or -1
@@ -288,12 +336,56 @@ package stg_ref_pkg;
       end
     endfunction
 
-    // next best-effort frame of a stream, with the copies in force at the given time
-    function stg_frame next_be(int stream, fixed_t when);
-      stg_desc d;
-      int version;
-      if (!desc_at(stream, when, d, version)) return null;
-      return build(d.port(), stream, d, version, when, 1);
+    // background frames: the copies are chosen at the request stage, which the receiver only
+    // bounds, so every copy in force between the two bounds is an option
+
+    function void be_options(int stream, fixed_t latest, ref stg_frame options[$]);
+      fixed_t times[$];
+      fixed_t earliest;
+      stg_stream_state saved;
+      string built_keys[string];
+      options.delete();
+      earliest = be_floor.exists(stream) ? be_floor[stream] : '0;
+      times.push_back(latest);
+      if (desc_hist.exists(stream)) begin
+        for (int i = 0; i < desc_hist[stream].size(); i++) begin
+          fixed_t c;
+          c = desc_hist[stream][i].change;
+          if (c > earliest && c <= latest) times.push_back(c - 1);
+        end
+      end
+      foreach (tmpl_hist[t]) begin
+        for (int i = 0; i < tmpl_hist[t].size(); i++) begin
+          fixed_t c;
+          c = tmpl_hist[t][i].change;
+          if (c > earliest && c <= latest) times.push_back(c - 1);
+        end
+      end
+      if (earliest != 0 && earliest <= latest) times.push_back(earliest);
+      saved = stream_state(stream).copy();
+      foreach (times[i]) begin
+        stg_desc d;
+        stg_tmpl t;
+        int version;
+        string key;
+        stg_frame f;
+        if (!desc_at(stream, times[i], d, version)) continue;
+        t = tmpl_at(d.tmpl(), times[i]);
+        key = $sformatf("%0d/%0d/%0d", version, d.tmpl(), tmpl_index(d.tmpl(), times[i]));
+        if (built_keys.exists(key)) continue;
+        built_keys[key] = "";
+        state[stream] = saved.copy();
+        f = build(d.port(), stream, d, version, times[i], 1);
+        f.chosen = times[i];
+        f.after = state[stream];
+        options.push_back(f);
+      end
+      state[stream] = saved;
+    endfunction
+
+    function void accept_be(stg_frame f);
+      state[f.stream] = f.after;
+      if (!be_floor.exists(f.stream) || f.chosen > be_floor[f.stream]) be_floor[f.stream] = f.chosen;
     endfunction
 
     function stg_frame build(int port, int stream, stg_desc d, int version, fixed_t sched, bit be);
@@ -329,6 +421,10 @@ package stg_ref_pkg;
           st.mod_value[k] = mod_seed(t, k);
         end
       end
+
+      f.seq_before = st.seq;
+      f.inj_phase_before = st.inj_phase;
+      f.inj_done_before = st.inj_done;
 
       // length
       case (d.len_mode())

@@ -1,3 +1,6 @@
+// testbench arithmetic mixes int, longint and 128-bit times on purpose
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
 module stg_rx_model #(
   parameter int PORT = 0
 ) (

@@ -1,14 +1,41 @@
+// testbench arithmetic mixes int, longint and 128-bit times on purpose
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
 package stg_sb_pkg;
 
   import stg_pkg::*;
+  import stg_regmap_pkg::*;
   import stg_dv_pkg::*;
   import stg_ref_pkg::*;
+
+  // background slot as programmed, for the pacing checks
+  typedef struct {
+    bit     en;
+    bit     gap_mode;
+    int     stream;
+    longint rate;
+    longint depth;
+    int     gap_min;
+    int     gap_max;
+    int     max_len;
+    longint enable_word;
+    longint bytes;
+  } slot_cfg_t;
+
+  // timestamp entry expected from a sent frame
+  typedef struct {
+    int          stream;
+    logic [31:0] seq;
+    stg_time_t   launch;
+    bit          late;
+  } ts_entry_t;
 
   class stg_scoreboard;
     stg_ref_model model;
     stg_timeline  timeline[MAX_PORTS];
     string        pcap_prefix;
     bit           strict_on_time;
+    bit           lenient_port[MAX_PORTS];
     bit           expect_faults;
     bit           trace;
 
@@ -17,11 +44,24 @@ package stg_sb_pkg;
     int           tt_frames[MAX_PORTS];
     int           be_frames[MAX_PORTS];
     int           late[MAX_PORTS];
+    int           late_flagged[MAX_PORTS];
     int           late_unforced[MAX_PORTS];
+    int           exact[MAX_PORTS];
     int           cut[MAX_PORTS];
     longint       bytes_sent[MAX_PORTS];
+    longint       wire_words[MAX_PORTS];
+    int           seen_bad_fcs[MAX_PORTS];
+    int           seen_runt[MAX_PORTS];
+    int           seen_oversize[MAX_PORTS];
+    int           seen_skip[MAX_PORTS];
     longint       first_word[MAX_PORTS];
     longint       last_word[MAX_PORTS];
+
+    // per-stream totals of frames sent
+    longint       stream_frames[int];
+    longint       stream_bytes[int];
+    longint       stream_late[int];
+    ts_entry_t    ts_log[MAX_PORTS][$];
 
     // wire state per port while frames are checked in arrival order
     int           deficit[MAX_PORTS];
@@ -33,6 +73,13 @@ package stg_sb_pkg;
     bit           guard_valid[MAX_PORTS];
     fixed_t       guard_limit[MAX_PORTS];
 
+    slot_cfg_t    slot[MAX_PORTS][8];
+    int           gap_checked[MAX_PORTS];
+    int           bucket_checked[MAX_PORTS];
+
+    bit           capture_stream[int];
+    stg_frame     captured[$];
+
     int           pcap_fd[MAX_PORTS];
     stg_frame     held[MAX_PORTS];
     int           last_stream;
@@ -43,6 +90,8 @@ package stg_sb_pkg;
       for (int p = 0; p < MAX_PORTS; p++) begin
         timeline[p] = null;
         pcap_fd[p] = 0;
+        lenient_port[p] = 0;
+        for (int k = 0; k < 8; k++) slot[p][k].en = 0;
       end
       restart();
       trace = $test$plusargs("trace");
@@ -57,10 +106,15 @@ package stg_sb_pkg;
     // forget the wire history, as after a core reset
     function void restart();
       for (int p = 0; p < MAX_PORTS; p++) begin
-        deficit[p] = 0;
-        prev_valid[p] = 0;
-        guard_valid[p] = 0;
+        restart_port(p);
+        held[p] = null;
+        for (int k = 0; k < 8; k++) slot[p][k].en = 0;
       end
+    endfunction
+
+    function void set_slot(int port, int k, slot_cfg_t cfg);
+      slot[port][k] = cfg;
+      slot[port][k].bytes = 0;
     endfunction
 
     // a loopback run with planted faults counts them without failing the simulation
@@ -105,11 +159,15 @@ package stg_sb_pkg;
     endfunction
 
     function void close_pcaps();
-      for (int p = 0; p < MAX_PORTS; p++) if (pcap_fd[p] != 0) $fclose(pcap_fd[p]);
+      for (int p = 0; p < MAX_PORTS; p++) begin
+        if (pcap_fd[p] != 0) $fclose(pcap_fd[p]);
+        pcap_fd[p] = 0;
+      end
     endfunction
 
-    function bit find_signature(const ref byte unsigned data[$], input int count, input fixed_t when,
-                                output int offset, output int stream);
+    // a background signature: magic, the background flag and a background stream of the port
+    function bit find_be_signature(int port, const ref byte unsigned data[$], input int count,
+                                   output int offset, output int stream);
       int offsets[$];
       model.sig_offsets(offsets);
       foreach (offsets[i]) begin
@@ -118,9 +176,9 @@ package stg_sb_pkg;
         o = offsets[i];
         if (o + SIG_BYTES > count) continue;
         flags = 16'(get_be(data, o + SIG_FLAGS_OFF, 2));
-        if (flags[3:0] != SIG_MAGIC || flags[12:4] != 0) continue;
+        if (flags[3:0] != SIG_MAGIC || flags[12:4] != 0 || !flags[SIG_FLAG_BE]) continue;
         stream = int'(get_be(data, o + SIG_STREAM_OFF, 2));
-        if (model.sig_offset(stream, when) != o) continue;
+        if (!model.sig_offset_possible(stream, o, 1)) continue;
         offset = o;
         return 1;
       end
@@ -135,10 +193,33 @@ package stg_sb_pkg;
       return gap;
     endfunction
 
+    // bytes before the egress patch, or the received bytes when the frame has no signature
+    static function void unpatch(ref byte unsigned body[$], input int sig_off);
+      logic [15:0] flags;
+      if (sig_off < 0 || sig_off + SIG_BYTES > body.size()) return;
+      flags = 16'(get_be(body, sig_off + SIG_FLAGS_OFF, 2));
+      put_be(body, sig_off + SIG_FLAGS_OFF, 64'(flags & 16'h7FFF), 2);
+      put_be(body, sig_off + SIG_TIME_OFF, 0, 6);
+      put_be(body, sig_off + SIG_TIME_OFF + 6, 0, 4);
+      put_be(body, sig_off + SIG_COMP_OFF, 0, 2);
+    endfunction
+
+    static function int first_difference(const ref byte unsigned body[$], const ref byte unsigned expected[$]);
+      if (body.size() != expected.size()) return -2;
+      foreach (body[i]) if (body[i] != expected[i]) return i;
+      return -1;
+    endfunction
+
+    function int slot_of(int port, int stream);
+      for (int k = 0; k < 8; k++) if (slot[port][k].en && slot[port][k].stream == stream) return k;
+      return -1;
+    endfunction
+
     // one received frame: bytes include the fcs; start and term are absolute byte positions
     function void check_frame(int port, const ref byte unsigned raw[$], input longint start_word,
                               input longint term_byte);
       stg_frame exp;
+      stg_frame options[$];
       stg_time_t stamp;
       stg_time_t word_stamp;
       fixed_t arrival;
@@ -148,13 +229,16 @@ package stg_sb_pkg;
       bit has_sig;
       bit be;
       bit late_flag;
+      bit stamp_ok;
       logic [15:0] flags;
       logic [31:0] fcs_seen;
       logic [31:0] fcs_calc;
       byte unsigned body[$];
+      byte unsigned plain[$];
       longint sched_word;
       longint free_word;
       int gap;
+      int diff;
 
       count = raw.size() - 4;
       if (count < 56) begin
@@ -186,37 +270,76 @@ package stg_sb_pkg;
         free_word = start_word;
       end
 
-      has_sig = find_signature(body, count, arrival, sig_off, stream);
-      flags = has_sig ? 16'(get_be(body, sig_off + SIG_FLAGS_OFF, 2)) : 16'h0;
-      be = flags[SIG_FLAG_BE];
-      late_flag = flags[SIG_FLAG_LATE];
+      // class: a background signature, otherwise the next time-triggered frame of the port
+      be = find_be_signature(port, body, count, sig_off, stream);
+      has_sig = be;
+      exp = null;
       if (be) begin
-        exp = model.next_be(stream, arrival);
+        int k;
+        model.be_options(stream, arrival, options);
+        plain = body;
+        unpatch(plain, sig_off);
+        foreach (options[i]) begin
+          if (options[i].len == raw.size() && first_difference(plain, options[i].data) < 0) begin
+            exp = options[i];
+            break;
+          end
+        end
+        if (exp == null && options.size() != 0) exp = options[0];
+        if (exp != null) model.accept_be(exp);
         be_frames[port]++;
         guard_valid[port] = 1;
         guard_limit[port] = word_time(arrival) + ns_fixed((41 * ((raw.size() + 34) / 8) + 15) / 16);
+
+        // pacing of the slot
+        k = slot_of(port, stream);
+        if (k >= 0) begin
+          longint allowance;
+          slot[port][k].bytes += raw.size();
+          allowance = slot[port][k].depth + slot[port][k].rate * ((start_word - slot[port][k].enable_word) / 64 + 1) +
+                      2 * slot[port][k].max_len;
+          if (!slot[port][k].gap_mode) begin
+            bucket_checked[port]++;
+            if (slot[port][k].bytes > allowance) begin
+              fail(port, $sformatf("slot %0d sent %0d bytes by word %0d, its bucket allows %0d", k,
+                                   slot[port][k].bytes, start_word, allowance));
+            end
+          end else if (prev_valid[port] && prev_be[port]) begin
+            gap_checked[port]++;
+            if (start_word - free_word < (slot[port][k].gap_min + 7) / 8) begin
+              fail(port, $sformatf("slot %0d frame in word %0d, %0d words after the wire freed, gap minimum %0d bytes",
+                                   k, start_word, start_word - free_word, slot[port][k].gap_min));
+            end
+          end
+        end
       end else begin
         exp = next_tt(port);
         tt_frames[port]++;
+        if (exp != null && exp.sig_off >= 0 && exp.sig_off + SIG_BYTES <= count) begin
+          sig_off = exp.sig_off;
+          flags = 16'(get_be(body, sig_off + SIG_FLAGS_OFF, 2));
+          stream = int'(get_be(body, sig_off + SIG_STREAM_OFF, 2));
+          has_sig = 1;
+          if (flags[3:0] != SIG_MAGIC || flags[12:4] != 0 || stream != exp.stream) begin
+            fail(port, $sformatf("%s: no signature at offset %0d (flags %04x stream %0d)", exp.describe(), sig_off,
+                                 flags, stream));
+          end
+        end
       end
       bytes_sent[port] += raw.size();
+      wire_words[port] += (8 + raw.size() + 12) / 8;
 
-      // a signature whose static fields are wrong is still read where the model puts it
-      if (!has_sig && exp != null && exp.sig_off >= 0 && exp.sig_off + SIG_BYTES <= count) begin
-        fail(port, $sformatf("%s: no signature found at offset %0d", exp.describe(), exp.sig_off));
-        sig_off = exp.sig_off;
-        stream = exp.stream;
-        has_sig = 1;
-        flags = 16'(get_be(body, sig_off + SIG_FLAGS_OFF, 2));
-        late_flag = flags[SIG_FLAG_LATE];
-      end
-
+      stamp_ok = 0;
+      late_flag = 0;
       if (has_sig) begin
         logic [31:0] sum;
         logic [15:0] comp;
+        flags = 16'(get_be(body, sig_off + SIG_FLAGS_OFF, 2));
+        late_flag = flags[SIG_FLAG_LATE];
         stamp.sec = SEC_W'(get_be(body, sig_off + SIG_TIME_OFF, 6));
         stamp.ns = NS_W'(get_be(body, sig_off + SIG_TIME_OFF + 6, 4));
-        if (stamp != word_stamp) begin
+        stamp_ok = (stamp == word_stamp);
+        if (!stamp_ok) begin
           fail(port, $sformatf("stream %0d stamped %0d.%09d, its preamble word %0d has word time %0d.%09d",
                                stream, stamp.sec, stamp.ns, start_word, word_stamp.sec, word_stamp.ns));
         end
@@ -227,12 +350,8 @@ package stg_sb_pkg;
           fail(port, $sformatf("stream %0d compensation word %04x, expected %04x", stream,
                                16'(get_be(body, sig_off + SIG_COMP_OFF, 2)), comp));
         end
-
-        // undo the egress patch
-        put_be(body, sig_off + SIG_FLAGS_OFF, 64'(flags & 16'h7FFF), 2);
-        put_be(body, sig_off + SIG_TIME_OFF, 0, 6);
-        put_be(body, sig_off + SIG_TIME_OFF + 6, 0, 4);
-        put_be(body, sig_off + SIG_COMP_OFF, 0, 2);
+        if (be && late_flag) fail(port, $sformatf("background frame of stream %0d flagged late", stream));
+        unpatch(body, sig_off);
       end else begin
         stamp = word_stamp;
       end
@@ -249,19 +368,44 @@ package stg_sb_pkg;
                              raw.size(), start_word));
       end else begin
         if (exp.bad_fcs ? fcs_seen != ~fcs_calc : fcs_seen != fcs_calc) begin
-          fail(port, $sformatf("%s: fcs %08x, computed %08x", exp.describe(), fcs_seen, fcs_calc));
+          fail(port, $sformatf("%s: fcs %08x, computed %08x%s", exp.describe(), fcs_seen, fcs_calc,
+                               exp.bad_fcs ? " (inverted expected)" : ""));
         end
         if (exp.len != raw.size()) begin
           fail(port, $sformatf("%s: received %0d bytes", exp.describe(), raw.size()));
         end else begin
-          for (int i = 0; i < count; i++) begin
-            if (body[i] != exp.data[i]) begin
-              fail(port, $sformatf("%s: byte %0d is %02x, expected %02x", exp.describe(), i, body[i],
-                                   exp.data[i]));
-              break;
-            end
+          diff = first_difference(body, exp.data);
+          if (diff >= 0) begin
+            int differing;
+            differing = 0;
+            foreach (body[i]) if (body[i] != exp.data[i]) differing++;
+            fail(port, $sformatf("%s: byte %0d is %02x, expected %02x (%0d bytes differ%s)", exp.describe(), diff,
+                                 body[diff], exp.data[diff], differing,
+                                 has_sig ? $sformatf(", sequence %0d carried", get_be(body, sig_off + SIG_SEQ_OFF, 4)) : ""));
           end
         end
+        if (capture_stream.exists(exp.stream)) begin
+          stg_frame c;
+          c = new();
+          c.port = port;
+          c.stream = exp.stream;
+          c.seq = exp.seq;
+          c.sched = exp.sched;
+          c.len = raw.size();
+          c.data = body;
+          captured.push_back(c);
+        end
+        if (exp.bad_fcs && fcs_seen == ~fcs_calc) seen_bad_fcs[port]++;
+        if (raw.size() == LEN_RUNT && exp.len == LEN_RUNT) seen_runt[port]++;
+        if (raw.size() == LEN_OVERSIZE && exp.len == LEN_OVERSIZE) seen_oversize[port]++;
+        if (exp.seq != exp.seq_before) seen_skip[port]++;
+        if (!stream_frames.exists(exp.stream)) begin
+          stream_frames[exp.stream] = 0;
+          stream_bytes[exp.stream] = 0;
+          stream_late[exp.stream] = 0;
+        end
+        stream_frames[exp.stream]++;
+        stream_bytes[exp.stream] += raw.size();
 
         // launch word of a time-triggered frame
         if (!be) begin
@@ -271,13 +415,14 @@ package stg_sb_pkg;
                                  sched_word));
           end else if (start_word > sched_word) begin
             late[port]++;
+            stream_late[exp.stream]++;
             if (exp.sig_off >= 0 && !late_flag) begin
               fail(port, $sformatf("%s: left %0d words late without the late flag", exp.describe(),
                                    start_word - sched_word));
             end
             if (sched_word >= free_word || start_word != free_word) begin
               late_unforced[port]++;
-              if (strict_on_time) begin
+              if (strict_on_time && !lenient_port[port]) begin
                 fail(port, $sformatf("%s: left in word %0d, scheduled word %0d, wire free at %0d",
                                      exp.describe(), start_word, sched_word, free_word));
               end
@@ -288,11 +433,15 @@ package stg_sb_pkg;
           end else if (late_flag) begin
             fail(port, $sformatf("%s: on time but flagged late", exp.describe()));
           end
+          if (late_flag) late_flagged[port]++;
+          if (!late_flag && start_word == sched_word && (exp.sig_off < 0 || stamp_ok)) exact[port]++;
           if (guard_valid[port] && exp.sched < guard_limit[port]) begin
             fail(port, $sformatf("%s: background frame started inside the guard band", exp.describe()));
           end
           guard_valid[port] = 0;
         end
+        if (exp.ts_flag) ts_log[port].push_back('{stream: exp.stream, seq: exp.seq, launch: word_stamp,
+                                                   late: !be && start_word > timeline[port].word_of(exp.sched)});
       end
 
       prev_valid[port] = 1;
@@ -304,6 +453,12 @@ package stg_sb_pkg;
 
     // drop the expected frames of a port that a time step flushed
     function void forget_expected(int port);
+      held[port] = null;
+    endfunction
+
+    // frames a step flushed: their build state stays, their sequence rows rewind
+    function void flushed(int port, int count);
+      model.flush(port, count, held[port]);
       held[port] = null;
     endfunction
 

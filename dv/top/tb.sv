@@ -1,3 +1,6 @@
+// testbench arithmetic mixes int, longint and 128-bit times on purpose
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
 module tb;
 
   import stg_pkg::*;
@@ -183,6 +186,9 @@ module tb;
 
   `include "tb_env.svh"
   `include "tb_tests.svh"
+  `include "tb_targets.svh"
+  `include "tb_stats.svh"
+  `include "tb_review.svh"
 
   // watchdog in core words, lifted by the tests that need longer
   always @(posedge clk_core) begin

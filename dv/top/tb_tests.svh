@@ -1,48 +1,17 @@
-  // loopback emitter: an independent transmitter built on the model, for the testbench's own checks
-  logic [63:0] loop_word_d[PORTS][longint];
-  logic [7:0]  loop_word_c[PORTS][longint];
+  // loopback transmitter: an independent sender built on the model, for the testbench's own checks
+  stg_loop_wire loop_wire[PORTS];
+
+  initial for (int p = 0; p < PORTS; p++) loop_wire[p] = new();
 
   always @(posedge clk_core) begin
     for (int p = 0; p < PORTS; p++) begin
-      if (loop_word_d[p].exists(word + 1)) begin
-        loop_txd[p] <= loop_word_d[p][word+1];
-        loop_txc[p] <= loop_word_c[p][word+1];
-      end else begin
-        loop_txd[p] <= {8{GMII_IDLE}};
-        loop_txc[p] <= 8'hFF;
-      end
+      logic [63:0] d;
+      logic [7:0] c;
+      loop_wire[p].word_at(word + 1, d, c);
+      loop_txd[p] <= d;
+      loop_txc[p] <= c;
     end
   end
-
-  function automatic void emit_frame(int port, longint start, const ref byte unsigned data[$]);
-    logic [63:0] d;
-    logic [7:0] c;
-    longint w;
-    int lane;
-    loop_word_d[port][start] = 64'hD555_5555_5555_55FB;
-    loop_word_c[port][start] = 8'h01;
-    w = start + 1;
-    lane = 0;
-    d = {8{GMII_IDLE}};
-    c = 8'hFF;
-    foreach (data[i]) begin
-      d[8*lane+:8] = data[i];
-      c[lane] = 0;
-      lane++;
-      if (lane == 8) begin
-        loop_word_d[port][w] = d;
-        loop_word_c[port][w] = c;
-        w++;
-        lane = 0;
-        d = {8{GMII_IDLE}};
-        c = 8'hFF;
-      end
-    end
-    d[8*lane+:8] = GMII_TERM;
-    c[lane] = 1;
-    loop_word_d[port][w] = d;
-    loop_word_c[port][w] = c;
-  endfunction
 
   // wire state of the loopback emitter, per port
   longint loop_free[PORTS];
@@ -75,7 +44,7 @@
     crc = crc32_bytes(f.data, f.data.size());
     if (fault == 4) crc = ~crc;
     for (int b = 0; b < 4; b++) f.data.push_back(crc[8*b+:8]);
-    emit_frame(port, start, f.data);
+    loop_wire[port].emit_frame(start, f.data);
     loop_term[port] = start * 8 + 8 + f.len;
     loop_free[port] = start + (8 + f.len + stg_scoreboard::min_gap(f.len, loop_deficit[port], f.be)) / 8;
   endfunction
@@ -103,7 +72,13 @@
           longint w;
           int words;
           w = loop_free[p];
-          if (be_next == null) be_next = loop_model.next_be(be_stream[p], gm.timeline.time_of(w));
+          if (be_next == null) begin
+            stg_frame options[$];
+            loop_model.be_options(be_stream[p], gm.timeline.time_of(w), options);
+            if (options.size() == 0) break;
+            be_next = options[0];
+            loop_model.accept_be(be_next);
+          end
           words = (be_next.len + 34) / 8;
           if (sched_word <= w) break;
           if (word_time(gm.timeline.time_of(w)) + ns_fixed((41 * words + 15) / 16) > f.sched) break;
@@ -262,7 +237,7 @@
     expect_true(word_time(ns_fixed(7) + 1) == ns_fixed(8), "word time rounds up");
     expect_true(word_time(ns_fixed(7)) == ns_fixed(7), "word time of a whole nanosecond");
     expect_true(swap_instant(ns_fixed(100), 30, ns_fixed(150)) == ns_fixed(160), "swap after the base");
-    expect_true(swap_instant(ns_fixed(200), 30, ns_fixed(150)) == ns_fixed(170), "swap before the base");
+    expect_true(swap_instant(ns_fixed(200), 30, ns_fixed(150)) == ns_fixed(200), "swap at a base after the change");
     expect_true(swap_instant(ns_fixed(120), 30, ns_fixed(150)) == ns_fixed(150), "swap on a boundary");
     expect_true(stg_scoreboard::min_gap(64, 0, 0) == 8, "gap after a 64-byte frame from zero");
     expect_true(stg_scoreboard::min_gap(64, 4, 0) == 16, "gap after a 64-byte frame from four");
@@ -449,7 +424,17 @@
     host.write_ok(22'(WIN_CAL_BANK_BASE + E_OFFSET_NS), 32'd700, 1);
     host.write_ok(22'(WIN_CAL_CTRL_BASE + C_ADMIN_CYCLE_NS), 32'd9000, 1);
     commit_calendar(0, 30_000, 1, CR_BUSY, ignored);
+
+    // the old calendar is shown until the lookahead reaches S, and the commit is done after S
+    run_until(swap_b - ns_fixed(CFG.lookahead_ns + 1_500));
+    host.expect_read(22'(WIN_CAL_CTRL_BASE + C_OPER_CYCLE_NS), 32'd10_000);
+    run_until(swap_b - ns_fixed(500));
+    host.expect_read(22'(WIN_CAL_CTRL_BASE + C_OPER_CYCLE_NS), 32'd8_000);
+
+    // the busy refusal leaves the state at refused with the pending bit set
+    host.expect_read(22'(WIN_GLOBAL_BASE + G_CAL_COMMIT_BASE + G_CAL_STATUS), 32'h123, 32'h173);
     run_until(swap_b + ns_fixed(2_000));
+    host.expect_read(22'(WIN_GLOBAL_BASE + G_CAL_COMMIT_BASE + G_CAL_STATUS), 32'h002, 32'h173);
 
     // change times inside the lookahead and in the past
     commit_calendar(0, 1_000, 1, CR_TIME, ignored);
@@ -479,6 +464,23 @@
     start_traffic(2, swap);
   endtask
 
+  // accesses with no idle cycle before the address, for the first cycle after a reset release
+  task automatic first_cycle_write(logic [21:0] addr, logic [31:0] data);
+    int saved;
+    saved = host.max_delay;
+    host.max_delay = 0;
+    host.write_ok(addr, data);
+    host.max_delay = saved;
+  endtask
+
+  task automatic first_cycle_read(logic [21:0] addr, logic [31:0] value);
+    int saved;
+    saved = host.max_delay;
+    host.max_delay = 0;
+    host.expect_read(addr, value);
+    host.max_delay = saved;
+  endtask
+
   task automatic test_reset_host_mid();
     fixed_t swap;
     int irq_during_reset;
@@ -498,9 +500,11 @@
                   "ready high during the host reset");
     end
     rst_host_n = 1;
-    host.expect_read(22'(WIN_GLOBAL_BASE + G_ID), ID_VALUE);
-    host.write_ok(22'(WIN_GLOBAL_BASE + G_SCRATCH), 32'h1357_9BDF);
+
+    // a write presented in the first host cycle after the release is held until the slave is ready
+    first_cycle_write(22'(WIN_GLOBAL_BASE + G_SCRATCH), 32'h1357_9BDF);
     host.expect_read(22'(WIN_GLOBAL_BASE + G_SCRATCH), 32'h1357_9BDF);
+    host.expect_read(22'(WIN_GLOBAL_BASE + G_ID), ID_VALUE);
     expect_true(irq_during_reset == 0, "irq high during the host reset");
     run_until(swap + ns_fixed(40_000 + 3_000));
     check_counters(2, 1);
@@ -533,15 +537,26 @@
         rx_quiet = 1;
         @(posedge clk_core);
         rst_core_n = 0;
+        #1;
+        for (int p = 0; p < PORTS; p++) begin
+          expect_true(gmii_txc[p] === 8'hFF && gmii_txd[p] === {8{GMII_IDLE}},
+                      $sformatf("port %0d not idle as the core reset is asserted", p));
+        end
         repeat (30) begin
           @(posedge clk_core);
           expect_true(s_axi_awready !== 1'b1 && s_axi_wready !== 1'b1 && s_axi_arready !== 1'b1,
                       "ready high during the core reset");
+          for (int p = 0; p < PORTS; p++) begin
+            expect_true(gmii_txc[p] === 8'hFF && gmii_txd[p] === {8{GMII_IDLE}},
+                        $sformatf("port %0d not idle during the core reset", p));
+          end
         end
         rst_core_n = 1;
       end
     join
-    host.expect_read(22'(WIN_GLOBAL_BASE + G_ID), ID_VALUE);
+
+    // a read presented in the first host cycle after the release completes once the crossing is back
+    first_cycle_read(22'(WIN_GLOBAL_BASE + G_ID), ID_VALUE);
     host.expect_read(22'(WIN_GLOBAL_BASE + G_SCRATCH), 32'h0);
     host.expect_read(22'(WIN_CAL_CTRL_BASE + C_OPER_COUNT), 32'h0);
     host.expect_read(22'(WIN_GLOBAL_BASE + G_STRM_STATUS), 32'h0);
@@ -622,18 +637,14 @@
     for (int p = 0; p < 2; p++) void'(sb.check_missing(p, swap + ns_fixed(45_000)));
   endtask
 
-  // a forward step under traffic: nothing leaves until the restart, which lands on a boundary the
-  // rewind window allows, and every stream continues from the frame after its last one sent
+  // a forward step under traffic: no time-triggered frame leaves between the step and the restart
+  // a lookahead after the rewind, flushed frames are counted and their numbers reused
   task automatic test_time_step();
     mod_cfg_t none[$];
     stream_cfg_t s;
     longint offset[$];
     int stream[$];
     fixed_t swap;
-    longint event_at;
-    longint quiet_words;
-    fixed_t earliest;
-    fixed_t latest;
     sb.strict_on_time = 1;
     boot();
     template_l2(0, none);
@@ -642,68 +653,18 @@
       s = stream_default(2 * p, p, 0, 64);
       s.pay_mode = PAY_INCR;
       write_stream_desc(s);
-      s = stream_default(2 * p + 1, p, 1, 600);
+      s = stream_default(2 * p + 1, p, 1, 200);
       s.pay_mode = PAY_FIXED;
       write_stream_desc(s);
-      offset = '{1000, 3000};
-      stream = '{2 * p, 2 * p + 1};
+      offset = '{300, 900, 1500, 2100, 2700, 3300, 3900, 4500};
+      stream = '{2 * p, 2 * p + 1, 2 * p, 2 * p + 1, 2 * p, 2 * p + 1, 2 * p, 2 * p + 1};
       write_calendar(p, to_fixed('{sec: 11, ns: 0}), 5_000, offset, stream);
     end
     start_traffic(2, swap);
     run_until(swap + ns_fixed(10_000));
-    check_received();
-
-    checking = 0;
-    gm.step(300_000, event_at);
-    expect_true(event_at >= 0, "step event not found on the time line");
-    quiet_words = (4_000 * 100 + 255) / 256;
-    earliest = word_time(gm.timeline.time_of(event_at)) + ns_fixed(4_000);
-    latest = word_time(gm.timeline.time_of(event_at + 2_000)) + ns_fixed(4_000);
-    run_until(latest + ns_fixed(12_000));
-
-    for (int p = 0; p < 2; p++) check_restart(p, event_at, quiet_words, earliest, latest);
-    checking = 1;
-    run_until(latest + ns_fixed(30_000));
-    for (int p = 0; p < 2; p++) void'(sb.check_missing(p, latest + ns_fixed(25_000)));
-  endtask
-
-  // check the frames of one port around a step and restart the model where the port restarted
-  task automatic check_restart(int p, longint event_at, longint quiet_words, fixed_t earliest, fixed_t latest);
-    stg_cal c;
-    fixed_t boundary;
-    bit restarted;
-    restarted = 0;
-    while (rx_records[p].size() != 0) begin
-      stg_rx_record r;
-      r = rx_records[p].pop_front();
-      if (r.start_word < event_at) begin
-        sb.check_frame(p, r.data, r.start_word, r.term_byte);
-        continue;
-      end
-      if (r.start_word < event_at + quiet_words) begin
-        expect_true(0, $sformatf("port %0d: a %0d-byte frame left in word %0d, %0d words after the step", p,
-                                 r.data.size(), r.start_word, r.start_word - event_at));
-        continue;
-      end
-      if (!restarted) begin
-        fixed_t first_time;
-        c = model.engine[p].current;
-        first_time = word_time(gm.timeline.time_of(r.start_word));
-        boundary = swap_instant(c.base, c.cycle_ns, first_time - ns_fixed(c.offset[0]) - ns_fixed(2));
-        expect_true(boundary >= earliest && boundary - ns_fixed(c.cycle_ns) < latest,
-                    $sformatf("port %0d restarted at the boundary %s, allowed %s to %s", p, time_str(boundary),
-                              time_str(earliest), time_str(latest)));
-        model.reanchor(p, boundary);
-        foreach (c.stream[i]) begin
-          if (sb.last_seq.exists(c.stream[i])) model.rewind_sequence(c.stream[i], sb.last_seq[c.stream[i]] + 1);
-        end
-        sb.forget_expected(p);
-        sb.restart_port(p);
-        restarted = 1;
-      end
-      sb.check_frame(p, r.data, r.start_word, r.term_byte);
-    end
-    expect_true(restarted, $sformatf("port %0d sent nothing after the step", p));
+    step_under_traffic(300_000, 2);
+    run_until(now() + ns_fixed(25_000));
+    for (int p = 0; p < 2; p++) void'(sb.check_missing(p, now() - ns_fixed(5_000)));
   endtask
 
   task automatic run_test(string name);
@@ -721,6 +682,17 @@
       "script": test_script();
       "clock_slew": test_clock_slew();
       "time_step": test_time_step();
+      "tt_exact": test_tt_exact();
+      "reconfig": test_reconfig(1);
+      "reconfig_nostep": test_reconfig(0);
+      "inject": test_inject();
+      "stats": test_stats();
+      "rev2_case1": test_rev2_case1();
+      "rev2_case2": test_rev2_case2();
+      "rev2_case3": test_rev2_case3();
+      "rev2_case4": test_rev2_case4();
+      "rev2_case5": test_rev2_case5();
+      "rev2_case6": test_rev2_case6();
       default: begin
         failures++;
         $error("unknown test %s", name);
