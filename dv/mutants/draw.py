@@ -9,6 +9,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import tempfile
 
 TABLE = pathlib.Path("dv/mutants/table.csv")
 HEADER_NOTE = [
@@ -143,12 +144,20 @@ def candidates(unit):
 
 
 def shuffled(items, seed):
-    """Order the items with shuf on a fixed random source, so every draw repeats exactly."""
+    """Order the items with shuf on a random source expanded from the seed, so every draw repeats.
+
+    A source of one repeated word gives shuf nearly the same choice at every step, which leaves
+    the lines in long runs of one file, so the source is a hash chain of the seed instead.
+    """
     text = "".join(f"{index}\n" for index in range(len(items)))
-    result = subprocess.run(
-        ["bash", "-c", f"shuf --random-source=<(yes {seed})"],
-        input=text, capture_output=True, text=True, check=True,
-    )
+    source = b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest() for block in range(65536))
+    with tempfile.NamedTemporaryFile() as random_source:
+        random_source.write(source)
+        random_source.flush()
+        result = subprocess.run(
+            ["shuf", f"--random-source={random_source.name}"],
+            input=text, capture_output=True, text=True, check=True,
+        )
     return [items[int(index)] for index in result.stdout.split()]
 
 
@@ -175,7 +184,7 @@ def write_table(rows):
 def main():
     parser = argparse.ArgumentParser(description="add mutant rows to the table")
     parser.add_argument("--count", type=int, default=30, help="rows to add, half in control logic")
-    parser.add_argument("--seed", default="1", help="word repeated as shuf's random source")
+    parser.add_argument("--seed", default="1", help="word from which shuf's random source is expanded")
     parser.add_argument("--units", nargs="+", default=UNITS)
     args = parser.parse_args()
 
