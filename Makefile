@@ -1,4 +1,5 @@
 include tools/tools.mk
+include tools/pnr.mk
 
 BUILD := build
 UNITS := ptc host cal bg strm hdr pay csum stage mac stat
@@ -15,7 +16,7 @@ VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
 SLANG_LINT := slang -Werror --quiet
 RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: ci lint test elab mutants formal coverage synth regs versions check-tools clean
+.PHONY: ci lint test elab mutants formal coverage synth pnr regs versions check-tools clean
 .PHONY: lint-lib lint-units lint-full lint-reduced elab-full elab-reduced
 .PHONY: full-design mutant-build mutant-test
 
@@ -135,6 +136,14 @@ synth: full-design
 coverage:
 	@python3 dv/coverage/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seeds $(SEEDS)
 
+# reduced build through layout, equivalence and netlist simulation, outside the per-landing CI
+pnr: full-design
+	@status=0; \
+	for step in pnr-synth pnr-layout pnr-equivalence pnr-reset-check pnr-top-test; do \
+	  $(MAKE) --no-print-directory $$step || { echo "make $$step failed"; status=1; }; \
+	done; \
+	exit $$status
+
 # proofs and their simulation twins, outside the per-landing CI
 formal:
 	@SIM_CMD='$(SIM_CMD)' bash formal/run.sh
@@ -153,4 +162,4 @@ versions:
 	@verilator --version; slang --version; $(TOOL_VERSIONS)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants $(BUILD)/mutant $(BUILD)/coverage
+	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants $(BUILD)/mutant $(BUILD)/coverage $(BUILD)/pnr

@@ -9,7 +9,11 @@ module tb;
   import stg_ref_pkg::*;
   import stg_sb_pkg::*;
 
+`ifdef STG_TB_NETLIST
+  localparam stg_cfg_t CFG = STG_CFG_REDUCED;
+`else
   localparam stg_cfg_t CFG = STG_CFG_FULL;
+`endif
   localparam int PORTS = CFG.ports;
   localparam longint CORE_HALF_PS = 1280;
   localparam longint HOST_HALF_PS = 5000;

@@ -557,9 +557,12 @@
     int total;
     total = 0;
     total += g_rx[0].rx.errors;
+    // the one-port netlist build has no receivers past port 0 to name
+`ifndef STG_TB_NETLIST
     if (PORTS > 1) total += g_rx[1].rx.errors;
     if (PORTS > 2) total += g_rx[2].rx.errors;
     if (PORTS > 3) total += g_rx[3].rx.errors;
+`endif
     return total;
   endfunction
 
