@@ -29,7 +29,7 @@ interface specification.
      - high
      - Every BE frame is followed by the gap that returns the deficit idle count to zero, and the
        guard band counts that gap.
-     - ``bg`` unit test
+     - ``bg`` unit test, ``formal/guard`` proof and top-level ``be_fill``
    * - R3
      - A stream commit completes while a BE or late TT job still names the retired template copy,
        and an idle calendar keeps a commit pending for ever.
@@ -42,7 +42,7 @@ interface specification.
        the swap instant is still being computed.
      - high
      - From acceptance until S is known, no old entry at or after C is emitted.
-     - ``cal`` unit test
+     - ``cal`` unit test and the ``formal/swap`` bounded proof
    * - R5
      - A skipped-sequence injection repeats the next number, and a flushed frame that carried a
        set-count skip loses the requested gap.
@@ -89,7 +89,7 @@ interface specification.
      - medium
      - Sum and sum minus 10^9 formed in parallel with seconds plus one precomputed, and
        ``tl_next`` exported as a register.
-     - ``ptc`` unit test for function, timing not yet run
+     - ``ptc`` unit test for function. Timing by ``make synth`` (see the implementation document)
    * - R12
      - With a one-bit snapshot epoch, a stream idle across two snapshots reads a copy two
        snapshots old.
@@ -102,39 +102,41 @@ interface specification.
      - high
      - The request stage takes a request only after reserving a place in the port's job FIFO,
        returned if the request is dropped.
-     - ``strm`` unit test. ``overload_port_step`` is not yet written.
+     - ``strm`` unit test and top-level ``rev2_case1``. The step part of the case waits for the
+       step flush, which is not built.
    * - R14
      - An oversize injection on a BE stream requested against credit for a 1,518-byte slot
        writes 600 lines into 124 free lines and overwrites staged frames.
      - high
      - BE lines are reserved in the lane from the job's actual length, and a BE job waits for
        space while TT jobs pass it.
-     - ``lane`` unit test. ``be_oversize_full`` is not yet written.
+     - ``lane`` unit test and top-level ``rev2_case2``
    * - R15
      - A stream commit completes while a TT request scheduled before T still waits in a request
        FIFO, which is then built from the new copy or dropped.
      - high
      - Completion also requires that no TT request scheduled before T remains in the request
        FIFOs, the request stage or the FIFO between the stages.
-     - ``strm`` unit test. ``commit_queued_pre_t`` is not yet written.
+     - ``strm`` unit test and top-level ``rev2_case3``
    * - R16
      - A 9,216-byte BE build started while a TT jumbo waits for space makes that TT frame
        0.68 us late.
      - high
      - No BE build starts while a TT job waits for space, and the space wait is in the
        build-ahead budget.
-     - ``lane`` unit test. ``be_build_tt_wait`` is not yet written.
+     - ``lane`` unit test and top-level ``rev2_case4``
    * - R17
      - A backward step just after the lookahead has crossed S runs the new calendar for up to
        the step size before its change time.
      - high
      - The old calendar stays locked and the commit pending until TL passes S, and a step before
        that restores the old calendar with the swap pending.
-     - ``cal`` unit test. ``step_after_swap`` is not yet written.
+     - ``cal`` unit test and the ``formal/swap`` bounded proof for the restore. Top-level ``rev2_case5`` fails, because the step flush
+       is not built (see the known issues).
    * - R18
      - Build state has no start value at first use or after a mode change, so a PRBS state can
        lock at zero and a list index can run past a shorter list.
      - medium
      - A state-valid bit per stream, seeds and start values defined, a zero PRBS state, a value
        out of range or an index past the list restarting from the seed.
-     - ``strm`` unit test. ``build_state_start`` is not yet written.
+     - ``strm`` unit test and top-level ``rev2_case6``
