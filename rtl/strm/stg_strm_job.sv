@@ -227,6 +227,7 @@ module stg_strm_job
   assign s1_new_copy = s1_work.new_copy && (s1_work.commit_phase == commit_phase);
 
   // state values that restart from the seed are found here, a stage ahead of their use
+  logic s1_fresh_copy;
   logic s1_seed;
   logic s1_take_bypass;
   strm_build_t s1_build;
@@ -256,7 +257,8 @@ module stg_strm_job
     end
   end
 
-  assign s1_seed = !build_valid[s1_index] || (s1_new_copy && fresh[s1_index]);
+  assign s1_fresh_copy = s1_new_copy && fresh[s1_index];
+  assign s1_seed = !build_valid[s1_index] || s1_fresh_copy;
   assign s1_take_bypass = s1_bypass && !s3_rewind;
   assign s1_build = s1_take_bypass ? s3_next_build : build_rdata;
   assign s1_index = s1_work.stream[STREAM_IDX_W-1:0];
@@ -289,6 +291,24 @@ module stg_strm_job
           end
         end
       end
+    end
+  end
+
+  // The first job on a new descriptor copy restarts the injection counters along with the build
+  // state. The sequence number runs on, and the job reports the restarted row for a rewind.
+  stg_seq_state_t s1_seq;
+
+  always_comb begin
+    if (s1_bypass) begin
+      s1_seq = s3_next_seq;
+    end else if (seq_valid[s1_index]) begin
+      s1_seq = seq_rdata;
+    end else begin
+      s1_seq = '0;
+    end
+    if (s1_fresh_copy) begin
+      s1_seq.inj_phase = '0;
+      s1_seq.inj_done = '0;
     end
   end
 
@@ -328,13 +348,7 @@ module stg_strm_job
         s2_op_list[k] <= (s1_moddef[k].op == MOD_LIST);
         s2_dec_limit[k] <= s1_dec_limit[k];
       end
-      if (s1_bypass) begin
-        s2_seq <= s3_next_seq;
-      end else if (seq_valid[s1_index]) begin
-        s2_seq <= seq_rdata;
-      end else begin
-        s2_seq <= '0;
-      end
+      s2_seq <= s1_seq;
       s2_build <= s1_build;
     end
   end

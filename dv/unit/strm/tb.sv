@@ -158,6 +158,11 @@ module tb;
   int cover_new_copy;
   int cover_done_held;
 
+  // jobs of two streams kept for the directed injection checks
+  bit watching;
+  int watch_stream[2];
+  stg_job_t watched[2][$];
+
   function automatic int prbs_order(logic [2:0] mode);
     case (mode)
       3'd0: return 7;
@@ -363,6 +368,7 @@ module tb;
     bit copy;
     bit new_copy;
     bit gen;
+    bit restart;
     bit seed;
     bit drop;
     strm_desc_t d;
@@ -402,7 +408,8 @@ module tb;
     t = int'(d.tmpl);
     tcopy = m_tmpl_version[t] ^ (m_tmpl_mark[t] && after);
 
-    seed = !m_build_valid[s] || (new_copy && m_fresh[s]);
+    restart = new_copy && m_fresh[s];
+    seed = !m_build_valid[s] || restart;
     cover_seed += int'(seed);
     cover_new_copy += int'(m_mark[s] && after);
     cover_len_mode[d.len_mode]++;
@@ -414,6 +421,10 @@ module tb;
 
     // sequence and injection
     row = m_seq_valid[s] ? m_seq[s] : '0;
+    if (restart) begin
+      row.inj_phase = 16'd0;
+      row.inj_done = 16'd0;
+    end
     m_seq_valid[s] = 1'b1;
     job = '0;
     job.seq_state = row;
@@ -702,6 +713,11 @@ module tb;
         // jobs taken by the lane
         if (tt_job_valid[p] && tt_job_ready[p]) begin
           compare_job(p, 1'b0, tt_job[p]);
+          for (int w = 0; w < 2; w++) begin
+            if (watching && int'(tt_job[p].stream) == watch_stream[w]) begin
+              watched[w].push_back(tt_job[p]);
+            end
+          end
           tt_jobs_seen[p]++;
           jobs_total++;
           release_queue[p].push_back(int'(tt_job[p].gen));
@@ -1526,6 +1542,128 @@ module tb;
     drain("rewind after");
   endtask
 
+  // positions (from 1) of the jobs that carry a skipped sequence number
+  function automatic string skip_positions(int w);
+    string text;
+    text = "";
+    for (int j = 1; j < watched[w].size(); j++) begin
+      if (watched[w][j].seq - watched[w][j-1].seq == 2) begin
+        text = {text, $sformatf(" %0d", j + 1)};
+      end else if (watched[w][j].seq - watched[w][j-1].seq != 1) begin
+        text = {text, $sformatf(" gap@%0d", j + 1)};
+      end
+    end
+    return text;
+  endfunction
+
+  // A skip stream with its injection count used up is committed again unchanged, so its
+  // counters restart and the skips come back. A second skip stream, not marked in that commit,
+  // keeps its phase across it.
+  task automatic injection_restart();
+    strm_desc_t d_marked;
+    strm_desc_t d_kept;
+    string want;
+    string seen;
+
+    watch_stream[0] = pick_stream(2, 1'b0);
+    do begin
+      watch_stream[1] = pick_stream(2, 1'b0);
+    end while (watch_stream[1] == watch_stream[0]);
+    d_marked = m_desc[watch_stream[0]][m_version[watch_stream[0]]];
+    d_marked.en = 1'b1;
+    d_marked.start = '0;
+    d_marked.stop = '0;
+    d_marked.inj_kind = INJ_SKIP_SEQ;
+    d_marked.inj_n = 16'd2;
+    d_marked.inj_count = 16'd5;
+    d_kept = m_desc[watch_stream[1]][m_version[watch_stream[1]]];
+    d_kept.en = 1'b1;
+    d_kept.start = '0;
+    d_kept.stop = '0;
+    d_kept.inj_kind = INJ_SKIP_SEQ;
+    d_kept.inj_n = 16'd3;
+    d_kept.inj_count = 16'd0;
+
+    // both streams start their counters from the first commit
+    write_desc(watch_stream[0], d_marked);
+    mark_stream(watch_stream[0]);
+    write_desc(watch_stream[1], d_kept);
+    mark_stream(watch_stream[1]);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+
+    watched[0].delete();
+    watched[1].delete();
+    watching = 1'b1;
+    valid_percent = 100;
+    set_ready(100);
+    sched_next[2] = tl;
+    for (int i = 0; i < 12; i++) begin
+      tt_queue[2].push_back(tt_request(2, watch_stream[0], 30));
+      if (i < 4) begin
+        tt_queue[2].push_back(tt_request(2, watch_stream[1], 30));
+      end
+    end
+    drain("injection count used up");
+
+    // the unchanged descriptor committed again, the second stream not marked
+    write_desc(watch_stream[0], d_marked);
+    mark_stream(watch_stream[0]);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+
+    sched_next[2] = tl;
+    for (int i = 0; i < 6; i++) begin
+      tt_queue[2].push_back(tt_request(2, watch_stream[0], 30));
+      if (i < 5) begin
+        tt_queue[2].push_back(tt_request(2, watch_stream[1], 30));
+      end
+    end
+    drain("injection restart");
+    watching = 1'b0;
+
+    if (watched[0].size() != 18 || watched[1].size() != 9) begin
+      fail($sformatf(
+           "injection restart: %0d and %0d jobs seen, want 18 and 9",
+           watched[0].size(),
+           watched[1].size()
+           ));
+      return;
+    end
+    want = " 2 4 6 8 10 14 16 18";
+    seen = skip_positions(0);
+    if (seen != want) begin
+      fail($sformatf("marked stream %0d skipped at%s, want%s", watch_stream[0], seen, want));
+    end
+    want = " 3 6 9";
+    seen = skip_positions(1);
+    if (seen != want) begin
+      fail($sformatf("unmarked stream %0d skipped at%s, want%s", watch_stream[1], seen, want));
+    end
+
+    // the state reported for a rewind holds the counters in force before each frame
+    if (watched[0][0].seq_state.inj_phase != 0 || watched[0][0].seq_state.inj_done != 0 ||
+        watched[1][0].seq_state.inj_phase != 0 || watched[1][0].seq_state.inj_done != 0) begin
+      fail("injection counters did not start at zero with the first commit");
+    end
+    if (watched[0][12].seq_state.inj_phase != 0 || watched[0][12].seq_state.inj_done != 0) begin
+      fail($sformatf(
+           "marked stream reports phase %0d, %0d injections after its commit",
+           watched[0][12].seq_state.inj_phase,
+           watched[0][12].seq_state.inj_done
+           ));
+    end
+    if (watched[1][4].seq_state.inj_phase != 1 || watched[1][4].seq_state.inj_done != 1) begin
+      fail($sformatf(
+           "unmarked stream reports phase %0d, %0d injections after the commit",
+           watched[1][4].seq_state.inj_phase,
+           watched[1][4].seq_state.inj_done
+           ));
+    end
+  endtask
+
   task automatic register_checks();
     logic [31:0] rdata;
     strm_desc_t d;
@@ -1698,6 +1836,7 @@ module tb;
     set_ready(0);
     m_gen = 1'b0;
     m_active = 1'b0;
+    watching = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
       sched_next[p] = '{sec: 48'd5, ns: 32'd0};
     end
@@ -1726,6 +1865,7 @@ module tb;
     commit_be_race();
     commit_idle();
     rewind_check();
+    injection_restart();
     random_traffic(100);
     reset_in_traffic();
 
