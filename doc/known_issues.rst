@@ -1,12 +1,16 @@
 Seim-TG known issues
 ====================
 
+Each line gives an issue and its reason. Tests that fail because of an issue below are listed in
+``dv/known_failing.txt``, run in every ``make test`` and reported as known failures.
+
 Features not yet built
 ----------------------
 
 * The time-step flush and rewind are not built, because they follow the end-to-end path and the
   lookahead swap in the build order. After a step the staged TT frames are neither flushed nor
-  counted, and after a forward step they leave late and flagged.
+  counted, and after a forward step they leave late and flagged. ``time_step``, ``reconfig`` and
+  ``rev2_case5`` fail for this reason.
 * After a backward step the staged TT frames wait for their old scheduled times in the new time
   line, and the frames built after the step wait behind them and leave late, because nothing
   flushes the old frames.
@@ -15,16 +19,41 @@ Features not yet built
 * ``S_FLUSHED`` and ``SS_FLUSHED`` stay at zero and ``IRQ_STEP_DONE`` is never raised, because no
   step sequence runs in the staging buffers.
 
-Checks not yet run
+Failing tests and missed targets
+--------------------------------
+
+* Target 3 (50 reconfigurations and two time steps) is not met, because the step flush is not
+  built (``reconfig``).
+* ``cal_commit`` reads ``C_OPER_CYCLE_NS`` as the new cycle time 5.5 us before the swap instant,
+  where the specification has the operational registers change when the lookahead reaches the
+  first old entry at or after S. The engine switches them when its walk fetches that entry, which
+  is as soon as the last old entry before S has been emitted. The frames and the commit status are
+  correct.
+* ``make coverage`` fails although lines (96.8 %) and branches (98.1 %) are above target, because
+  most top-level tests stop in Verilator with a stalled host write that the project simulator
+  does not show, and 19 of the 47 cover points of the test plan have no measurement yet.
+* The full build misses the core clock before layout repair on 83 endpoints (worst -107 ps, in the
+  calendar anchor's operand select), although the synthesis layout estimate meets it by 85 ps.
+  The reduced build meets timing after layout. See the implementation document.
+
+Checks with limits
 ------------------
 
-* Unit and top-level tests. Their results are not yet recorded in this list.
-* Targets. None of the three has been measured.
-* Coverage. The 90 % line and branch target has not been run.
-* Formal. The swap boundary, staging integrity and guard band proofs have not been written.
-* Mutants. The thirty mutants have not been drawn.
-* Layout. The reduced build has not been through synthesis, placement and routing, and the full
-  build has not been synthesized or timed.
+* The formal proofs of staging integrity and the swap boundary are bounded (depths 17 and 15),
+  and the swap proof replaces the anchor unit by a stand-in that returns the right swap instant.
+  Ordering between two frames in the stage and requests of a second calendar after a swap are
+  checked only in simulation.
+* The equivalence proof of the routed reduced build runs with the control rule off, because the
+  block has two clocks, so glitches and clock-domain crossings are not checked by it. Synthesis
+  warns that the crossing FIFOs and the host link reset are driven by flops clocked in both
+  domains.
+* The top-level test on the synthesized netlist (``make pnr``) passed once on a patched copy of the
+  testbench, and the patch is now in the testbench, but ``make pnr`` has not been rerun since.
+* The background engine's ``grant_before_next_tt`` assertion fires when the next-TT bound falls
+  between two cycles while staying a correct lower bound. The formal harness keeps the bound from
+  falling, and the design relies on its sources reporting in order.
+* Background random gaps and token-bucket pacing are checked at the top level against bounds, not
+  predicted exactly, because the slots of a port share one random source.
 
 Limitations
 -----------
@@ -34,12 +63,14 @@ Limitations
   not which templates are marked.
 * The guard band uses the worst-case gap after a background frame rather than the actual deficit
   idle count, and it is evaluated two words ahead with a 6 ns allowance, so background fill is up
-  to one word per frame below the best possible.
+  to one word per frame below the best possible (about 65 % of the wire in ``tt_exact``).
 * A frame whose header, IPv4 or UDP header or signature reaches past byte L-5 has undefined
   checksums and signature, because the builder cuts every field at the end of the frame.
 * Counters clear only at core reset, because no clear register is defined. Software works with
   differences between snapshots.
 * Calendar entries are not checked for order in hardware. An unsorted calendar fails an assertion
   in simulation, because sorting is the host's duty.
+* A calendar of one or two entries is emitted at one or two entries every three cycles, because
+  the next cycle start is computed two stages behind the walk.
 * The 2,000-cycle bound on the step sequence is a specification figure that cannot be checked
   until the rewind is built.
