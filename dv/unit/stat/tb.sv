@@ -260,9 +260,11 @@ module tb;
 
   // register bus
   task automatic access (input bit write, input logic [21:0] addr, input logic [31:0] wdata,
-                         output bit error, output logic [31:0] rdata);
+                         output bit error, output logic [31:0] rdata, input bit at_once = 1'b0);
     int wait_cycles;
-    @(negedge clk);
+    if (!at_once) begin
+      @(negedge clk);
+    end
     reg_req.valid = 1'b1;
     reg_req.write = write;
     reg_req.addr  = addr;
@@ -567,6 +569,19 @@ module tb;
       end
     end
     repeat (5) @(negedge clk);
+
+    // control state must be known while the reset is held
+    if ($isunknown({u_dut.g_bank[0].u_launch.read_done, u_dut.g_bank[0].u_launch.write_pending,
+                    u_dut.g_bank[0].u_flush.read_done, u_dut.g_bank[0].u_flush.write_pending,
+                    u_dut.g_bank[1].u_launch.read_done, u_dut.g_bank[1].u_launch.write_pending,
+                    u_dut.g_bank[1].u_flush.read_done, u_dut.g_bank[1].u_flush.write_pending})) begin
+      $error("counter bank control state unknown in reset");
+      errors++;
+    end
+    if ($isunknown({reg_rsp.valid, ts_event, u_dut.host_state, u_dut.ts_settled})) begin
+      $error("host or timestamp state unknown in reset");
+      errors++;
+    end
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
 
@@ -654,6 +669,30 @@ module tb;
     // a second fill that stays below the depth
     ts_percent = 30;
     traffic_on = 1;
+
+    // a read that arrives while the first entry moves to the head waits for it
+    begin
+      int waited;
+      logic [31:0] id;
+      int port;
+      waited = 0;
+      while (u_dut.ts_settled && waited < 300) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (u_dut.ts_settled) begin
+        $error("no timestamp reached the head of the empty fifo");
+        errors++;
+      end else begin
+        access (0, WIN_TS_BASE + 22'(T_ID), 0, error, id, 1'b1);
+        port = int'(id[17:16]);
+        if (error || ts_sent[port].size() == 0 || id[11:0] != 12'(ts_sent[port][0].stream)
+            || id[31] != ts_sent[port][0].late) begin
+          $error("head read during its fetch answered %08h, error %0d", id, error);
+          errors++;
+        end
+      end
+    end
     repeat (300) @(negedge clk);
     quiesce();
     begin

@@ -144,6 +144,7 @@ module tb;
   int tt_jobs_seen[PORTS];
   int be_jobs_seen[PORTS];
   int taken_total;
+  int taken_port[PORTS];
   int jobs_total;
 
   // cover points
@@ -391,6 +392,7 @@ module tb;
     gen = m_gen ^ after;
     d = m_desc[s][copy];
     taken_total++;
+    taken_port[port]++;
 
     drop = !d.en || (int'(d.port) != port) || (d.be != be) || time_lt(ref_time, d.start) ||
       ((d.stop != '0) && time_ge(ref_time, d.stop));
@@ -1135,6 +1137,7 @@ module tb;
   task automatic request_rate();
     int  taken;
     int  start;
+    int  start_port[PORTS];
     real rate;
     valid_percent = 100;
     set_ready(100);
@@ -1145,12 +1148,21 @@ module tb;
     end
     repeat (100) @(posedge clk);
     start = taken_total;
+    start_port = taken_port;
     repeat (RATE_WINDOW) @(posedge clk);
     taken = taken_total - start;
     rate = real'(taken) / real'(RATE_WINDOW);
     $display("request rate: %0d requests in %0d cycles (%.3f a cycle)", taken, RATE_WINDOW, rate);
     if (rate < 0.99) begin
       fail($sformatf("request rate %.3f below one a cycle", rate));
+    end
+
+    // every port always has a request, so round robin gives each a quarter of the takes
+    for (int p = 0; p < PORTS; p++) begin
+      if (taken_port[p] - start_port[p] < taken / PORTS - 2) begin
+        fail($sformatf("round robin: port %0d took %0d of %0d requests", p,
+                       taken_port[p] - start_port[p], taken));
+      end
     end
 
     // descriptor accesses while the request stage is saturated
@@ -1408,11 +1420,9 @@ module tb;
   endtask
 
   // with no request at a port's head, the commit waits for the lookahead to pass the change time
-  task automatic commit_idle();
-    stg_time_t change;
+  task automatic commit_idle(stg_time_t change);
     stg_time_t limit;
     int waited;
-    change = time_add_ns(tl, 32'd2000);
     limit = time_add_ns(change, 32'(CFG.lookahead_ns));
     write_desc(5, m_desc[5][m_version[5]]);
     mark_stream(5);
@@ -1439,6 +1449,19 @@ module tb;
         end
       end
     join
+  endtask
+
+  // change time plus lookahead in the next second
+  task automatic commit_idle_at_second();
+    stg_time_t change;
+    tl_inc = 32'd1_000_000;
+    while (tl.ns < NS_PER_SEC - 32'd3_000_000) @(posedge clk);
+    tl_inc = 32'd1000;
+    while (tl.ns < NS_PER_SEC - 32'(3 * CFG.lookahead_ns)) @(posedge clk);
+    tl_inc = 32'd3;
+    @(posedge clk);
+    change = '{sec: tl.sec, ns: NS_PER_SEC - 32'(CFG.lookahead_ns / 2)};
+    commit_idle(change);
   endtask
 
   // core reset in mid-traffic: state restarts, descriptors survive in memory
@@ -1841,6 +1864,13 @@ module tb;
       sched_next[p] = '{sec: 48'd5, ns: 32'd0};
     end
     repeat (5) @(posedge clk);
+
+    // control state must be known while the reset is held
+    #1;
+    if ($isunknown({u_dut.u_job.s1_valid, u_dut.u_job.s1_rewind, u_dut.u_job.s2_valid,
+                    u_dut.u_job.s2_rewind, u_dut.u_req.r1_valid, u_dut.u_req.last_port})) begin
+      fail("job or request stage control state unknown in reset");
+    end
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
@@ -1863,7 +1893,8 @@ module tb;
     commit_with_queue();
     commit_with_background();
     commit_be_race();
-    commit_idle();
+    commit_idle(time_add_ns(tl, 32'd2000));
+    commit_idle_at_second();
     rewind_check();
     injection_restart();
     random_traffic(100);
