@@ -6,6 +6,7 @@ module tb;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned RANDOM_CASES = 1500;
   localparam int unsigned LATENCY_LIMIT = 110;
+  localparam int unsigned EARLY_LATENCY = 4;
   localparam logic [127:0] NS_PER_SEC_WIDE = 128'd1_000_000_000;
 
   logic clk;
@@ -24,6 +25,7 @@ module tb;
   int rollovers;
   int on_boundary;
   int base_after;
+  int early;
 
   initial begin
     clk = 1'b0;
@@ -118,6 +120,16 @@ module tb;
       end
     end
     if (latency > max_latency) max_latency = latency;
+
+    // a point that is not after the base takes the short path
+    if (to_linear(p) <= to_linear(b)) begin
+      early++;
+      if (latency > int'(EARLY_LATENCY)) begin
+        $error("case %0d: point %0d.%09d not after base %0d.%09d answered after %0d cycles", cases,
+               p.sec, p.ns, b.sec, b.ns, latency);
+        errors++;
+      end
+    end
     if (result !== want) begin
       $error("case %0d: point %0d.%09d base %0d.%09d cycle %0d: got %0d.%09d want %0d.%09d", cases,
              p.sec, p.ns, b.sec, b.ns, cycle, result.sec, result.ns, want.sec, want.ns);
@@ -157,6 +169,7 @@ module tb;
     rollovers = 0;
     on_boundary = 0;
     base_after = 0;
+    early = 0;
     rst_n = 1'b0;
     start = 1'b0;
     point = '0;
@@ -179,6 +192,15 @@ module tb;
     run_case('{sec: 48'h7FFF_FFFF_FFFE, ns: 32'd999_999_999}, '{sec: 48'd1, ns: 32'd1},
              32'd1_000);
     run_case('{sec: 48'd5, ns: 32'd0}, '{sec: 48'h7FFF_FFFF_FFFE, ns: 32'd0}, 32'd12_345);
+
+    // point equal to the base
+    run_case('{sec: 48'd10, ns: 32'd500}, '{sec: 48'd10, ns: 32'd500}, 32'd1_000);
+    run_case('{sec: 48'hFFFF_FFFF_FFFF, ns: 32'd999_999_999},
+             '{sec: 48'hFFFF_FFFF_FFFF, ns: 32'd999_999_999}, 32'd999_999_999);
+    repeat (20) begin
+      b = random_time(48'hFFFF_FFFF_FFFF);
+      run_case(b, b, random_cycle());
+    end
 
     // on, just after and just before a boundary, across second rollovers
     repeat (60) begin
@@ -224,9 +246,9 @@ module tb;
     end
 
     $display(
-      "cases %0d, on boundary %0d, base after point %0d, result in a later second %0d, max latency %0d cycles",
-      cases, on_boundary, base_after, rollovers, max_latency);
-    if (rollovers == 0 || on_boundary == 0) begin
+      "cases %0d, on boundary %0d, base after point %0d, point not after base %0d, result in a later second %0d, max latency %0d cycles",
+      cases, on_boundary, base_after, early, rollovers, max_latency);
+    if (rollovers == 0 || on_boundary == 0 || early == 0) begin
       $error("corner classes not reached");
       errors++;
     end
