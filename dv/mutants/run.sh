@@ -80,6 +80,10 @@ while IFS=$'\t' read -r id unit file line test active note; do
     echo "$where: waived, $note"
     continue
   fi
+  if [ "$active" = "equivalent" ]; then
+    echo "$where: equivalent, $note"
+    continue
+  fi
   if [ "$test" = "-" ]; then
     echo "$where: no test named in the table"
     other=$((other + 1))
