@@ -24,7 +24,7 @@ rows = list(csv.DictReader(line for line in open(sys.argv[1]) if not line.starts
 wanted = sys.argv[2:]
 for row in rows:
     if wanted == ["--active"]:
-        if row["active"] not in ("1", "waived"):
+        if row["active"] not in ("1", "waived", "equivalent"):
             continue
     elif row["id"] not in wanted:
         continue
