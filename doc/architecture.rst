@@ -171,9 +171,11 @@ exactly three cycles after the request.
 
 Finding the swap instant and re-anchoring need a remainder by the cycle time. One anchor unit per
 engine, shared by commits and steps, computes the first boundary at or after a point. It forms the
-difference over both time fields, multiplies the seconds by 10^9 as (dsec x 5^9) << 9 with nine
-shift-and-add steps, and runs a 78-step restoring remainder. A result takes 104 cycles, or 4 when
-the point is not after the base. A step that needs the unit while a commit is using it waits.
+difference over both time fields with a signed nanosecond part, multiplies the seconds by 10^9 as
+(dsec x 5^9) << 9 with nine shift-and-add steps of three cycles each on a 26-bit adder, and runs
+the restoring remainder from the top nine bits down, because no cycle time is below 1,000 ns. A
+result takes 105 cycles from the start, counted to the edge that raises done, or at most 4 when the
+point is not after the base. A step that needs the unit while a commit is using it waits.
 
 While the remainder is pending after a commit, the engine holds old entries at or after the change
 time C. Once S is known it emits old entries below S, and the first old entry at or after S, or an

@@ -8,8 +8,8 @@ reference flow with the regular threshold cells. Memories over 4,096 bits are bu
 PDK's fakeram macros behind the RAM wrapper (``STG_ASAP7_MACROS``). Which program runs each step,
 and its version, is listed in ``tools/README.rst``.
 
-The figures below were measured on commit ccc9e0b. Each one names the make target that produced
-it.
+The layout figures below were measured on commit ccc9e0b, and the full-build figures on the
+commits named in their table. Each one names the make target that produced it.
 
 Constraints
 -----------
@@ -46,35 +46,45 @@ Full build
 threshold) and writes its reports to ``build/synth/``. Synthesis gives two setup figures. The
 estimate of the layout counts the buffers, wires and clock tree that layout will add. The static
 timing report takes ideal clocks and wires by fan-out alone, before any buffer is placed, so it is
-the pessimistic one.
+the pessimistic one. The table gives both for the RTL of commit d08f2e3, and the earlier figures
+of commit ccc9e0b, before the calendar and stream paths were pipelined, beside them.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - d08f2e3
+     - ccc9e0b
      - Target
    * - Cells
+     - 653,111
      - 643,834
      - ``synth``
    * - Registers
+     - 151,480
      - 149,791
      - ``synth``
    * - Area, all cells (um\ :sup:`2`)
+     - 948,111
      - 946,639
      - ``synth``
-   * - Area of the 394 memory macros (um\ :sup:`2`)
-     - 849,472
-     - ``synth``
    * - Worst setup slack at the slow corner, layout estimate (ps)
+     - +97
      - +85
      - ``synth``
    * - Worst setup slack at the slow corner, ideal clocks and no buffers (ps)
+     - -55.4
      - -107.2
      - ``synth``
    * - Total negative setup slack, ideal clocks and no buffers (ps)
+     - -378
      - -2,381
      - ``synth``
+
+On commit d08f2e3 the worst paths before repair are in ``stg_stat`` (the per-port counter adds,
+-55 ps, and the counter bank update, -30 ps), ``stg_mac`` (the data part of the CRC from the
+last-lane select, -44 ps) and ``stg_ptc`` (the seconds normalize of the step target, -36 ps). The
+per-unit list below was made on commit ccc9e0b and has not been made again.
 
 The memories that are built from macros are listed below. The flush counters of ``stg_stat`` are
 absent because nothing writes them until the step flush is built, so synthesis removes them.

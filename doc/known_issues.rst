@@ -32,9 +32,11 @@ Failing tests and missed targets
 * ``make coverage`` fails although lines (96.8 %) and branches (98.1 %) are above target, because
   most top-level tests stop in Verilator with a stalled host write that the project simulator
   does not show, and 19 of the 47 cover points of the test plan have no measurement yet.
-* The full build misses the core clock before layout repair on 83 endpoints (worst -107 ps, in the
-  calendar anchor's operand select), although the synthesis layout estimate meets it by 85 ps.
-  The reduced build meets timing after layout. See the implementation document.
+* The full build misses the core clock before layout repair by 55 ps (total -378 ps, in the
+  per-port counter adds of ``stg_stat``, the CRC data path of ``stg_mac`` and the step target of
+  ``stg_ptc``), although the synthesis layout estimate meets it by 97 ps. The full build has not
+  been laid out. The reduced build met timing after layout on an earlier commit and has not been
+  laid out again since the calendar and stream paths were pipelined.
 
 Checks with limits
 ------------------
@@ -54,6 +56,13 @@ Checks with limits
   falling, and the design relies on its sources reporting in order.
 * Background random gaps and token-bucket pacing are checked at the top level against bounds, not
   predicted exactly, because the slots of a port share one random source.
+* Four mutants are recorded as equivalent rather than killed. Mutant 13 was proved with eqy on its
+  module, mutant 26 with eqy at its only call site, and mutants 7 and 8 with SymbiYosys
+  k-induction on a miter started from reset, because eqy starts registers in any state and the two
+  versions agree only from reset. The proof files are not kept in the repository.
+* The RTL has not been run through one Verible configuration. The files follow the layout of the
+  library wrappers by hand, and some units were formatted with Verible's defaults, so the
+  formatting differs between units.
 
 Limitations
 -----------
