@@ -64,6 +64,9 @@ Checks with limits
   library wrappers by hand, and some units were formatted with Verible's defaults, so the
   formatting differs between units.
 
+* ``make ci`` took 8 minutes on an eight-core machine from a clean clone. Its time on two cores,
+  for which CI aims at ten minutes, has not been measured.
+
 Limitations
 -----------
 

@@ -85,8 +85,8 @@ not listed.
 | Line rate, 64-byte frames from all 4,096 streams, 4 ports | 100 %, 12-byte average gap | 100.00 %, 11.998-byte average gap, 0 late, every port | `make test` (`line_rate`) |
 | TT frames in their scheduled word under full background load | 20,000 a port, all exact | 20,113 a port, 0 late, 20,113 exact, every port | `make test` (`tt_exact`, `+long` line) |
 | 50 reconfigurations and two time steps | no loss, duplicate or wrong configuration | not met: the step flush is not built (50 changes without steps pass in `reconfig_nostep`) | `make test` (`reconfig`) |
-| Unit and top-level tests | all pass | @@TESTS@@ | `make test` |
-| Mutants | all killed, at most two waived | @@MUTANTS@@ | `make mutants` |
+| Unit and top-level tests | all pass | 69 passed, 0 failed, and 4 known failures listed in dv/known_failing.txt | `make test` |
+| Mutants | all killed, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants` |
 | Full build, cells and registers | | 653,111 cells, 151,480 registers | `make synth` |
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +97 ps by the layout estimate; -55 ps with ideal clocks before repair, not met (see the known issues) | `make synth` |
 | Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +296.9 ps (WC), +1,373 ps (BC); hold +36.2 ps (WC), +11.6 ps (BC) | `make pnr` |
