@@ -76,12 +76,8 @@ killed=0
 other=0
 while IFS=$'\t' read -r id unit file line test active note; do
   where="mutant $id ($unit, $file:$line)"
-  if [ "$active" = "waived" ]; then
-    echo "$where: waived, $note"
-    continue
-  fi
-  if [ "$active" = "equivalent" ]; then
-    echo "$where: equivalent, $note"
+  if [ "$active" = "waived" ] || [ "$active" = "equivalent" ]; then
+    echo "$where: $active, $note"
     continue
   fi
   if [ "$test" = "-" ]; then
