@@ -1529,11 +1529,14 @@ The bytes of a frame are formed in this order, a later step overwriting an earli
 #. with ``UDP_CSUM``, the UDP checksum;
 #. at the egress, the launch time, the late flag and the compensation word.
 
-All multi-byte fields are big-endian. Bytes of any step that fall at or past byte L-4 are not sent.
-The host keeps the header, checksummed headers and signature inside bytes 0 to L-5 of any frame the
-stream can send, the IPv4 checksum field outside bytes ``udp_off`` to L-5, and the UDP checksum
-field outside the 20-byte IPv4 header. Otherwise the frame keeps its length and a valid FCS, but
-its checksums and signature are not defined.
+All multi-byte fields are big-endian. Bytes of any step that fall at or past byte L-4 are not sent,
+and the frame keeps its length and a valid FCS. The host keeps the IPv4 checksum field outside
+bytes ``udp_off`` to L-5 and the UDP checksum field outside the 20-byte IPv4 header.
+
+A short descriptor length or a runt can end the frame inside the header, a checksummed header or
+the signature. Such a frame is built by the same steps, and only bytes 0 to L-5 are sent. The
+checksums then count every byte at or past L-4 as zero (see `Checksums`_), and the egress patches
+only the signature bytes that are sent (see `Signature`_).
 
 Checksums
 ~~~~~~~~~
@@ -1544,7 +1547,9 @@ and destination addresses at offsets 12 and 16 of the IPv4 header, a zero byte, 
 at offset 9 of the IPv4 header, and the UDP length field as it stands in the frame) and bytes
 ``udp_off`` to L-5, with the checksum field at offset 6 of the UDP header taken as zero and an odd
 last byte padded with zero. A computed UDP checksum of 0x0000 is sent as 0xFFFF. Both use the bytes
-as they stand after step 6 above, with the time and compensation words zero.
+as they stand after step 6 above, with the time and compensation words zero. A byte of either sum
+that lies at or past byte L-4, pseudo-header bytes included, counts as zero, and a checksum field
+that lies there is not sent.
 
 Signature
 ~~~~~~~~~
@@ -1586,6 +1591,11 @@ as the launch time, sets the late bit of a late frame and writes the compensatio
 where +' is the 16-bit one's complement sum and t0 to t4 are the five big-endian 16-bit words of
 the launch time. The one's complement sum of the frame's 16-bit words is then unchanged, so the UDP
 checksum sent earlier stays valid. The FCS covers the patched frame.
+
+When the signature reaches past byte L-5, the bytes of it that lie at or past L-4 are not sent.
+The egress still writes the sent bytes as above and computes the compensation word from all five
+time words and the late flag, whether they are sent or not. The UDP checksum of such a frame is
+therefore valid only when the signature is sent whole or not at all.
 
 Error injection
 ~~~~~~~~~~~~~~~
