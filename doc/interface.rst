@@ -1365,7 +1365,9 @@ cycle starting at S. Old entries at or after S are not emitted. Until S is known
 no old entry at or after C. Every frame scheduled before S is therefore built from the old calendar
 and every frame at or after S from the new one.
 
-The commit is done in the first word whose word time is after S. The state then becomes done,
+The commit is done in the first word whose word time is after S, or, when that word falls while a
+step sequence of the port runs (see `Time step`_), in the word in which emission restarts. The
+state then becomes done,
 ``IRQ_CAL_DONE`` of the port is raised, and the administrative registers and bank unlock. The bank
 then holds the retired entries. From acceptance until done, writes to ``C_ADMIN_*`` and to the
 port's calendar bank answer ``SLVERR``. ``C_OPER_*`` show the calendar being emitted. They change
@@ -1724,7 +1726,10 @@ advanced. The sequence number and injection counters of each stream with flushed
 to the values its oldest flushed frame started from, so the next frame of the stream carries the
 number of that frame and the injection schedule runs as if the flushed frames had not been built.
 The length, modifier, random and PRBS state are not rewound, and the next frame continues from the
-last frame built. Background frames are not flushed and keep leaving under the guard band.
+last frame built. Background frames are not flushed and keep leaving under the guard band. While
+the rewinds of any port are being applied, which can go on after its sequence has ended, no
+background request and no time-triggered request of the new time line enters the request stage,
+so background building pauses and the requests wait in their calendars and slots.
 
 When the rewind of a port ends, at word time W_r, the engine restarts at A, which is W_r plus the
 lookahead. The calendar in force at A (the old one if a pending swap instant S is after A, the new
@@ -1845,6 +1850,8 @@ Concurrent requests
    * - Time step while a calendar commit is pending
      - The commit stays pending, the old calendar runs until S in the new time line, and S does
        not change
+   * - Time step that moves the time past S of a pending calendar commit
+     - The new calendar is in force when emission restarts, and the commit is done in that word
    * - Time step while a stream commit is pending
      - The commit stays pending, T does not change, and copies are chosen against T in the new
        time line
