@@ -43,7 +43,7 @@ package stg_pkg;
   localparam int unsigned SLOT_W = 3;
   localparam int unsigned LEN_W = 14;
   localparam int unsigned SEQ_W = 32;
-  localparam int unsigned EPOCH_W = 4;
+  localparam int unsigned EPOCH_W = 8;
   localparam int unsigned LINE_W = 10;
   localparam int unsigned HDR_OFF_W = 7;
   localparam int unsigned MODS = 8;

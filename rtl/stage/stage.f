@@ -1,2 +1,3 @@
 rtl/stage/stg_stage_buf.sv
+rtl/stage/stg_stage_rewind.sv
 rtl/stage/stg_stage.sv

@@ -19,10 +19,7 @@ module stg_stage #(
   // time
   input  stg_pkg::stg_time_t              tl,
   input  stg_pkg::stg_time_t              tl_next,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the step flush is not built yet, so the step is only carried
   input  stg_pkg::stg_step_t              step,
-  /* verilator lint_on UNUSEDSIGNAL */
   // launch and words to the mac
   output logic                            launch_valid,
   output stg_pkg::stg_launch_t            launch,
@@ -35,16 +32,28 @@ module stg_stage #(
   output logic [stg_pkg::LEN_W-1:0]       be_head_len,
   output logic [stg_pkg::SLOT_W-1:0]      be_head_slot,
   input  logic                            be_grant,
-  // step flush and rewind
+  // step sequence
+  input  logic                            strm_old_tt,
+  input  logic                            lane_old_tt,
+  input  logic                            lane_flush_valid,
+  input  stg_pkg::stg_flush_evt_t         lane_flush,
+  output logic                            lane_flush_ready,
   output logic                            flush_evt_valid,
   output stg_pkg::stg_flush_evt_t         flush_evt,
+  input  logic                            flush_evt_ready,
   output logic                            rewind_valid,
-  output stg_pkg::stg_flush_evt_t         rewind
+  output stg_pkg::stg_flush_evt_t         rewind,
+  input  logic                            rewind_ready,
+  output logic                            rewind_done,
+  output logic                            step_busy
 );
 
   import stg_pkg::*;
 
   localparam int unsigned LINES = CFG.stage_bytes / (LINE_DATA_W / 8);
+  localparam int unsigned REWIND_DEPTH = 512;
+  localparam int unsigned EVENT_DEPTH = 2;
+  localparam int unsigned RECORDS_W = LINE_W;
 
   logic      tt_alloc_ready;
   logic      be_alloc_ready;
@@ -70,6 +79,33 @@ module stg_stage #(
   logic      tt_due;
   logic      tt_late;
 
+  // step sequence
+  logic [EPOCH_W-1:0]   epoch_cur;
+  logic                 head_old;
+  logic                 rec_tt;
+  logic                 rec_old;
+  logic                 head_flush;
+  logic                 tt_started;
+  logic [RECORDS_W-1:0] tt_records;
+  logic [RECORDS_W-1:0] old_records;
+  logic                 busy;
+  logic                 done;
+  logic                 sequence_end;
+  logic                 out_of_reset;
+
+  // flush events
+  logic                 event_in_valid;
+  logic                 event_in_ready;
+  stg_flush_evt_t       event_in;
+  logic                 event_valid;
+  stg_flush_evt_t       event_out;
+  logic                 event_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read only by the assertions
+  logic [$clog2(EVENT_DEPTH+1)-1:0] event_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 rewind_full;
+
   // tt buffer
   stg_stage_buf #(
     .LINES(LINES)
@@ -91,6 +127,7 @@ module stg_stage #(
     .queue_valid(tt_queue_valid),
     .queue_sched(tt_queue_sched),
     .start(tt_start),
+    .head_flush(head_flush),
     .word_valid(tt_word_valid),
     .word(tt_word)
   );
@@ -117,6 +154,7 @@ module stg_stage #(
     .queue_valid(),
     .queue_sched(),
     .start(be_start),
+    .head_flush(1'b0),
     .word_valid(be_word_valid),
     .word(be_word)
   );
@@ -125,8 +163,21 @@ module stg_stage #(
   assign alloc_ready = alloc.be ? be_alloc_ready : tt_alloc_ready;
   assign alloc_start = alloc.be ? be_alloc_start : tt_alloc_start;
 
+  // epoch tracking, in which every tt item counts as old in the event word itself
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_cur <= '0;
+    end else if (step.valid) begin
+      epoch_cur <= step.epoch;
+    end
+  end
+
+  assign head_old = step.valid || (tt_head.epoch != epoch_cur);
+  assign rec_tt = rec_valid && !rec.be;
+  assign rec_old = rec_tt && (step.valid || (rec.epoch != epoch_cur));
+
   // launch decision for the word at tl
-  assign tt_due = tt_head_valid && time_lt(tt_head.sched, tl_next);
+  assign tt_due = tt_head_valid && !head_old && time_lt(tt_head.sched, tl_next);
   assign tt_late = time_lt(tt_head.sched, tl);
   assign tt_start = tt_due && tt_primed && mac_start_ok;
   assign be_start = !tt_due && be_valid && be_primed && mac_start_ok && be_grant;
@@ -151,17 +202,110 @@ module stg_stage #(
   assign word = tt_word_valid ? tt_word : be_word;
 
   // guard band inputs
-  assign stage_next.valid = tt_queue_valid;
+  // Old records always sit ahead of new ones, so one old record hides the whole queue.
+  assign stage_next.valid = tt_queue_valid && (old_records == '0) && !rec_old && !step.valid;
   assign stage_next.sched = tt_queue_sched;
   assign be_head_valid = be_valid;
   assign be_head_len = be_head.len;
   assign be_head_slot = be_head.slot;
 
-  // the step flush is not built, so nothing is flushed or rewound
-  assign flush_evt_valid = 1'b0;
-  assign flush_evt = '0;
-  assign rewind_valid = 1'b0;
-  assign rewind = '0;
+  // record counts
+  // A launch is taken off the count one cycle late, which keeps the launch decision off the
+  // adders. No launch starts in the event word, so the copy made there is exact.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tt_started <= 1'b0;
+      tt_records <= '0;
+      old_records <= '0;
+    end else begin
+      tt_started <= tt_start;
+      tt_records <= tt_records + RECORDS_W'(rec_tt) - RECORDS_W'(tt_started) -
+          RECORDS_W'(head_flush);
+      if (step.valid) begin
+        old_records <= tt_records + RECORDS_W'(rec_tt) - RECORDS_W'(tt_started) -
+            RECORDS_W'(head_flush);
+      end else begin
+        old_records <= old_records + RECORDS_W'(rec_old) - RECORDS_W'(head_flush);
+      end
+    end
+  end
+
+  // flush merge
+  // A lane discard goes first because the lane stalls until it is taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
+  assign lane_flush_ready = out_of_reset && event_in_ready;
+  assign head_flush = tt_head_valid && head_old && event_in_ready && !lane_flush_valid;
+  assign event_in_valid = (lane_flush_valid && out_of_reset) || head_flush;
+
+  always_comb begin
+    if (lane_flush_valid) begin
+      event_in = lane_flush;
+    end else begin
+      event_in.stream = tt_head.stream;
+      event_in.len = tt_head.len;
+      event_in.seq_state = tt_head.seq_state;
+    end
+  end
+
+  stg_fifo #(
+    .T(stg_flush_evt_t),
+    .DEPTH(EVENT_DEPTH)
+  ) u_events (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(1'b0),
+    .in_valid(event_in_valid),
+    .in_ready(event_in_ready),
+    .in_data(event_in),
+    .out_valid(event_valid),
+    .out_ready(event_pop),
+    .out_data(event_out),
+    .count(event_count)
+  );
+
+  // each event goes to the statistics and the rewind queue in the same cycle
+  assign flush_evt_valid = event_valid && !rewind_full;
+  assign flush_evt = event_out;
+  assign event_pop = flush_evt_valid && flush_evt_ready;
+
+  stg_stage_rewind #(
+    .DEPTH(REWIND_DEPTH)
+  ) u_rewind (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push_valid(event_pop),
+    .push(event_out),
+    .full(rewind_full),
+    .out_valid(rewind_valid),
+    .out(rewind),
+    .out_ready(rewind_ready)
+  );
+
+  // sequence state
+  // The end is decided from this cycle's inputs and shown one cycle later, and a step in that
+  // cycle withholds it, so the calendar never sees rewind_done together with a new event word.
+  assign sequence_end = busy && !step.valid && !strm_old_tt && !lane_old_tt && !lane_flush_valid &&
+      (old_records == '0) && !rec_old && !event_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      done <= 1'b0;
+    end else begin
+      busy <= step.valid || (busy && !sequence_end);
+      done <= sequence_end;
+    end
+  end
+
+  assign rewind_done = done && !step.valid;
+  assign step_busy = busy || done;
 
 `ifndef SYNTHESIS
   // disable iff reads the reset as data, which the linter reports as a mixed use
@@ -207,6 +351,74 @@ module stg_stage #(
   late_only_when_past :
   assert property (@(posedge clk) disable iff (!rst_n) launched_on_time |-> within_word)
   else $error("stg_stage: on-time launch before its scheduled word");
+
+  // step sequence
+  localparam int unsigned STEP_BOUND = 2000;
+
+  logic [31:0] sequence_cycles;
+  logic [31:0] flushes_taken;
+  logic [31:0] events_sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sequence_cycles <= '0;
+      flushes_taken <= '0;
+      events_sent <= '0;
+    end else begin
+      if (step.valid) begin
+        sequence_cycles <= 32'd1;
+      end else if (busy) begin
+        sequence_cycles <= sequence_cycles + 1'b1;
+      end
+      flushes_taken <= flushes_taken + 32'(head_flush) + 32'(lane_flush_valid && lane_flush_ready);
+      events_sent <= events_sent + 32'(event_pop);
+    end
+  end
+
+  sequence_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) step_busy |-> sequence_cycles <= STEP_BOUND)
+  else $error("stg_stage: step sequence still running %0d cycles after its event word",
+              sequence_cycles);
+
+  no_old_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) tt_start |-> !(step_busy && head_old))
+  else $error("stg_stage: old frame launched during the step sequence");
+
+  no_start_in_event_word :
+  assert property (@(posedge clk) disable iff (!rst_n) step.valid |-> !tt_start)
+  else $error("stg_stage: time-triggered frame started in the event word");
+
+  flush_only_old :
+  assert property (@(posedge clk) disable iff (!rst_n) head_flush |-> tt_head_valid && head_old)
+  else $error("stg_stage: new frame flushed");
+
+  one_event_per_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flushes_taken == events_sent + 32'(event_count))
+  else $error("stg_stage: %0d flushes, %0d events sent, %0d queued", flushes_taken, events_sent,
+              event_count);
+
+  old_records_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) old_records <= tt_records)
+  else $error("stg_stage: %0d old records of %0d", old_records, tt_records);
+
+  old_record_in_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_old |-> busy || step.valid)
+  else $error("stg_stage: old record pushed outside a step sequence");
+
+  rewind_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rewind_done |-> !busy ##1 !rewind_done)
+  else $error("stg_stage: rewind_done longer than one cycle");
+
+  flush_event_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_evt_valid && !flush_evt_ready |=> flush_evt_valid && $stable(flush_evt))
+  else $error("stg_stage: flush event changed while stalled");
+
+  lane_flush_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane_flush_valid && !lane_flush_ready |=> lane_flush_valid && $stable(lane_flush))
+  else $error("stg_stage: lane discard changed while stalled");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

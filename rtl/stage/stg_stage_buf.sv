@@ -22,6 +22,7 @@ module stg_stage_buf #(
   output logic                              queue_valid,
   output stg_pkg::stg_time_t                queue_sched,
   input  logic                              start,
+  input  logic                              head_flush,
   // frame words, one cycle after start
   output logic                              word_valid,
   output logic [stg_pkg::WIRE_W-1:0]        word
@@ -119,6 +120,7 @@ module stg_stage_buf #(
   stg_time_t                last_sched;
   logic [WORDS_W-1:0]       head_words;
   logic [ADDR_W:0]          head_lines;
+  logic                     head_free;
 
   // streaming
   logic                  active;
@@ -127,6 +129,15 @@ module stg_stage_buf #(
   logic [ADDR_W:0]       active_lines;
   logic                  go;
   logic [ADDR_W:0]       active_in_pf;
+
+  // lines of flushed frames still to be dropped or skipped
+  logic [ADDR_W:0]       drop_lines;
+  logic [ADDR_W:0]       ahead;
+  logic [ADDR_W+1:0]     stream_lines;
+  logic                  skip;
+  logic [ADDR_W:0]       skip_lines;
+  logic                  drop_pop;
+  logic                  frame_pop;
 
   // allocation
   assign alloc_ready = out_of_reset && (free_lines >= alloc_lines);
@@ -140,7 +151,8 @@ module stg_stage_buf #(
       write_ptr <= '0;
     end else begin
       out_of_reset <= 1'b1;
-      free_lines <= free_lines - (alloc_take ? alloc_lines : '0) + (ADDR_W + 1)'(read_go);
+      free_lines <= free_lines - (alloc_take ? alloc_lines : '0) + (ADDR_W + 1)'(read_go) +
+          (skip ? skip_lines : '0);
       if (alloc_take) begin
         write_ptr <= write_ptr + ADDR_W'(alloc_lines);
       end
@@ -193,7 +205,7 @@ module stg_stage_buf #(
   // read engine
   assign read_want = (readable != '0) &&
       (32'(pf_count) + 32'(fetch_valid) < PREFETCH);
-  assign read_go = read_want && !wq_out_valid[read_ptr[0]];
+  assign read_go = read_want && !wq_out_valid[read_ptr[0]] && !skip;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,12 +215,15 @@ module stg_stage_buf #(
       fetch_bank <= 1'b0;
       fetch_addr <= '0;
     end else begin
-      readable <= readable + (rec_valid ? lines_of(rec.len) : '0) - (ADDR_W + 1)'(read_go);
+      readable <= readable + (rec_valid ? lines_of(rec.len) : '0) - (ADDR_W + 1)'(read_go) -
+          (skip ? skip_lines : '0);
       fetch_valid <= read_go;
       if (read_go) begin
         read_ptr <= read_ptr + 1'b1;
         fetch_bank <= read_ptr[0];
         fetch_addr <= read_ptr;
+      end else if (skip) begin
+        read_ptr <= read_ptr + ADDR_W'(skip_lines);
       end
     end
   end
@@ -249,10 +264,12 @@ module stg_stage_buf #(
     .count(pq_count)
   );
 
-  // the queue refills the head only once it is empty, which keeps the launch decision off the
-  // record memory's enable
-  assign ram_read = (ram_count != '0) && !head_valid && !ram_read_q;
-  assign bypass = pq_valid && (ram_count == '0) && !ram_read_q && !head_valid;
+  // The queue refills the head only once it is empty, which keeps the launch decision off the
+  // record memory's enable. A flushed head is replaced at once, because the flush decision is
+  // short.
+  assign head_free = !head_valid || head_flush;
+  assign ram_read = (ram_count != '0) && head_free && !ram_read_q;
+  assign bypass = pq_valid && (ram_count == '0) && !ram_read_q && head_free;
   assign ram_write = pq_valid && !bypass && !ram_read && (32'(ram_count) < REC_DEPTH);
   assign pq_pop = bypass || ram_write;
 
@@ -300,7 +317,7 @@ module stg_stage_buf #(
         head_words <= words_of(pq_out.len);
         head_lines <= lines_of(pq_out.len);
         last_sched <= pq_out.sched;
-      end else if (start) begin
+      end else if (start || head_flush) begin
         head_valid <= 1'b0;
       end
     end
@@ -324,13 +341,34 @@ module stg_stage_buf #(
   // head readiness
   assign active_in_pf = (active_lines > (ADDR_W + 1)'(pf_count)) ? (ADDR_W + 1)'(pf_count) :
       active_lines;
-  assign head_primed = ((ADDR_W + 1)'(pf_count) - active_in_pf) >= (ADDR_W + 1)'(PRIME_LINES);
+  assign head_primed = (drop_lines == '0) &&
+      (((ADDR_W + 1)'(pf_count) - active_in_pf) >= (ADDR_W + 1)'(PRIME_LINES));
+
+  // flushed lines
+  // The lines after the active frame's own belong to flushed frames first. Those already read
+  // are popped from the prefetch one a cycle once the active frame has taken its last line, and
+  // those not yet read are skipped at once, as soon as the active frame has no unread line.
+  assign ahead = (ADDR_W + 1)'(pf_count) + (ADDR_W + 1)'(fetch_valid);
+  assign stream_lines = (ADDR_W + 2)'(active_lines) + (ADDR_W + 2)'(drop_lines);
+  assign skip = (active_lines <= ahead) && (stream_lines > (ADDR_W + 2)'(ahead));
+  assign skip_lines = (ADDR_W + 1)'(stream_lines - (ADDR_W + 2)'(ahead));
+  assign drop_pop = (drop_lines != '0) && (active_lines == '0) && pf_valid && !start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_lines <= '0;
+    end else begin
+      drop_lines <= drop_lines + (head_flush ? head_lines : '0) - (skip ? skip_lines : '0) -
+          (ADDR_W + 1)'(drop_pop);
+    end
+  end
 
   // word streaming
   // every frame has more than one word, so the start word never pops a line and half is low
   // between frames
   assign go = start || active;
-  assign pf_pop = active && (half || words_left == WORDS_W'(1));
+  assign frame_pop = active && (half || words_left == WORDS_W'(1));
+  assign pf_pop = frame_pop || drop_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -350,7 +388,7 @@ module stg_stage_buf #(
         active <= (words_left > WORDS_W'(1));
         half <= !half && (words_left > WORDS_W'(1));
         words_left <= words_left - 1'b1;
-        active_lines <= active_lines - (ADDR_W + 1)'(pf_pop);
+        active_lines <= active_lines - (ADDR_W + 1)'(frame_pop);
       end
     end
   end
@@ -367,7 +405,10 @@ module stg_stage_buf #(
   logic [ADDR_W-1:0] rec_line;
   logic [31:0]       pushed;
   logic [31:0]       launched;
+  logic [31:0]       flushed;
   logic [31:0]       held;
+  logic              line_flushed[LINES];
+  logic              skipped_unflushed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,13 +417,21 @@ module stg_stage_buf #(
       rec_line <= '0;
       pushed <= '0;
       launched <= '0;
+      flushed <= '0;
     end else begin
-      if (pf_pop) begin
+      if (start) begin
+        expect_line <= head.start;
+      end else if (frame_pop) begin
         expect_line <= expect_line + 1'b1;
       end
-      if (start) begin
+      if (start || head_flush) begin
         frame_line <= frame_line + ADDR_W'(lines_of(head.len));
+      end
+      if (start) begin
         launched <= launched + 1'b1;
+      end
+      if (head_flush) begin
+        flushed <= flushed + 1'b1;
       end
       if (rec_valid) begin
         rec_line <= rec.start + ADDR_W'(lines_of(rec.len));
@@ -392,6 +441,33 @@ module stg_stage_buf #(
   end
 
   assign held = 32'(head_valid) + 32'(ram_read_q) + 32'(ram_count) + 32'(pq_count);
+
+  // lines of flushed frames, marked until they are dropped or skipped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < LINES; i++) begin
+        line_flushed[i] <= 1'b0;
+      end
+      skipped_unflushed <= 1'b0;
+    end else begin
+      if (head_flush) begin
+        for (int i = 0; i < int'(head_lines); i++) begin
+          line_flushed[ADDR_W'(32'(head.start) + i)] <= 1'b1;
+        end
+      end
+      if (drop_pop) begin
+        line_flushed[pf_out.addr] <= 1'b0;
+      end
+      if (skip) begin
+        for (int i = 0; i < int'(skip_lines); i++) begin
+          line_flushed[ADDR_W'(32'(read_ptr) + i)] <= 1'b0;
+          if (!line_flushed[ADDR_W'(32'(read_ptr) + i)]) begin
+            skipped_unflushed <= 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   // disable iff reads the reset as data, which the linter reports as a mixed use
   /* verilator lint_off SYNCASYNCNET */
@@ -422,15 +498,38 @@ module stg_stage_buf #(
   else $error("stg_stage_buf: record length %0d", rec.len);
 
   records_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) pushed == launched + held)
-  else $error("stg_stage_buf: %0d pushed, %0d launched, %0d held", pushed, launched, held);
+  assert property (@(posedge clk) disable iff (!rst_n) pushed == launched + flushed + held)
+  else $error("stg_stage_buf: %0d pushed, %0d launched, %0d flushed, %0d held", pushed, launched,
+              flushed, held);
+
+  flush_needs_head :
+  assert property (@(posedge clk) disable iff (!rst_n) head_flush |-> head_valid && !start)
+  else $error("stg_stage_buf: flush without a head");
+
+  flushed_line_not_streamed :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_pop |-> !line_flushed[pf_out.addr])
+  else $error("stg_stage_buf: line %0d of a flushed frame streamed", pf_out.addr);
+
+  only_flushed_lines_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_pop |-> line_flushed[pf_out.addr])
+  else $error("stg_stage_buf: line %0d dropped but not flushed", pf_out.addr);
+
+  only_flushed_lines_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n) !skipped_unflushed)
+  else $error("stg_stage_buf: a line was skipped that no flush had released");
+
+  // lines already read are free, so only the unread ones count against the space
+  drop_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(drop_lines) + 32'(free_lines) <= LINES + 32'(ahead))
+  else $error("stg_stage_buf: %0d lines to drop, %0d free", drop_lines, free_lines);
 
   read_only_readable :
   assert property (@(posedge clk) disable iff (!rst_n) read_go |-> readable != '0)
   else $error("stg_stage_buf: line read before its record");
 
   lines_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pf_pop |-> pf_out.addr == expect_line)
+  assert property (@(posedge clk) disable iff (!rst_n) frame_pop |-> pf_out.addr == expect_line)
   else $error("stg_stage_buf: line %0d streamed, %0d expected", pf_out.addr, expect_line);
 
   launch_in_record_order :

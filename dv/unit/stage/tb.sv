@@ -18,6 +18,8 @@ module tb;
     int           slot;
     int           start;
     int           pushed;
+    int           epoch;
+    int           inj;
     byte unsigned data[$];
   } frame_t;
 
@@ -46,10 +48,19 @@ module tb;
   logic [LEN_W-1:0] be_head_len;
   logic [SLOT_W-1:0] be_head_slot;
   logic be_grant = 1'b0;
+  logic strm_old_tt;
+  logic lane_old_tt;
+  logic lane_flush_valid = 1'b0;
+  stg_flush_evt_t lane_flush = '0;
+  logic lane_flush_ready;
   logic flush_evt_valid;
   stg_flush_evt_t flush_evt;
+  logic flush_evt_ready = 1'b1;
   logic rewind_valid;
   stg_flush_evt_t rewind;
+  logic rewind_ready = 1'b1;
+  logic rewind_done;
+  logic step_busy;
 
   stg_stage #(
     .CFG(CFG),
@@ -78,10 +89,19 @@ module tb;
     .be_head_len(be_head_len),
     .be_head_slot(be_head_slot),
     .be_grant(be_grant),
+    .strm_old_tt(strm_old_tt),
+    .lane_old_tt(lane_old_tt),
+    .lane_flush_valid(lane_flush_valid),
+    .lane_flush(lane_flush),
+    .lane_flush_ready(lane_flush_ready),
     .flush_evt_valid(flush_evt_valid),
     .flush_evt(flush_evt),
+    .flush_evt_ready(flush_evt_ready),
     .rewind_valid(rewind_valid),
-    .rewind(rewind)
+    .rewind(rewind),
+    .rewind_ready(rewind_ready),
+    .rewind_done(rewind_done),
+    .step_busy(step_busy)
   );
 
   always #2 clk = ~clk;
@@ -129,6 +149,15 @@ module tb;
   frame_t tt_staged[$];
   frame_t be_staged[$];
   int next_id = 0;
+  // step model: the epoch in force, frames not yet launched or flushed, rows owed a rewind
+  int tb_epoch = 0;
+  frame_t alive[int];
+  frame_t rewind_owed[int];
+  int old_jobs = 0;
+  bit building = 0;
+  int building_epoch = 0;
+  int discards_pending = 0;
+  int strm_hold_until = 0;
   bit rec_pushed = 0;
   bit lane_busy = 0;
   int dropped_by_reset = 0;
@@ -150,8 +179,19 @@ module tb;
     f.len = len;
     f.sched_ns = sched_ns;
     f.slot = $urandom_range(0, 7);
+    f.epoch = tb_epoch;
+    f.inj = $urandom_range(0, 32'hFFFF_FFFF);
     for (int i = 0; i < len - 4; i++) f.data.push_back(8'($urandom));
+    if (!be) alive[f.id] = f;
     return f;
+  endfunction
+
+  function automatic stg_seq_state_t seq_state_of(frame_t f);
+    stg_seq_state_t state;
+    state.seq = SEQ_W'(f.id);
+    state.inj_done = f.inj[15:0];
+    state.inj_phase = f.inj[31:16];
+    return state;
   endfunction
 
   function automatic int lines_of(int len);
@@ -216,12 +256,35 @@ module tb;
     rec.sched = to_time(f.sched_ns);
     rec.stream = STREAM_W'(f.id);
     rec.seq = SEQ_W'(f.id);
+    rec.seq_state = seq_state_of(f);
+    rec.epoch = EPOCH_W'(f.epoch);
     rec.slot = SLOT_W'(f.slot);
     rec_pushed = 1;
+    if (!f.be) building = 0;
     f.pushed = cycle - 1;
     if (f.be) be_staged.push_back(f);
     else tt_staged.push_back(f);
   endtask
+
+  // a job that is old when the lane takes it is reported and not built
+  task automatic discard(frame_t f);
+    discards_pending++;
+    @(negedge clk);
+    lane_flush_valid = 1'b1;
+    lane_flush.stream = STREAM_W'(f.id);
+    lane_flush.len = LEN_W'(f.len);
+    lane_flush.seq_state = seq_state_of(f);
+    @(posedge clk);
+    while (!lane_flush_ready) @(posedge clk);
+    @(negedge clk);
+    lane_flush_valid = 1'b0;
+    discards_pending--;
+    repeat ($urandom_range(0, 4)) @(negedge clk);
+  endtask
+
+  assign lane_old_tt = (building && building_epoch != tb_epoch) || old_jobs != 0 ||
+      discards_pending != 0;
+  assign strm_old_tt = cycle < strm_hold_until;
 
   initial begin
     frame_t f;
@@ -230,7 +293,14 @@ module tb;
       lane_busy = 1;
       if (tt_jobs.size() != 0) begin
         f = tt_jobs.pop_front();
-        build(f);
+        if (f.epoch != tb_epoch) begin
+          old_jobs--;
+          discard(f);
+        end else begin
+          building = 1;
+          building_epoch = f.epoch;
+          build(f);
+        end
       end else if (be_jobs.size() != 0) begin
         f = be_jobs.pop_front();
         build(f);
@@ -290,7 +360,7 @@ module tb;
             end
             foreach (tt_staged[i]) begin
               if (tt_staged[i].pushed + int'(VISIBLE_CYCLES) <= decided &&
-                  tt_staged[i].sched_ns < next_ns) begin
+                  tt_staged[i].epoch == epoch_at(decided) && tt_staged[i].sched_ns < next_ns) begin
                 $error("background frame %0d started over due frame %0d", cur.id, tt_staged[i].id);
                 errors++;
               end
@@ -303,6 +373,12 @@ module tb;
           end else begin
             cur = tt_staged.pop_front();
             launched_tt++;
+            alive.delete(cur.id);
+            if (cur.epoch != epoch_at(decided)) begin
+              $error("frame %0d of epoch %0d launched in epoch %0d", cur.id, cur.epoch,
+                     epoch_at(decided));
+              errors++;
+            end
             if (cur.sched_ns >= next_ns) begin
               $error("frame %0d started late_before its word", cur.id);
               errors++;
@@ -361,7 +437,7 @@ module tb;
       begin
         automatic longint earliest = -1;
         foreach (tt_staged[i]) begin
-          if (tt_staged[i].pushed <= cycle - 1 &&
+          if (tt_staged[i].pushed <= cycle - 1 && tt_staged[i].epoch == epoch_at(cycle - 1) &&
               (earliest < 0 || tt_staged[i].sched_ns < earliest)) begin
             earliest = tt_staged[i].sched_ns;
           end
@@ -374,6 +450,175 @@ module tb;
       end
     end
   end
+
+  // epoch history, for the launch check
+  int epoch_cycles[$];
+  int epoch_values[$];
+
+  function automatic int epoch_at(int at);
+    int value = 0;
+    foreach (epoch_cycles[i]) begin
+      if (epoch_cycles[i] <= at) value = epoch_values[i];
+    end
+    return value;
+  endfunction
+
+  // statistics and rewind ends: ready held low for long random stretches when enabled
+  int stat_stall_max = 0;
+  int rewind_stall_max = 0;
+  bit rewind_hold = 0;
+  int stat_left = 0;
+  int rewind_left = 0;
+
+  always @(negedge clk) begin
+    if (stat_left > 0) begin
+      stat_left--;
+    end else if (stat_stall_max == 0) begin
+      flush_evt_ready = 1'b1;
+    end else if (flush_evt_ready) begin
+      flush_evt_ready = 1'b0;
+      stat_left = $urandom_range(1, stat_stall_max);
+    end else begin
+      flush_evt_ready = 1'b1;
+      stat_left = $urandom_range(1, stat_stall_max / 2 + 1);
+    end
+    if (rewind_hold) begin
+      rewind_ready = 1'b0;
+    end else if (rewind_left > 0) begin
+      rewind_left--;
+    end else if (rewind_stall_max == 0) begin
+      rewind_ready = 1'b1;
+    end else if (rewind_ready) begin
+      rewind_ready = 1'b0;
+      rewind_left = $urandom_range(1, rewind_stall_max);
+    end else begin
+      rewind_ready = 1'b1;
+      rewind_left = $urandom_range(1, rewind_stall_max / 4 + 1);
+    end
+  end
+
+  // flush events and rewinds against the model
+  int step_cycle = -1;
+  int sequences_ended = 0;
+  int sequence_flushes = 0;
+  int flushed_total = 0;
+  int rewound_total = 0;
+  int longest_sequence = 0;
+  int be_during_step = 0;
+  int queued_rewinds = 0;
+  int most_queued_rewinds = 0;
+  int full_stall_cycles = 0;
+
+  function automatic bit same_row(stg_flush_evt_t got, frame_t f);
+    return got.stream == STREAM_W'(f.id) && got.len == LEN_W'(f.len) &&
+        got.seq_state == seq_state_of(f);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (flush_evt_valid && flush_evt_ready) begin
+        automatic int id = int'(flush_evt.seq_state.seq);
+        if (!alive.exists(id)) begin
+          $error("flush event for frame %0d, which is launched, flushed or unknown", id);
+          errors++;
+        end else begin
+          if (alive[id].epoch == tb_epoch) begin
+            $error("frame %0d of the current epoch flushed", id);
+            errors++;
+          end
+          if (!same_row(flush_evt, alive[id])) begin
+            $error("flush event of frame %0d carries the wrong row", id);
+            errors++;
+          end
+          rewind_owed[id] = alive[id];
+          alive.delete(id);
+          foreach (tt_staged[i]) begin
+            if (tt_staged[i].id == id) begin
+              tt_staged.delete(i);
+              break;
+            end
+          end
+        end
+        sequence_flushes++;
+        flushed_total++;
+        queued_rewinds++;
+      end
+      if (rewind_valid && rewind_ready) begin
+        automatic int id = int'(rewind.seq_state.seq);
+        if (!rewind_owed.exists(id)) begin
+          $error("rewind for frame %0d, which owes none", id);
+          errors++;
+        end else begin
+          if (!same_row(rewind, rewind_owed[id])) begin
+            $error("rewind of frame %0d carries the wrong row", id);
+            errors++;
+          end
+          rewind_owed.delete(id);
+        end
+        rewound_total++;
+        queued_rewinds--;
+      end
+      if (queued_rewinds > most_queued_rewinds) most_queued_rewinds = queued_rewinds;
+      if (queued_rewinds > 512 + 4) begin
+        $error("%0d rewinds queued, above the queue", queued_rewinds);
+        errors++;
+      end
+      if (queued_rewinds >= 512 && !flush_evt_valid && step_busy) full_stall_cycles++;
+      if (step_busy && launch_valid && launch.rec.be) be_during_step++;
+      if (rewind_done) begin
+        automatic int length = cycle - 1 - step_cycle;
+        sequences_ended++;
+        $display("step sequence %0d: %0d cycles, %0d flushed", sequences_ended, length,
+                 sequence_flushes);
+        if (length > longest_sequence) longest_sequence = length;
+        if (step_cycle < 0 || length > 2000) begin
+          $error("step sequence ended %0d cycles after its event word", length);
+          errors++;
+        end
+        foreach (alive[id]) begin
+          if (alive[id].epoch != tb_epoch) begin
+            $error("frame %0d of an old epoch neither launched nor flushed at the end", id);
+            errors++;
+          end
+        end
+        if (lane_old_tt || strm_old_tt) begin
+          $error("sequence ended while old jobs remain");
+          errors++;
+        end
+      end
+    end
+  end
+
+  // event word: every tt item becomes old, and the strm model drains for a while
+  task automatic time_step(int strm_cycles = 0);
+    @(negedge clk);
+    tb_epoch = (tb_epoch + 1) % 16;
+    step.valid = 1'b1;
+    step.epoch = EPOCH_W'(tb_epoch);
+    old_jobs = tt_jobs.size();
+    step_cycle = cycle - 1;
+    epoch_cycles.push_back(step_cycle);
+    epoch_values.push_back(tb_epoch);
+    strm_hold_until = cycle + strm_cycles;
+    sequence_flushes = 0;
+    @(negedge clk);
+    step.valid = 1'b0;
+  endtask
+
+  task automatic wait_sequence_end();
+    int ended = sequences_ended;
+    int waited = 0;
+    while (sequences_ended == ended) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20_000) begin
+        $error("step sequence did not end");
+        errors++;
+        break;
+      end
+    end
+    @(negedge clk);
+  endtask
 
   task automatic wait_drained();
     while (tt_jobs.size() != 0 || be_jobs.size() != 0 || tt_staged.size() != 0 ||
@@ -391,6 +636,250 @@ module tb;
     if (pick < 97) return $urandom_range(600, 1518);
     return $urandom_range(8000, 9600);
   endfunction
+
+  // frames far in the future, so that none can launch before the step
+  task automatic stage_future(int count, int len, int extra_jobs = 0);
+    longint sched = ns_at(cycle) + 1_000_000;
+    for (int i = 0; i < count + extra_jobs; i++) begin
+      tt_jobs.push_back(make_frame(0, len, sched + 10 * i));
+    end
+    while (tt_staged.size() < count) @(posedge clk);
+  endtask
+
+  task automatic expect_flushes(string name, int expected);
+    $display("%s: %0d flushed, %0d expected", name, sequence_flushes, expected);
+    if (sequence_flushes != expected) begin
+      $error("%s: %0d frames flushed, %0d expected", name, sequence_flushes, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic step_scenarios();
+    int expected;
+    int ended;
+    int lost;
+    int first_count;
+
+    grant_pct = 0;
+    mac_extra = 0;
+    lane_gaps = 0;
+
+    // a full buffer of 64-byte records, with background frames waiting to go during the flush
+    for (int i = 0; i < 40; i++) be_jobs.push_back(make_frame(1, 64, 0));
+    while (be_jobs.size() != 0) @(posedge clk);
+    stage_future(LINES / 4, 64, 6);
+    repeat (50) @(posedge clk);
+    expected = alive.size();
+    grant_pct = 50;
+    time_step();
+    wait_sequence_end();
+    expect_flushes("full buffer", expected);
+    wait_drained();
+    if (be_during_step == 0) begin
+      $error("no background frame launched during a step sequence");
+      errors++;
+    end
+
+    // a jumbo frame among small ones, with both readies held low in long stretches
+    stat_stall_max = 150;
+    rewind_stall_max = 800;
+    for (int i = 0; i < 20; i++) begin
+      tt_jobs.push_back(make_frame(0, (i == 7) ? LEN_MAX : $urandom_range(64, 300),
+                                   ns_at(cycle) + 1_000_000));
+    end
+    while (tt_staged.size() < 20) @(posedge clk);
+    expected = alive.size();
+    time_step();
+    wait_sequence_end();
+    expect_flushes("jumbo", expected);
+
+    // a jumbo frame on the wire at the event word completes, the frames behind it are flushed
+    begin
+      first_count = launched_tt;
+      tt_jobs.push_back(make_frame(0, LEN_MAX, ns_at(cycle) + 3_000));
+      for (int i = 0; i < 8; i++) tt_jobs.push_back(make_frame(0, 64, ns_at(cycle) + 1_000_000));
+      while (tt_staged.size() < 9) @(posedge clk);
+      while (!(cur_word > 20 && !cur.be && cur.len == LEN_MAX)) @(posedge clk);
+      expected = alive.size();
+      time_step();
+      wait_sequence_end();
+      expect_flushes("frame on the wire", expected);
+      while (cur_word >= 0) @(posedge clk);
+      if (launched_tt != first_count + 1) begin
+        $error("the frame on the wire at the event word was not sent whole");
+        errors++;
+      end
+    end
+
+    // frames already due at the event word, behind a slow wire, are flushed and not sent, also
+    // while the statistics end holds the flush back
+    stat_stall_max = 100;
+    mac_extra = 85;
+    for (int i = 0; i < 40; i++) begin
+      tt_jobs.push_back(make_frame(0, $urandom_range(64, 200), ns_at(cycle) - 2_000 + 10 * i));
+    end
+    while (tt_jobs.size() != 0 || lane_busy) @(posedge clk);
+    time_step();
+    wait_sequence_end();
+    $display("due frames: %0d flushed", sequence_flushes);
+    if (sequence_flushes == 0) begin
+      $error("no due frame was staged at the event word");
+      errors++;
+    end
+    mac_extra = 0;
+    stat_stall_max = 0;
+    wait_drained();
+
+    // the last old record reaches the queue after everything else is flushed
+    tt_jobs.push_back(make_frame(0, LEN_MAX, ns_at(cycle) + 1_000_000));
+    while (!building) @(posedge clk);
+    repeat (20) @(posedge clk);
+    expected = alive.size();
+    time_step();
+    wait_sequence_end();
+    expect_flushes("record pushed last", expected);
+
+    // lane discards while records flush, the request stage still draining for a while
+    lane_gaps = 3;
+    stage_future(60, 64, 25);
+    expected = alive.size();
+    fork
+      time_step(200);
+      begin
+        repeat (20) @(posedge clk);
+        for (int i = 0; i < 10; i++) begin
+          automatic frame_t f = make_frame(0, $urandom_range(64, 200), ns_at(cycle) + 1_000_000);
+          f.epoch = (tb_epoch + 15) % 16;
+          alive[f.id] = f;
+          @(negedge clk);
+          tt_jobs.push_back(f);
+          old_jobs++;
+          expected++;
+          repeat ($urandom_range(1, 10)) @(posedge clk);
+        end
+      end
+    join
+    wait_sequence_end();
+    expect_flushes("lane discards", expected);
+    lane_gaps = 0;
+
+    // a step during a running sequence restarts it, and only the second one ends
+    stat_stall_max = 60;
+    stage_future(200, 64);
+    expected = alive.size();
+    ended = sequences_ended;
+    first_count = flushed_total;
+    time_step();
+    repeat (80) @(posedge clk);
+    time_step(40);
+    wait_sequence_end();
+    if (sequences_ended != ended + 1) begin
+      $error("a restarted sequence ended %0d times", sequences_ended - ended);
+      errors++;
+    end
+    $display("restart: %0d flushed over both event words, %0d expected", flushed_total - first_count,
+             expected);
+    if (flushed_total - first_count != expected) begin
+      $error("restart: %0d flushed, %0d expected", flushed_total - first_count, expected);
+      errors++;
+    end
+
+    // a step in the cycle in which the end shows withholds rewind_done
+    stat_stall_max = 0;
+    stage_future(10, 64);
+    ended = sequences_ended;
+    time_step();
+    @(posedge clk);
+    while (dut.sequence_end !== 1'b1) @(posedge clk);
+    time_step();
+    wait_sequence_end();
+    repeat (20) @(posedge clk);
+    if (sequences_ended != ended + 1) begin
+      $error("a step in the end cycle gave %0d ends", sequences_ended - ended);
+      errors++;
+    end
+
+    // the rewind queue starts empty for the next case
+    rewind_stall_max = 0;
+    while (queued_rewinds != 0) @(posedge clk);
+
+    // a full rewind queue holds the flush back
+    stat_stall_max = 0;
+    rewind_hold = 1;
+    for (int round = 0; round < 3; round++) begin
+      stage_future(LINES / 4, 64);
+      expected = alive.size();
+      time_step();
+      if (round == 2) begin
+        while (full_stall_cycles < 100) @(posedge clk);
+        rewind_hold = 0;
+      end
+      wait_sequence_end();
+      expect_flushes("rewind queue", expected);
+    end
+    $display("rewind queue: %0d held at most, %0d cycles stalled while full", most_queued_rewinds,
+             full_stall_cycles);
+    if (most_queued_rewinds != 512 + 4) begin
+      $error("rewind queue held %0d, %0d expected", most_queued_rewinds, 512 + 4);
+      errors++;
+    end
+
+    // reset in mid-sequence, then traffic and a step again
+    rewind_stall_max = 0;
+    stat_stall_max = 40;
+    for (int i = 0; i < 20; i++) be_jobs.push_back(make_frame(1, 64, 0));
+    stage_future(200, 64);
+    while (be_jobs.size() != 0 || lane_busy) @(posedge clk);
+    grant_pct = 0;
+    time_step();
+    while (sequence_flushes < 50) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    if (step_busy || rewind_done || rewind_valid || flush_evt_valid || lane_flush_ready) begin
+      $error("step outputs not cleared by reset");
+      errors++;
+    end
+    lost = alive.size() + be_staged.size();
+    dropped_by_reset += lost;
+    alive.delete();
+    tt_staged.delete();
+    be_staged.delete();
+    rewind_owed.delete();
+    queued_rewinds = 0;
+    cur_word = -1;
+    tb_epoch = 0;
+    epoch_cycles.push_back(cycle);
+    epoch_values.push_back(0);
+    step_cycle = -1;
+    strm_hold_until = 0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("reset in mid-sequence: %0d frames lost", lost);
+    grant_pct = 50;
+    for (int i = 0; i < 30; i++) be_jobs.push_back(make_frame(1, random_len(), 0));
+    begin
+      longint sched = ns_at(cycle) + 3_000;
+      for (int i = 0; i < 30; i++) tt_jobs.push_back(make_frame(0, random_len(), sched + 300 * i));
+    end
+    wait_drained();
+    stage_future(30, 128);
+    expected = alive.size();
+    time_step();
+    wait_sequence_end();
+    expect_flushes("after reset", expected);
+
+    // every rewind owed is delivered once the strm end takes them
+    stat_stall_max = 0;
+    wait_drained();
+    repeat (600) @(posedge clk);
+    if (rewind_owed.size() != 0 || queued_rewinds != 0) begin
+      $error("%0d rewinds never delivered", rewind_owed.size());
+      errors++;
+    end
+    $display("steps: %0d sequences, %0d flushed, %0d rewound, longest sequence %0d cycles",
+             sequences_ended, flushed_total, rewound_total, longest_sequence);
+  endtask
 
   initial #1 rst_n = 1'b0;
 
@@ -466,6 +955,7 @@ module tb;
       errors++;
     end
     dropped_by_reset = tt_staged.size() + be_staged.size();
+    alive.delete();
     tt_staged.delete();
     be_staged.delete();
     cur_word = -1;
@@ -482,14 +972,17 @@ module tb;
       errors++;
     end
 
+    step_scenarios();
+
     $display("tt %0d (late %0d), be %0d, allocation stalls %0d, wrapped frames %0d/%0d",
              launched_tt, launched_late, launched_be, alloc_stalls, wrap_tt, wrap_be);
     if (alloc_stalls == 0 || wrap_tt == 0 || wrap_be == 0) begin
       $error("full buffers or ring wrap not exercised");
       errors++;
     end
-    if (launched_tt + launched_be + dropped_by_reset != next_id) begin
-      $error("%0d frames launched, %0d built", launched_tt + launched_be, next_id);
+    if (launched_tt + launched_be + flushed_total + dropped_by_reset != next_id) begin
+      $error("%0d frames launched, %0d flushed, %0d lost to resets, %0d made", launched_tt +
+             launched_be, flushed_total, dropped_by_reset, next_id);
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");
