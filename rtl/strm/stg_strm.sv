@@ -49,7 +49,11 @@ module stg_strm
   // sequence rewind after a flush
   input  logic           [CFG.ports-1:0] rewind_valid,
   input  stg_flush_evt_t [CFG.ports-1:0] rewind,
-  output logic           [CFG.ports-1:0] rewind_ready
+  output logic           [CFG.ports-1:0] rewind_ready,
+
+  // old time-triggered work held, per port
+  output logic [CFG.ports-1:0] strm_old_tt,
+  input  logic [CFG.ports-1:0] step_busy
 );
 
   localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams);
@@ -98,10 +102,18 @@ module stg_strm
   logic [CFG.ports-1:0][SLOT_W-1:0] be_job_slot;
   stg_next_t [CFG.ports-1:0] req_next;
 
-  // time steps reach this unit through the rewind port
-  logic step_unused;
+  // step epoch; a tt request or job of another epoch is old and will be flushed
+  logic [EPOCH_W-1:0] epoch_cur;
+  logic [CFG.ports-1:0] old_tt;
+  logic rewind_pending;
 
-  assign step_unused = ^step;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_cur <= '0;
+    end else if (step.valid) begin
+      epoch_cur <= step.epoch;
+    end
+  end
 
   stg_strm_regs #(
     .CFG  (CFG),
@@ -198,7 +210,12 @@ module stg_strm
     .be_job_made(be_job_made),
     .be_job_len(be_job_len),
     .be_job_slot(be_job_slot),
-    .req_next(req_next)
+    .req_next(req_next),
+    .epoch_cur(epoch_cur),
+    .step_valid(step.valid),
+    .rewind_pending(rewind_pending),
+    .sequence_busy(|step_busy),
+    .old_tt(old_tt)
   );
 
   stg_strm_job #(
@@ -214,6 +231,10 @@ module stg_strm
     .rewind_valid(rewind_valid),
     .rewind(rewind),
     .rewind_ready(rewind_ready),
+    .epoch_cur(epoch_cur),
+    .step_valid(step.valid),
+    .old_held(|old_tt),
+    .rewind_pending(rewind_pending),
     .commit_start(strm_commit.valid && !commit_active),
     .commit_phase(commit_phase),
     .stream_mark(stream_mark),
@@ -242,13 +263,20 @@ module stg_strm
     .be_job_slot(be_job_slot)
   );
 
-  // first scheduled time held per port, the job fifo head being the oldest
+  assign strm_old_tt = old_tt;
+
+  // First scheduled time held per port, the job fifo head being the oldest. Old items never
+  // launch, and no current item of a port is taken while old ones are held, so a port with old
+  // items reports none.
   always_comb begin
     for (int p = 0; p < CFG.ports; p++) begin
       strm_next[p] = req_next[p];
       if (tt_job_valid[p]) begin
         strm_next[p].valid = 1'b1;
         strm_next[p].sched = tt_job[p].sched;
+      end
+      if (old_tt[p]) begin
+        strm_next[p].valid = 1'b0;
       end
     end
   end
@@ -277,6 +305,20 @@ module stg_strm
     end
   end
 
+  // rewinds taken in the last three cycles, whose rows are not yet written
+  logic [2:0] rewind_taken;
+  logic rewinds_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewind_taken <= '0;
+    end else begin
+      rewind_taken <= {rewind_taken[1:0], |(rewind_valid & rewind_ready)};
+    end
+  end
+
+  assign rewinds_open = (|rewind_valid) || (|rewind_taken);
+
   always_comb begin
     inflight = 0;
     for (int p = 0; p < CFG.ports; p++) begin
@@ -304,6 +346,22 @@ module stg_strm
       tt_job[p]
     ))
     else $error("stg_strm: port %0d tt job changed while stalled", p);
+
+    old_jobs_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      old_tt[p] && tt_job_valid[p] |-> (tt_job[p].epoch != epoch_cur) || step.valid)
+    else $error("stg_strm: port %0d current tt job behind old ones", p);
+
+    background_held_for_rewinds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      be_req_valid[p] && be_req_ready[p] |-> !rewinds_open)
+    else $error("stg_strm: port %0d background request taken with rewinds open", p);
+
+    current_held_for_rewinds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tt_req_valid[p] && tt_req_ready[p] && (tt_req[p].epoch == epoch_cur) && !step.valid |->
+      !rewinds_open)
+    else $error("stg_strm: port %0d current tt request taken with rewinds open", p);
 
     be_job_stable :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -24,6 +24,12 @@ module stg_strm_job
   input  stg_flush_evt_t [CFG.ports-1:0] rewind,
   output logic           [CFG.ports-1:0] rewind_ready,
 
+  // time step
+  input  logic [EPOCH_W-1:0] epoch_cur,
+  input  logic               step_valid,
+  input  logic               old_held,
+  output logic               rewind_pending,
+
   // commit start, marks the streams whose next new-copy job starts from the seed
   input  logic                   commit_start,
   output logic                   commit_phase,
@@ -80,35 +86,66 @@ module stg_strm_job
   logic take_rewind;
   logic take_work;
   logic [PORT_SEL_W-1:0] rewind_port;
+  logic [PORT_SEL_W-1:0] rewind_last;
   logic [STREAM_W-1:0] s0_stream;
 
+  // rewinds round robin across ports, so one port's long rewind keeps no other waiting
   always_comb begin
+    logic found;
     rewind_port = '0;
-    for (int p = CFG.ports - 1; p >= 0; p--) begin
-      if (rewind_valid[p]) begin
+    found = 1'b0;
+    for (int p = 0; p < CFG.ports; p++) begin
+      if (rewind_valid[p] && (p > 32'(rewind_last)) && !found) begin
         rewind_port = PORT_SEL_W'(p);
+        found = 1'b1;
+      end
+    end
+    for (int p = 0; p < CFG.ports; p++) begin
+      if (rewind_valid[p] && !found) begin
+        rewind_port = PORT_SEL_W'(p);
+        found = 1'b1;
       end
     end
   end
 
+  // Background and current tt work at the queue head waits for queued rewinds while no old tt
+  // item is held, because it may have been taken just before a rewind of its stream came. With
+  // old items held it takes turns instead, so that old work is never stuck behind it.
+  logic work_current;
+  logic work_hold;
+  logic work_open;
+  logic work_turn;
+
+  assign work_current = work.be || ((work.epoch == epoch_cur) && !step_valid);
+  assign work_hold = work_current && (|rewind_valid) && !old_held;
+  assign work_open = work_valid && !work_hold;
+
   // The modifier definitions of the work at the queue head are read in the cycle before it
-  // issues, so stage 1 starts from a register. A rewind that arrives in between takes the slot,
-  // and the read is repeated.
+  // issues, so stage 1 starts from a register. Work and rewinds take turns when both wait. A
+  // hold that starts in between gives the slot to a rewind, and the read is repeated.
   logic moddef_read;
   logic moddef_ready;
 
-  assign moddef_read = running && phase && work_valid && !(|rewind_valid);
+  assign moddef_read = running && phase && work_open && (!(|rewind_valid) || work_turn);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       moddef_ready <= 1'b0;
+      work_turn <= 1'b0;
+      rewind_last <= '0;
     end else begin
       moddef_ready <= moddef_read;
+      if (take_rewind) begin
+        work_turn <= 1'b1;
+        rewind_last <= rewind_port;
+      end else if (take_work) begin
+        work_turn <= 1'b0;
+      end
     end
   end
 
-  assign take_rewind = running && !phase && (|rewind_valid);
-  assign take_work = !phase && !take_rewind && work_valid && moddef_ready;
+  assign take_work = running && !phase && work_open && moddef_ready;
+  assign take_rewind = running && !phase && (|rewind_valid) && !take_work;
   assign work_ready = take_work;
   assign s0_stream = take_rewind ? rewind[rewind_port].stream : work.stream;
 
@@ -147,6 +184,10 @@ module stg_strm_job
   stg_seq_state_t s3_next_seq;
   strm_build_t s3_next_build;
 
+  // a rewind counts as pending from its offer until its row is written in stage 3
+  assign rewind_pending = (|rewind_valid) || (s1_valid && s1_rewind) || (s2_valid && s2_rewind) ||
+                          (s3_valid && s3_rewind);
+
   // memories
   stg_seq_state_t seq_rdata;
   strm_build_t build_rdata;
@@ -158,7 +199,7 @@ module stg_strm_job
     .DEPTH(CFG.streams)
   ) u_seq_ram (
     .clk(clk),
-    .en(take_work || s3_valid),
+    .en(take_work || take_rewind || s3_valid),
     .we(s3_valid),
     .addr(s3_valid ? s3_work.stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0]),
     .wdata(s3_next_seq),
@@ -262,7 +303,8 @@ module stg_strm_job
   assign s1_take_bypass = s1_bypass && !s3_rewind;
   assign s1_build = s1_take_bypass ? s3_next_build : build_rdata;
   assign s1_index = s1_work.stream[STREAM_IDX_W-1:0];
-  // the job ahead is in stage 2 when this one issues, so the bypass is decided a cycle early
+  // The item ahead, job or rewind, is in stage 2 when this one issues, so the bypass is decided a
+  // cycle early. A rewind passes on the row it wrote or kept.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_bypass <= 1'b0;
@@ -803,6 +845,11 @@ module stg_strm_job
     assert property (@(posedge clk) disable iff (!rst_n) be_push |-> be_in_ready)
     else $error("stg_strm_job: port %0d be job fifo overflow", p);
 
+    rewind_served :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rewind_valid[p] |-> ##[0:8*CFG.ports] rewind_ready[p])
+    else $error("stg_strm_job: port %0d rewind waited too long", p);
+
     rewind_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       rewind_valid[p] && !rewind_ready[p] |=> rewind_valid[p] && $stable(
@@ -820,8 +867,22 @@ module stg_strm_job
 
   reads_and_writes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(take_work && s3_valid) && !(s6_valid && s9_valid))
+    !((take_work || take_rewind) && s3_valid) && !(s6_valid && s9_valid))
   else $error("stg_strm_job: state read and write in one cycle");
+
+  current_work_after_rewinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_work && work_current |-> !(|rewind_valid) || old_held)
+  else $error("stg_strm_job: current work of port %0d taken with rewinds queued", work.port);
+
+  old_work_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    work_valid && !work_current |-> ##[0:7] work_ready)
+  else $error("stg_strm_job: old tt work of port %0d kept waiting", work.port);
+
+  issue_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_work && take_rewind))
+  else $error("stg_strm_job: work and rewind issued together");
 
   host_slots_apart :
   assert property (@(posedge clk) disable iff (!rst_n)

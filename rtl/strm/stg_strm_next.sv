@@ -67,6 +67,12 @@ module stg_strm_next
   end
 
 
+  logic [SEQ_W-1:0] rewind_distance;
+  logic rewind_older;
+
+  assign rewind_distance = seq.seq - rewind_state.seq;
+  assign rewind_older = (rewind_distance != '0) && !rewind_distance[SEQ_W-1];
+
   always_comb begin
     logic [15:0] phase_next;
     logic hit;
@@ -87,8 +93,13 @@ module stg_strm_next
       frame_seq = seq.seq;
       next_seq.seq = seq.seq + 1'b1;
     end
-    if (rewind) begin
+
+    // A rewind writes its row only over a later one, so the row of the oldest flushed frame stays
+    // whatever order the rewinds come in. Later means ahead by 1 to 2^31 - 1, modulo 2^32.
+    if (rewind && rewind_older) begin
       next_seq = rewind_state;
+    end else if (rewind) begin
+      next_seq = seq;
     end
 
     bad_fcs = inject && (work.inj_kind == INJ_BAD_FCS);
@@ -198,6 +209,17 @@ module stg_strm_next
     ))
     else $error("stg_strm_next: slot %0d has several operations", k);
   end
+
+  // after a rewind the row is never later than the rewind's row
+  logic [SEQ_W-1:0] rewound_distance;
+
+  assign rewound_distance = next_seq.seq - rewind_state.seq;
+
+  rewind_keeps_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rewind |-> (rewound_distance == '0) || rewound_distance[SEQ_W-1])
+  else $error("stg_strm_next: rewind row %0d over %0d gave %0d", rewind_state.seq, seq.seq,
+              next_seq.seq);
 
   sequence_steps :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -59,7 +59,14 @@ module stg_strm_req
   input  logic       [CFG.ports-1:0]             be_job_made,
   input  logic       [CFG.ports-1:0][ LEN_W-1:0] be_job_len,
   input  logic       [CFG.ports-1:0][SLOT_W-1:0] be_job_slot,
-  output stg_next_t  [CFG.ports-1:0]             req_next
+  output stg_next_t  [CFG.ports-1:0]             req_next,
+
+  // time step
+  input  logic       [  EPOCH_W-1:0]              epoch_cur,
+  input  logic                                    step_valid,
+  input  logic                                    rewind_pending,
+  input  logic                                    sequence_busy,
+  output logic       [CFG.ports-1:0]              old_tt
 );
 
   localparam int unsigned TT_CREDIT_W = $clog2(TT_JOB_DEPTH + 1);
@@ -102,10 +109,20 @@ module stg_strm_req
   logic host_hold;
   logic [WAIT_W-1:0] host_wait;
 
+  // Background requests and current tt requests wait in their slots and calendar queues while
+  // any port runs its step sequence, has rewinds pending or holds old tt items. A commit may
+  // have moved a stream to another port or made it background, so a flush of any port can be
+  // for the stream taken, and a lane discard reaches the rewind queue a few cycles late.
+  logic [CFG.ports-1:0] tt_req_old;
+  logic rewind_hold;
+
+  assign rewind_hold = rewind_pending || sequence_busy || (|old_tt);
+
   always_comb begin
     for (int p = 0; p < CFG.ports; p++) begin
-      tt_ok[p] = tt_req_valid[p] && (tt_credit[p] != '0);
-      be_ok[p] = be_req_valid[p] && (be_credit[p] != '0);
+      tt_req_old[p] = (tt_req[p].epoch != epoch_cur) || step_valid;
+      tt_ok[p] = tt_req_valid[p] && (tt_credit[p] != '0) && (tt_req_old[p] || !rewind_hold);
+      be_ok[p] = be_req_valid[p] && (be_credit[p] != '0) && !rewind_hold;
       port_ok[p] = tt_ok[p] || be_ok[p];
     end
   end
@@ -502,6 +519,29 @@ module stg_strm_req
       end
     end
 
+    // TT requests and jobs held, from the take to the drop or the job fifo pop. A step makes every
+    // one of them old, and no current request is taken until they are gone, so the port holds
+    // old items exactly while it holds any after a step.
+    logic [TT_CREDIT_W-1:0] held_count;
+    logic [TT_CREDIT_W-1:0] held_next;
+    logic old_held;
+
+    assign held_count = TT_CREDIT_W'(TT_JOB_DEPTH) - tt_credit[p];
+    assign held_next = held_count + TT_CREDIT_W'(tt_take[p]) -
+                       TT_CREDIT_W'(tt_leave[p] && r4_drop) - TT_CREDIT_W'(tt_job_pop[p]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        old_held <= 1'b0;
+      end else if (step_valid) begin
+        old_held <= (held_next != '0);
+      end else if (held_next == '0) begin
+        old_held <= 1'b0;
+      end
+    end
+
+    assign old_tt[p] = (old_held || step_valid) && (held_count != '0);
+
 `ifndef SYNTHESIS
     be_drop_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) be_drop_push[p] |-> drop_in_ready)
@@ -527,12 +567,31 @@ module stg_strm_req
     assert property (@(posedge clk) disable iff (!rst_n) 32'(be_credit[p]) <= BE_JOB_DEPTH)
     else $error("stg_strm_req: port %0d be credit %0d above depth", p, be_credit[p]);
 
+    // the calendar drops its queued requests at a step
     tt_request_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      tt_req_valid[p] && !tt_req_ready[p] |=> tt_req_valid[p] && $stable(
-      tt_req[p]
-    ))
+      tt_req_valid[p] && !tt_req_ready[p] && !step_valid |=> step_valid || (tt_req_valid[p] &&
+      $stable(tt_req[p])))
     else $error("stg_strm_req: port %0d tt request changed before it was taken", p);
+
+    current_waits_for_rewinds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tt_req_ready[p] && !tt_req_old[p] |-> !rewind_hold)
+    else $error("stg_strm_req: port %0d current tt request taken with rewinds pending", p);
+
+    background_waits_for_rewinds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      be_req_ready[p] |-> !rewind_hold)
+    else $error("stg_strm_req: port %0d background request taken with rewinds pending", p);
+
+    old_request_in_event_word :
+    assert property (@(posedge clk) disable iff (!rst_n) tt_take[p] && tt_req_old[p] |-> step_valid)
+    else $error("stg_strm_req: port %0d tt request of an old epoch taken after the step", p);
+
+    current_after_old :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tt_take[p] && !tt_req_old[p] |-> !old_tt[p])
+    else $error("stg_strm_req: port %0d current tt request taken while old ones are held", p);
 
     be_request_stable :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -14,6 +14,16 @@ module tb;
   localparam int unsigned DISABLED_BASE = 80;
   localparam int unsigned LANE_STREAM = 64;
 
+  // streams of the step tests, three a port, outside the ones used elsewhere
+  localparam int unsigned STEP_STREAM_BASE = 128;
+  localparam int unsigned STEP_STREAMS = 3;
+  localparam int unsigned SOLO_STREAM = STEP_STREAM_BASE + 4 * STEP_STREAMS + 3;
+  localparam int unsigned HOLD_STREAM = SOLO_STREAM + 1;
+  localparam int unsigned MOVE_STREAM = HOLD_STREAM + 1;
+
+  // a rewind's row is written in the third cycle after the rewind is taken
+  localparam int unsigned REWIND_WRITE_CYCLES = 3;
+
   logic clk;
   logic rst_n;
   stg_reg_req_t reg_req;
@@ -24,6 +34,7 @@ module tb;
   stg_commit_t strm_commit;
   logic strm_commit_done;
   logic strm_pending;
+  logic [PORTS-1:0] step_busy;
   logic [PORTS-1:0] tt_req_valid;
   stg_tt_req_t [PORTS-1:0] tt_req;
   logic [PORTS-1:0] tt_req_ready;
@@ -46,6 +57,7 @@ module tb;
   logic [PORTS-1:0] rewind_valid;
   stg_flush_evt_t [PORTS-1:0] rewind;
   logic [PORTS-1:0] rewind_ready;
+  logic [PORTS-1:0] strm_old_tt;
 
   initial begin
     clk = 1'b0;
@@ -87,7 +99,9 @@ module tb;
     .drop_evt(drop_evt),
     .rewind_valid(rewind_valid),
     .rewind(rewind),
-    .rewind_ready(rewind_ready)
+    .rewind_ready(rewind_ready),
+    .strm_old_tt(strm_old_tt),
+    .step_busy(step_busy)
   );
 
   int errors;
@@ -137,6 +151,7 @@ module tb;
   bit m_gen;
 
   stg_job_t exp_tt[PORTS][$];
+  bit exp_tt_loose[PORTS][$];
   stg_job_t exp_be[PORTS][$];
   stg_be_done_t exp_done[PORTS][$];
   int exp_drops[PORTS];
@@ -158,6 +173,29 @@ module tb;
   int cover_len_mode[4];
   int cover_new_copy;
   int cover_done_held;
+
+  // time step: the epoch in force, tt items held per port, and the flushed frames' rows
+  logic [EPOCH_W-1:0] m_epoch;
+  bit m_loose;
+  bit check_old;
+  stg_tt_req_t held_items[PORTS][$];
+  stg_flush_evt_t rewind_queue[PORTS][$];
+  int rewind_percent[PORTS];
+  bit rewind_after_done[PORTS];
+  stg_seq_state_t history[int][$];
+  int cover_job_behind_rewind;
+  int cover_rewind_behind_job;
+  int cover_rewind_written;
+  int cover_work_hold;
+  int cover_old_next;
+  int cover_request_hold;
+
+  // cycles of the latest rewind taken, old tt job read by a lane and request taken per port
+  longint last_rewind_take;
+  longint last_old_job;
+  longint tt_take_cycle[PORTS];
+  longint be_take_cycle[PORTS];
+  bit rewinds_open;
 
   // jobs of two streams kept for the directed injection checks
   bit watching;
@@ -421,27 +459,34 @@ module tb;
       m_fresh[s] = 1'b0;
     end
 
-    // sequence and injection
+    // Sequence and injection. A job that may be built among rewinds carries a row that depends on
+    // their order, so its row is taken from the unit and the model row is set once they end.
     row = m_seq_valid[s] ? m_seq[s] : '0;
     if (restart) begin
       row.inj_phase = 16'd0;
       row.inj_done = 16'd0;
     end
-    m_seq_valid[s] = 1'b1;
+    if (!be && m_loose) begin
+      row = m_seq[s];
+    end else begin
+      m_seq_valid[s] = 1'b1;
+      if (!be) history[s].push_back(row);
+    end
     job = '0;
     job.seq_state = row;
     phase_next = row.inj_phase + 1'b1;
     hit = phase_next >= d.inj_n;
     inject = hit && (d.inj_kind >= 3'd1) && (d.inj_kind <= 3'd4) &&
              ((d.inj_count == 0) || (row.inj_done < d.inj_count));
-    m_seq[s].inj_phase = hit ? 16'd0 : phase_next;
-    m_seq[s].inj_done = row.inj_done + 16'((inject && row.inj_done != 16'hFFFF) ? 1 : 0);
+    if (!(!be && m_loose)) begin
+      m_seq[s].inj_phase = hit ? 16'd0 : phase_next;
+      m_seq[s].inj_done = row.inj_done + 16'((inject && row.inj_done != 16'hFFFF) ? 1 : 0);
+      m_seq[s].seq = row.seq + ((inject && d.inj_kind == INJ_SKIP_SEQ) ? 2 : 1);
+    end
     if (inject && d.inj_kind == INJ_SKIP_SEQ) begin
       job.seq = row.seq + 1;
-      m_seq[s].seq = row.seq + 2;
     end else begin
       job.seq = row.seq;
-      m_seq[s].seq = row.seq + 1;
     end
     job.bad_fcs = inject && (d.inj_kind == INJ_BAD_FCS);
     if (inject) cover_inject[d.inj_kind]++;
@@ -549,6 +594,7 @@ module tb;
       exp_done[port].push_back(done);
     end else begin
       exp_tt[port].push_back(job);
+      exp_tt_loose[port].push_back(m_loose);
     end
   endtask
 
@@ -567,6 +613,11 @@ module tb;
         return;
       end
       want = exp_tt[port].pop_front();
+      if (exp_tt_loose[port].pop_front()) begin
+        want.seq = got.seq;
+        want.seq_state = got.seq_state;
+        want.bad_fcs = got.bad_fcs;
+      end
     end
     if (got !== want) begin
       where = $sformatf(
@@ -626,6 +677,58 @@ module tb;
       if (u_dut.u_job.s7_valid && u_dut.u_job.s9_valid &&
           u_dut.u_job.s9_stream == u_dut.u_job.s7_stream) begin
         cover_prbs_bypass++;
+      end
+      if (u_dut.u_job.s1_valid && u_dut.u_job.s1_bypass) begin
+        if (!u_dut.u_job.s1_rewind && u_dut.u_job.s3_rewind) cover_job_behind_rewind++;
+        if (u_dut.u_job.s1_rewind && !u_dut.u_job.s3_rewind) cover_rewind_behind_job++;
+      end
+      if (u_dut.u_job.s2_valid && u_dut.u_job.s2_rewind && u_dut.u_job.u_next.rewind_older) begin
+        cover_rewind_written++;
+      end
+      if (u_dut.u_job.work_valid && u_dut.u_job.work_hold) begin
+        cover_work_hold++;
+      end
+
+      // Background and current tt requests of every port wait while a rewind of any port is
+      // offered or not yet written, or an old tt item is held.
+      rewinds_open = (|rewind_valid) || (|strm_old_tt) ||
+                     (longint'(cycle) - last_rewind_take <= REWIND_WRITE_CYCLES);
+      if (rewinds_open && ((|(tt_req_valid & ~tt_req_ready)) || (|(be_req_valid & ~be_req_ready))))
+      begin
+        cover_request_hold++;
+      end
+      if (|(rewind_valid & rewind_ready)) begin
+        last_rewind_take = longint'(cycle);
+      end
+
+      // old tt items: flagged exactly while held, and never shown in strm_next
+      for (int p = 0; p < PORTS; p++) begin
+        bit old;
+        old = 1'b0;
+        foreach (held_items[p][i]) begin
+          old |= (held_items[p][i].epoch != m_epoch) || step.valid;
+        end
+        if (check_old && strm_old_tt[p] !== old) begin
+          fail($sformatf("port %0d: strm_old_tt %0b with %0d tt items held, old %0b", p,
+                         strm_old_tt[p], held_items[p].size(), old));
+        end
+        if (strm_old_tt[p] && strm_next[p].valid) begin
+          fail($sformatf("port %0d: strm_next valid while old tt items are held", p));
+        end
+        if (check_old && !old && held_items[p].size() > 0 && (strm_next[p].valid !== 1'b1 ||
+            strm_next[p].sched !== held_items[p][0].sched)) begin
+          fail($sformatf("port %0d: strm_next does not show the first current tt item", p));
+        end
+        if (check_old && old && held_items[p].size() > 0) cover_old_next++;
+      end
+
+      // Background and current tt work that reached the job stage before the hold began waits
+      // there for queued rewinds, unless old tt work may be queued behind it.
+      if (u_dut.u_job.take_work && (u_dut.u_job.work.be ||
+          (u_dut.u_job.work.epoch == m_epoch && !step.valid)) &&
+          (|rewind_valid) && !(|strm_old_tt)) begin
+        fail($sformatf("port %0d: current work taken by the job stage with rewinds queued",
+                       u_dut.u_job.work.port));
       end
 
       // the model sees the commit in the cycle the unit does
@@ -688,10 +791,21 @@ module tb;
       for (int p = 0; p < PORTS; p++) begin
         // requests handed over this cycle
         if (tt_req_valid[p] && tt_req_ready[p]) begin
+          if (tt_req[p].epoch == m_epoch && !step.valid) begin
+            if (rewinds_open) begin
+              fail($sformatf("port %0d: current tt request taken with rewinds open", p));
+            end
+            if (tt_take_cycle[p] == 0) tt_take_cycle[p] = longint'(cycle);
+          end
           model_take(p, 1'b0, tt_req[p].stream, tt_req[p].sched, tt_req[p].epoch, '0);
           void'(tt_queue[p].pop_front());
+          if (check_old) held_items[p].push_back(tt_req[p]);
         end
         if (be_req_valid[p] && be_req_ready[p]) begin
+          if (rewinds_open) begin
+            fail($sformatf("port %0d: background request taken with rewinds open", p));
+          end
+          if (be_take_cycle[p] == 0) be_take_cycle[p] = longint'(cycle);
           model_take(p, 1'b1, be_req[p].stream, tl, '0, be_req[p].slot);
           void'(be_queue[p].pop_front());
         end
@@ -714,7 +828,23 @@ module tb;
 
         // jobs taken by the lane
         if (tt_job_valid[p] && tt_job_ready[p]) begin
+          bit flushed;
+
+          // a job of the step window is flushed in the lane or the stage, and its row comes back
+          // as a rewind
+          flushed = exp_tt_loose[p].size() > 0 && exp_tt_loose[p][0];
+          if (tt_job[p].epoch != m_epoch) last_old_job = longint'(cycle);
           compare_job(p, 1'b0, tt_job[p]);
+          if (check_old) begin
+            void'(held_items[p].pop_front());
+            if (flushed) begin
+              stg_flush_evt_t f;
+              f.stream = tt_job[p].stream;
+              f.len = tt_job[p].len;
+              f.seq_state = tt_job[p].seq_state;
+              rewind_queue[p].push_back(f);
+            end
+          end
           for (int w = 0; w < 2; w++) begin
             if (watching && int'(tt_job[p].stream) == watch_stream[w]) begin
               watched[w].push_back(tt_job[p]);
@@ -766,6 +896,29 @@ module tb;
           end else begin
             exp_done[p].delete(found);
           end
+        end
+
+        // rewinds in any order, with gaps until the port's sequence has ended
+        if (!rewind_valid[p] || rewind_ready[p]) begin
+          if (rewind_queue[p].size() > 0 &&
+              (rewind_after_done[p] || $urandom_range(99) < rewind_percent[p])) begin
+            int i;
+            i = $urandom_range(rewind_queue[p].size() - 1);
+            rewind_valid[p] <= 1'b1;
+            rewind[p] <= rewind_queue[p][i];
+            rewind_queue[p].delete(i);
+          end else begin
+            rewind_valid[p] <= 1'b0;
+          end
+        end
+      end
+
+      // event word: the calendars drop their queued requests
+      if (step.valid) begin
+        m_epoch = step.epoch;
+        for (int p = 0; p < PORTS; p++) begin
+          tt_queue[p].delete();
+          tt_req_valid[p] <= 1'b0;
         end
       end
 
@@ -931,7 +1084,8 @@ module tb;
       for (int p = 0; p < PORTS; p++) begin
         if (tt_queue[p].size() != 0 || be_queue[p].size() != 0 || exp_tt[p].size() != 0 ||
             exp_be[p].size() != 0 || exp_done[p].size() != 0 || release_queue[p].size() != 0 ||
-            tt_req_valid[p] || be_req_valid[p]) begin
+            tt_req_valid[p] || be_req_valid[p] || rewind_queue[p].size() != 0 ||
+            rewind_valid[p]) begin
           busy = 1'b1;
         end
       end
@@ -969,7 +1123,7 @@ module tb;
     sched_next[p] = time_add_ns(sched_next[p], NS_W'($urandom_range(1, gap_max)));
     r.stream = STREAM_W'(s);
     r.sched = sched_next[p];
-    r.epoch = EPOCH_W'($urandom_range(15));
+    r.epoch = m_epoch;
     return r;
   endfunction
 
@@ -1475,6 +1629,33 @@ module tb;
       end
     end
     repeat (150) @(posedge clk);
+    core_reset();
+  endtask
+
+  // A step sequence cut by a core reset, with rewinds queued and old jobs held. The unit comes
+  // out of reset in epoch 0 with no old item and every sequence number at zero.
+  task automatic step_reset(int delay);
+    valid_percent = 100;
+    set_ready(50);
+    check_old = 1'b1;
+    m_loose = 1'b1;
+    tt_ready_percent[2] = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int n = 0; n < 16; n++) begin
+        tt_queue[p].push_back(tt_request(p, step_stream(p, $urandom_range(STEP_STREAMS - 1)), 20));
+      end
+    end
+    repeat (30) @(posedge clk);
+    step_event();
+    m_loose = 1'b0;
+    rewind_percent = '{default: 60};
+    repeat (delay) @(posedge clk);
+    if (strm_old_tt == '0) fail("step reset: no old item held when the reset came");
+    core_reset();
+  endtask
+
+  task automatic core_reset();
+    logic [31:0] rdata;
     rst_n <= 1'b0;
     @(posedge clk);
 
@@ -1492,6 +1673,9 @@ module tb;
       if (tt_req_ready != '0 || be_req_ready != '0 || rewind_ready != '0 || reg_rsp.valid) begin
         fail("a port accepted a transfer in reset");
       end
+      for (int p = 0; p < PORTS; p++) begin
+        if (strm_old_tt[p] || strm_next[p].valid) fail("old items or a next time shown in reset");
+      end
     end
     release tt_req_valid;
     release be_req_valid;
@@ -1503,6 +1687,9 @@ module tb;
       tt_queue[p].delete();
       be_queue[p].delete();
       exp_tt[p].delete();
+      exp_tt_loose[p].delete();
+      held_items[p].delete();
+      rewind_queue[p].delete();
       exp_be[p].delete();
       exp_done[p].delete();
       release_queue[p].delete();
@@ -1523,6 +1710,12 @@ module tb;
     end
     m_gen = 1'b0;
     m_active = 1'b0;
+    m_epoch = '0;
+    m_loose = 1'b0;
+    check_old = 1'b0;
+    rewind_percent = '{default: 100};
+    rewind_after_done = '{default: 1'b0};
+    step <= '0;
     strm_pending <= 1'b0;
     tt_req_valid <= '0;
     be_req_valid <= '0;
@@ -1531,38 +1724,501 @@ module tb;
     // an access in the first cycle after reset
     host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_COUNT), rdata, 1'b0, 1'b1);
     if (rdata != 0) fail($sformatf("mark count %h after reset", rdata));
-    if (tmpl_version != '0 || tt_job_valid != '0 || be_job_valid != '0 || tt_req_ready != '0) begin
+    if (tmpl_version != '0 || tt_job_valid != '0 || be_job_valid != '0 || tt_req_ready != '0 ||
+        strm_old_tt != '0) begin
       fail("state left over after reset");
     end
     configure();
     random_traffic(60);
   endtask
 
+  // a rewind row later than the stored one is ignored, an earlier one is written
   task automatic rewind_check();
     int s;
+    stg_seq_state_t stored;
     stg_seq_state_t value;
     valid_percent = 100;
     set_ready(100);
     s = pick_stream(3, 1'b0);
     tt_queue[3].push_back(tt_request(3, s, 10));
     drain("rewind before");
-    value.seq = $urandom();
-    value.inj_phase = 16'd0;
-    value.inj_done = 16'd0;
-    @(posedge clk);
-    rewind_valid[3] <= 1'b1;
-    rewind[3].stream <= STREAM_W'(s);
-    rewind[3].len <= '0;
-    rewind[3].seq_state <= value;
-    do @(posedge clk); while (!rewind_ready[3]);
-    rewind_valid[3] <= 1'b0;
+    stored = m_seq[s];
+    value.seq = stored.seq + 32'($urandom_range(1, 1000));
+    value.inj_phase = 16'($urandom());
+    value.inj_done = 16'($urandom());
+    rewind_queue[3].push_back('{stream: STREAM_W'(s), len: '0, seq_state: value});
+    drain("later rewind");
+    tt_queue[3].push_back(tt_request(3, s, 10));
+    drain("after a later rewind");
+    stored = m_seq[s];
+    value.seq = stored.seq - 32'($urandom_range(1, 32'h7FFF_FFFF));
+    rewind_queue[3].push_back('{stream: STREAM_W'(s), len: '0, seq_state: value});
+    drain("earlier rewind");
     m_seq[s] = value;
-    m_seq_valid[s] = 1'b1;
-    repeat (4) @(posedge clk);
     for (int i = 0; i < 3; i++) begin
       tt_queue[3].push_back(tt_request(3, s, 10));
     end
-    drain("rewind after");
+    drain("after an earlier rewind");
+  endtask
+
+  function automatic int step_stream(int p, int i);
+    return STEP_STREAM_BASE + PORTS * i + p;
+  endfunction
+
+  // Injection that changes the length is left out, because the payload state of later frames
+  // would then depend on the order of old jobs and rewinds.
+  task automatic step_setup();
+    strm_desc_t d;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i <= STEP_STREAMS; i++) begin
+        int s;
+        s = (i == STEP_STREAMS) ? ((p == 3) ? SOLO_STREAM : (p == 0) ? HOLD_STREAM : -1) :
+                                  step_stream(p, i);
+        if (s < 0) continue;
+        d = random_desc(s);
+        d.port = PORT_W'(p);
+        d.be = 1'b0;
+        d.start = '0;
+        d.stop = '0;
+        d.inj_kind = INJ_NONE;
+        d.inj_n = 16'd1;
+        d.inj_count = 16'd0;
+        if (i == 0) begin
+          d.inj_kind = INJ_SKIP_SEQ;
+          d.inj_n = 16'd3;
+        end else if (i == 1) begin
+          d.inj_kind = INJ_BAD_FCS;
+          d.inj_n = 16'd2;
+          d.inj_count = 16'd5;
+        end
+        write_desc(s, d);
+        mark_stream(s);
+      end
+    end
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+  endtask
+
+  // returns after the edge that follows the event word, when no old request is offered any more
+  task automatic step_event();
+    @(posedge clk);
+    step <= '{valid: 1'b1, epoch: m_epoch + 1'b1};
+    @(posedge clk);
+    step <= '0;
+    @(posedge clk);
+  endtask
+
+  // Per port, the stage ends its sequence once no old item is held and then keeps its leftover
+  // rewinds valid without gaps, after which the calendar sends current requests again.
+  task automatic wait_sequence_end(int per_port, int limit = 20_000);
+    bit open[PORTS];
+    int waited;
+    bit busy;
+    open = '{default: 1'b1};
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      busy = 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        bit old;
+        old = 1'b0;
+        foreach (held_items[p][i]) old |= (held_items[p][i].epoch != m_epoch);
+        if (open[p] && !old) begin
+          open[p] = 1'b0;
+          rewind_after_done[p] = 1'b1;
+          for (int n = 0; n < per_port; n++) begin
+            tt_queue[p].push_back(
+              tt_request(p, step_stream(p, $urandom_range(STEP_STREAMS - 1)), 20));
+          end
+        end
+        busy |= open[p];
+      end
+    end while (busy && waited < limit);
+    if (busy) fail("step: old tt items still held at the end of the wait");
+  endtask
+
+  // One step with frames of every stream staged, jobs in flight and one port's lane stalled. The
+  // rewinds come back in random order, and every stream must go on from its oldest flushed frame.
+  task automatic step_rewind(int stall_port, int gap);
+    int base[int];
+    stg_seq_state_t expect_row[int];
+    valid_percent = 100;
+    set_ready(100);
+    check_old = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < STEP_STREAMS; i++) begin
+        int s;
+        s = step_stream(p, i);
+        base[s] = history.exists(s) ? history[s].size() : 0;
+      end
+      for (int n = 0; n < 6 + $urandom_range(8); n++) begin
+        tt_queue[p].push_back(tt_request(p, step_stream(p, $urandom_range(STEP_STREAMS - 1)), 20));
+      end
+    end
+    drain("step, frames built before");
+
+    // frames from a random point on are still staged and will be flushed
+    foreach (base[s]) begin
+      int n;
+      int cut;
+      n = history.exists(s) ? history[s].size() : 0;
+      cut = $urandom_range(base[s], n);
+      expect_row[s] = (cut < n) ? history[s][cut] : m_seq[s];
+      for (int i = cut; i < n; i++) begin
+        rewind_queue[s % PORTS].push_back(
+          '{stream: STREAM_W'(s), len: '0, seq_state: history[s][i]});
+      end
+    end
+    rewind_percent = '{default: 0};
+
+    // requests in flight at the step; their jobs are old and come back as rewinds
+    m_loose = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      tt_ready_percent[p] = (p == stall_port) ? 0 : 60;
+      for (int n = 0; n < 24; n++) begin
+        tt_queue[p].push_back(tt_request(p, step_stream(p, $urandom_range(STEP_STREAMS - 1)), 20));
+      end
+    end
+    repeat (gap) @(posedge clk);
+    step_event();
+    m_loose = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      rewind_percent[p] = 30 + $urandom_range(70);
+    end
+    foreach (expect_row[s]) begin
+      m_seq[s] = expect_row[s];
+    end
+    repeat (40) @(posedge clk);
+    tt_ready_percent[stall_port] = 60;
+    wait_sequence_end(6);
+    drain("step rewind", 40_000);
+    for (int p = 0; p < PORTS; p++) begin
+      rewind_after_done[p] = 1'b0;
+    end
+    set_ready(100);
+    check_old = 1'b0;
+  endtask
+
+  // Old jobs of one stream meet its rewinds in the job stage, behind a work queue kept full by
+  // the other ports, so the state bypass is used in both directions.
+  task automatic step_same_stream();
+    stg_seq_state_t expect_row;
+    int n;
+    valid_percent = 100;
+    set_ready(100);
+    check_old = 1'b1;
+    for (int i = 0; i < 4; i++) tt_queue[3].push_back(tt_request(3, SOLO_STREAM, 20));
+    drain("same stream, frames built before");
+    n = history[SOLO_STREAM].size();
+    expect_row = history[SOLO_STREAM][n-4];
+    for (int i = n - 4; i < n; i++) begin
+      rewind_queue[3].push_back('{stream: STREAM_W'(SOLO_STREAM), len: '0,
+                                  seq_state: history[SOLO_STREAM][i]});
+    end
+    rewind_percent = '{default: 0};
+    m_loose = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < 12; i++) begin
+        tt_queue[p].push_back(tt_request(p, (p == 3) ? SOLO_STREAM :
+                                         step_stream(p, $urandom_range(STEP_STREAMS - 1)), 20));
+      end
+    end
+    repeat (10 + $urandom_range(6)) @(posedge clk);
+    step_event();
+    m_loose = 1'b0;
+    rewind_percent = '{default: 100};
+    m_seq[SOLO_STREAM] = expect_row;
+    wait_sequence_end(0);
+    for (int i = 0; i < 3; i++) tt_queue[3].push_back(tt_request(3, SOLO_STREAM, 20));
+    drain("same stream rewind");
+    rewind_after_done = '{default: 1'b0};
+    check_old = 1'b0;
+  endtask
+
+  // sequence numbers that run across 2^32, preset by a rewind
+  task automatic step_wrap();
+    for (int p = 0; p < PORTS; p += 2) begin
+      int s;
+      stg_seq_state_t row;
+      s = step_stream(p, 0);
+      row.seq = 32'hFFFF_FFF8 - 32'($urandom_range(4));
+      row.inj_phase = 16'd1;
+      row.inj_done = 16'd0;
+      rewind_after_done[p] = 1'b1;
+      rewind_queue[p].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row});
+      drain("wrap preset");
+      rewind_after_done[p] = 1'b0;
+      m_seq[s] = row;
+      m_seq_valid[s] = 1'b1;
+    end
+  endtask
+
+  function automatic bit old_items_held();
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < held_items[p].size(); i++) begin
+        if (held_items[p][i].epoch != m_epoch) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Rewinds queued on port 0 alone hold a current tt request of port 1 and a background request
+  // of port 2 until the last rewind is written. Both are taken in the next two cycles.
+  task automatic hold_across_ports();
+    stg_seq_state_t row;
+    stg_seq_state_t oldest;
+    longint offered;
+    longint first;
+    longint last;
+    valid_percent = 100;
+    set_ready(100);
+    check_old = 1'b1;
+    tt_queue[0].push_back(tt_request(0, HOLD_STREAM, 20));
+    drain("hold across ports, frame built before");
+    row = m_seq[HOLD_STREAM];
+    for (int k = 1; k <= 40; k++) begin
+      oldest.seq = row.seq - 32'(k);
+      oldest.inj_phase = 16'($urandom());
+      oldest.inj_done = 16'($urandom());
+      rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest});
+    end
+    rewind_after_done[0] = 1'b1;
+    do @(posedge clk); while (!rewind_valid[0]);
+    tt_take_cycle[1] = 0;
+    be_take_cycle[2] = 0;
+    offered = longint'(cycle);
+    tt_queue[1].push_back(tt_request(1, pick_stream(1, 1'b0), 20));
+    be_queue[2].push_back(be_request(pick_stream(2, 1'b1)));
+    while (rewind_queue[0].size() > 0 || rewind_valid[0]) @(posedge clk);
+    repeat (20) @(posedge clk);
+    first = (tt_take_cycle[1] < be_take_cycle[2]) ? tt_take_cycle[1] : be_take_cycle[2];
+    last = (tt_take_cycle[1] > be_take_cycle[2]) ? tt_take_cycle[1] : be_take_cycle[2];
+    if (last_rewind_take - offered < 40 || first != last_rewind_take + REWIND_WRITE_CYCLES + 1 ||
+        last != first + 1) begin
+      fail($sformatf("hold across ports: offered at %0d, last rewind %0d, taken at %0d and %0d",
+                     offered, last_rewind_take, tt_take_cycle[1], be_take_cycle[2]));
+    end
+    m_seq[HOLD_STREAM] = oldest;
+    for (int n = 0; n < 2; n++) tt_queue[0].push_back(tt_request(0, HOLD_STREAM, 20));
+    drain("hold across ports");
+    rewind_after_done[0] = 1'b0;
+    check_old = 1'b0;
+  endtask
+
+  // A step sequence still running on one port holds current and background requests of every
+  // port, because a lane discard of that port reaches its rewind queue a few cycles late.
+  task automatic hold_sequence_busy();
+    longint released;
+    valid_percent = 100;
+    set_ready(100);
+    step_busy[PORTS-1] <= 1'b1;
+    tt_take_cycle[1] = 0;
+    be_take_cycle[2] = 0;
+    tt_queue[1].push_back(tt_request(1, pick_stream(1, 1'b0), 20));
+    be_queue[2].push_back(be_request(pick_stream(2, 1'b1)));
+    repeat (60) @(posedge clk);
+    if (tt_take_cycle[1] != 0 || be_take_cycle[2] != 0) begin
+      fail($sformatf("sequence busy: requests taken at %0d and %0d while a sequence ran",
+                     tt_take_cycle[1], be_take_cycle[2]));
+    end
+    step_busy[PORTS-1] <= 1'b0;
+    released = longint'(cycle);
+    drain("sequence busy");
+    if (tt_take_cycle[1] < released || be_take_cycle[2] < released) begin
+      fail($sformatf("sequence busy: released at %0d, taken at %0d and %0d", released,
+                     tt_take_cycle[1], be_take_cycle[2]));
+    end
+  endtask
+
+  // Work taken just before port 0's rewinds are offered is still queued for the job stage when
+  // they come, and waits there for them. A frame of the rewound stream taken in that window
+  // therefore carries the oldest row.
+  task automatic hold_work_in_flight();
+    stg_seq_state_t row;
+    stg_seq_state_t oldest;
+    int taken_before;
+    valid_percent = 100;
+    set_ready(100);
+    check_old = 1'b1;
+    tt_queue[0].push_back(tt_request(0, HOLD_STREAM, 20));
+    drain("work in flight, frame built before");
+    row = m_seq[HOLD_STREAM];
+    for (int k = 1; k <= 40; k++) begin
+      oldest.seq = row.seq - 32'(k);
+      oldest.inj_phase = 16'($urandom());
+      oldest.inj_done = 16'($urandom());
+      rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest});
+    end
+    rewind_percent[0] = 0;
+    m_seq[HOLD_STREAM] = oldest;
+    taken_before = taken_port[1];
+    for (int n = 0; n < 16; n++) begin
+      tt_queue[1].push_back(tt_request(1, pick_stream(1, 1'b0), 20));
+      be_queue[2].push_back(be_request(pick_stream(2, 1'b1)));
+    end
+    while (taken_port[1] < taken_before + 6) @(posedge clk);
+    tt_queue[0].push_back(tt_request(0, HOLD_STREAM, 20));
+    while (tt_queue[0].size() > 0) @(posedge clk);
+    rewind_after_done[0] = 1'b1;
+    drain("work in flight");
+    rewind_after_done[0] = 1'b0;
+    rewind_percent[0] = 100;
+    check_old = 1'b0;
+  endtask
+
+  // A commit moves a stream from port 0 to port 1 and completes during a step sequence. Port 1
+  // offers requests of the stream from the new copy right after the event word, while port 0's
+  // lane still holds back old jobs of the stream. They wait until port 0's old jobs are gone and
+  // every rewind is written, and port 1 then goes on from the oldest flushed frame. With staged
+  // set, the last three frames built before are flushed too.
+  task automatic step_moved_stream(bit staged);
+    strm_desc_t d;
+    stg_time_t change;
+    stg_seq_state_t expect_row;
+    int n;
+    int got;
+    valid_percent = 100;
+    set_ready(100);
+    check_old = 1'b1;
+    d = random_desc(MOVE_STREAM);
+    d.port = PORT_W'(0);
+    d.be = 1'b0;
+    d.start = '0;
+    d.stop = '0;
+    d.inj_kind = INJ_NONE;
+    d.inj_n = 16'd1;
+    d.inj_count = 16'd0;
+    write_desc(MOVE_STREAM, d);
+    mark_stream(MOVE_STREAM);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+    for (int i = 0; i < 4; i++) tt_queue[0].push_back(tt_request(0, MOVE_STREAM, 20));
+    drain("moved stream, frames built before");
+    n = history[MOVE_STREAM].size();
+    expect_row = m_seq[MOVE_STREAM];
+    rewind_percent[0] = 0;
+    if (staged) begin
+      expect_row = history[MOVE_STREAM][n-3];
+      for (int i = n - 3; i < n; i++) begin
+        rewind_queue[0].push_back('{stream: STREAM_W'(MOVE_STREAM), len: '0,
+                                    seq_state: history[MOVE_STREAM][i]});
+      end
+    end
+
+    d.port = PORT_W'(1);
+    write_desc(MOVE_STREAM, d);
+    mark_stream(MOVE_STREAM);
+    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 300));
+    watching = 1'b1;
+    watch_stream = '{MOVE_STREAM, -1};
+    watched[0].delete();
+    tt_ready_percent[0] = 0;
+    tt_take_cycle[1] = 0;
+    fork
+      commit(change, 60_000);
+      begin
+        wait (m_active);
+        m_loose = 1'b1;
+        for (int i = 0; i < 10; i++) tt_queue[0].push_back(tt_request(0, MOVE_STREAM, 20));
+        repeat (30) @(posedge clk);
+        step_event();
+        m_loose = 1'b0;
+        m_seq[MOVE_STREAM] = expect_row;
+        rewind_after_done[0] = 1'b1;
+        sched_next[1] = time_add_ns(change, 32'd10);
+        for (int i = 0; i < 4; i++) tt_queue[1].push_back(tt_request(1, MOVE_STREAM, 20));
+        repeat (150) @(posedge clk);
+        if (tt_take_cycle[1] != 0) fail("moved stream: port 1 taken while port 0 held old jobs");
+        tl_inc = 32'd100;
+        tt_ready_percent[0] = 60;
+      end
+    join
+    tl_inc = 32'd3;
+    drain("moved stream", 40_000);
+    if (tt_take_cycle[1] <= last_old_job) begin
+      fail($sformatf("moved stream: port 1 taken at %0d, last old job read at %0d",
+                     tt_take_cycle[1], last_old_job));
+    end
+    got = 0;
+    for (int i = 0; i < watched[0].size(); i++) begin
+      if (watched[0][i].epoch == m_epoch) begin
+        if (watched[0][i].seq != expect_row.seq + 32'(got)) begin
+          fail($sformatf("moved stream: frame %0d on port 1 carries %0d, want %0d", got,
+                         watched[0][i].seq, expect_row.seq + 32'(got)));
+        end
+        got++;
+      end
+    end
+    if (got != 4) fail($sformatf("moved stream: %0d frames on port 1, want 4", got));
+    watching = 1'b0;
+    rewind_after_done[0] = 1'b0;
+    rewind_percent = '{default: 100};
+    check_old = 1'b0;
+  endtask
+
+  // Every port has 264 rewinds queued at a step, with old jobs of every port in flight. Old work
+  // takes turns with the rewinds and reaches the lanes within the sequence bound, while current
+  // and background requests wait for the last rewind and then go on from the oldest rows.
+  task automatic rewind_overload();
+    stg_seq_state_t oldest[PORTS];
+    longint step_cycle;
+    int left;
+    valid_percent = 100;
+    set_ready(100);
+    check_old = 1'b1;
+    for (int p = 0; p < PORTS; p++) tt_queue[p].push_back(tt_request(p, step_stream(p, 2), 20));
+    drain("overload, frames built before");
+    for (int p = 0; p < PORTS; p++) begin
+      stg_seq_state_t row;
+      row = m_seq[step_stream(p, 2)];
+      for (int k = 1; k <= 264; k++) begin
+        oldest[p].seq = row.seq - 32'(k);
+        oldest[p].inj_phase = 16'($urandom());
+        oldest[p].inj_done = 16'($urandom());
+        rewind_queue[p].push_back('{stream: STREAM_W'(step_stream(p, 2)), len: '0,
+                                    seq_state: oldest[p]});
+      end
+    end
+    rewind_percent = '{default: 0};
+    m_loose = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      tt_ready_percent[p] = 30;
+      for (int n = 0; n < 24; n++) tt_queue[p].push_back(tt_request(p, step_stream(p, 2), 20));
+    end
+    repeat (12) @(posedge clk);
+    step_event();
+    step_cycle = longint'(cycle);
+    m_loose = 1'b0;
+    rewind_after_done = '{default: 1'b1};
+    tt_take_cycle = '{default: 0};
+    be_take_cycle = '{default: 0};
+    for (int p = 0; p < PORTS; p++) begin
+      m_seq[step_stream(p, 2)] = oldest[p];
+      for (int n = 0; n < 4; n++) tt_queue[p].push_back(tt_request(p, step_stream(p, 2), 20));
+      be_queue[p].push_back(be_request(pick_stream(p, 1'b1)));
+    end
+    while (old_items_held() && longint'(cycle) - step_cycle <= 2000) @(posedge clk);
+    left = 0;
+    for (int p = 0; p < PORTS; p++) left += rewind_queue[p].size();
+    $display("rewind overload: old work read by the lanes %0d cycles after the step, %0d rewinds left",
+             last_old_job - step_cycle, left);
+    if (old_items_held()) fail("rewind overload: old tt work still held 2000 cycles after the step");
+    if (left < 4 * 150) fail("rewind overload: rewinds ran out before the old work was done");
+    while (rewind_queue[0].size() + rewind_queue[1].size() + rewind_queue[2].size() +
+           rewind_queue[3].size() > 0 || (|rewind_valid)) @(posedge clk);
+    drain("rewind overload", 40_000);
+    for (int p = 0; p < PORTS; p++) begin
+      if (tt_take_cycle[p] <= last_rewind_take + REWIND_WRITE_CYCLES ||
+          be_take_cycle[p] <= last_rewind_take + REWIND_WRITE_CYCLES) begin
+        fail($sformatf("rewind overload: port %0d taken at %0d and %0d, last rewind at %0d", p,
+                       tt_take_cycle[p], be_take_cycle[p], last_rewind_take));
+      end
+    end
+    rewind_after_done = '{default: 1'b0};
+    check_old = 1'b0;
   endtask
 
   // positions (from 1) of the jobs that carry a skipped sequence number
@@ -1852,8 +2508,16 @@ module tb;
     strm_commit = '0;
     strm_pending = 1'b0;
     step = '0;
+    step_busy = '0;
     rewind_valid = '0;
     rewind = '0;
+    m_epoch = '0;
+    m_loose = 1'b0;
+    check_old = 1'b0;
+    rewind_percent = '{default: 100};
+    rewind_after_done = '{default: 1'b0};
+    last_rewind_take = -100;
+    last_old_job = 0;
     tl_inc = 32'd3;
     valid_percent = 0;
     set_ready(0);
@@ -1897,7 +2561,22 @@ module tb;
     commit_idle_at_second();
     rewind_check();
     injection_restart();
+    step_setup();
+    step_wrap();
+    step_rewind(0, 8);
+    step_rewind(2, 30);
+    step_same_stream();
+    step_same_stream();
+    step_same_stream();
+    step_rewind(1, 3);
+    hold_across_ports();
+    hold_sequence_busy();
+    hold_work_in_flight();
+    step_moved_stream(1'b1);
+    step_moved_stream(1'b0);
+    rewind_overload();
     random_traffic(100);
+    step_reset(20);
     reset_in_traffic();
 
     $display("requests %0d, jobs %0d, drops %0d %0d %0d %0d", taken_total, jobs_total,
@@ -1906,8 +2585,15 @@ module tb;
              cover_state_bypass, cover_prbs_bypass, cover_seed, cover_new_copy, cover_long);
     $display("covered: injections %p, modifier ops %p, prbs orders %p, length modes %p",
              cover_inject, cover_op, cover_prbs, cover_len_mode);
+    $display("covered: job behind rewind %0d, rewind behind job %0d, rewinds written %0d",
+             cover_job_behind_rewind, cover_rewind_behind_job, cover_rewind_written);
+    $display("covered: held work %0d, old items %0d, held requests %0d", cover_work_hold,
+             cover_old_next, cover_request_hold);
     if (cover_state_bypass == 0 || cover_prbs_bypass == 0 || cover_seed == 0 ||
-        cover_new_copy == 0 || cover_long == 0 || cover_done_held == 0) begin
+        cover_new_copy == 0 || cover_long == 0 || cover_done_held == 0 ||
+        cover_job_behind_rewind == 0 || cover_rewind_behind_job == 0 ||
+        cover_rewind_written == 0 || cover_work_hold == 0 || cover_old_next == 0 ||
+        cover_request_hold == 0) begin
       fail("a cover point was not reached");
     end
     for (int i = 1; i <= 4; i++) begin
