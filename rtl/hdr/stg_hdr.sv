@@ -13,6 +13,7 @@ module stg_hdr
   output rsp_t                     reg_rsp,
   input  logic [CFG.templates-1:0] tmpl_version,
   input  logic                     strm_pending,
+  input  stg_step_t                step,
 
   input  logic     [CFG.ports-1:0] tt_job_valid,
   input  stg_job_t [CFG.ports-1:0] tt_job,
@@ -49,7 +50,13 @@ module stg_hdr
   output logic          [CFG.ports-1:0][     PRBS_W-1:0] lane_prbs,
   output logic          [CFG.ports-1:0][           31:0] lane_pay_word,
   output logic          [CFG.ports-1:0][            3:0] lane_ipv4_pos,
-  output logic          [CFG.ports-1:0][            3:0] lane_udp_pos
+  output logic          [CFG.ports-1:0][            3:0] lane_udp_pos,
+
+  // old time-triggered work and discarded jobs
+  output logic           [CFG.ports-1:0] lane_old_tt,
+  output logic           [CFG.ports-1:0] lane_flush_valid,
+  output stg_flush_evt_t [CFG.ports-1:0] lane_flush,
+  input  logic           [CFG.ports-1:0] lane_flush_ready
 );
 
   import stg_regmap_pkg::*;
@@ -136,6 +143,17 @@ module stg_hdr
   stg_hdr_line_t  [              CFG.ports-1:0]                 line;
   stg_hdr_frame_t [              CFG.ports-1:0]                 frame;
 
+  // step epoch
+  logic [EPOCH_W-1:0] epoch_cur;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_cur <= '0;
+    end else if (step.valid) begin
+      epoch_cur <= step.epoch;
+    end
+  end
+
   for (genvar p = 0; p < CFG.ports; p++) begin : g_lane
     stg_hdr_lane #(
       .CFG  (CFG),
@@ -166,7 +184,13 @@ module stg_hdr
       .tt_done(tt_done[p]),
       .line_valid(lane_valid[p]),
       .line(line[p]),
-      .frame(frame[p])
+      .frame(frame[p]),
+      .epoch_cur(epoch_cur),
+      .step_valid(step.valid),
+      .old_tt(lane_old_tt[p]),
+      .flush_valid(lane_flush_valid[p]),
+      .flush(lane_flush[p]),
+      .flush_ready(lane_flush_ready[p])
     );
 
     assign lane_first[p] = line[p].first;

@@ -37,7 +37,15 @@ module stg_hdr_lane
   input  logic           tt_done,
   output logic           line_valid,
   output stg_hdr_line_t  line,
-  output stg_hdr_frame_t frame
+  output stg_hdr_frame_t frame,
+
+  // time step
+  input  logic [EPOCH_W-1:0] epoch_cur,
+  input  logic               step_valid,
+  output logic               old_tt,
+  output logic               flush_valid,
+  output stg_flush_evt_t     flush,
+  input  logic               flush_ready
 );
 
   localparam int unsigned ITEMS = MODS + 5;
@@ -49,6 +57,7 @@ module stg_hdr_lane
   localparam int unsigned SEL_W = $clog2(ITEMS + 1);
   localparam int unsigned POS_W = LINE_W + 4;
   localparam int unsigned TT_QUEUE_DEPTH = 4;
+  localparam int unsigned TT_COUNT_W = $clog2(TT_QUEUE_DEPTH + 1);
   localparam int unsigned TMPL_LINES = HDR_BYTES_MAX / LINE_BYTES;
   localparam int unsigned FIELD_LINES = 256 / LINE_BYTES;
   localparam int unsigned ROW_BYTES = ROW_W / 8;
@@ -93,7 +102,19 @@ module stg_hdr_lane
   logic                                        tt_queue_ready;
   logic                                        tt_queue_valid;
   stg_time_t                                   tt_queue_sched;
+  logic           [     TT_COUNT_W-1:0]        tt_queue_count;
   logic                                        grant;
+  logic                                        tt_grant;
+
+  // old tt work
+  logic                                        cand_old;
+  logic                                        tt_asked;
+  logic                                        tt_offer;
+  logic                                        discard;
+  logic                                        discard_fire;
+  logic                                        release_now;
+  logic                                        release_wait;
+  logic                                        release_wait_gen;
 
   // prep slot
   logic                                        p_valid;
@@ -155,7 +176,7 @@ module stg_hdr_lane
       running <= 1'b1;
       if (tt_job_valid && tt_job_ready) begin
         tt_cand_valid <= 1'b1;
-      end else if (grant && !alloc.be) begin
+      end else if (tt_grant || discard_fire) begin
         tt_cand_valid <= 1'b0;
       end
       if (be_job_valid && be_job_ready) begin
@@ -177,7 +198,28 @@ module stg_hdr_lane
     end
   end
 
-  // tt jobs held, oldest first
+  // A tt job of an old epoch that has not asked for lines is discarded and reported as flushed.
+  // One that has asked keeps its request, because a waiting space request may not be withdrawn,
+  // and is built to the end for the stage to flush.
+  assign cand_old = (tt_cand.epoch != epoch_cur) || step_valid;
+  assign tt_offer = tt_cand_valid && (!cand_old || tt_asked);
+  assign discard = tt_cand_valid && cand_old && !tt_asked && !release_wait;
+  assign discard_fire = discard && flush_ready;
+
+  assign flush_valid = discard;
+  assign flush.stream = tt_cand.stream;
+  assign flush.len = tt_cand.len;
+  assign flush.seq_state = tt_cand.seq_state;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tt_asked <= 1'b0;
+    end else begin
+      tt_asked <= alloc_valid && !alloc.be && !alloc_ready;
+    end
+  end
+
+  // tt frames with lines, oldest first, until their records are pushed
   stg_fifo #(
     .T(stg_time_t),
     .DEPTH(TT_QUEUE_DEPTH)
@@ -185,26 +227,46 @@ module stg_hdr_lane
     .clk(clk),
     .rst_n(rst_n),
     .flush(1'b0),
-    .in_valid(tt_job_valid && tt_job_ready),
+    .in_valid(tt_grant),
     .in_ready(tt_queue_ready),
-    .in_data(tt_job.sched),
+    .in_data(tt_cand.sched),
     .out_valid(tt_queue_valid),
     .out_ready(tt_done),
     .out_data(tt_queue_sched),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .count()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .count(tt_queue_count)
   );
 
-  assign lane_next.valid = tt_queue_valid;
-  assign lane_next.sched = tt_queue_sched;
+  // Old frames lead the queue: a step makes every queued frame old, and only old jobs are given
+  // lines until the old ones are gone.
+  logic [TT_COUNT_W-1:0] old_frames;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_frames <= '0;
+    end else if (step_valid) begin
+      old_frames <= tt_queue_count + TT_COUNT_W'(tt_grant) - TT_COUNT_W'(tt_done);
+    end else begin
+      old_frames <= old_frames + TT_COUNT_W'(tt_grant && cand_old) -
+                    TT_COUNT_W'(tt_done && (old_frames != '0));
+    end
+  end
+
+  assign old_tt = (tt_cand_valid && cand_old) || (old_frames != '0) ||
+                  (step_valid && (tt_queue_count != '0));
+
+  // No current tt job arrives while old ones are held, so a lane with old ones reports none.
+  always_comb begin
+    lane_next.valid = (tt_queue_valid || tt_cand_valid) && !old_tt;
+    lane_next.sched = tt_queue_valid ? tt_queue_sched : tt_cand.sched;
+  end
 
   // reservation, tt first. A be request still waiting is replaced by a tt job that arrives, so
   // the stage grants from the request of the same cycle.
-  assign alloc_valid = !p_valid && (tt_cand_valid || be_cand_valid);
-  assign alloc.be = !tt_cand_valid;
-  assign alloc.lines = tt_cand_valid ? tt_cand_lines : be_cand_lines;
+  assign alloc_valid = !p_valid && (tt_offer || be_cand_valid);
+  assign alloc.be = !tt_offer;
+  assign alloc.lines = tt_offer ? tt_cand_lines : be_cand_lines;
   assign grant = alloc_valid && alloc_ready;
+  assign tt_grant = grant && !alloc.be;
 
   // template fetch
   assign mem_req = p_valid && ((p_state == P_FETCH0) || (p_state == P_FETCH1));
@@ -222,7 +284,9 @@ module stg_hdr_lane
     p_need_row1 = (head > LEN_W'(ROW_BYTES));
   end
 
-  assign tmpl_release_gen = p_job.gen;
+  // A discarded job releases its template generation like a built one, in a free cycle.
+  assign release_now = ((p_state == P_WAIT0) && mem_rvalid && !p_need_row1) ||
+                       ((p_state == P_WAIT1) && mem_rvalid);
 
   assign p_to_build = p_valid && (p_state == P_READY) && !b_valid && !h1_valid;
 
@@ -231,8 +295,14 @@ module stg_hdr_lane
       p_valid <= 1'b0;
       p_state <= P_FETCH0;
       tmpl_release_valid <= 1'b0;
+      release_wait <= 1'b0;
     end else begin
-      tmpl_release_valid <= 1'b0;
+      tmpl_release_valid <= release_now || release_wait;
+      if (discard_fire) begin
+        release_wait <= 1'b1;
+      end else if (!release_now) begin
+        release_wait <= 1'b0;
+      end
       if (grant) begin
         p_valid <= 1'b1;
         p_state <= P_FETCH0;
@@ -244,18 +314,12 @@ module stg_hdr_lane
         P_FETCH1: if (mem_grant) p_state <= P_WAIT1;
         P_WAIT0: begin
           if (mem_rvalid) begin
-            if (p_need_row1) begin
-              p_state <= P_FETCH1;
-            end else begin
-              p_state <= P_READY;
-              tmpl_release_valid <= 1'b1;
-            end
+            p_state <= p_need_row1 ? P_FETCH1 : P_READY;
           end
         end
         P_WAIT1: begin
           if (mem_rvalid) begin
             p_state <= P_READY;
-            tmpl_release_valid <= 1'b1;
           end
         end
         default:  ;
@@ -264,6 +328,10 @@ module stg_hdr_lane
   end
 
   always_ff @(posedge clk) begin
+    tmpl_release_gen <= release_now ? p_job.gen : release_wait_gen;
+    if (discard_fire) begin
+      release_wait_gen <= tt_cand.gen;
+    end
     if (grant) begin
       p_job   <= alloc.be ? be_cand : tt_cand;
       p_lines <= alloc.lines;
@@ -508,7 +576,7 @@ module stg_hdr_lane
 
   no_be_while_tt_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_valid && alloc.be |-> !tt_cand_valid)
+    alloc_valid && alloc.be |-> !tt_cand_valid || cand_old)
   else $error("stg_hdr_lane: be reservation while a tt job waits");
 
   start_known :
@@ -531,20 +599,59 @@ module stg_hdr_lane
     p_to_build |-> !b_valid && !h1_valid)
   else $error("stg_hdr_lane: build slot loaded while a frame is issued");
 
-  release_once :
+  // one template release per job taken, built or discarded
+  int unsigned jobs_taken;
+  int unsigned releases;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs_taken <= 0;
+      releases <= 0;
+    end else begin
+      jobs_taken <= jobs_taken + 32'(tt_job_valid && tt_job_ready) +
+                    32'(be_job_valid && be_job_ready);
+      releases <= releases + 32'(tmpl_release_valid);
+    end
+  end
+
+  release_per_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tmpl_release_valid |=> !tmpl_release_valid)
-  else $error("stg_hdr_lane: template released twice");
+    (releases <= jobs_taken) && (jobs_taken - releases <= 5))
+  else $error("stg_hdr_lane: %0d template releases for %0d jobs", releases, jobs_taken);
 
   lines_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     h1_valid && !h1_first |-> h1_index == $past(h1_index) + 1'b1)
   else $error("stg_hdr_lane: line index skipped");
 
-  lane_next_tracks_tt :
+  old_frames_lead :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tt_cand_valid |-> tt_queue_valid)
-  else $error("stg_hdr_lane: tt job held but lane_next invalid");
+    old_frames <= tt_queue_count)
+  else $error("stg_hdr_lane: %0d old tt frames counted, %0d held", old_frames, tt_queue_count);
+
+  old_behind_old :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tt_grant && cand_old && !step_valid |-> old_frames == tt_queue_count)
+  else $error("stg_hdr_lane: old tt frame queued behind a current one");
+
+  tt_grant_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tt_grant |-> tt_queue_ready)
+  else $error("stg_hdr_lane: tt frame queue overflow");
+
+  flush_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_valid && !flush_ready |=> flush_valid && $stable(flush))
+  else $error("stg_hdr_lane: discard withdrawn or changed before it was taken");
+
+  current_after_old :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tt_job_valid && tt_job_ready && (tt_job.epoch == epoch_cur) && !step_valid |-> !old_tt)
+  else $error("stg_hdr_lane: current tt job taken while old ones are held");
+
+  old_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tt_grant |-> !cand_old || tt_asked)
+  else $error("stg_hdr_lane: old tt job given lines it had not asked for");
 
   done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

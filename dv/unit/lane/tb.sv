@@ -82,6 +82,11 @@ module tb;
   stg_line_t     [    PORTS-1:0]                  line;
   logic          [    PORTS-1:0]                  rec_valid;
   stg_rec_t      [    PORTS-1:0]                  rec;
+  stg_step_t                                      step;
+  logic           [    PORTS-1:0]                 lane_old_tt;
+  logic           [    PORTS-1:0]                 lane_flush_valid;
+  stg_flush_evt_t [    PORTS-1:0]                 lane_flush;
+  logic           [    PORTS-1:0]                 lane_flush_ready;
 
   stg_hdr #(
     .CFG(CFG)
@@ -92,6 +97,7 @@ module tb;
     .reg_rsp(reg_rsp),
     .tmpl_version(tmpl_version),
     .strm_pending(strm_pending),
+    .step(step),
     .tt_job_valid(tt_job_valid),
     .tt_job(tt_job),
     .tt_job_ready(tt_job_ready),
@@ -123,7 +129,11 @@ module tb;
     .lane_prbs(hdr_prbs),
     .lane_pay_word(hdr_pay_word),
     .lane_ipv4_pos(hdr_ipv4_pos),
-    .lane_udp_pos(hdr_udp_pos)
+    .lane_udp_pos(hdr_udp_pos),
+    .lane_old_tt(lane_old_tt),
+    .lane_flush_valid(lane_flush_valid),
+    .lane_flush(lane_flush),
+    .lane_flush_ready(lane_flush_ready)
   );
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
@@ -223,8 +233,9 @@ module tb;
   stg_job_t                                     src               [PORTS] [2] [        $];
   stg_job_t                                     taken             [PORTS] [2] [        $];
   flight_t                                      flight            [PORTS] [$];
-  bit                                           release_gen       [PORTS] [$];
+  int                                           release_due       [PORTS] [2];
   stg_time_t                                    next_model        [PORTS] [$];
+  logic      [      EPOCH_W-1:0]                next_epoch        [PORTS] [$];
   release_t                                     releases          [    $];
 
   bit        [LINE_DATA_W-1:0]                  stage_mem         [PORTS] [2] [BUF_LINES];
@@ -239,6 +250,13 @@ module tb;
   int                                           taken_count       [PORTS] [2];
   int                                           granted_count     [PORTS] [2];
   int                                           released_count    [PORTS];
+  int                                           discarded_count   [PORTS];
+  longint                                       discard_cycle     [PORTS];
+  logic      [      EPOCH_W-1:0]                m_epoch;
+  int                                           flush_percent;
+  int                                           old_built;
+  int                                           be_during_step;
+  bit                                           step_running;
   int                                           frames_checked;
   int                                           frames_by_class   [    2];
   bit                                           tt_valid_last     [PORTS];
@@ -342,6 +360,7 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       publish_sink();
+      m_epoch = '0;
       for (int p = 0; p < PORTS; p++) begin
         tt_job_valid[p] <= (src[p][0].size() > 0);
         be_job_valid[p] <= (src[p][1].size() > 0);
@@ -351,11 +370,20 @@ module tb;
     end else begin
       cycle++;
 
-      // lane_next shows the oldest tt job in the lane
+      // lane_next shows the oldest tt job in the lane, and nothing while old tt work is held
       for (int p = 0; p < PORTS; p++) begin
-        if (next_model[p].size() == 0) begin
+        bit old;
+        old = 1'b0;
+        foreach (next_epoch[p][i]) begin
+          old |= (next_epoch[p][i] != m_epoch) || step.valid;
+        end
+        if (lane_old_tt[p] !== old) begin
+          fail($sformatf("port %0d: lane_old_tt %0b with %0d tt jobs, old %0b", p, lane_old_tt[p],
+                         next_epoch[p].size(), old));
+        end
+        if (next_model[p].size() == 0 || old) begin
           if (lane_next[p].valid !== 1'b0)
-            fail($sformatf("port %0d: lane_next valid with no tt job", p));
+            fail($sformatf("port %0d: lane_next valid with no current tt job", p));
         end else if (lane_next[p].valid !== 1'b1 || lane_next[p].sched !== next_model[p][0]) begin
           fail($sformatf("port %0d: lane_next wrong", p));
         end
@@ -367,8 +395,14 @@ module tb;
           int      c;
           flight_t f;
           c = alloc[p].be;
-          if (c == 1 && (tt_valid_last[p] || taken_count[p][0] != granted_count[p][0])) begin
+          // an old tt job that has not asked for lines lets a be job pass
+          if (c == 1 && !step_running && (tt_valid_last[p] ||
+              taken_count[p][0] != granted_count[p][0] + discarded_count[p])) begin
             fail($sformatf("port %0d: be job started while a tt job was ready", p));
+          end
+          if (c == 1 && step_running) be_during_step++;
+          if (c == 0 && taken[p][0].size() > 0 && taken[p][0][0].epoch != m_epoch) begin
+            old_built++;
           end
           if (taken[p][c].size() == 0) begin
             fail($sformatf("port %0d: reservation for class %0d with no job taken", p, c));
@@ -383,7 +417,7 @@ module tb;
                    "port %0d: reserved %0d lines for len %0d", p, alloc[p].lines, f.job.len));
             end
             flight[p].push_back(f);
-            release_gen[p].push_back(f.job.gen);
+            release_due[p][f.job.gen]++;
             used[p][c] += f.lines;
             head[p][c] = (head[p][c] + f.lines) % BUF_LINES;
             granted_count[p][c]++;
@@ -401,19 +435,44 @@ module tb;
             job = src[p][c].pop_front();
             taken[p][c].push_back(job);
             taken_count[p][c]++;
-            if (c == 0) next_model[p].push_back(job.sched);
+            if (c == 0) begin
+              next_model[p].push_back(job.sched);
+              next_epoch[p].push_back(job.epoch);
+            end
           end
         end
         tt_valid_last[p] = tt_job_valid[p];
 
-        // template release, once per job in build order
-        if (tmpl_release_valid[p]) begin
-          if (release_gen[p].size() == 0) begin
-            fail($sformatf("port %0d: template release with no job", p));
+        // discarded tt jobs, old and without lines, newest in the lane
+        if (lane_flush_valid[p] && lane_flush_ready[p]) begin
+          if (taken[p][0].size() == 0) begin
+            fail($sformatf("port %0d: discard with no tt job waiting", p));
           end else begin
-            bit gen;
-            gen = release_gen[p].pop_front();
-            if (tmpl_release_gen[p] !== gen) fail($sformatf("port %0d: release gen wrong", p));
+            stg_job_t job;
+            job = taken[p][0].pop_front();
+            if (job.epoch == m_epoch && !step.valid) begin
+              fail($sformatf("port %0d: current tt job (stream %0h) discarded", p, job.stream));
+            end
+            if (lane_flush[p].stream !== job.stream || lane_flush[p].len !== job.len
+                || lane_flush[p].seq_state !== job.seq_state) begin
+              fail($sformatf("port %0d: discard of stream %0h reports stream %0h len %0d", p,
+                             job.stream, lane_flush[p].stream, lane_flush[p].len));
+            end
+            release_due[p][job.gen]++;
+            discarded_count[p]++;
+            discard_cycle[p] = cycle;
+            void'(next_model[p].pop_back());
+            void'(next_epoch[p].pop_back());
+          end
+        end
+
+        // template release, once per job built or discarded
+        if (tmpl_release_valid[p]) begin
+          if (release_due[p][tmpl_release_gen[p]] == 0) begin
+            fail($sformatf("port %0d: template release of generation %0d with no job", p,
+                           tmpl_release_gen[p]));
+          end else begin
+            release_due[p][tmpl_release_gen[p]]--;
             released_count[p]++;
           end
         end
@@ -450,7 +509,9 @@ module tb;
             flight_t  f;
             release_t r;
             f = flight[p].pop_front();
-            if (released_count[p] < granted_count[p][0] + granted_count[p][1] - flight[p].size()) begin
+            // a discard's release may still wait behind a build's release for a cycle or two
+            if (released_count[p] - discarded_count[p] + int'(cycle - discard_cycle[p] <= 3) <
+                granted_count[p][0] + granted_count[p][1] - flight[p].size()) begin
               fail($sformatf("port %0d: record before its template release", p));
             end
             check_record(p, f);
@@ -463,7 +524,10 @@ module tb;
                    ));
             end
             record_cycles[p].push_back(cycle);
-            if (!f.job.be) void'(next_model[p].pop_front());
+            if (!f.job.be) begin
+              void'(next_model[p].pop_front());
+              void'(next_epoch[p].pop_front());
+            end
             r.port = p;
             r.be = f.job.be;
             r.lines = f.lines;
@@ -481,6 +545,10 @@ module tb;
         end
       end
       publish_sink();
+      if (step.valid) m_epoch = step.epoch;
+      for (int p = 0; p < PORTS; p++) begin
+        lane_flush_ready[p] <= ($urandom_range(99) < flush_percent);
+      end
 
       // job sources, valid held until taken
       for (int p = 0; p < PORTS; p++) begin
@@ -645,7 +713,7 @@ module tb;
     sched_ns[p] += $urandom_range(1, 500);
     job.sched.sec = SEC_W'(sched_ns[p] / 1_000_000_000);
     job.sched.ns = NS_W'(sched_ns[p] % 1_000_000_000);
-    job.epoch = EPOCH_W'($urandom);
+    job.epoch = m_epoch;
     job.tmpl = TMPL_W'(t);
     job.tmpl_copy = c;
     job.len = LEN_W'(len);
@@ -1084,6 +1152,71 @@ module tb;
              errors - errors_before);
   endtask
 
+  // A step while tt jobs wait for space: the job that asked is built, the others are discarded
+  // and released, and background frames go on.
+  task automatic step_sequence(int delay);
+    int discards;
+    int built;
+    int background;
+    int waited;
+    bit busy;
+    discards = 0;
+    for (int p = 0; p < PORTS; p++) discards -= discarded_count[p];
+    built = old_built;
+    background = be_during_step;
+    grant_percent = '{0, 80};
+    release_delay_max = 10;
+    flush_percent = 50;
+    for (int i = 0; i < 80; i++) begin
+      int p;
+      p = i % PORTS;
+      push_job(p, make_job(p, 1'(i % 3 == 1), $urandom_range(TEMPLATES - 2), 1'($urandom),
+                           $urandom_range(LEN_RUNT, 300), random_mode()));
+    end
+    repeat (delay) @(posedge clk);
+    grant_percent[0] = 30;
+    repeat (delay) @(posedge clk);
+    grant_percent[0] = 0;
+    repeat (20) @(posedge clk);
+
+    // event word
+    @(negedge clk);
+    step.valid = 1'b1;
+    step.epoch = m_epoch + 1'b1;
+    step_running = 1'b1;
+    @(negedge clk);
+    step = '0;
+    grant_percent[0] = 50;
+
+    // no current tt job reaches a lane that still holds old ones
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      busy = 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (src[p][0].size() != 0 || lane_old_tt[p]) busy = 1'b1;
+      end
+    end while (busy && waited < 20_000);
+    if (busy) fail("old tt jobs still held 20,000 cycles after the step");
+    for (int i = 0; i < 20; i++) begin
+      int p;
+      p = i % PORTS;
+      push_job(p, make_job(p, 1'(i % 4 == 3), $urandom_range(TEMPLATES - 2), 1'($urandom),
+                           $urandom_range(LEN_RUNT, 300), random_mode()));
+    end
+    wait_idle();
+    step_running = 1'b0;
+    for (int p = 0; p < PORTS; p++) discards += discarded_count[p];
+    $display("step: %0d tt jobs discarded, %0d old tt frames built, %0d be frames during the step",
+             discards, old_built - built, be_during_step - background);
+    if (discards == 0) fail("step: no tt job discarded");
+    if (old_built == built) fail("step: no old tt frame with lines built");
+    grant_percent = '{100, 100};
+    release_delay_max = 0;
+    flush_percent = 100;
+  endtask
+
   // reset in mid-traffic, with jobs waiting at the first cycle after it
   function automatic void clear_model();
     for (int p = 0; p < PORTS; p++) begin
@@ -1099,9 +1232,12 @@ module tb;
         end
       end
       flight[p].delete();
-      release_gen[p].delete();
+      release_due[p] = '{0, 0};
       next_model[p].delete();
+      next_epoch[p].delete();
       released_count[p] = 0;
+      discarded_count[p] = 0;
+      discard_cycle[p] = -100;
       tt_valid_last[p]  = 1'b0;
     end
     releases.delete();
@@ -1181,6 +1317,13 @@ module tb;
     be_job_valid = '0;
     tt_job = '0;
     be_job = '0;
+    step = '0;
+    m_epoch = '0;
+    lane_flush_ready = '1;
+    flush_percent = 100;
+    step_running = 1'b0;
+    old_built = 0;
+    be_during_step = 0;
     reg_outstanding = 0;
     capacity = '{BUF_LINES, BUF_LINES};
     grant_percent = '{100, 100};
@@ -1193,6 +1336,9 @@ module tb;
       taken_count[p] = '{0, 0};
       granted_count[p] = '{0, 0};
       released_count[p] = 0;
+      discarded_count[p] = 0;
+      discard_cycle[p] = -100;
+      release_due[p] = '{0, 0};
       tt_valid_last[p] = 1'b0;
       for (int c = 0; c < 2; c++) begin
         for (int i = 0; i < BUF_LINES; i++) begin
@@ -1227,6 +1373,10 @@ module tb;
     udp_zero_sum();
     fields_past_header();
 
+    step_sequence(60);
+    step_sequence(5);
+    if (be_during_step == 0) fail("no background frame built during a step");
+
     reset_in_traffic(150);
     reset_in_traffic(7);
     $display("resets in traffic done, %0d frames", frames_checked);
@@ -1254,7 +1404,9 @@ module tb;
     if (udp_over_sig_seen == 0) fail("no udp checksum over a signature");
     if (frames_by_class[0] == 0 || frames_by_class[1] == 0) fail("a class never built");
     for (int p = 0; p < PORTS; p++) begin
-      if (release_gen[p].size() != 0) fail($sformatf("port %0d: template never released", p));
+      if (release_due[p][0] != 0 || release_due[p][1] != 0) begin
+        fail($sformatf("port %0d: template never released", p));
+      end
     end
 
     $display("%0d frames compared, %0d errors", frames_checked, errors);
