@@ -10,6 +10,7 @@ module stg_cal_engine
   input  stg_time_t           tl,
   input  stg_time_t           limit_next,
   input  stg_step_t           step,
+  input  logic                rewind_done,
 
   // commit
   input  stg_commit_t         commit,
@@ -58,6 +59,7 @@ module stg_cal_engine
   localparam logic [1:0] REANCHOR_IDLE = 2'd0;
   localparam logic [1:0] REANCHOR_WAIT = 2'd1;
   localparam logic [1:0] REANCHOR_RUN = 2'd2;
+  localparam logic [1:0] REANCHOR_REWIND = 2'd3;
 
   localparam int unsigned NS_LOW_W = NS_W / 2;
   localparam int unsigned NS_HIGH_W = NS_W - NS_LOW_W;
@@ -150,7 +152,6 @@ module stg_cal_engine
   endfunction
 
   // swap control
-  stg_time_t limit;
   stg_time_t change;
   stg_time_t block_time;
   logic block_fresh;
@@ -169,6 +170,11 @@ module stg_cal_engine
   logic commit_anchor_go;
   logic switch_now;
 
+  // calendar being walked
+  stg_time_t run_base;
+  logic [NS_W-1:0] run_cycle;
+  logic [COUNT_W-1:0] run_count;
+
   // calendar retired by the last swap, kept until commit done
   logic prev_running;
   stg_time_t prev_base;
@@ -176,10 +182,17 @@ module stg_cal_engine
   logic [COUNT_W-1:0] prev_count;
   logic [INDEX_W-1:0] prev_last_index;
 
+  // operational registers as the host reads them
+  logic reveal_wait;
+  stg_time_t reveal_sched;
+  logic reveal_reached;
+
   // re-anchor after a time step
   logic [1:0] reanchor;
-  logic reanchor_again;
-  logic [1:0] step_delay;
+  logic step_seen;
+  logic rewind_end;
+  logic rewind_seen;
+  logic bound_live;
   logic point_ok;
   logic point_settled;
   order_t point_order;
@@ -253,15 +266,6 @@ module stg_cal_engine
   logic host_bank_q;
   logic host_word_q;
 
-  // lookahead limit of the current cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      limit <= '0;
-    end else begin
-      limit <= limit_next;
-    end
-  end
-
   // The head flags are compared against the limit and block time of the next cycle. A new head
   // and a waiting one each have their own register, because synthesis turned a select between
   // the two compares into one compare behind an operand select on the advance path.
@@ -296,17 +300,17 @@ module stg_cal_engine
 
   // the old walk ends at its first entry at or after the swap instant
   assign switch_now = (phase == PHASE_ARMED) && !hold
-                   && (!running || oper_count == '0
+                   && (!running || run_count == '0
                        || (head_valid && !block_fresh && !head_before_block));
 
   assign wrap = (index == last_index);
-  assign issue = running && oper_count != '0 && !switch_now && advance && !hold
+  assign issue = running && run_count != '0 && !switch_now && advance && !hold
               && (!wrap || next_start_age == 2'd2);
 
   // one anchor unit for commits and steps, a step waits behind a commit
   assign commit_anchor_go = (phase == PHASE_ANCHOR) && (anchor_owner == OWNER_NONE);
   assign step_switch = (phase == PHASE_ARMED) && !earlier(point_order);
-  assign step_skip_anchor = !step_switch && (!running || oper_count == '0);
+  assign step_skip_anchor = !step_switch && (!running || run_count == '0);
   assign step_anchor_go = (reanchor == REANCHOR_WAIT) && point_settled && !block_fresh
                        && !step.valid && (phase != PHASE_ANCHOR) && (anchor_owner == OWNER_NONE);
   assign anchor_start = commit_anchor_go || (step_anchor_go && !step_skip_anchor);
@@ -322,8 +326,8 @@ module stg_cal_engine
       anchor_cycle = pend_cycle;
     end else begin
       anchor_point = point;
-      anchor_base = oper_base;
-      anchor_cycle = oper_cycle;
+      anchor_base = run_base;
+      anchor_cycle = run_cycle;
     end
   end
 
@@ -400,9 +404,9 @@ module stg_cal_engine
       pend_count <= '0;
       running <= 1'b0;
       oper_bank <= 1'b0;
-      oper_base <= '0;
-      oper_cycle <= '0;
-      oper_count <= '0;
+      run_base <= '0;
+      run_cycle <= '0;
+      run_count <= '0;
       last_index <= '0;
       prev_running <= 1'b0;
       prev_base <= '0;
@@ -411,8 +415,9 @@ module stg_cal_engine
       prev_last_index <= '0;
       anchor_owner <= OWNER_NONE;
       reanchor <= REANCHOR_IDLE;
-      reanchor_again <= 1'b0;
-      step_delay <= '0;
+      rewind_seen <= 1'b0;
+      reveal_wait <= 1'b0;
+      reveal_sched <= '0;
       point_ok <= 1'b0;
       point_settled <= 1'b0;
       point_order <= '0;
@@ -461,18 +466,25 @@ module stg_cal_engine
         default: ;
       endcase
 
+      // C_OPER_* keep the old calendar until the lookahead reaches the entry that ended its walk
+      if (step.valid || reveal_reached) begin
+        reveal_wait <= 1'b0;
+      end
+
       // swap, at the old walk's end or at a re-anchor past the swap instant
       if (switch_now || (step_anchor_go && step_switch)) begin
+        reveal_wait <= switch_now && running && run_count != '0;
+        reveal_sched <= head_sched;
         prev_running <= running;
-        prev_base <= oper_base;
-        prev_cycle <= oper_cycle;
-        prev_count <= oper_count;
+        prev_base <= run_base;
+        prev_cycle <= run_cycle;
+        prev_count <= run_count;
         prev_last_index <= last_index;
         running <= 1'b1;
         oper_bank <= !oper_bank;
-        oper_base <= pend_base;
-        oper_cycle <= pend_cycle;
-        oper_count <= pend_count;
+        run_base <= pend_base;
+        run_cycle <= pend_cycle;
+        run_count <= pend_count;
         last_index <= INDEX_W'(pend_count - 1'b1);
         phase <= PHASE_LOCKED;
       end
@@ -481,57 +493,62 @@ module stg_cal_engine
       if (step.valid && phase == PHASE_LOCKED) begin
         running <= prev_running;
         oper_bank <= !oper_bank;
-        oper_base <= prev_base;
-        oper_cycle <= prev_cycle;
-        oper_count <= prev_count;
+        run_base <= prev_base;
+        run_cycle <= prev_cycle;
+        run_count <= prev_count;
         last_index <= prev_last_index;
         phase <= PHASE_ARMED;
       end
 
-      // re-anchor point: tl + lookahead in the word of the step
-      step_delay <= {step_delay[0], step.valid};
+      // re-anchor point: tl + lookahead in the word in which the rewind ends
+      rewind_seen <= rewind_end;
       if (step.valid) begin
         point_ok <= 1'b0;
-      end else if (step_delay[1]) begin
-        point <= limit;
+      end else if (rewind_seen) begin
+        point <= limit_next;
         point_ok <= 1'b1;
       end
 
       // The swap test of the point is registered, so it is used from the cycle after the point.
-      point_settled <= point_ok && !step.valid && !step_delay[1];
+      point_settled <= point_ok && !step.valid && !rewind_seen;
       point_order <= order(point, swap_time);
 
-      case (reanchor)
-        REANCHOR_IDLE: begin
-          if (step.valid) begin
-            reanchor <= REANCHOR_WAIT;
+      // A step restarts the sequence from any state. The result of an anchor run it interrupts is
+      // dropped, and the unit stays owned until that run ends.
+      if (step.valid) begin
+        reanchor <= REANCHOR_REWIND;
+      end else begin
+        case (reanchor)
+          REANCHOR_REWIND: begin
+            if (rewind_end) begin
+              reanchor <= REANCHOR_WAIT;
+            end
           end
-        end
 
-        REANCHOR_WAIT: begin
-          if (step_anchor_go) begin
-            reanchor <= step_skip_anchor ? REANCHOR_IDLE : REANCHOR_RUN;
+          REANCHOR_WAIT: begin
+            if (step_anchor_go) begin
+              reanchor <= step_skip_anchor ? REANCHOR_IDLE : REANCHOR_RUN;
+            end
           end
-        end
 
-        REANCHOR_RUN: begin
-          if (step.valid) begin
-            reanchor_again <= 1'b1;
+          REANCHOR_RUN: begin
+            if (anchor_done && anchor_owner == OWNER_STEP) begin
+              reanchor <= REANCHOR_IDLE;
+            end
           end
-          if (anchor_done && anchor_owner == OWNER_STEP) begin
-            reanchor_again <= 1'b0;
-            reanchor <= (reanchor_again || step.valid) ? REANCHOR_WAIT : REANCHOR_IDLE;
-          end
-        end
 
-        default: reanchor <= REANCHOR_IDLE;
-      endcase
+          default: ;
+        endcase
+      end
     end
   end
 
+  // a rewind end in the word of a new step belongs to the sequence that step restarts
+  assign rewind_end = rewind_done && (reanchor == REANCHOR_REWIND) && !step.valid;
+
   logic reanchor_done;
   assign reanchor_done = (reanchor == REANCHOR_RUN) && anchor_done && (anchor_owner == OWNER_STEP)
-                      && !reanchor_again && !step.valid;
+                      && !step.valid;
 
   // walk position
   always_ff @(posedge clk or negedge rst_n) begin
@@ -569,7 +586,7 @@ module stg_cal_engine
       next_start_sum <= '0;
       next_start <= '0;
     end else begin
-      next_start_sum <= time_sum(cycle_start, oper_cycle);
+      next_start_sum <= time_sum(cycle_start, run_cycle);
       next_start <= time_pick(next_start_sum);
     end
   end
@@ -610,8 +627,8 @@ module stg_cal_engine
       op_valid <= read_valid;
       op_start <= read_start;
       op_stream <= stream_rdata[oper_bank];
-      op_skip <= (offset_rdata[oper_bank] >= oper_cycle);
-      op_delta <= (offset_rdata[oper_bank] >= oper_cycle) ? oper_cycle : offset_rdata[oper_bank];
+      op_skip <= (offset_rdata[oper_bank] >= run_cycle);
+      op_delta <= (offset_rdata[oper_bank] >= run_cycle) ? run_cycle : offset_rdata[oper_bank];
 
       sum_valid <= op_valid;
       sum <= time_sum(op_start, op_delta);
@@ -671,14 +688,25 @@ module stg_cal_engine
     candidate_before_block = head_valid ? head_before_block : earlier(last_order);
   end
 
+  assign bound_live = (running && run_count != '0) || phase != PHASE_IDLE;
+
+  // While held, the bound is tl + lookahead of two words back until the point is known, and
+  // the point after. limit_next still holds the old time line in the word of the step, so tl
+  // itself stands in for that word.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bound <= '0;
     end else if (hold) begin
-      bound.valid <= (running && oper_count != '0) || phase != PHASE_IDLE;
-      bound.sched <= point_ok ? point : limit;
+      bound.valid <= bound_live;
+      if (step.valid) begin
+        bound.sched <= tl;
+      end else if (point_ok) begin
+        bound.sched <= point;
+      end else begin
+        bound.sched <= limit_next;
+      end
     end else if (bound_known) begin
-      if (running && oper_count != '0 && !(blocked && !candidate_before_block)) begin
+      if (running && run_count != '0 && !(blocked && !candidate_before_block)) begin
         bound.valid <= 1'b1;
         bound.sched <= bound_candidate;
       end else begin
@@ -691,7 +719,15 @@ module stg_cal_engine
   // request fifo, emptied by a step. The flush is held a second cycle because the fifo's stall
   // check samples its disable term late and would flag a one-cycle flush of a stalled head.
   logic fifo_flush;
-  assign fifo_flush = step.valid || step_delay[0];
+  assign fifo_flush = step.valid || step_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_seen <= 1'b0;
+    end else begin
+      step_seen <= step.valid;
+    end
+  end
 
   assign push_req.stream = head_stream;
   assign push_req.sched = head_sched;
@@ -713,8 +749,12 @@ module stg_cal_engine
     .count(fifo_count)
   );
 
+  // the fifo head is stale in the word of a step, and tl is a lower bound of any later request
   always_comb begin
-    if (req_valid) begin
+    if (step.valid) begin
+      next.valid = bound_live;
+      next.sched = tl;
+    end else if (req_valid) begin
       next.valid = 1'b1;
       next.sched = req.sched;
     end else begin
@@ -722,10 +762,27 @@ module stg_cal_engine
     end
   end
 
+  // host view
+  assign reveal_reached = reveal_wait && earlier(order(reveal_sched, limit_next));
+  assign oper_base = (reveal_wait && !reveal_reached) ? prev_base : run_base;
+  assign oper_cycle = (reveal_wait && !reveal_reached) ? prev_cycle : run_cycle;
+  assign oper_count = (reveal_wait && !reveal_reached) ? prev_count : run_count;
+
   logic unused_inputs;
   assign unused_inputs = ^{anchor_busy, fifo_count};
 
 `ifndef SYNTHESIS
+  // lookahead limit of the current cycle, which the head flags stand for
+  stg_time_t limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit <= '0;
+    end else begin
+      limit <= limit_next;
+    end
+  end
+
   stg_time_t last_pushed;
   logic pushed_any;
 
@@ -821,6 +878,26 @@ module stg_cal_engine
   assert property (@(posedge clk) disable iff (!rst_n)
     anchor_done && anchor_owner == OWNER_COMMIT |-> phase == PHASE_ANCHOR)
   else $error("stg_cal_engine: commit anchor result outside the anchor phase");
+
+  rewind_end_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rewind_done && !step.valid |-> reanchor == REANCHOR_REWIND)
+  else $error("stg_cal_engine: rewind end with no step sequence waiting for it");
+
+  nothing_before_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (emit || skip_take) && point_ok |-> !time_lt(head_sched, point))
+  else $error("stg_cal_engine: entry before the re-anchor point");
+
+  bound_below_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold && !step.valid && next.valid && point_ok |-> !time_lt(point, next.sched))
+  else $error("stg_cal_engine: next bound after the re-anchor point while held");
+
+  old_view_ends_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reveal_wait && phase == PHASE_LOCKED |-> !time_lt(reveal_sched, swap_time))
+  else $error("stg_cal_engine: operational registers held for an entry before the swap instant");
 
   nothing_out_while_held :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !emit && !skip_take && !issue)

@@ -31,6 +31,7 @@ module tb;
   stg_reg_rsp_t reg_rsp;
   stg_time_t tl;
   stg_step_t step;
+  logic [P-1:0] rewind_done;
   stg_commit_t [P-1:0] cal_commit;
   logic [P-1:0] cal_commit_done;
   logic [P-1:0] cal_admin_ok;
@@ -50,6 +51,7 @@ module tb;
     .reg_rsp(reg_rsp),
     .tl(tl),
     .step(step),
+    .rewind_done(rewind_done),
     .cal_commit(cal_commit),
     .cal_commit_done(cal_commit_done),
     .cal_admin_ok(cal_admin_ok),
@@ -86,6 +88,31 @@ module tb;
     end
     tl <= from_linear(next_time);
   end
+
+  // end of the staging rewind, a number of words after the event word of the latest step
+  typedef enum int {
+    REWIND_EARLY,
+    REWIND_LATE,
+    REWIND_RANDOM
+  } rewind_mode_e;
+
+  localparam int REWIND_LATE_WORDS = 1_900;
+
+  rewind_mode_e rewind_mode;
+  int rewind_count[P];
+  bit rewind_with_next_step;
+  bit rewinding[P];
+  longint rewind_cycle[P];
+  int rewinds_seen[P];
+  int rewinds_ignored;
+
+  function automatic int rewind_words();
+    case (rewind_mode)
+      REWIND_EARLY: return 1;
+      REWIND_LATE: return REWIND_LATE_WORDS;
+      default: return 1 + $urandom % 600;
+    endcase
+  endfunction
 
   int errors;
   logic [EPOCH_W-1:0] epoch_in_force;
@@ -239,6 +266,16 @@ module tb;
   int r4_port;
   int r4_new_first;
   int max_lateness;
+  int reveal_reads;
+  int switches_at_anchor;
+
+  // scenario coverage: a swap applied when the walk restarts after a rewind
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.g_port[0].u_engine.step_anchor_go && u_dut.g_port[0].u_engine.step_switch
+                  || u_dut.g_port[1].u_engine.step_anchor_go && u_dut.g_port[1].u_engine.step_switch)) begin
+      switches_at_anchor++;
+    end
+  end
 
   // one place that runs every check, once a cycle, after the outputs settle
   always @(negedge clk) begin
@@ -250,19 +287,45 @@ module tb;
     cycle++;
     now = to_linear(tl);
     for (int p = 0; p < P; p++) begin
+      rewind_done[p] = 1'b0;
       if (!rst_n) continue;
+
+      // rewind end, counted from the event word of the latest step
+      if (step.valid) begin
+        rewind_count[p] = rewind_words();
+        if (rewind_with_next_step && rewinding[p]) begin
+          // a rewind end in the event word of a later step is ignored
+          rewind_done[p] = 1'b1;
+          rewinds_ignored++;
+        end
+      end else if (rewind_count[p] > 0) begin
+        rewind_count[p]--;
+        if (rewind_count[p] == 0) rewind_done[p] = 1'b1;
+      end
 
       // ready
       tt_req_ready[p] = random_ready[p] ? (($urandom % 100) < ready_percent[p]) : 1'b1;
 
+      // nothing leaves the engine after the event word until the walk restarts
+      if (rewinding[p] && !step.valid && tt_req_valid[p]) begin
+        fail($sformatf("port %0d: request at %0d.%09d while the rewind runs", p, tt_req[p].sched.sec,
+                       tt_req[p].sched.ns));
+      end
+      if (rewinding[p] && !step.valid && skip_evt[p]) begin
+        fail($sformatf("port %0d: skip event while the rewind runs", p));
+      end
+
       // request at the fifo head
-      if (tt_req_valid[p]) begin
+      if (tt_req_valid[p] && !(rewinding[p] && !step.valid)) begin
         if (to_linear(tt_req[p].sched) >= now + 128'(LOOKAHEAD) && !step.valid) begin
           fail($sformatf("port %0d: request at %0d.%09d outside the lookahead", p,
                          tt_req[p].sched.sec, tt_req[p].sched.ns));
         end
-        if (!cal_next[p].valid || cal_next[p].sched != tt_req[p].sched) begin
+        if (!step.valid && (!cal_next[p].valid || cal_next[p].sched != tt_req[p].sched)) begin
           fail($sformatf("port %0d: cal_next does not show the fifo head", p));
+        end
+        if (step.valid && (!cal_next[p].valid || cal_next[p].sched != tl)) begin
+          fail($sformatf("port %0d: cal_next is not tl in the word of a step", p));
         end
         if (!tt_req_ready[p]) stalled_cycles[p]++;
       end
@@ -306,20 +369,35 @@ module tb;
         end
       end
 
-      // a step empties the request path and restarts the walk
+      // a step empties the request path, and the walk restarts a lookahead after the rewind ends
       if (step.valid) begin
         expect_emit[p].delete();
         expect_skip[p].delete();
-        model[p].reanchor(now + 128'(LOOKAHEAD), pending[p]);
-        chain[p] = random_ready[p] ? NEVER : cycle + 2 * ANCHOR_CYCLES + 16;
+        rewinding[p] = 1'b1;
         step_cycle[p] = cycle;
         swap_passed_cycle[p] = NEVER;
         steps_seen[p]++;
       end
+      if (rewind_done[p] && !step.valid) begin
+        model[p].reanchor(now + 128'(LOOKAHEAD), pending[p]);
+        chain[p] = random_ready[p] ? NEVER : cycle + 2 * ANCHOR_CYCLES + 16;
+        rewinding[p] = 1'b0;
+        rewind_cycle[p] = cycle;
+        rewinds_seen[p]++;
+      end
+
+      // while the rewind runs, the bound is at most tl plus the lookahead
+      if (rewinding[p] && cal_next[p].valid && to_linear(cal_next[p].sched) > now + 128'(LOOKAHEAD)) begin
+        fail($sformatf("port %0d: cal_next %0d.%09d past tl + lookahead while the rewind runs", p,
+                       cal_next[p].sched.sec, cal_next[p].sched.ns));
+      end
+      if (rewinding[p] && !cal_next[p].valid && (model[p].current != null || pending[p])) begin
+        fail($sformatf("port %0d: cal_next not valid while the rewind runs", p));
+      end
 
       // items the lookahead has reached
       generated = 0;
-      while (model[p].next(1'b0, item) && item.time_ns < now + 128'(LOOKAHEAD)) begin
+      while (!rewinding[p] && model[p].next(1'b0, item) && item.time_ns < now + 128'(LOOKAHEAD)) begin
         generated++;
         if (generated > 4 * CFG.entries) begin
           fail($sformatf("port %0d: model walk runs away at %0d.%09d", p, from_linear(item.time_ns).sec,
@@ -361,7 +439,7 @@ module tb;
       end
 
       // cal_next is a lower bound of every later request
-      if (!tt_req_valid[p] && cycle > commit_cycle[p] + 3 && cycle > step_cycle[p] + 4) begin
+      if (!tt_req_valid[p] && !rewinding[p] && cycle > commit_cycle[p] + 3) begin
         if (expect_emit[p].size() > 0) begin
           bound = expect_emit[p][0].time_ns;
           if (!cal_next[p].valid) begin
@@ -385,7 +463,8 @@ module tb;
         if (!pending[p]) begin
           fail($sformatf("port %0d: commit done with no commit pending", p));
         end else if (swap_passed_cycle[p] == NEVER
-                     || (cycle != swap_passed_cycle[p] + 1 && cycle > step_cycle[p] + STEP_SETTLE)) begin
+                     || (cycle != swap_passed_cycle[p] + 1 && !rewinding[p]
+                         && cycle > rewind_cycle[p] + STEP_SETTLE)) begin
           fail($sformatf("port %0d: commit done at cycle %0d, tl passed the swap instant at %0d", p,
                          cycle, swap_passed_cycle[p]));
         end
@@ -394,7 +473,7 @@ module tb;
         admin_bank[p] = 1 - admin_bank[p];
         swaps_done[p]++;
       end else if (pending[p] && swap_passed_cycle[p] != NEVER && cycle > swap_passed_cycle[p] + 2
-                   && cycle > step_cycle[p] + STEP_SETTLE) begin
+                   && !rewinding[p] && cycle > rewind_cycle[p] + STEP_SETTLE) begin
         fail($sformatf("port %0d: commit done missing", p));
         swap_passed_cycle[p] = NEVER - 10;
       end
@@ -622,6 +701,82 @@ module tb;
     reg_check(entry_addr(1, 0, E_OFFSET_NS), 32'd55);
   endtask
 
+  // first entry of a calendar at or after a time, for calendars with every offset below the cycle
+  function automatic lin_t first_entry_from(calendar c, lin_t from);
+    lin_t best;
+    lin_t t;
+    best = '1;
+    for (int i = 0; i < c.count; i++) begin
+      t = c.base + 128'(c.offset[i]);
+      if (t < from) t = t + ((from - t + 128'(c.cycle) - 1) / 128'(c.cycle)) * 128'(c.cycle);
+      if (t < best) best = t;
+    end
+    return best;
+  endfunction
+
+  // C_OPER_* around the word in which the lookahead reaches the first old entry at or after S.
+  // Reads go out back to back in the three words before that word and the three after it.
+  task automatic reveal_case(int p, calendar old_cal, calendar new_cal, lin_t change);
+    localparam int READS = 3;
+    int offsets[READS];
+    logic [31:0] old_value[READS];
+    logic [31:0] new_value[READS];
+    lin_t reach;
+    logic [31:0] state;
+    int words;
+    offsets = '{C_OPER_CYCLE_NS, C_OPER_COUNT, C_OPER_BASE_NS};
+    old_value = '{32'(old_cal.cycle), 32'(old_cal.count), 32'(old_cal.base % NS_PER_SEC_WIDE)};
+    new_value = '{32'(new_cal.cycle), 32'(new_cal.count), 32'(new_cal.base % NS_PER_SEC_WIDE)};
+    commit_port(p, new_cal, change);
+    reach = first_entry_from(old_cal, commit_swap[p]);
+
+    // the walk has switched well before the lookahead reaches the entry
+    while (to_linear(tl) + 128'(LOOKAHEAD) + 128'(1_000) <= reach) @(negedge clk);
+    reg_read(ctrl_addr(p, C_STATE), state);
+    if (state[5:4] != 2'd3) fail($sformatf("reveal case: C_STATE 0x%08h 1 us before the reach", state));
+    reg_check(ctrl_addr(p, C_OPER_CYCLE_NS), 32'(old_cal.cycle));
+
+    // the word before the first read, found from the clock model
+    words = 0;
+    @(negedge clk);
+    while (predict_tl(READS + 1) + 128'(LOOKAHEAD) <= reach) begin
+      @(negedge clk);
+      words++;
+    end
+    if (words == 0) fail("reveal case: reached the entry before the reads could start");
+
+    // word k from the reach, where the answer to the read of word k - 1 is on the bus
+    for (int k = -READS; k <= READS + 1; k++) begin
+      @(negedge clk);
+      if (k == -1 && to_linear(tl) + 128'(LOOKAHEAD) > reach) fail("reveal case: reads start late");
+      if (k == 0 && to_linear(tl) + 128'(LOOKAHEAD) <= reach) fail("reveal case: reach word missed");
+      if (k - 1 >= -READS && k - 1 != 0) check_reveal_answer(k - 1, offsets, old_value, new_value);
+      reg_req = '0;
+      if (k != 0 && k <= READS) begin
+        reg_req.valid = 1'b1;
+        reg_req.addr = ctrl_addr(p, offsets[((k < 0) ? -k : k) - 1]);
+        reg_issued++;
+      end
+    end
+    reg_req = '0;
+    wait_done(p);
+    check_oper(p, new_cal);
+  endtask
+
+  task automatic check_reveal_answer(int k, int offsets[3], logic [31:0] old_value[3],
+                                     logic [31:0] new_value[3]);
+    int i;
+    logic [31:0] want;
+    i = ((k < 0) ? -k : k) - 1;
+    want = (k < 0) ? old_value[i] : new_value[i];
+    if (!reg_rsp.valid || reg_rsp.error || reg_rsp.rdata !== want) begin
+      fail($sformatf("reveal case: offset 0x%02h read %0d words %s the reach gave %0d 0x%08h, expected 0x%08h",
+                     offsets[i], (k < 0) ? -k : k, (k < 0) ? "before" : "after", reg_rsp.valid,
+                     reg_rsp.rdata, want));
+    end
+    reveal_reads++;
+  endtask
+
   task automatic report_port(int p);
     $display("port %0d: %0d requests, %0d skips, %0d swaps, %0d stalled head cycles", p, emitted[p],
              skipped[p], swaps_done[p], stalled_cycles[p]);
@@ -650,6 +805,8 @@ module tb;
     r4_port = -1;
     r4_new_first = 0;
     max_lateness = 0;
+    reveal_reads = 0;
+    switches_at_anchor = 0;
     reg_outstanding = 1'b0;
     reg_issued = 0;
     reg_answered = 0;
@@ -672,13 +829,21 @@ module tb;
       admin_bank[p] = 1;
       step_cycle[p] = -1000;
       steps_seen[p] = 0;
+      rewind_count[p] = 0;
+      rewinding[p] = 1'b0;
+      rewind_cycle[p] = -1000;
+      rewinds_seen[p] = 0;
     end
+    rewind_mode = REWIND_RANDOM;
+    rewind_with_next_step = 1'b0;
+    rewinds_ignored = 0;
     tl.sec = 48'd7;
     tl.ns = 32'd999_950_000;
     tl_frac = 32'h1234_5678;
     rst_n = 1'b0;
     reg_req = '0;
     step = '0;
+    rewind_done = '0;
     step_request = 1'b0;
     epoch_in_force = '0;
     cal_commit = '0;
@@ -796,7 +961,84 @@ module tb;
     time_step(-1_999);
     run(2000);
 
+    // the rewind ends late, at once, and a second step comes while it runs
+    rewind_mode = REWIND_LATE;
+    time_step(40_000);
+    run(REWIND_LATE_WORDS + 1_500);
+    rewind_mode = REWIND_EARLY;
+    time_step(-25_000);
+    run(1_500);
+    rewind_mode = REWIND_LATE;
+    time_step(-7_000);
+    run(500);
+    rewind_with_next_step = 1'b1;
+    time_step(12_345);
+    run(1);
+    rewind_with_next_step = 1'b0;
+    run(REWIND_LATE_WORDS + 1_500);
+
+    // a step while the anchor unit re-anchors after an early rewind end
+    rewind_mode = REWIND_EARLY;
+    time_step(-3_333);
+    run(40);
+    time_step(2_000);
+    run(1_500);
+
+    // commits during a late rewind, with the swap before and after the re-anchor point
+    rewind_mode = REWIND_LATE;
+    begin
+      longint unsigned offsets[$];
+      calendar early_swap;
+      offsets = {};
+      for (int i = 0; i < 10; i++) offsets.push_back(64'(i * 233 + 17));
+      early_swap = fixed_calendar(to_linear(tl) - 12_345, 2_500, offsets, 330);
+      program_calendar(0, early_swap);
+      c = fixed_calendar(to_linear(tl) - 777, 3_100, offsets, 360);
+      program_calendar(1, c);
+      time_step(-4_000);
+      run(200);
+      commit_after(0, early_swap, 300);
+      commit_after(1, c, 20_000);
+      wait_done(0);
+      wait_done(1);
+      run(1_000);
+    end
+
+    // the swap instant passes while the rewind runs
+    begin
+      longint unsigned offsets[$];
+      offsets = {};
+      for (int i = 0; i < 6; i++) offsets.push_back(64'(i * 150 + 40));
+      c = fixed_calendar(to_linear(tl) - 5_000, 1_000, offsets, 370);
+      program_calendar(0, c);
+      commit_after(0, c, 500);
+      time_step(3_000);
+      wait_done(0);
+      run(1_000);
+    end
+    rewind_mode = REWIND_RANDOM;
+
+    // C_OPER_* change when the lookahead reaches the first old entry at or after S
+    begin
+      calendar old_cal;
+      lin_t change;
+      lin_t target;
+      old_cal = fixed_calendar(to_linear(tl) - 3_000_000, 10_000, '{1_000, 5_000}, 380);
+      program_calendar(1, old_cal);
+      commit_after(1, old_cal, 2_000);
+      wait_done(1);
+      run(100);
+      @(negedge clk);
+      change = to_linear(tl) + 128'(LOOKAHEAD) + 128'(20_000);
+      target = first_entry_from(old_cal, change + 128'(700));
+      c = fixed_calendar(target - 128'(700), 8_000, '{500, 4_000}, 390);
+      program_calendar(1, c);
+      reveal_case(1, old_cal, c, change);
+      run(1_000);
+    end
+
     // a step back after the swap and before the swap instant restores the old calendar
+    rewind_mode = REWIND_LATE;
     begin
       longint unsigned offsets[$];
       logic [31:0] state;
@@ -816,6 +1058,8 @@ module tb;
       wait_done(0);
       run(1000);
     end
+
+    rewind_mode = REWIND_RANDOM;
 
     // a step forward past the swap instant while the anchor unit is busy
     begin
@@ -932,6 +1176,8 @@ module tb;
     run(5);
     for (int p = 0; p < P; p++) begin
       model[p] = new();
+      rewind_count[p] = 0;
+      rewinding[p] = 1'b0;
       expect_emit[p].delete();
       expect_skip[p].delete();
       pending[p] = 1'b0;
@@ -987,11 +1233,17 @@ module tb;
     for (int p = 0; p < P; p++) report_port(p);
     $display("calendars committed %0d, register accesses %0d (%0d answered error), largest lateness %0d cycles",
              calendar_count, reg_accesses, reg_errors_seen, max_lateness);
+    $display("rewinds ended %0d and %0d, %0d ignored in the word of a step, %0d swaps at a re-anchor",
+             rewinds_seen[0], rewinds_seen[1], rewinds_ignored, switches_at_anchor);
     for (int p = 0; p < P; p++) begin
       if (emitted[p] < 500 || skipped[p] == 0 || steps_seen[p] < 7 || swaps_done[p] < 5 || stalled_cycles[p] == 0) begin
         fail($sformatf("port %0d: scenario too thin", p));
       end
+      if (rewinds_seen[p] < 12) fail($sformatf("port %0d: %0d rewinds ended", p, rewinds_seen[p]));
     end
+    if (rewinds_ignored == 0) fail("no rewind end met a step");
+    if (switches_at_anchor < 2) fail($sformatf("%0d swaps applied at a re-anchor", switches_at_anchor));
+    if (reveal_reads != 6) fail($sformatf("reveal case: %0d of 6 reads answered", reveal_reads));
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
