@@ -6,6 +6,8 @@ module fv_guard #(
   // time
   input logic [34:0]                  time_init,
   input logic [5:0]                   increment,
+  input logic                         step_next,
+  input logic signed [27:0]           step_ns,
   input logic [30:0]                  tt_ns,
   // slot registers and requests
   input logic                         cfg_write,
@@ -51,19 +53,25 @@ module fv_guard #(
     return t;
   endfunction
 
-  // time base: exact time in sixteenths of a ns, tl rounded up to a whole ns
-  logic [34:0] exact;
-  logic [30:0] tl_ns;
-  stg_time_t   tl;
+  // Time base: exact time in sixteenths of a ns, tl rounded up to a whole ns. A step moves the
+  // time by step_ns from the next word on, which is the event word.
+  logic [34:0]        exact;
+  logic signed [36:0] exact_next;
+  logic [30:0]        tl_ns;
+  stg_time_t          tl;
+  logic               stepped;
 
   assign tl_ns = 31'((exact + 35'd15) >> 4);
   assign tl = to_time(tl_ns);
+  assign exact_next = 37'(exact) + 37'(increment) + (step_next ? 37'(step_ns) <<< 4 : 37'sd0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exact <= time_init;
+      stepped <= 1'b0;
     end else begin
-      exact <= exact + 35'(increment);
+      exact <= 35'(exact_next);
+      stepped <= step_next;
     end
   end
 
@@ -81,6 +89,7 @@ module fv_guard #(
     if (rst_n) begin
       assume (32'(increment) >= INC_MIN && 32'(increment) <= INC_MAX);
       assume (exact < 35'h0_FFFF_0000);
+      assume (exact_next >= 0 && exact_next < 37'sh0_FFFF_0000);
       for (int i = 0; i < 4; i++) begin
         assume (next_ns[i] < 31'h1000_0000);
       end
@@ -88,14 +97,16 @@ module fv_guard #(
     end
   end
 
-  // one time-triggered frame at tt, any of them. until its word comes, the first present
-  // bound is at or below it, and with none present it lies past the lookahead
+  // One time-triggered frame at tt, any of them. Until its word comes, the first present
+  // bound is at or below it, and with none present it lies past the lookahead. The bounds may
+  // fall in any word. A step flushes the frame, and the next one tracked lies at least a
+  // lookahead after tl of the event word, because nothing is emitted before the re-anchor point.
   logic [30:0] tt;
   logic        tt_pending;
   logic [30:0] first_ns;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || step_next) begin
       tt <= tt_ns;
     end
   end
@@ -118,6 +129,9 @@ module fv_guard #(
     end
     if (rst_n && tt_pending) begin
       assume (first_valid ? first_ns <= tt : 32'(tt) >= 32'(tl_ns) + LOOKAHEAD_NS);
+    end
+    if (rst_n && stepped) begin
+      assume (32'(tt) >= 32'(tl_ns) + LOOKAHEAD_NS);
     end
   end
 
@@ -190,6 +204,17 @@ module fv_guard #(
 
   assign budget_kept = 36'(exact) + 36'(INC_MAX) * 36'(busy_words) <= 36'(tt) * 36'd16;
 
+  // the guard rule on the bound of the grant word, W(w) + ceil(41 N / 16) <= t
+  localparam int unsigned MAX_FRAME_WORDS = (8 + LEN_OVERSIZE + 12 + 7 + 7) / 8;
+
+  logic [11:0] rule_words;
+  logic [31:0] rule_ns;
+  logic        grant_in_rule;
+
+  assign rule_words = 12'((32'(be_head_len) + 34) / 8);
+  assign rule_ns = (32'(INC_MAX) * 32'(rule_words) + 15) / 16;
+  assign grant_in_rule = !be_grant || !first_valid || 32'(first_ns) >= 32'(tl_ns) + rule_ns;
+
   // proof properties
   always_comb begin
     if (rst_n && started) begin
@@ -197,6 +222,8 @@ module fv_guard #(
           || 36'(exact) + 36'(INC_MAX) * 36'(frame_words) <= 36'(tt) * 36'd16);
       room_kept : assert (busy_words == '0 || budget_kept);
       tt_word_free : assert (busy_words == '0 || tt_pending);
+      busy_bounded : assert (32'(busy_words) < MAX_FRAME_WORDS);
+      grant_before_next_tt : assert (grant_in_rule);
     end
   end
 
@@ -207,6 +234,9 @@ module fv_guard #(
 
   tt_word_free_sva :
   assert property (@(posedge clk) disable iff (!rst_n) busy_words != '0 |-> tt_pending && budget_kept);
+
+  grant_before_next_tt_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) be_grant |-> grant_in_rule);
 `endif
 
 endmodule

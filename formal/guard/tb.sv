@@ -2,13 +2,15 @@ module tb;
 
   import stg_pkg::*;
 
-  localparam int unsigned RUNS = 40;
+  localparam int unsigned RUNS = 60;
   localparam int unsigned RUN_CYCLES = 3000;
 
   logic                clk;
   logic                rst_n;
   logic [34:0]         time_init;
   logic [5:0]          increment;
+  logic                step_next;
+  logic signed [27:0]  step_ns;
   logic [30:0]         tt_ns;
   logic                cfg_write;
   logic [SLOT_W-1:0]   cfg_slot;
@@ -26,12 +28,17 @@ module tb;
   logic                start_choice;
   int                  starts;
   int                  close_starts;
+  int                  steps;
+  int                  falls;
+  int                  grants_after_fall;
 
   fv_guard u_harness (
     .clk(clk),
     .rst_n(rst_n),
     .time_init(time_init),
     .increment(increment),
+    .step_next(step_next),
+    .step_ns(step_ns),
     .tt_ns(tt_ns),
     .cfg_write(cfg_write),
     .cfg_slot(cfg_slot),
@@ -65,22 +72,42 @@ module tb;
     end
   end
 
-  // bounds: the first present one rises toward the tracked frame and never falls, the later ones
-  // lie between it and the frame. with none present the frame lies past the lookahead
+  // Bounds: the first present one mostly rises toward the tracked frame, and now and then falls
+  // to a value between tl and its last one. The later ones lie between it and the frame. With
+  // none present the frame lies past the lookahead.
   logic [30:0] floor_ns;
+  logic [30:0] first_last;
+  bit          fell;
 
+  always @(posedge clk) begin
+    if (rst_n && u_harness.be_grant && fell) grants_after_fall <= grants_after_fall + 1;
+  end
+
+  // Inputs change at the falling edge, so in the word of a step the bounds driven before it still
+  // stand until that edge. They are then kept at or below both tracked frames.
   task automatic drive_bounds();
     logic [30:0] tt;
     int          first;
     tt = u_harness.tt;
+    if (step_next && tt_ns < tt) begin
+      tt = tt_ns;
+    end
+    if (floor_ns > tt) begin
+      floor_ns = (u_harness.tl_ns < tt) ? u_harness.tl_ns : tt;
+    end
     if (floor_ns < u_harness.tl_ns && tt > u_harness.tl_ns) begin
       floor_ns = u_harness.tl_ns;
     end
+    fell = 0;
     if (tt > floor_ns && $urandom_range(3) == 0) begin
       floor_ns = floor_ns + 31'($urandom_range(int'(tt - floor_ns)));
+    end else if (floor_ns > u_harness.tl_ns && $urandom_range(15) == 0) begin
+      floor_ns = u_harness.tl_ns + 31'($urandom_range(int'(floor_ns - u_harness.tl_ns)));
+      fell = 1;
+      falls++;
     end
     next_valid = 4'($urandom);
-    if (next_valid == '0 && 32'(tt) < 32'(u_harness.tl_ns) + 4000) begin
+    if (next_valid == '0 && (step_next || 32'(tt) < 32'(u_harness.tl_ns) + 4008)) begin
       next_valid[3] = 1'b1;
     end
     first = 4;
@@ -99,6 +126,8 @@ module tb;
     rst_n = 1'b0;
     time_init = '0;
     increment = 6'd41;
+    step_next = 1'b0;
+    step_ns = '0;
     tt_ns = '0;
     cfg_write = 1'b0;
     cfg_slot = '0;
@@ -116,6 +145,9 @@ module tb;
     start_choice = 1'b0;
     starts = 0;
     close_starts = 0;
+    steps = 0;
+    falls = 0;
+    grants_after_fall = 0;
 
     for (int run = 0; run < RUNS; run++) begin
       rst_n = 1'b0;
@@ -127,6 +159,21 @@ module tb;
       rst_n = 1'b1;
       for (int cycle = 0; cycle < RUN_CYCLES; cycle++) begin
         increment = 6'($urandom_range(41, 32));
+
+        // a step back or forward, and a tracked frame at least a lookahead after the event word
+        step_next = 1'b0;
+        if ($urandom_range(2999) == 0) begin
+          longint exact_new;
+          step_ns = 28'($urandom_range(4_000_000)) - 28'sd2_000_000;
+          exact_new = longint'(u_harness.exact) + longint'(increment) + 16 * longint'(step_ns);
+          // the step input stays up until the falling edge, so twice the step must stay in range
+          if (exact_new + 16 * longint'(step_ns) >= 0 && exact_new + 16 * longint'(step_ns) < 64'h0_7FFF_0000
+              && exact_new >= 0 && exact_new < 64'h0_7FFF_0000) begin
+            step_next = 1'b1;
+            tt_ns = 31'((exact_new + 15) / 16 + 4000 + $urandom_range(5000));
+            steps++;
+          end
+        end
         drive_bounds();
         if ($urandom_range(20) == 0) begin
           be_head_valid = ($urandom_range(3) != 0);
@@ -139,10 +186,12 @@ module tb;
       end
     end
 
-    if (starts < 100 || close_starts < 5) begin
-      $error("%0d background starts, %0d of them close to the tracked frame", starts, close_starts);
+    if (starts < 100 || close_starts < 5 || steps < 20 || falls < 1000 || grants_after_fall < 100) begin
+      $error("%0d background starts, %0d of them close to the tracked frame, %0d steps, %0d falls",
+             starts, close_starts, steps, falls);
     end
-    $display("%0d background starts, %0d close to the tracked frame", starts, close_starts);
+    $display("%0d background starts, %0d close to the tracked frame, %0d steps, %0d bound falls",
+             starts, close_starts, steps, falls);
     $display("TEST PASSED");
     $finish;
   end

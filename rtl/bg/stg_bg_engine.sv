@@ -45,8 +45,9 @@ module stg_bg_engine #(
   // two requests in flight let one slot keep up with 64-byte frames across the job latency
   localparam int unsigned PENDING_MAX = 2;
   localparam int unsigned PENDING_W = $clog2(PENDING_MAX + 1);
-  // the compare runs two words ahead of the launch, so two extra words of 3 ns are charged
+  // the end is formed two words ahead of the launch, so two extra words of 3 ns are charged
   localparam int unsigned LEAD_NS = 6;
+  localparam int unsigned SOURCES = 4;
   localparam logic [31:0] RAND_SEED = 32'h2545_F491;
 
   typedef enum logic [1:0] {
@@ -116,11 +117,15 @@ module stg_bg_engine #(
   logic [SLOT_W-1:0]         head_slot_q;
 
   // guard band
-  stg_next_t                 next_now;
-  stg_next_t                 next_q;
+  stg_next_t [SOURCES-1:0]   sources;
+  logic [SOURCES-1:0]        source_fits;
+  logic                      fits;
+  logic                      in_time;
   logic [DUR_W-1:0]          dur_q;
   stg_time_t                 end_q;
-  logic                      fits_q;
+  stg_time_t                 end_hold_q;
+  stg_time_t                 late_q;
+  stg_time_t                 late_hold_q;
   logic [HISTORY-1:0]        head_seen;
   logic [HISTORY-1:0][LEN_W-1:0] head_len_seen;
   logic                      head_steady;
@@ -345,37 +350,46 @@ module stg_bg_engine #(
   assign gap_ok = !slot_gap_mode[be_head_slot] ||
       (gap_ready[be_head_slot] && ({idle_words, 3'b000} >= (IDLE_W + 3)'(gap_bytes[be_head_slot])));
 
-  // guard band, compared two cycles ahead of the word it grants
-  always_comb begin
-    if (stage_next.valid) begin
-      next_now = stage_next;
-    end else if (lane_next.valid) begin
-      next_now = lane_next;
-    end else if (strm_next.valid) begin
-      next_now = strm_next;
-    end else begin
-      next_now = cal_next;
-    end
-  end
-
+  // Guard band. The frame end and the latest allowed tl are formed from tl two words back, and
+  // the bound is compared in the word of the grant, so a bound that falls in that word is seen.
+  // A time step moves tl past the latest allowed value, which holds grants for two words.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dur_q <= '0;
       end_q <= '0;
-      next_q <= '0;
-      fits_q <= 1'b0;
+      end_hold_q <= '0;
+      late_q <= '0;
+      late_hold_q <= '0;
       head_seen <= '0;
       head_len_seen <= '0;
     end else begin
       dur_q <= wire_ns(be_head_len) + DUR_W'(LEAD_NS);
       end_q <= time_add_ns(tl, NS_W'(dur_q));
-      next_q <= next_now;
-      fits_q <= (!next_q.valid || !time_lt(next_q.sched, end_q)) &&
-          (!next_now.valid || !time_lt(next_now.sched, end_q));
+      end_hold_q <= end_q;
+      late_q <= time_add_ns(tl, NS_W'(LEAD_NS));
+      late_hold_q <= late_q;
       head_seen <= {head_seen[HISTORY-2:0], be_head_valid};
       head_len_seen <= {head_len_seen[HISTORY-2:0], be_head_len};
     end
   end
+
+  // Each source is compared on its own and the first present one picks the result, which keeps
+  // the source select off the compare path.
+  assign sources = {cal_next, strm_next, lane_next, stage_next};
+
+  always_comb begin
+    for (int i = 0; i < SOURCES; i++) begin
+      source_fits[i] = !time_lt(sources[i].sched, end_hold_q);
+    end
+    fits = !cal_next.valid || source_fits[SOURCES-1];
+    for (int i = SOURCES - 2; i >= 0; i--) begin
+      if (sources[i].valid) begin
+        fits = source_fits[i];
+      end
+    end
+  end
+
+  assign in_time = !time_lt(late_hold_q, tl);
 
   always_comb begin
     head_steady = be_head_valid && (head_seen == '1);
@@ -386,7 +400,7 @@ module stg_bg_engine #(
     end
   end
 
-  assign be_grant = head_steady && fits_q && gap_ok;
+  assign be_grant = head_steady && fits && in_time && gap_ok;
 
 `ifndef SYNTHESIS
   // a bucket at zero can still owe the two frames in flight
@@ -397,9 +411,20 @@ module stg_bg_engine #(
   logic req_waits;
   logic req_kept;
   logic grant_fits;
+  stg_next_t next_now;
   stg_be_req_t req_last;
 
   always_ff @(posedge clk) req_last <= be_req;
+
+  // the next time-triggered frame as the first present source reports it
+  always_comb begin
+    next_now = cal_next;
+    for (int i = SOURCES - 2; i >= 0; i--) begin
+      if (sources[i].valid) begin
+        next_now = sources[i];
+      end
+    end
+  end
 
   assign req_waits = be_req_valid && !be_req_ready;
   assign req_kept = be_req_valid && (be_req == req_last);

@@ -103,6 +103,13 @@ module tb;
     return START_NS + (longint'(n) * PS_PER_CYCLE) / 1000;
   endfunction
 
+  // word time after the time steps so far
+  longint step_offset = 0;
+
+  function automatic longint word_ns(int n);
+    return ns_at(n) + step_offset;
+  endfunction
+
   function automatic stg_time_t to_time(longint total_ns);
     stg_time_t t;
     t.sec = SEC_W'(total_ns / 1_000_000_000);
@@ -112,7 +119,7 @@ module tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    tl <= to_time(ns_at(cycle));
+    tl <= to_time(word_ns(cycle));
     if (cycle > WATCHDOG) begin
       $error("watchdog expired");
       $finish;
@@ -254,6 +261,13 @@ module tb;
 
   tt_frame_t tt_list[$];
   int tt_head = 0;
+  bit lower_bounds = 0;
+  int bounds_lowered = 0;
+  bit step_event = 0;
+  bit rewinding = 0;
+  int be_in_rewind = 0;
+  int tt_flushed = 0;
+  int steps_done = 0;
   int be_len_next = 0;
   bit be_offer = 0;
   int be_pause = 0;
@@ -294,7 +308,7 @@ module tb;
       // values seen now belong to the cycle just decided
       automatic int decided = cycle - 1;
       automatic bit tt_due = (tt_head < tt_list.size()) &&
-          (tt_list[tt_head].sched_ns < ns_at(decided + 1));
+          (tt_list[tt_head].sched_ns < word_ns(decided + 1));
       launch_valid <= 1'b0;
       word_valid <= 1'b0;
       if (mac_start_ok[0]) idle_run++;
@@ -308,7 +322,7 @@ module tb;
         launch <= '0;
         launch.rec.len <= LEN_W'(tt_list[tt_head].len);
         launch.rec.seq <= SEQ_W'(tt_head);
-        launch.launch <= to_time(ns_at(decided));
+        launch.launch <= to_time(word_ns(decided));
         if (decided != tt_list[tt_head].target) begin
           $error("time-triggered frame %0d left in cycle %0d, its word is %0d", tt_head, decided,
                  tt_list[tt_head].target);
@@ -327,7 +341,7 @@ module tb;
         launch.rec.be <= 1'b1;
         launch.rec.len <= be_head_len[0];
         launch.rec.slot <= be_head_slot[0];
-        launch.launch <= to_time(ns_at(decided));
+        launch.launch <= to_time(word_ns(decided));
         word_valid <= 1'b1;
         word <= {$urandom, $urandom};
         words_left = (int'(be_head_len[0]) - 4 + 7) / 8 - 1;
@@ -351,6 +365,7 @@ module tb;
         end
         idle_run = 0;
         be_sent++;
+        if (rewinding) be_in_rewind++;
         be_last = decided;
         be_head_valid[0] <= 1'b0;
         be_pause = 2;
@@ -368,12 +383,16 @@ module tb;
     end
   end
 
-  // the next frame is reported by the first part of the path that holds it
+  // The next frame is reported by the first part of the path that holds it. With lower_bounds
+  // set, the first present bound drops below the frame by a random amount each cycle, so it falls
+  // and rises while staying a lower bound. In the word of a step the calendar reports tl, and
+  // while the rewind runs tl plus the lookahead.
   task automatic present_next();
     int held = tt_list.size() - tt_head;
     int split[4];
     stg_next_t entry[4];
     int index = tt_head;
+    bit lowered = 0;
     for (int k = 0; k < 4; k++) begin
       split[k] = (held > 0) ? $urandom_range(0, 2) : 0;
       if (k == 3) split[k] = held;
@@ -382,8 +401,19 @@ module tb;
       if (split[k] > 0) begin
         entry[k].valid = 1'b1;
         entry[k].sched = to_time(tt_list[index].sched_ns);
+        if (lower_bounds && !lowered && $urandom_range(0, 2) != 0) begin
+          entry[k].sched = to_time(tt_list[index].sched_ns - longint'($urandom_range(0, 3000)));
+          bounds_lowered++;
+        end
+        lowered = 1;
       end
       index += split[k];
+    end
+    if (step_event) begin
+      entry[3] = '{valid: 1'b1, sched: to_time(word_ns(cycle))};
+      step_event = 0;
+    end else if (rewinding) begin
+      entry[3] = '{valid: 1'b1, sched: to_time(word_ns(cycle) + longint'(CFG.lookahead_ns))};
     end
     stage_next[0] <= entry[0];
     lane_next[0] <= entry[1];
@@ -402,13 +432,48 @@ module tb;
   // a frame at the start of target's word, or anywhere inside it
   function automatic tt_frame_t tt_at(int target, int len, bit anywhere);
     tt_frame_t f;
-    longint lo = ns_at(target);
-    longint hi = ns_at(target + 1) - 1;
+    longint lo = word_ns(target);
+    longint hi = word_ns(target + 1) - 1;
     f.target = target;
     f.len = len;
     f.sched_ns = anywhere ? lo + $urandom_range(0, int'(hi - lo)) : lo;
     return f;
   endfunction
+
+  // random time-triggered frames from a word on
+  task automatic schedule_tt(int first, int frames);
+    int target = first;
+    for (int i = 0; i < frames; i++) begin
+      automatic int len = random_len();
+      target += $urandom_range(0, 3) == 0 ? $urandom_range(2000, 4000) : $urandom_range(0, 300);
+      tt_list.push_back(tt_at(target, len, 1));
+      target += 5 + len / 8;
+    end
+  endtask
+
+  // A step flushes the frames not yet started and moves tl by amount from the next word on. The
+  // rewind runs for the given words, after which frames come no earlier than a lookahead later.
+  task automatic time_step(longint amount, int rewind_words);
+    int steady = 0;
+
+    // a background frame waits at the head, so a grant in the word of the step is possible
+    while (steady < 4) begin
+      @(negedge clk);
+      steady = be_head_valid[0] ? steady + 1 : 0;
+    end
+    step_offset += amount;
+    tt_flushed += tt_list.size() - tt_head;
+    tt_head = tt_list.size();
+    step_event = 1;
+    rewinding = 1;
+    steps_done++;
+    repeat (rewind_words) @(posedge clk);
+  endtask
+
+  task automatic rewind_end();
+    @(negedge clk);
+    rewinding = 0;
+  endtask
 
   // a schedule starts only once the wire has gone quiet
   task automatic wait_wire_idle();
@@ -624,6 +689,33 @@ module tb;
              tt_late, be_sent - launched_before);
     if (be_sent - launched_before < 500) begin
       $error("guard band let too few background frames through");
+      errors++;
+    end
+
+    // falling bounds and time steps forward and back, one of them during the rewind of another
+    wait_wire_idle();
+    lower_bounds = 1;
+    be_offer = 1;
+    launched_before = be_sent;
+    begin
+      automatic longint amount[4] = '{50_000, -30_000, 70_000, -1_000_000};
+      automatic int rewind_words[4] = '{1_900, 1, 300, 800};
+      automatic int lookahead_words = int'(longint'(CFG.lookahead_ns) * 1000 / PS_PER_CYCLE) + 1;
+      for (int round = 0; round < 4; round++) begin
+        schedule_tt(cycle + lookahead_words + 20, 120);
+        repeat ($urandom_range(3_000, 9_000)) @(posedge clk);
+        time_step(amount[round], rewind_words[round]);
+        if (round == 2) time_step(9_000, 400);
+        rewind_end();
+      end
+      schedule_tt(cycle + lookahead_words + 20, 120);
+    end
+    wait_tt_done();
+    lower_bounds = 0;
+    $display("falling bounds and %0d steps: %0d time-triggered flushed, %0d background, %0d during rewinds, %0d bounds lowered",
+             steps_done, tt_flushed, be_sent - launched_before, be_in_rewind, bounds_lowered);
+    if (tt_flushed == 0 || be_in_rewind < 20 || bounds_lowered < 1000 || be_sent - launched_before < 200) begin
+      $error("falling bounds and steps: scenario too thin");
       errors++;
     end
 
