@@ -47,7 +47,8 @@ module stg_host #(
   input  logic                                   strm_commit_done,
   output logic                 [  CFG.ports-1:0] cal_pending,
   output logic                                   strm_pending,
-  input  logic                                   ts_event
+  input  logic                                   ts_event,
+  input  logic                 [  CFG.ports-1:0] step_busy
 );
 
   import stg_pkg::*;
@@ -254,6 +255,7 @@ module stg_host #(
     .cal_pending(cal_pending),
     .strm_pending(strm_pending),
     .ts_event(ts_event),
+    .step_busy(step_busy),
     .irq_core(irq_core)
   );
 

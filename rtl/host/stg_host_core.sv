@@ -33,6 +33,7 @@ module stg_host_core #(
   output logic                 [CFG.ports-1:0] cal_pending,
   output logic                                 strm_pending,
   input  logic                                 ts_event,
+  input  logic                 [CFG.ports-1:0] step_busy,
   output logic                                 irq_core
 );
 
@@ -75,6 +76,9 @@ module stg_host_core #(
   logic [IRQ_W-1:0] irq_status;
   logic [IRQ_W-1:0] irq_enable;
   logic [REG_DATA_W-1:0] scratch;
+  logic step_busy_any;
+  logic step_busy_any_q;
+  logic step_done;
   stg_time_t strm_change;
   commit_status_t strm_status;
   stg_time_t [CFG.ports-1:0] cal_change;
@@ -238,6 +242,18 @@ module stg_host_core #(
   assign cal_word = offset[4:0];
 
   assign irq_status = irq_sticky | (IRQ_W'(ts_event) << IRQ_TS);
+
+  // step sequences of all ports ended
+  assign step_busy_any = |step_busy;
+  assign step_done = step_busy_any_q && !step_busy_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_busy_any_q <= 1'b0;
+    end else begin
+      step_busy_any_q <= step_busy_any;
+    end
+  end
 
   always_comb begin
     local_error = 1'b0;
@@ -419,6 +435,7 @@ module stg_host_core #(
         end
         set_bits[IRQ_STRM_DONE] = strm_commit_done && strm_pending;
         set_bits[IRQ_STRM_REFUSED] = strm_commit_write && strm_refuse;
+        set_bits[IRQ_STEP_DONE] = step_done;
         for (int p = 0; p < CFG.ports; p++) begin
           set_bits[IRQ_CAL_DONE+p] = cal_commit_done[p] && cal_pending[p];
           set_bits[IRQ_CAL_REFUSED+p] = cal_commit_write[p] && cal_refuse[p];
@@ -460,6 +477,10 @@ module stg_host_core #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (state == ENGINE_BUS) |-> (32'(timer) < REG_TIMEOUT))
   else $error("stg_host_core: waited past the register timeout");
+
+  step_done_sets_status :
+  assert property (@(posedge clk) disable iff (!rst_n) step_done |=> irq_sticky[IRQ_STEP_DONE])
+  else $error("stg_host_core: end of the step sequences not recorded in the interrupt status");
 
   done_only_when_pending :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -48,6 +48,7 @@ module tb;
   logic [P-1:0] cal_pending;
   logic strm_pending;
   logic ts_event;
+  logic [P-1:0] step_busy;
 
   stg_host #(
     .CFG(CFG),
@@ -88,7 +89,8 @@ module tb;
     .strm_commit_done(strm_commit_done),
     .cal_pending(cal_pending),
     .strm_pending(strm_pending),
-    .ts_event(ts_event)
+    .ts_event(ts_event),
+    .step_busy(step_busy)
   );
 
   int errors = 0;
@@ -866,6 +868,66 @@ module tb;
     end
   endtask
 
+  // step done: set when the last busy port ends, kept over a clear that meets it
+  task automatic step_irq_tests();
+    logic [11:0] done_bit;
+    int waited;
+    done_bit = 12'(1 << IRQ_STEP_DONE);
+    irq_expect(12'd0, 0, "no step interrupt before any step");
+
+    @(negedge clk);
+    step_busy = 4'b0101;
+    repeat (3) @(negedge clk);
+    step_busy[0] = 1'b0;
+    repeat (2) @(negedge clk);
+    step_busy[3] = 1'b1;
+    repeat (2) @(negedge clk);
+    step_busy[2] = 1'b0;
+    irq_expect(12'd0, 0, "one port still busy");
+    @(negedge clk);
+    step_busy[3] = 1'b0;
+    irq_expect(done_bit, 1, "last port ended");
+    @(negedge clk);
+    step_busy[1] = 1'b1;
+    repeat (4) @(negedge clk);
+    step_busy[1] = 1'b0;
+    irq_expect(done_bit, 1, "second sequence while the bit is set");
+    write_ok(22'(G_IRQ_STATUS), 32'(done_bit));
+    irq_expect(12'd0, 0, "step done cleared");
+
+    // a one-cycle sequence
+    @(negedge clk);
+    step_busy = 4'b1000;
+    @(negedge clk);
+    step_busy = '0;
+    irq_expect(done_bit, 1, "one-cycle sequence");
+    write_ok(22'(G_IRQ_STATUS), 32'(done_bit));
+    irq_expect(12'd0, 0, "cleared again");
+
+    // the fall and a clearing write in the same core cycle
+    @(negedge clk);
+    step_busy = 4'b0010;
+    fork
+      write_ok(22'(G_IRQ_STATUS), 32'(done_bit));
+      begin
+        waited = 0;
+        while (!(u_dut.u_core.local_write && 32'(u_dut.u_core.offset) == G_IRQ_STATUS)
+               && waited < 10_000) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (waited >= 10_000) begin
+          $error("clearing write never reached the core");
+          errors++;
+        end
+        step_busy = '0;
+      end
+    join
+    irq_expect(done_bit, 1, "fall meets a clear");
+    write_ok(22'(G_IRQ_STATUS), 32'(done_bit));
+    irq_expect(12'd0, 0, "step done cleared at the end");
+  endtask
+
   task automatic commit_tests();
     stg_time_t now;
     stg_time_t floor;
@@ -976,6 +1038,7 @@ module tb;
     cal_admin_ok = '1;
     strm_commit_done = 1'b0;
     ts_event = 1'b0;
+    step_busy = '0;
     for (int p = 0; p < P; p++) begin
       cal_commits_seen[p] = 0;
     end
@@ -1015,6 +1078,7 @@ module tb;
     backpressure = 3;
 
     commit_tests();
+    step_irq_tests();
 
     // each reset alone, in mid-traffic
     for (int i = 0; i < 4; i++) begin
