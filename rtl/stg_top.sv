@@ -132,14 +132,21 @@ module stg_top
   stg_launch_evt_t [PORTS-1:0] launch_evt;
   logic            [PORTS-1:0] flush_evt_valid;
   stg_flush_evt_t  [PORTS-1:0] flush_evt;
+  logic            [PORTS-1:0] flush_evt_ready;
   logic            [PORTS-1:0] rewind_valid;
   stg_flush_evt_t  [PORTS-1:0] rewind;
-  // the staging rewind is not built, so nothing waits on the rewind handshake yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [PORTS-1:0] rewind_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic            [PORTS-1:0] skip_evt;
   logic            [PORTS-1:0] drop_evt;
+
+  // step sequence
+  logic           [PORTS-1:0] strm_old_tt;
+  logic           [PORTS-1:0] lane_old_tt;
+  logic           [PORTS-1:0] lane_flush_valid;
+  stg_flush_evt_t [PORTS-1:0] lane_flush;
+  logic           [PORTS-1:0] lane_flush_ready;
+  logic           [PORTS-1:0] rewind_done;
+  logic           [PORTS-1:0] step_busy;
 
   // lane, header to payload
   logic          [PORTS-1:0]                  hdr_valid;
@@ -224,7 +231,8 @@ module stg_top
     .strm_commit_done(strm_commit_done),
     .cal_pending(cal_pending),
     .strm_pending(strm_pending),
-    .ts_event(ts_event)
+    .ts_event(ts_event),
+    .step_busy(step_busy)
   );
 
   stg_ptc #(
@@ -252,6 +260,7 @@ module stg_top
     .reg_rsp(reg_rsp[TGT_CAL]),
     .tl(tl),
     .step(step),
+    .rewind_done(rewind_done),
     .cal_commit(cal_commit),
     .cal_commit_done(cal_commit_done),
     .cal_admin_ok(cal_admin_ok),
@@ -321,7 +330,9 @@ module stg_top
     .drop_evt(drop_evt),
     .rewind_valid(rewind_valid),
     .rewind(rewind),
-    .rewind_ready(rewind_ready)
+    .rewind_ready(rewind_ready),
+    .strm_old_tt(strm_old_tt),
+    .step_busy(step_busy)
   );
 
   // lane front ends and template memories
@@ -332,6 +343,7 @@ module stg_top
     .rst_n(core_rst_n),
     .reg_req(reg_req),
     .reg_rsp(reg_rsp[TGT_HDR]),
+    .step(step),
     .tmpl_version(tmpl_version),
     .strm_pending(strm_pending),
     .tt_job_valid(tt_job_valid),
@@ -365,7 +377,11 @@ module stg_top
     .lane_prbs(hdr_prbs),
     .lane_pay_word(hdr_pay_word),
     .lane_ipv4_pos(hdr_ipv4_pos),
-    .lane_udp_pos(hdr_udp_pos)
+    .lane_udp_pos(hdr_udp_pos),
+    .lane_old_tt(lane_old_tt),
+    .lane_flush_valid(lane_flush_valid),
+    .lane_flush(lane_flush),
+    .lane_flush_ready(lane_flush_ready)
   );
 
   // per-port lanes, staging and mac
@@ -462,10 +478,19 @@ module stg_top
       .be_head_len(be_head_len[port]),
       .be_head_slot(be_head_slot[port]),
       .be_grant(be_grant[port]),
+      .strm_old_tt(strm_old_tt[port]),
+      .lane_old_tt(lane_old_tt[port]),
+      .lane_flush_valid(lane_flush_valid[port]),
+      .lane_flush(lane_flush[port]),
+      .lane_flush_ready(lane_flush_ready[port]),
       .flush_evt_valid(flush_evt_valid[port]),
       .flush_evt(flush_evt[port]),
+      .flush_evt_ready(flush_evt_ready[port]),
       .rewind_valid(rewind_valid[port]),
-      .rewind(rewind[port])
+      .rewind(rewind[port]),
+      .rewind_ready(rewind_ready[port]),
+      .rewind_done(rewind_done[port]),
+      .step_busy(step_busy[port])
     );
 
     stg_mac #(
@@ -498,6 +523,7 @@ module stg_top
     .launch_evt(launch_evt),
     .flush_evt_valid(flush_evt_valid),
     .flush_evt(flush_evt),
+    .flush_evt_ready(flush_evt_ready),
     .skip_evt(skip_evt),
     .drop_evt(drop_evt),
     .ts_event(ts_event)
