@@ -19,6 +19,7 @@ module stg_gm_model (
 
   logic        pps_last;
   longint      pps_word[$];
+  longint      pps_fall_word[$];
 
   initial pps_in = 0;
 
@@ -30,6 +31,7 @@ module stg_gm_model (
   always @(posedge clk) begin
     pps_last <= pps_out;
     if (pps_out === 1'b1 && pps_last === 1'b0) pps_word.push_back(word);
+    if (pps_out === 1'b0 && pps_last === 1'b1) pps_fall_word.push_back(word);
   end
 
   function automatic void publish(longint at_word, fixed_t at_time, fixed_t inc);
@@ -160,19 +162,31 @@ module stg_gm_model (
 
   // step by a signed offset below one second
   task automatic step(longint offset_ns, output longint event_at);
-    stg_time_t event_time;
-    stg_time_t magnitude;
-    logic [31:0] count;
     logic [31:0] previous;
+    event_count(previous);
+    step_magnitude(offset_ns);
+    step_command(offset_ns < 0);
+    locate_step(previous, offset_ns, event_at);
+  endtask
+
+  task automatic step_magnitude(longint offset_ns);
+    stg_time_t magnitude;
+    magnitude.sec = 0;
+    magnitude.ns = 32'(offset_ns < 0 ? -offset_ns : offset_ns);
+    write_time(P_STEP_SEC_HI, magnitude);
+  endtask
+
+  task automatic step_command(bit negative);
+    host.write_ok(22'(WIN_PTC_BASE + P_CTRL), 32'(1 << P_CTRL_STEP | negative << P_CTRL_STEP_NEG | 1 << P_CTRL_PPS_EN));
+  endtask
+
+  // the latched event time names the one word whose time is the step's sum
+  task automatic locate_step(logic [31:0] previous, longint offset_ns, output longint event_at);
+    stg_time_t event_time;
+    logic [31:0] count;
     fixed_t delta;
     longint w;
     event_at = -1;
-    magnitude.sec = 0;
-    magnitude.ns = 32'(offset_ns < 0 ? -offset_ns : offset_ns);
-    event_count(previous);
-    write_time(P_STEP_SEC_HI, magnitude);
-    host.write_ok(22'(WIN_PTC_BASE + P_CTRL), 32'(1 << P_CTRL_STEP | (offset_ns < 0) << P_CTRL_STEP_NEG |
-                                                   1 << P_CTRL_PPS_EN));
     read_event(previous, count, event_time);
     delta = ns_fixed(offset_ns < 0 ? -offset_ns : offset_ns);
     for (w = timeline.word_of(to_fixed(event_time) - (offset_ns < 0 ? -delta : delta)) - 1;
@@ -186,6 +200,40 @@ module stg_gm_model (
       end
     end
     fail($sformatf("step event at %0d.%09d is no word of the time line", event_time.sec, event_time.ns));
+  endtask
+
+  // a step seen only through pps_out, which must change level in its event word
+  function automatic void publish_step_at(longint at_word, longint offset_ns);
+    fixed_t delta;
+    fixed_t stepped;
+    delta = ns_fixed(offset_ns < 0 ? -offset_ns : offset_ns);
+    stepped = timeline.time_of(at_word - 1) + increment;
+    stepped = (offset_ns < 0) ? stepped - delta : stepped + delta;
+    publish(at_word, stepped, increment);
+  endfunction
+
+  // set under traffic: the set time has pps_out low and the time before it high, so the first low
+  // word after the command is the event word
+  task automatic set_time(stg_time_t t, output longint event_at);
+    stg_time_t event_time;
+    logic [31:0] count;
+    logic [31:0] previous;
+    longint issued;
+    event_at = -1;
+    event_count(previous);
+    write_time(P_SET_SEC_HI, t);
+    issued = word;
+    pps_fall_word.delete();
+    host.write_ok(22'(WIN_PTC_BASE + P_CTRL), 32'(1 << P_CTRL_SET | 1 << P_CTRL_PPS_EN));
+    read_event(previous, count, event_time);
+    if (to_fixed(event_time) != to_fixed(t)) fail($sformatf("event latch %0d.%09d after a set to %0d.%09d",
+                                                           event_time.sec, event_time.ns, t.sec, t.ns));
+    if (pps_fall_word.size() == 0 || pps_fall_word[0] < issued) begin
+      fail("pps_out did not fall at the set");
+      return;
+    end
+    event_at = pps_fall_word[0];
+    publish(event_at, to_fixed(t), increment);
   endtask
 
   // pulse pps_in in the first pin word at or after a time

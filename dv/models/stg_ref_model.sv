@@ -30,6 +30,7 @@ package stg_ref_pkg;
     bit              mark_tmpl[int];
 
     stg_stream_state state[int];
+    longint          flushed_count[int];
     int              dropped[MAX_PORTS];
     int              built[MAX_PORTS];
     int              errors;
@@ -51,6 +52,7 @@ package stg_ref_pkg;
       desc_hist.delete();
       tmpl_hist.delete();
       state.delete();
+      flushed_count.delete();
       mark_stream.delete();
       mark_tmpl.delete();
       desc_admin.delete();
@@ -182,8 +184,10 @@ package stg_ref_pkg;
     endfunction
 
     // after a time step the version bits of done commits hold in either time line, so their copies
-    // apply to every frame built later whatever its scheduled time
+    // apply to every frame built later whatever its scheduled time; the background floors were times of
+    // the old line and are dropped
     function void settle(fixed_t done_before);
+      be_floor.delete();
       foreach (desc_hist[stream]) begin
         for (int i = 0; i < desc_hist[stream].size(); i++) if (desc_hist[stream][i].change < done_before) desc_hist[stream][i].change = '0;
       end
@@ -193,23 +197,62 @@ package stg_ref_pkg;
     endfunction
 
     // frames flushed by a step: their build state stays advanced, and each stream's sequence row
-    // returns to the value its oldest flushed frame started from
+    // returns to the value its oldest flushed frame started from once all of them are built
     function void flush(int port, int count, stg_frame held);
-      bit seen[int];
+      stg_frame oldest[int];
       stg_frame f;
       for (int i = 0; i < count; i++) begin
         if (i == 0 && held != null) f = held;
         else f = next_tt(port);
-        if (f == null) break;
-        if (!seen.exists(f.stream)) begin
-          stg_stream_state st;
-          st = stream_state(f.stream);
-          seen[f.stream] = 1;
-          st.seq = f.seq_before;
-          st.inj_phase = f.inj_phase_before;
-          st.inj_done = f.inj_done_before;
+        if (f == null) begin
+          error($sformatf("port %0d: %0d frames flushed, only %0d were emitted", port, count, i));
+          break;
         end
+        if (!oldest.exists(f.stream)) oldest[f.stream] = f;
+        if (!flushed_count.exists(f.stream)) flushed_count[f.stream] = 0;
+        flushed_count[f.stream]++;
       end
+      foreach (oldest[stream]) begin
+        stg_stream_state st;
+        st = stream_state(stream);
+        st.seq = oldest[stream].seq_before;
+        st.inj_phase = oldest[stream].inj_phase_before;
+        st.inj_done = oldest[stream].inj_done_before;
+      end
+    endfunction
+
+    function bit tt_passes(stg_desc d, int port, fixed_t sched);
+      return d.enabled() && !d.be() && d.port() == port && sched >= d.start() && (!d.has_stop() || sched < d.stop());
+    endfunction
+
+    // time-triggered frames of a port still to come below a time, counted without building them
+    function int tt_frames_before(int port, stg_frame held, fixed_t limit);
+      stg_cal_engine probe;
+      stg_desc d;
+      int version;
+      int stream;
+      fixed_t sched;
+      probe = engine[port].copy();
+      tt_frames_before = (held != null && held.sched < limit) ? 1 : 0;
+      while (probe.next(stream, sched) && sched < limit) begin
+        if (desc_at(stream, sched, d, version) && tt_passes(d, port, sched)) tt_frames_before++;
+      end
+    endfunction
+
+    // first frame of a port after a restart at a point, on a copy of the engine; anchor is the cycle
+    // start the restart chose, zero when the calendar in force there is idle
+    function bit restart_probe(int port, fixed_t at, fixed_t done_before, fixed_t horizon, output int stream,
+                               output fixed_t sched, output fixed_t anchor);
+      stg_cal_engine probe;
+      stg_desc d;
+      int version;
+      probe = engine[port].copy();
+      probe.restart(at, done_before);
+      anchor = (probe.current != null && probe.current.count != 0) ? probe.cycle_start : '0;
+      while (probe.next(stream, sched) && sched < horizon) begin
+        if (desc_at(stream, sched, d, version) && tt_passes(d, port, sched)) return 1;
+      end
+      return 0;
     endfunction
 
     // stream commit accepted
@@ -544,7 +587,7 @@ package stg_ref_pkg;
         u = t.udp_off();
         put_be(f.data, u + 6, 0, 2);
         sum = csum_add(0, f.data, o + 12, o + 19);
-        sum += 32'(f.data[o+9]);
+        sum += 32'(get_be(f.data, o + 9, 1));
         sum += 32'(get_be(f.data, u + 4, 2));
         sum = csum_add(sum, f.data, u, len - 5);
         result = ~csum_fold(sum);

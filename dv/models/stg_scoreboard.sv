@@ -85,6 +85,11 @@ package stg_sb_pkg;
     int           last_stream;
     logic [31:0]  last_seq[int];
 
+    // sequence numbers carried on the wire, and numbers taken by frames without a readable signature
+    logic [31:0]  wire_seq[int];
+    int           wire_unread[int];
+    int           seq_checked;
+
     function new(stg_ref_model model);
       this.model = model;
       for (int p = 0; p < MAX_PORTS; p++) begin
@@ -110,6 +115,8 @@ package stg_sb_pkg;
         held[p] = null;
         for (int k = 0; k < 8; k++) slot[p][k].en = 0;
       end
+      wire_seq.delete();
+      wire_unread.delete();
     endfunction
 
     function void set_slot(int port, int k, slot_cfg_t cfg);
@@ -227,6 +234,7 @@ package stg_sb_pkg;
       int sig_off;
       int stream;
       bit has_sig;
+      bit cut_sig;
       bit be;
       bit late_flag;
       bit stamp_ok;
@@ -273,6 +281,7 @@ package stg_sb_pkg;
       // class: a background signature, otherwise the next time-triggered frame of the port
       be = find_be_signature(port, body, count, sig_off, stream);
       has_sig = be;
+      cut_sig = 0;
       exp = null;
       if (be) begin
         int k;
@@ -324,6 +333,8 @@ package stg_sb_pkg;
             fail(port, $sformatf("%s: no signature at offset %0d (flags %04x stream %0d)", exp.describe(), sig_off,
                                  flags, stream));
           end
+        end else if (exp != null && exp.sig_off >= 0 && exp.sig_off < count) begin
+          cut_sig = 1;
         end
       end
       bytes_sent[port] += raw.size();
@@ -354,6 +365,7 @@ package stg_sb_pkg;
         unpatch(body, sig_off);
       end else begin
         stamp = word_stamp;
+        if (cut_sig) late_flag = strip_cut_signature(port, exp, body, word_stamp, start_word);
       end
       write_pcap(port, stamp, raw, count);
       if (trace) begin
@@ -395,6 +407,7 @@ package stg_sb_pkg;
           c.data = body;
           captured.push_back(c);
         end
+        check_sequence(port, exp, has_sig, has_sig ? 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) : 32'h0);
         if (exp.bad_fcs && fcs_seen == ~fcs_calc) seen_bad_fcs[port]++;
         if (raw.size() == LEN_RUNT && exp.len == LEN_RUNT) seen_runt[port]++;
         if (raw.size() == LEN_OVERSIZE && exp.len == LEN_OVERSIZE) seen_oversize[port]++;
@@ -409,14 +422,14 @@ package stg_sb_pkg;
 
         // launch word of a time-triggered frame
         if (!be) begin
-          sched_word = timeline[port].word_of(exp.sched);
+          sched_word = sched_word_of(port, exp.sched, start_word);
           if (start_word < sched_word) begin
             fail(port, $sformatf("%s: left in word %0d before its word %0d", exp.describe(), start_word,
                                  sched_word));
           end else if (start_word > sched_word) begin
             late[port]++;
             stream_late[exp.stream]++;
-            if (exp.sig_off >= 0 && !late_flag) begin
+            if (exp.sig_off >= 0 && exp.sig_off < count && !late_flag) begin
               fail(port, $sformatf("%s: left %0d words late without the late flag", exp.describe(),
                                    start_word - sched_word));
             end
@@ -441,7 +454,7 @@ package stg_sb_pkg;
           guard_valid[port] = 0;
         end
         if (exp.ts_flag) ts_log[port].push_back('{stream: exp.stream, seq: exp.seq, launch: word_stamp,
-                                                   late: !be && start_word > timeline[port].word_of(exp.sched)});
+                                                   late: !be && start_word > sched_word_of(port, exp.sched, start_word)});
       end
 
       prev_valid[port] = 1;
@@ -449,6 +462,75 @@ package stg_sb_pkg;
       prev_len[port] = raw.size();
       prev_start[port] = start_word;
       prev_term[port] = term_byte;
+    endfunction
+
+    // word that contains a scheduled time, taken from the segments that had begun by the frame's start:
+    // after a backward step a time occurs twice, and a frame sent before the step keeps its old word
+    function longint sched_word_of(int port, fixed_t t, longint start_word);
+      stg_timeline line;
+      line = timeline[port];
+      for (int i = line.seg_word.size() - 1; i >= 0; i--) begin
+        if (line.seg_word[i] > start_word || line.seg_time[i] > t) continue;
+        sched_word_of = line.seg_word[i] + longint'((t - line.seg_time[i]) / line.seg_inc[i]);
+        if (i + 1 < line.seg_word.size() && sched_word_of >= line.seg_word[i+1]) sched_word_of = line.seg_word[i+1] - 1;
+        return sched_word_of;
+      end
+      return -1;
+    endfunction
+
+    // each stream starts at zero after a core reset and rises by one a frame, by two where a skip is
+    // injected; flushed frames give their numbers back, so a time step leaves no gap
+    function void check_sequence(int port, stg_frame exp, bit readable, logic [31:0] carried);
+      int taken;
+      taken = (exp.seq != exp.seq_before) ? 2 : 1;
+      if (!wire_seq.exists(exp.stream)) begin
+        wire_seq[exp.stream] = 32'hFFFF_FFFF;
+        wire_unread[exp.stream] = 0;
+      end
+      if (!readable) begin
+        wire_unread[exp.stream] += taken;
+        return;
+      end
+      seq_checked++;
+      if (carried - wire_seq[exp.stream] != 32'(wire_unread[exp.stream] + taken)) begin
+        fail(port, $sformatf("stream %0d carries sequence %0d after %0d, a rise of %0d expected", exp.stream, carried,
+                             wire_seq[exp.stream], wire_unread[exp.stream] + taken));
+      end
+      wire_seq[exp.stream] = carried;
+      wire_unread[exp.stream] = 0;
+    endfunction
+
+    // A signature cut by the end of the frame carries only its sent bytes of the egress patch, and its
+    // compensation word comes from the whole launch time. Check those bytes against the word time
+    // of the preamble word, then clear them as for a whole signature; returns the late flag sent.
+    function bit strip_cut_signature(int port, stg_frame exp, ref byte unsigned body[$], input stg_time_t stamp,
+                                     input longint start_word);
+      byte unsigned patched[$];
+      logic [15:0] flags;
+      logic [31:0] sum;
+      bit late;
+      late = start_word > sched_word_of(port, exp.sched, start_word);
+      patched = exp.data;
+      flags = 16'(get_be(patched, exp.sig_off + SIG_FLAGS_OFF, 2));
+      flags[SIG_FLAG_LATE] = late;
+      put_be(patched, exp.sig_off + SIG_FLAGS_OFF, 64'(flags), 2);
+      put_be(patched, exp.sig_off + SIG_TIME_OFF, 64'(stamp.sec), 6);
+      put_be(patched, exp.sig_off + SIG_TIME_OFF + 6, 64'(stamp.ns), 4);
+      sum = 32'(stamp.sec[47:32]) + 32'(stamp.sec[31:16]) + 32'(stamp.sec[15:0]) + 32'(stamp.ns[31:16]) +
+            32'(stamp.ns[15:0]) + (late ? 32'h8000 : 32'h0);
+      put_be(patched, exp.sig_off + SIG_COMP_OFF, 64'(~csum_fold(sum)), 2);
+      for (int i = exp.sig_off; i < body.size() && i < exp.sig_off + SIG_BYTES; i++) begin
+        if (body[i] != patched[i]) begin
+          fail(port, $sformatf("%s: cut signature byte %0d is %02x, expected %02x", exp.describe(), i - exp.sig_off,
+                               body[i], patched[i]));
+          break;
+        end
+      end
+      strip_cut_signature = body[exp.sig_off][7];
+      put_be(body, exp.sig_off + SIG_FLAGS_OFF, get_be(body, exp.sig_off + SIG_FLAGS_OFF, 2) & 64'h7FFF, 2);
+      put_be(body, exp.sig_off + SIG_TIME_OFF, 0, 6);
+      put_be(body, exp.sig_off + SIG_TIME_OFF + 6, 0, 4);
+      put_be(body, exp.sig_off + SIG_COMP_OFF, 0, 2);
     endfunction
 
     // drop the expected frames of a port that a time step flushed

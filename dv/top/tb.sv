@@ -193,6 +193,8 @@ module tb;
   `include "tb_targets.svh"
   `include "tb_stats.svh"
   `include "tb_review.svh"
+  `include "tb_corner.svh"
+  `include "tb_step.svh"
 
   // watchdog in core words, lifted by the tests that need longer
   always @(posedge clk_core) begin

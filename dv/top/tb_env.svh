@@ -414,133 +414,14 @@
     read_counter(WIN_STAT_PORT_BASE + port * STAT_PORT_STRIDE + offset, value);
   endtask
 
-  // frames before a step are checked as usual, and no time-triggered frame may leave between the
-  // step and the restart. The model takes the flushed count and the restart boundary from the design,
-  // within the bounds the specification gives.
-  localparam longint STEP_WORDS_MAX = 2_000;
+  // a step under traffic with every check of the step sequence; the ports past the active ones must
+  // flush nothing and stay silent
+  int step_count = 0;
 
   task automatic step_under_traffic(longint offset_ns, int ports);
-    longint flushed_before[PORTS];
-    longint flushed_after;
-    int flushed_limit[PORTS];
-    longint event_at;
-    fixed_t old_time;
-    fixed_t earliest;
-    fixed_t latest;
-    bit restarted[PORTS];
-
-    for (int p = 0; p < ports; p++) port_counter(p, S_FLUSHED, flushed_before[p]);
-    check_received();
-    checking = 0;
-    gm.step(offset_ns, event_at);
-    if (event_at < 0) begin
-      expect_true(0, "step event not found on the time line");
-      checking = 1;
-      return;
-    end
-    old_time = word_time(gm.timeline.time_of(event_at - 1) + gm.timeline.inc_at(event_at - 1));
-    model.settle(old_time);
-    earliest = word_time(gm.timeline.time_of(event_at)) + ns_fixed(CFG.lookahead_ns);
-    latest = word_time(gm.timeline.time_of(event_at + STEP_WORDS_MAX)) + ns_fixed(CFG.lookahead_ns);
-    $display("tb: step of %0d ns at word %0d, restart allowed from %s to %s", offset_ns, event_at,
-             time_str(earliest), time_str(latest));
-
-    // at most the entries emitted by the step and not yet sent can be flushed
-    for (int p = 0; p < ports; p++) begin
-      while (rx_records[p].size() != 0 && rx_records[p][0].start_word < event_at) begin
-        stg_rx_record r;
-        r = rx_records[p].pop_front();
-        sb.check_frame(p, r.data, r.start_word, r.term_byte);
-        frame_start[p].push_back(r.start_word);
-        frame_end[p].push_back(r.term_byte / 8);
-        frame_stream[p].push_back(sb.last_stream);
-      end
-    end
-    for (int p = 0; p < ports; p++) begin
-      flushed_limit[p] = model.engine[p].entries_before(old_time + ns_fixed(CFG.lookahead_ns));
-      if (sb.held[p] != null) flushed_limit[p]++;
-    end
-
-    // the flushed counts are final 1 us after the last rewind
-    while (word < event_at + STEP_WORDS_MAX + STAT_DELAY_WORDS + 64) @(posedge clk_core);
-    for (int p = 0; p < ports; p++) begin
-      port_counter(p, S_FLUSHED, flushed_after);
-      $display("tb: port %0d flushed %0d frames, at most %0d", p, flushed_after - flushed_before[p], flushed_limit[p]);
-      expect_true(flushed_after - flushed_before[p] <= flushed_limit[p],
-                  $sformatf("port %0d flushed %0d frames, only %0d were emitted and not sent", p,
-                            flushed_after - flushed_before[p], flushed_limit[p]));
-      restarted[p] = 0;
-      flushed_before[p] = flushed_after - flushed_before[p];
-    end
-    run_until(latest + ns_fixed(8_000));
-
-    for (int p = 0; p < ports; p++) begin
-      while (rx_records[p].size() != 0) begin
-        stg_rx_record r;
-        int sig_off;
-        int stream;
-        byte unsigned body[$];
-        r = rx_records[p].pop_front();
-        body = r.data[0:r.data.size()-5];
-        if (r.start_word >= event_at && !restarted[p] &&
-            !sb.find_be_signature(p, body, body.size(), sig_off, stream)) begin
-          restart_after_step(p, r, event_at, old_time, earliest, latest, int'(flushed_before[p]));
-          restarted[p] = 1;
-        end
-        sb.check_frame(p, r.data, r.start_word, r.term_byte);
-        frame_start[p].push_back(r.start_word);
-        frame_end[p].push_back(r.term_byte / 8);
-        frame_stream[p].push_back(sb.last_stream);
-      end
-      if (!restarted[p]) begin
-        expect_true(0, $sformatf("port %0d sent no time-triggered frame by %s after the step", p, time_str(now())));
-        sb.flushed(p, int'(flushed_before[p]));
-        sb.restart_port(p);
-        model.restart_engine(p, earliest, old_time);
-      end
-    end
-    checking = 1;
+    step_count++;
+    step_checked($sformatf("%s_step_%0d", test_name, step_count), offset_ns);
   endtask
-
-  // the first time-triggered frame after a step names the restart boundary
-  task automatic restart_after_step(int p, stg_rx_record r, longint event_at, fixed_t old_time, fixed_t earliest,
-                                    fixed_t latest, int flushed);
-    fixed_t first_time;
-    stg_cal_engine engine;
-    bit found;
-    first_time = word_time(gm.timeline.time_of(r.start_word));
-    expect_true(first_time >= earliest,
-                $sformatf("port %0d: a time-triggered frame left at %s, %0d words after the step and before %s", p,
-                          time_str(first_time), r.start_word - event_at, time_str(earliest)));
-    sb.flushed(p, flushed);
-    sb.restart_port(p);
-
-    // the restart point A lies in [earliest, latest], and the first candidate whose first frame is this one is taken
-    engine = model.engine[p];
-    found = 0;
-    for (fixed_t at = earliest; at <= latest && !found; at += ns_fixed(1)) begin
-      int stream;
-      fixed_t sched;
-      int skipped;
-      fixed_t next_at;
-      skipped = engine.skipped;
-      model.restart_engine(p, at, old_time);
-      if (engine.current == null || engine.current.count == 0) break;
-      next_at = engine.cycle_start;
-      if (engine.next(stream, sched) && timeline_word(p, sched) == r.start_word) found = 1;
-      engine.skipped = skipped;
-      model.restart_engine(p, at, old_time);
-      if (!found) at = next_at;
-    end
-    if (!found) model.restart_engine(p, earliest, old_time);
-    expect_true(found, $sformatf("port %0d: first frame after the step at %s is no restart of the calendar between %s and %s",
-                                 p, time_str(first_time), time_str(earliest), time_str(latest)));
-  endtask
-
-  function automatic longint timeline_word(int p, fixed_t t);
-    return sb.timeline[p].word_of(t);
-  endfunction
-
 
   task automatic run_until(fixed_t t);
     while (now() < t) begin

@@ -651,10 +651,12 @@
     template_udp(1, none);
     for (int p = 0; p < 2; p++) begin
       s = stream_default(2 * p, p, 0, 64);
-      s.pay_mode = PAY_INCR;
+      s.pay_mode = PAY_PRBS15;
       write_stream_desc(s);
       s = stream_default(2 * p + 1, p, 1, 200);
-      s.pay_mode = PAY_FIXED;
+      s.pay_mode = PAY_PRBS7;
+      s.len_mode = LEN_INCR;
+      s.len_max = 230;
       write_stream_desc(s);
       offset = '{300, 900, 1500, 2100, 2700, 3300, 3900, 4500};
       stream = '{2 * p, 2 * p + 1, 2 * p, 2 * p + 1, 2 * p, 2 * p + 1, 2 * p, 2 * p + 1};
@@ -665,6 +667,7 @@
     step_under_traffic(300_000, 2);
     run_until(now() + ns_fixed(25_000));
     for (int p = 0; p < 2; p++) void'(sb.check_missing(p, now() - ns_fixed(5_000)));
+    print_step_summary("time_step");
   endtask
 
   task automatic run_test(string name);
@@ -693,6 +696,18 @@
       "rev2_case4": test_rev2_case4();
       "rev2_case5": test_rev2_case5();
       "rev2_case6": test_rev2_case6();
+      "cycle_overrun": test_cycle_overrun();
+      "change_in_lookahead": test_change_in_lookahead();
+      "delete_staged": test_delete_staged();
+      "adjust_short_cycle": test_adjust_short_cycle();
+      "cut_fields": test_cut_fields();
+      "step_back_multi_cycle": test_step_back_multi_cycle();
+      "step_forward": test_step_forward();
+      "step_restart": test_step_restart();
+      "step_set": test_step_set();
+      "step_commits": test_step_commits();
+      "overload_port_step": test_overload_port_step();
+      "step_full_buffer": test_step_full_buffer();
       default: begin
         failures++;
         $error("unknown test %s", name);
