@@ -14,6 +14,7 @@ module stg_stat #(
   input  stg_pkg::stg_launch_evt_t [CFG.ports-1:0] launch_evt,
   input  logic                     [CFG.ports-1:0] flush_evt_valid,
   input  stg_pkg::stg_flush_evt_t  [CFG.ports-1:0] flush_evt,
+  output logic                     [CFG.ports-1:0] flush_evt_ready,
   input  logic                     [CFG.ports-1:0] skip_evt,
   input  logic                     [CFG.ports-1:0] drop_evt,
   output logic                                     ts_event
@@ -21,11 +22,12 @@ module stg_stat #(
 
   import stg_pkg::*;
   import stg_regmap_pkg::*;
+  import stg_stat_pkg::*;
 
   localparam int unsigned PORTS = CFG.ports;
   localparam int unsigned PORT_SELECT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
-  localparam int unsigned COUNTER_W = 64;
   localparam int unsigned LAUNCH_ROW_W = 3 * COUNTER_W;
+  localparam int unsigned HALF_W = COUNTER_W / 2;
   localparam int unsigned PORT_COUNTERS = 8;
   localparam int unsigned LAUNCH_DEPTH = 4;
   localparam int unsigned TS_STAGE_DEPTH = 2;
@@ -63,12 +65,14 @@ module stg_stat #(
     HOST_TS   = 2'd2
   } host_state_e;
 
-  // event queues, sized never to fill; their ready is only checked by assertions
+  // launch and timestamp queues, sized never to fill; their ready is only checked by assertions
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PORTS-1:0] launch_in_ready;
-  logic [PORTS-1:0] flush_in_ready;
   logic [PORTS-1:0] ts_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic out_of_reset;
+  logic [PORTS-1:0] flush_in_ready;
+  logic [PORTS-1:0] flush_accept;
   logic [PORTS-1:0] launch_out_valid;
   logic [PORTS-1:0] launch_pop;
   launch_item_t [PORTS-1:0] launch_in;
@@ -105,24 +109,33 @@ module stg_stat #(
   logic [PORTS-1:0] flush_match;
   logic [1:0] launch_read_done;
   logic [1:0][LAUNCH_ROW_W-1:0] launch_read_row;
-  logic [1:0] flush_read_done;
-  logic [1:0][COUNTER_W-1:0] flush_read_row;
+  logic [1:0][PORTS-1:0] flush_read_done;
+  logic [1:0][PORTS-1:0][COUNTER_W-1:0] flush_read_row;
+  logic flush_rows_done;
+  logic [MAX_PORTS-1:0][COUNTER_W-1:0] flush_rows;
+  logic flush_pair_valid;
+  logic [1:0][HALF_W:0] flush_pair_low;
+  logic [1:0][HALF_W-1:0] flush_pair_high;
+  logic flush_sum_valid;
+  logic [HALF_W:0] flush_sum_low;
+  logic [HALF_W-1:0] flush_sum_high;
+  logic [1:0] flush_sum_carry;
+  logic flush_total_valid;
+  logic [COUNTER_W-1:0] flush_total;
   logic read_flushed;
   logic launch_issue_valid;
   logic launch_issue_read;
   logic [STREAM_W-1:0] launch_issue_stream;
   logic [LEN_W-1:0] launch_issue_len;
   logic launch_issue_late;
-  logic flush_issue_valid;
+  logic flush_read_issue;
+  logic [PORTS-1:0] flush_issue_valid;
   logic flush_issue_read;
-  logic [STREAM_W-1:0] flush_issue_stream;
+  logic [PORTS-1:0][STREAM_W-1:0] flush_issue_stream;
   logic [PORT_W-1:0] launch_turn;
-  logic [PORT_W-1:0] flush_turn;
   logic [PORT_W-1:0] ts_turn;
   logic launch_any;
   logic [PORT_W-1:0] launch_pick;
-  logic flush_any;
-  logic [PORT_W-1:0] flush_pick;
   logic ts_any;
   logic [PORT_W-1:0] ts_pick;
   logic snapshot;
@@ -208,7 +221,7 @@ module stg_stat #(
       .clk(clk),
       .rst_n(rst_n),
       .flush(1'b0),
-      .in_valid(flush_evt_valid[p]),
+      .in_valid(flush_accept[p]),
       .in_ready(flush_in_ready[p]),
       .in_data(flush_evt[p].stream),
       .out_valid(flush_out_valid[p]),
@@ -216,6 +229,9 @@ module stg_stat #(
       .out_data(flush_out[p]),
       .count(flush_count[p])
     );
+
+    assign flush_evt_ready[p] = out_of_reset && flush_in_ready[p];
+    assign flush_accept[p] = flush_evt_valid[p] && flush_evt_ready[p];
 
     assign ts_in_valid[p] = launch_evt_valid[p] && launch_evt[p].ts_flag;
     assign ts_in[p] = '{
@@ -242,6 +258,16 @@ module stg_stat #(
     );
   end
 
+  // The flush queues refuse events until the first edge after reset, so that none is taken while
+  // the counters behind them are still held.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
   // per-port counters, one cycle behind the events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,7 +285,7 @@ module stg_stat #(
         launch_seen_be[p] <= launch_evt[p].be;
         overflow_seen[p] <= ts_overflow && (32'(ts_pick) == p);
       end
-      flush_seen <= flush_evt_valid;
+      flush_seen <= flush_accept;
       skip_seen  <= skip_evt;
       drop_seen  <= drop_evt;
     end
@@ -271,22 +297,25 @@ module stg_stat #(
     end else begin
       for (int p = 0; p < PORTS; p++) begin
         if (launch_seen[p]) begin
-          port_count[p][C_FRAMES] <= port_count[p][C_FRAMES] + 1'b1;
-          port_count[p][C_BYTES] <= port_count[p][C_BYTES] + COUNTER_W'(launch_seen_item[p].len);
-          port_count[p][C_LATE] <= port_count[p][C_LATE] + COUNTER_W'(launch_seen_item[p].late);
-          port_count[p][C_BE_FRAMES] <= port_count[p][C_BE_FRAMES] + COUNTER_W'(launch_seen_be[p]);
+          port_count[p][C_FRAMES] <= count_add(port_count[p][C_FRAMES], SEGMENT_W'(1));
+          port_count[p][C_BYTES] <= count_add(port_count[p][C_BYTES],
+                                              SEGMENT_W'(launch_seen_item[p].len));
+          port_count[p][C_LATE] <= count_add(port_count[p][C_LATE],
+                                              SEGMENT_W'(launch_seen_item[p].late));
+          port_count[p][C_BE_FRAMES] <= count_add(port_count[p][C_BE_FRAMES],
+                                              SEGMENT_W'(launch_seen_be[p]));
         end
         if (flush_seen[p]) begin
-          port_count[p][C_FLUSHED] <= port_count[p][C_FLUSHED] + 1'b1;
+          port_count[p][C_FLUSHED] <= count_add(port_count[p][C_FLUSHED], SEGMENT_W'(1));
         end
         if (skip_seen[p]) begin
-          port_count[p][C_SKIPPED] <= port_count[p][C_SKIPPED] + 1'b1;
+          port_count[p][C_SKIPPED] <= count_add(port_count[p][C_SKIPPED], SEGMENT_W'(1));
         end
         if (drop_seen[p]) begin
-          port_count[p][C_DROPPED] <= port_count[p][C_DROPPED] + 1'b1;
+          port_count[p][C_DROPPED] <= count_add(port_count[p][C_DROPPED], SEGMENT_W'(1));
         end
         if (overflow_seen[p]) begin
-          port_count[p][C_TS_OVERFLOW] <= port_count[p][C_TS_OVERFLOW] + 1'b1;
+          port_count[p][C_TS_OVERFLOW] <= count_add(port_count[p][C_TS_OVERFLOW], SEGMENT_W'(1));
         end
       end
     end
@@ -322,11 +351,11 @@ module stg_stat #(
     for (int p = 0; p < PORTS; p++) begin
       launch_match[p] = launch_out_valid[p] && (launch_out[p].stream[0] == active_bank);
       flush_match[p]  = flush_out_valid[p] && (flush_out[p][0] == active_bank);
+      flush_issue_stream[p] = flush_read_issue ? strm_read_stream : flush_out[p];
     end
   end
 
   assign {launch_any, launch_pick} = pick_after(launch_match, launch_turn);
-  assign {flush_any, flush_pick} = pick_after(flush_match, flush_turn);
   assign {ts_any, ts_pick} = pick_after(ts_out_valid, ts_turn);
 
   // issue, a host read ahead of events
@@ -353,34 +382,21 @@ module stg_stat #(
     end
   end
 
-  always_comb begin
-    flush_issue_valid = 1'b0;
-    flush_issue_read = 1'b0;
-    flush_issue_stream = '0;
-    flush_pop = '0;
-    if (strm_read_pending && !strm_read_issued && read_flushed
-        && (strm_read_stream[0] == active_bank)) begin
-      flush_issue_valid  = 1'b1;
-      flush_issue_read   = 1'b1;
-      flush_issue_stream = strm_read_stream;
-    end else if (flush_any) begin
-      flush_issue_valid = 1'b1;
-      flush_issue_stream = flush_out[flush_pick];
-      flush_pop[flush_pick] = 1'b1;
-    end
-  end
+  // Flush counters are kept per port, so that every port drains its queue on its own. A read
+  // goes to all ports in the same slot and its rows are summed.
+  assign flush_read_issue = strm_read_pending && !strm_read_issued && read_flushed
+      && (strm_read_stream[0] == active_bank);
+  assign flush_issue_read = flush_read_issue;
+  assign flush_issue_valid = flush_read_issue ? '1 : flush_match;
+  assign flush_pop = flush_read_issue ? '0 : flush_match;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       launch_turn <= PORT_W'(PORTS - 1);
-      flush_turn <= PORT_W'(PORTS - 1);
       ts_turn <= PORT_W'(PORTS - 1);
     end else begin
       if (launch_pop != '0) begin
         launch_turn <= launch_pick;
-      end
-      if (flush_pop != '0) begin
-        flush_turn <= flush_pick;
       end
       if (ts_pop != '0) begin
         ts_turn <= ts_pick;
@@ -406,25 +422,76 @@ module stg_stat #(
       .read_row(launch_read_row[b])
     );
 
-    stg_stat_strm #(
-      .CFG  (CFG),
-      .FLUSH(1'b1)
-    ) u_flush (
-      .clk(clk),
-      .rst_n(rst_n),
-      .slot(active_bank == 1'(b)),
-      .issue_valid(flush_issue_valid),
-      .issue_read(flush_issue_read),
-      .issue_stream(flush_issue_stream),
-      .issue_len('0),
-      .issue_late(1'b0),
-      .snapshot(snapshot),
-      .read_done(flush_read_done[b]),
-      .read_row(flush_read_row[b])
-    );
+    for (genvar p = 0; p < PORTS; p++) begin : g_flush
+      stg_stat_strm #(
+        .CFG  (CFG),
+        .FLUSH(1'b1)
+      ) u_flush (
+        .clk(clk),
+        .rst_n(rst_n),
+        .slot(active_bank == 1'(b)),
+        .issue_valid(flush_issue_valid[p]),
+        .issue_read(flush_issue_read),
+        .issue_stream(flush_issue_stream[p]),
+        .issue_len('0),
+        .issue_late(1'b0),
+        .snapshot(snapshot),
+        .read_done(flush_read_done[b][p]),
+        .read_row(flush_read_row[b][p])
+      );
+    end
   end
 
-  assign read_done = |{launch_read_done, flush_read_done};
+  // flush read sum, in halves of 32 bits over three stages
+  assign flush_rows_done = |flush_read_done;
+
+  always_comb begin
+    flush_rows = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      flush_rows[p] = strm_read_stream[0] ? flush_read_row[1][p] : flush_read_row[0][p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pair_valid <= 1'b0;
+      flush_pair_low <= '0;
+      flush_pair_high <= '0;
+      flush_sum_valid <= 1'b0;
+      flush_sum_low <= '0;
+      flush_sum_high <= '0;
+      flush_sum_carry <= '0;
+      flush_total_valid <= 1'b0;
+      flush_total <= '0;
+    end else begin
+      flush_pair_valid <= flush_rows_done;
+      if (flush_rows_done) begin
+        for (int k = 0; k < 2; k++) begin
+          flush_pair_low[k] <= (HALF_W + 1)'(flush_rows[2*k][HALF_W-1:0])
+              + (HALF_W + 1)'(flush_rows[2*k+1][HALF_W-1:0]);
+          flush_pair_high[k] <= flush_rows[2*k][COUNTER_W-1:HALF_W]
+              + flush_rows[2*k+1][COUNTER_W-1:HALF_W];
+        end
+      end
+
+      flush_sum_valid <= flush_pair_valid;
+      if (flush_pair_valid) begin
+        flush_sum_low <= (HALF_W + 1)'(flush_pair_low[0][HALF_W-1:0])
+            + (HALF_W + 1)'(flush_pair_low[1][HALF_W-1:0]);
+        flush_sum_high <= flush_pair_high[0] + flush_pair_high[1];
+        flush_sum_carry <= 2'(flush_pair_low[0][HALF_W]) + 2'(flush_pair_low[1][HALF_W]);
+      end
+
+      flush_total_valid <= flush_sum_valid;
+      if (flush_sum_valid) begin
+        flush_total[HALF_W-1:0] <= flush_sum_low[HALF_W-1:0];
+        flush_total[COUNTER_W-1:HALF_W] <= flush_sum_high + HALF_W'(flush_sum_carry)
+            + HALF_W'(flush_sum_low[HALF_W]);
+      end
+    end
+  end
+
+  assign read_done = |{launch_read_done, flush_total_valid};
 
   // timestamp fifo, one port a cycle
   assign ts_push_valid = ts_any;
@@ -553,10 +620,8 @@ module stg_stat #(
   always_comb begin
     logic [LAUNCH_ROW_W-1:0] launch_row;
     launch_row = launch_read_done[1] ? launch_read_row[1] : launch_read_row[0];
-    if (flush_read_done[0]) begin
-      read_counter = flush_read_row[0];
-    end else if (flush_read_done[1]) begin
-      read_counter = flush_read_row[1];
+    if (flush_total_valid) begin
+      read_counter = flush_total;
     end else begin
       case (strm_read_word[2:1])
         2'(C_BYTES): read_counter = launch_row[COUNTER_W*C_BYTES+:COUNTER_W];
@@ -586,7 +651,7 @@ module stg_stat #(
       if (snapshot) begin
         snapshot_count <= snapshot_count + 1'b1;
       end
-      if ((launch_issue_valid && launch_issue_read) || (flush_issue_valid && flush_issue_read)) begin
+      if ((launch_issue_valid && launch_issue_read) || flush_read_issue) begin
         strm_read_issued <= 1'b1;
       end
 
@@ -654,10 +719,6 @@ module stg_stat #(
     assert property (@(posedge clk) disable iff (!rst_n) launch_evt_valid[p] |-> launch_in_ready[p])
     else $error("stg_stat: launch event of port %0d lost", p);
 
-    flush_absorbed :
-    assert property (@(posedge clk) disable iff (!rst_n) flush_evt_valid[p] |-> flush_in_ready[p])
-    else $error("stg_stat: flush event of port %0d lost", p);
-
     timestamp_absorbed :
     assert property (@(posedge clk) disable iff (!rst_n) ts_in_valid[p] |-> ts_in_ready[p])
     else $error("stg_stat: timestamp of port %0d lost", p);
@@ -683,9 +744,29 @@ module stg_stat #(
 
   issue_in_its_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!launch_issue_valid || (launch_issue_stream[0] == active_bank))
-    && (!flush_issue_valid || (flush_issue_stream[0] == active_bank)))
+    (!launch_issue_valid || (launch_issue_stream[0] == active_bank)))
   else $error("stg_stat: stream issued in the other bank's slot");
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_flush_check
+    flush_in_its_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      flush_issue_valid[p] |-> (flush_issue_stream[p][0] == active_bank))
+    else $error("stg_stat: flush of port %0d issued in the other bank's slot", p);
+
+    flush_ready_until_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && !flush_evt_ready[p] |-> (32'(flush_count[p]) == FLUSH_DEPTH))
+    else $error("stg_stat: flush queue of port %0d refused an event while not full", p);
+
+    flush_held_while_refused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      flush_evt_valid[p] && !flush_evt_ready[p] |=> flush_evt_valid[p] && $stable(flush_evt[p]))
+    else $error("stg_stat: flush event of port %0d withdrawn before it was taken", p);
+  end
+
+  flush_read_sum_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_total_valid |-> !(|launch_read_done))
+  else $error("stg_stat: flush and launch reads completed together");
 
   request_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,6 +22,8 @@ module stg_stat_strm #(
 );
 
   import stg_pkg::*;
+  import stg_stat_pkg::count_add;
+  import stg_stat_pkg::SEGMENT_W;
 
   localparam int unsigned ROWS = CFG.streams / 2;
   localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
@@ -57,6 +59,7 @@ module stg_stat_strm #(
   row_t new_row;
   row_t copy_row;
   logic bypass;
+  logic bypass_next;
 
   logic write_pending;
   logic [STREAM_W-1:0] write_stream;
@@ -93,11 +96,18 @@ module stg_stat_strm #(
     end
   end
 
+  // The same-stream compare is made a stage ahead, against the write register as it will be when
+  // the operation reaches the compute stage, to keep it off the counter add.
+  assign bypass_next = (compute_op.valid && !compute_op.read)
+      ? (compute_op.stream == read_op.stream) : (write_stream == read_op.stream);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_op <= '0;
       compute_op <= '0;
+      bypass <= 1'b0;
     end else begin
+      bypass <= bypass_next;
       read_op <= '0;
       if (issue) begin
         read_op.valid <= 1'b1;
@@ -115,8 +125,6 @@ module stg_stat_strm #(
 
   // the previous update is still in the write register when the next
   // operation on the same stream reads the memory
-  assign bypass = write_stream == compute_op.stream;
-
   always_comb begin
     if (!compute_op.live_valid) begin
       old_row = '0;
@@ -127,10 +135,10 @@ module stg_stat_strm #(
     end
     copy_row = (bypass && write_copy) ? write_old : copy_rdata;
 
-    new_row[FRAMES] = old_row[FRAMES] + 1'b1;
+    new_row[FRAMES] = count_add(old_row[FRAMES], SEGMENT_W'(1));
     if (!FLUSH) begin
-      new_row[BYTES] = old_row[BYTES] + COUNTER_W'(compute_op.len);
-      new_row[LATE]  = old_row[LATE] + COUNTER_W'(compute_op.late);
+      new_row[BYTES] = count_add(old_row[BYTES], SEGMENT_W'(compute_op.len));
+      new_row[LATE]  = count_add(old_row[LATE], SEGMENT_W'(compute_op.late));
     end
   end
 

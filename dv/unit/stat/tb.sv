@@ -16,6 +16,9 @@ module tb;
   localparam int S = CFG.streams;
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam int RESPONSE_LIMIT = 300;
+  localparam int FLUSH_QUEUE = CFG.stage_bytes / 64 + 16;
+  localparam int FLUSH_BURST = 272;
+  localparam int ONE_US_CYCLES = 390;
 
   typedef longint unsigned row_t[4];
 
@@ -27,6 +30,7 @@ module tb;
   stg_launch_evt_t [P-1:0] launch_evt;
   logic [P-1:0] flush_evt_valid;
   stg_flush_evt_t [P-1:0] flush_evt;
+  logic [P-1:0] flush_evt_ready;
   logic [P-1:0] skip_evt;
   logic [P-1:0] drop_evt;
   logic ts_event;
@@ -42,6 +46,7 @@ module tb;
     .launch_evt(launch_evt),
     .flush_evt_valid(flush_evt_valid),
     .flush_evt(flush_evt),
+    .flush_evt_ready(flush_evt_ready),
     .skip_evt(skip_evt),
     .drop_evt(drop_evt),
     .ts_event(ts_event)
@@ -73,6 +78,13 @@ module tb;
   int flush_spacing = 0;
   longint last_flush_cycle = 0;
   bit aligned_same_stream = 0;
+  int flush_length = 0;
+  int flush_parity = -1;
+  bit flush_spread = 0;
+  longint last_accept_cycle[P];
+  longint last_flush_issue_cycle[P];
+  longint refused_cycles = 0;
+  int flushed_streams[$];
 
   // model
   longint unsigned live_model[int][4];
@@ -107,6 +119,16 @@ module tb;
   // reads show the latest snapshot, and a reset counts as a snapshot of zeros
   function automatic longint unsigned model_value(int stream, int counter);
     return snap_model.exists(stream) ? snap_model[stream][counter] : 0;
+  endfunction
+
+  // flushed streams: the hot set, or any stream, of one parity when flush_parity is set
+  function automatic int next_flush_stream(int hot);
+    int stream;
+    stream = flush_spread ? $urandom_range(0, S - 1) : $urandom_range(0, hot - 1);
+    if (flush_parity >= 0) begin
+      stream = (stream & ~1) | flush_parity;
+    end
+    return stream;
   endfunction
 
   // event generators, one per port, at most one launch per eight cycles
@@ -162,18 +184,28 @@ module tb;
           gap = aligned_same_stream ? 8 : $urandom_range(8, launch_gap_max);
         end
         if (flush_start) begin
-          flush_left   = flush_full ? 256 : $urandom_range(1, 256);
-          flush_stream = $urandom_range(0, hot_streams - 1);
+          flush_left = flush_length > 0 ? flush_length
+              : flush_full ? 256 : $urandom_range(1, 256);
+          flush_stream = next_flush_stream(hot_streams);
         end
-        if (flush_left > 0 && (flush_spacing == 0 || $urandom_range(0, flush_spacing) == 0)) begin
+
+        // a refused event is held until the queue takes it
+        if (flush_evt_valid[p] && flush_evt_ready[p]) begin
+          pending_flushes[p].push_back('{1, int'(flush_evt[p].stream), 0, 0});
+          last_flush_cycle = cycle;
+          last_accept_cycle[p] = cycle;
+          port_model[p][3]++;
+        end else if (flush_evt_valid[p]) begin
+          flush_evt_valid[p] <= 1'b1;
+          refused_cycles++;
+        end
+        if ((!flush_evt_valid[p] || flush_evt_ready[p]) && flush_left > 0
+            && (flush_spacing == 0 || $urandom_range(0, flush_spacing) == 0)) begin
           flush_left--;
           flush_evt_valid[p] <= 1'b1;
           flush_evt[p] <= '{stream: STREAM_W'(flush_stream), len: LEN_W'(64), seq_state: '0};
-          pending_flushes[p].push_back('{1, flush_stream, 0, 0});
-          last_flush_cycle = cycle;
-          port_model[p][3]++;
-          if ($urandom_range(0, 2) == 0) begin
-            flush_stream = $urandom_range(0, hot_streams - 1);
+          if (flush_spread || $urandom_range(0, 2) == 0) begin
+            flush_stream = next_flush_stream(hot_streams);
           end
         end
         if (traffic_on && $urandom_range(0, 30) == 0) begin
@@ -221,6 +253,10 @@ module tb;
     end
     if (flush) begin
       live_model[stream][3]++;
+      flushed_streams.push_back(stream);
+      if (flushed_streams.size() > 64) begin
+        void'(flushed_streams.pop_front());
+      end
     end else begin
       live_model[stream][0]++;
       live_model[stream][1] += len;
@@ -248,14 +284,39 @@ module tb;
                        int'(u_dut.launch_issue_len), u_dut.launch_issue_late);
         end
       end
-      if (u_dut.flush_issue_valid) begin
-        if (u_dut.flush_issue_read) begin
-          note_read(int'(u_dut.flush_issue_stream));
-        end else begin
-          apply_update(1, int'(u_dut.flush_issue_stream), int'(u_dut.flush_pick), 0, 0);
+      if (u_dut.flush_read_issue) begin
+        note_read(int'(u_dut.strm_read_stream));
+      end else begin
+        for (int p = 0; p < P; p++) begin
+          if (u_dut.flush_issue_valid[p]) begin
+            apply_update(1, int'(u_dut.flush_issue_stream[p]), p, 0, 0);
+            last_flush_issue_cycle[p] = cycle;
+          end
         end
       end
     end
+  end
+
+  // the flush queue refuses an event only when it holds a full queue of events not yet counted
+  bit was_running = 0;
+  always @(negedge clk) begin
+    if (rst_n && was_running) begin
+      for (int p = 0; p < P; p++) begin
+        if (!flush_evt_ready[p] && pending_flushes[p].size() != FLUSH_QUEUE) begin
+          $error("port %0d refused a flush event with %0d of %0d queued", p,
+                 pending_flushes[p].size(), FLUSH_QUEUE);
+          errors++;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((!rst_n || !was_running) && flush_evt_ready != '0) begin
+      $error("flush_evt_ready %b in reset or at the first edge after it", flush_evt_ready);
+      errors++;
+    end
+    was_running <= rst_n;
   end
 
   // register bus
@@ -375,6 +436,115 @@ module tb;
     flush_spacing = 0;
     launch_gap_max = 20;
     hot_streams = 8;
+  endtask
+
+  // a step on every port at once, one flush a cycle a port, with a snapshot and reads in mid-burst
+  task automatic flush_burst(int length, int parity, bit mid_snapshot, output int worst_lag);
+    bit busy;
+    flush_spread = 1;
+    flush_parity = parity;
+    flush_length = length;
+    for (int p = 0; p < P; p++) begin
+      last_accept_cycle[p] = cycle;
+      last_flush_issue_cycle[p] = cycle;
+    end
+    step_flush();
+    if (mid_snapshot) begin
+      repeat ($urandom_range(20, length / 2)) @(negedge clk);
+      snapshot();
+      for (int i = 0; i < 4; i++) begin
+        check_stream(flushed_streams[$urandom_range(0, flushed_streams.size() - 1)], 3);
+      end
+    end
+    busy = 1;
+    while (busy) begin
+      @(negedge clk);
+      busy = 0;
+      for (int p = 0; p < P; p++) begin
+        busy |= pending_flushes[p].size() != 0 || flush_evt_valid[p];
+      end
+      busy |= g_port[0].flush_left + g_port[1].flush_left + g_port[2].flush_left
+          + g_port[3].flush_left != 0;
+    end
+    worst_lag = 0;
+    for (int p = 0; p < P; p++) begin
+      if (last_flush_issue_cycle[p] - last_accept_cycle[p] > worst_lag) begin
+        worst_lag = int'(last_flush_issue_cycle[p] - last_accept_cycle[p]);
+      end
+    end
+    flush_spread = 0;
+    flush_parity = -1;
+    flush_length = 0;
+  endtask
+
+  // the model after a core reset: zero counters, a snapshot of zeros and nothing queued
+  task automatic clear_model();
+    live_model.delete();
+    snap_model.delete();
+    snapshots = 0;
+    flushed_streams.delete();
+    for (int p = 0; p < P; p++) begin
+      pending_updates[p].delete();
+      pending_flushes[p].delete();
+      ts_sent[p].delete();
+      ts_popped[p] = 0;
+      for (int c = 0; c < 8; c++) begin
+        port_model[p][c] = 0;
+      end
+    end
+  endtask
+
+  // a core reset in the middle of a burst, then a burst from the first cycle after it
+  task automatic reset_mid_burst();
+    bit error;
+    logic [31:0] rdata;
+    int lag;
+    traffic_on = 1;
+    flush_spread = 1;
+    flush_length = FLUSH_BURST;
+    step_flush();
+    repeat ($urandom_range(30, 200)) @(negedge clk);
+    rst_n = 1'b0;
+    traffic_on = 0;
+    flush_spread = 0;
+    flush_length = 0;
+    repeat (4) @(negedge clk);
+    if (flush_evt_ready != '0 || reg_rsp.valid) begin
+      $error("flush_evt_ready %b or a response in reset", flush_evt_ready);
+      errors++;
+    end
+    clear_model();
+
+    // the reset ends at this edge, and the read and the burst start in the first cycle after it
+    rst_n = 1'b1;
+    fork
+      begin
+        access (0, WIN_STAT_PORT_BASE + 22'(S_SNAPSHOT_STATUS), 0, error, rdata, 1'b1);
+        if (error || rdata != 0) begin
+          $error("snapshot status %0d, error %0d, in the first cycle after reset", rdata, error);
+          errors++;
+        end
+      end
+      begin
+        flush_burst(FLUSH_BURST, -1, 1'b1, lag);
+      end
+    join
+    if (lag > ONE_US_CYCLES) begin
+      $error("flushes after the reset counted %0d cycles after the last one", lag);
+      errors++;
+    end
+    quiesce();
+    check_streams(8);
+    for (int i = 0; i < 16; i++) begin
+      check_stream(flushed_streams[$urandom_range(0, flushed_streams.size() - 1)], 3);
+    end
+    snapshot();
+    for (int i = 0; i < 16; i++) begin
+      check_stream(flushed_streams[$urandom_range(0, flushed_streams.size() - 1)], 3);
+    end
+    for (int p = 0; p < P; p++) begin
+      check_port(p);
+    end
   endtask
 
   task automatic quiesce();
@@ -572,9 +742,11 @@ module tb;
 
     // control state must be known while the reset is held
     if ($isunknown({u_dut.g_bank[0].u_launch.read_done, u_dut.g_bank[0].u_launch.write_pending,
-                    u_dut.g_bank[0].u_flush.read_done, u_dut.g_bank[0].u_flush.write_pending,
+                    u_dut.g_bank[0].g_flush[0].u_flush.read_done,
+                    u_dut.g_bank[0].g_flush[3].u_flush.write_pending,
                     u_dut.g_bank[1].u_launch.read_done, u_dut.g_bank[1].u_launch.write_pending,
-                    u_dut.g_bank[1].u_flush.read_done, u_dut.g_bank[1].u_flush.write_pending})) begin
+                    u_dut.g_bank[1].g_flush[2].u_flush.read_done,
+                    u_dut.g_bank[1].g_flush[1].u_flush.write_pending, flush_evt_ready})) begin
       $error("counter bank control state unknown in reset");
       errors++;
     end
@@ -731,6 +903,54 @@ module tb;
     for (int p = 0; p < P; p++) begin
       check_port(p);
     end
+
+    // bursts of a full staging buffer on every port: any streams, then all of one parity
+    for (int parity = -1; parity <= 1; parity++) begin
+      int lag;
+      traffic_on = 1;
+      flush_burst(FLUSH_BURST, parity, 1'b1, lag);
+      $display("stat: %0d flushes a port, parity %0d, last counted %0d cycles after the last taken",
+               FLUSH_BURST, parity, lag);
+      if (lag > ONE_US_CYCLES) begin
+        $error("flushes counted %0d cycles after the last one, more than 1 us", lag);
+        errors++;
+      end
+      quiesce();
+      for (int i = 0; i < 16; i++) begin
+        check_stream(flushed_streams[$urandom_range(0, flushed_streams.size() - 1)], 3);
+      end
+      snapshot();
+      for (int i = 0; i < 16; i++) begin
+        check_stream(flushed_streams[$urandom_range(0, flushed_streams.size() - 1)], 3);
+      end
+      for (int p = 0; p < P; p++) begin
+        check_port(p);
+      end
+    end
+
+    // a burst longer than the queue on one parity fills it, and the queue holds the sender back
+    begin
+      int lag;
+      refused_cycles = 0;
+      traffic_on = 1;
+      flush_burst(3 * FLUSH_QUEUE, 0, 1'b0, lag);
+      $display("stat: %0d flushes a port on even streams, refused in %0d port cycles",
+               3 * FLUSH_QUEUE, refused_cycles);
+      if (refused_cycles == 0) begin
+        $error("the flush queue never filled");
+        errors++;
+      end
+      quiesce();
+      snapshot();
+      for (int i = 0; i < 16; i++) begin
+        check_stream(flushed_streams[$urandom_range(0, flushed_streams.size() - 1)], 3);
+      end
+      for (int p = 0; p < P; p++) begin
+        check_port(p);
+      end
+    end
+
+    reset_mid_burst();
 
     $display("stat: %0d updates, %0d back-to-back updates of one stream", updates_applied,
              same_stream_back_to_back);
