@@ -98,6 +98,11 @@ module stg_mac #(
   logic signed [REL_W-1:0] rel_now;
   logic                   last_now;
   logic [LANES-1:0][PATCH_W-1:0] patch_now;
+  logic [LANES-1:0]       last_lane_now;
+  logic [WIRE_W-1:0]      aligned_now;
+  logic [LANES-1:0][PATCH_W-1:0] aligned_patch_now;
+  logic [WIRE_W-1:0]      r0_aligned;
+  logic [LANES-1:0][PATCH_W-1:0] r0_aligned_patch;
 
   // signature context
   logic                   sig_en;
@@ -117,7 +122,7 @@ module stg_mac #(
   logic [CRC_W-1:0]       init_crc;
   logic [WIRE_W-1:0]      patched;
   logic [CRC_W-1:0]       crc_q;
-  logic [WIRE_W-1:0]      aligned;
+  logic [WIRE_W-1:0]      aligned_patched;
   logic [CRC_W-1:0]       data_crc;
   logic [CRC_W-1:0]       r1_data_crc;
   logic [CRC_W-1:0]       state_part[LANES];
@@ -193,12 +198,30 @@ module stg_mac #(
     end
   end
 
+  // The crc takes the data bytes moved to the top of the word, because leading zero bytes leave a
+  // zero crc unchanged and one tree then serves every byte count. The move and the lane codes that
+  // go with it are made here, a stage ahead of the tree.
+  assign last_lane_now = last_now ? LANES'(1) << 3'(left_now - 1'b1) : LANES'(1) << (LANES - 1);
+
+  always_comb begin
+    aligned_now = '0;
+    aligned_patch_now = '0;
+    for (int last = 0; last < LANES; last++) begin
+      if (last_lane_now[last]) begin
+        aligned_now = word << (8 * (LANES - 1 - last));
+        aligned_patch_now = patch_now << (PATCH_W * (LANES - 1 - last));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (word_valid) begin
       r0_data <= word;
       r0_first <= launch_valid;
-      r0_last_lane <= last_now ? LANES'(1) << 3'(left_now - 1'b1) : LANES'(1) << (LANES - 1);
+      r0_last_lane <= last_lane_now;
       r0_patch <= patch_now;
+      r0_aligned <= aligned_now;
+      r0_aligned_patch <= aligned_patch_now;
     end
   end
 
@@ -218,25 +241,33 @@ module stg_mac #(
     comp <= ~comp_folded;
   end
 
-  // signature patch, each lane decoded a stage ahead
-  always_comb begin
-    patched = r0_data;
+  // signature patch, each lane decoded a stage ahead, on the word and on its moved copy
+  function automatic logic [WIRE_W-1:0] apply_patch(logic [WIRE_W-1:0] data,
+                                                    logic [LANES-1:0][PATCH_W-1:0] patch,
+                                                    logic late, logic [15:0] comp_word,
+                                                    logic [TIME_W-1:0] time_value);
+    logic [WIRE_W-1:0] result;
+    result = data;
     for (int j = 0; j < LANES; j++) begin
-      case (r0_patch[j])
+      case (patch[j])
         PATCH_NONE: ;
-        PATCH_FLAGS: patched[8*j+7] = r0_data[8*j+7] | sig_late;
-        PATCH_COMP_HI: patched[8*j+:8] = comp[15:8];
-        PATCH_COMP_LO: patched[8*j+:8] = comp[7:0];
+        PATCH_FLAGS: result[8*j+7] = data[8*j+7] | late;
+        PATCH_COMP_HI: result[8*j+:8] = comp_word[15:8];
+        PATCH_COMP_LO: result[8*j+:8] = comp_word[7:0];
         default: begin
           for (int t = 0; t < TIME_W / 8; t++) begin
-            if (r0_patch[j] == PATCH_TIME + PATCH_W'(t)) begin
-              patched[8*j+:8] = sig_time[TIME_W-8-8*t+:8];
+            if (patch[j] == PATCH_TIME + PATCH_W'(t)) begin
+              result[8*j+:8] = time_value[TIME_W-8-8*t+:8];
             end
           end
         end
       endcase
     end
-  end
+    return result;
+  endfunction
+
+  assign patched = apply_patch(r0_data, r0_patch, sig_late, comp, sig_time);
+  assign aligned_patched = apply_patch(r0_aligned, r0_aligned_patch, sig_late, comp, sig_time);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,19 +278,8 @@ module stg_mac #(
   end
 
   // The crc is linear, so the share of the data is found a stage ahead and only the share of the
-  // running value stays in the word-to-word loop. The data bytes are moved to the top of the word
-  // first, because leading zero bytes leave a zero crc unchanged and one tree then serves every
-  // byte count.
-  always_comb begin
-    aligned = '0;
-    for (int last = 0; last < LANES; last++) begin
-      if (r0_last_lane[last]) begin
-        aligned = patched << (8 * (LANES - 1 - last));
-      end
-    end
-  end
-
-  assign data_crc = crc_bytes('0, aligned, LANES);
+  // running value stays in the word-to-word loop.
+  assign data_crc = crc_bytes('0, aligned_patched, LANES);
 
   always_ff @(posedge clk) begin
     if (r0_valid) begin
