@@ -27,7 +27,8 @@ module stg_ptc #(
   localparam int unsigned PPS_SYNC_STAGES = 2;
   localparam int unsigned PIN_DEPTH = LAUNCH_LATENCY + PPS_SYNC_STAGES;
   localparam int unsigned PPB_W = 20;
-  localparam int unsigned GAIN_HALF_W = 18;
+  localparam int unsigned GAIN_QUARTER_W = 9;
+  localparam int unsigned GAIN_HALF_W = 2 * GAIN_QUARTER_W;
   localparam int unsigned PRODUCT_W = PPB_W + 2 * GAIN_HALF_W + 1;
   localparam int unsigned DELTA_W = PRODUCT_W - 32;
 
@@ -36,6 +37,7 @@ module stg_ptc #(
   localparam int unsigned LOAD_CYCLE = 6;
   localparam int unsigned LEAD = LOAD_CYCLE + 1;
   localparam int unsigned COUNT_W = 3;
+  localparam int unsigned STATUS_EPOCH_W = 4;
 
   localparam logic [31:0] PPS_WIDTH_NS = 32'd100_000_000;
   localparam logic [INC_W-1:0] INC_NOMINAL = {INC_NS_NOMINAL, INC_FRAC_NOMINAL};
@@ -70,6 +72,9 @@ module stg_ptc #(
   stg_time_t acc_word;
   stg_time_t now_word;
 
+  logic [FRAC_W:0] acc_frac_sum;
+  logic [NS_W-1:0] acc_ns_sum[2];
+  logic [NS_W:0] acc_ns_wrap[2];
   logic [ACC_W-1:0] acc_sum;
   logic [ACC_W:0] acc_wrap;
   logic acc_wraps;
@@ -105,12 +110,18 @@ module stg_ptc #(
   logic load;
   fine_time_t snap;
   logic [SEC_W-1:0] lead_sec;
+  logic [SEC_W-1:0] lead_sec_next;
+  logic [SEC_W-1:0] offset_sec_next;
   logic [NS_W:0] lead_ns;
   logic [FRAC_W-1:0] lead_frac;
+  logic [FRAC_W:0] lead_frac_sum;
+  logic [NS_W:0] lead_ns_sum[2];
   logic [SEC_W-1:0] norm_sec;
   logic [NS_W-1:0] norm_ns;
   logic [FRAC_W-1:0] norm_frac;
   logic [SEC_W-1:0] shifted_sec;
+  logic [SEC_W-1:0] shifted_sec_carry;
+  logic shifted_wraps;
   logic signed [NS_W+1:0] shifted_ns;
   logic [FRAC_W-1:0] shifted_frac;
   fine_time_t target;
@@ -120,8 +131,8 @@ module stg_ptc #(
 
   // ppb multiply
   logic signed [PPB_W-1:0] ppb;
-  logic signed [PPB_W+GAIN_HALF_W:0] partial_low;
-  logic signed [PPB_W+GAIN_HALF_W:0] partial_high;
+  logic signed [PPB_W+GAIN_QUARTER_W:0] partial[4];
+  logic signed [PPB_W+GAIN_HALF_W:0] partial_half[2];
   logic signed [PRODUCT_W-1:0] product;
   logic signed [DELTA_W-1:0] delta;
 
@@ -137,8 +148,17 @@ module stg_ptc #(
   logic [31:0] pps_count;
 
   // accumulator loop: sum and sum minus one second side by side
-  assign acc_sum   = {acc.ns, acc.frac} + {24'd0, inc};
-  assign acc_wrap  = {1'b0, acc.ns, acc.frac} + {inc_wrap_ns, inc[FRAC_W-1:0]};
+  // The nanosecond sums for either carry of the fraction are made beside the fraction add, which
+  // only picks one, so that no 64-bit carry chain sits in the loop.
+  assign acc_frac_sum = {1'b0, acc.frac} + {1'b0, inc[FRAC_W-1:0]};
+
+  for (genvar c = 0; c < 2; c++) begin : g_acc_carry
+    assign acc_ns_sum[c] = acc.ns + NS_W'(inc[INC_W-1:FRAC_W]) + NS_W'(c);
+    assign acc_ns_wrap[c] = {1'b0, acc.ns} + inc_wrap_ns + (NS_W + 1)'(c);
+  end
+
+  assign acc_sum   = {acc_ns_sum[acc_frac_sum[FRAC_W]], acc_frac_sum[FRAC_W-1:0]};
+  assign acc_wrap  = {acc_ns_wrap[acc_frac_sum[FRAC_W]], acc_frac_sum[FRAC_W-1:0]};
   assign acc_wraps = !acc_wrap[ACC_W];
 
   always_comb begin
@@ -312,7 +332,7 @@ module stg_ptc #(
         P_PPS_NS: reg_rdata = pps_time.ns;
         P_PPS_COUNT: reg_rdata = pps_count;
         P_LAUNCH_LATENCY: reg_rdata = LAUNCH_LATENCY;
-        P_STATUS: reg_rdata = {24'd0, epoch, 3'd0, busy};
+        P_STATUS: reg_rdata = {24'd0, epoch[STATUS_EPOCH_W-1:0], 3'd0, busy};
         default: reg_error = 1'b1;
       endcase
     end
@@ -397,10 +417,24 @@ module stg_ptc #(
 
   assign load = busy && (32'(apply_count) == LOAD_CYCLE);
 
-  // step target: snapshot plus LEAD increments, then the signed offset
+  // Step target: snapshot plus LEAD increments, then the signed offset. Each seconds carry or
+  // borrow is added a stage ahead of the compare that picks it, so that no carry chain follows a
+  // compare.
+  assign lead_frac_sum = {1'b0, snap.frac} + {1'b0, inc_lead[FRAC_W-1:0]};
+
+  for (genvar c = 0; c < 2; c++) begin : g_lead_carry
+    assign lead_ns_sum[c] = {1'b0, snap.ns} + inc_lead[ACC_W:FRAC_W] + (NS_W + 1)'(c);
+  end
+
+  assign shifted_wraps = step_negative ? (shifted_ns < 0)
+      : (shifted_ns >= $signed({2'b00, NS_PER_SEC}));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lead_sec <= '0;
+      lead_sec_next <= '0;
+      offset_sec_next <= '0;
+      shifted_sec_carry <= '0;
       lead_ns <= '0;
       lead_frac <= '0;
       norm_sec <= '0;
@@ -413,12 +447,15 @@ module stg_ptc #(
       target_word <= '0;
     end else begin
       lead_sec <= snap.sec;
-      {lead_ns, lead_frac} <= {1'b0, snap.ns, snap.frac} + inc_lead;
+      lead_sec_next <= snap.sec + 1'b1;
+      offset_sec_next <= step_offset.sec + 1'b1;
+      lead_ns <= lead_ns_sum[lead_frac_sum[FRAC_W]];
+      lead_frac <= lead_frac_sum[FRAC_W-1:0];
 
       norm_frac <= lead_frac;
       if (lead_ns >= (NS_W + 1)'(NS_PER_SEC)) begin
         norm_ns  <= NS_W'(lead_ns - (NS_W + 1)'(NS_PER_SEC));
-        norm_sec <= lead_sec + 1'b1;
+        norm_sec <= lead_sec_next;
       end else begin
         norm_ns  <= lead_ns[NS_W-1:0];
         norm_sec <= lead_sec;
@@ -428,20 +465,23 @@ module stg_ptc #(
       if (step_negative) begin
         shifted_ns  <= $signed({2'b00, norm_ns}) - $signed({2'b00, step_offset.ns});
         shifted_sec <= norm_sec - step_offset.sec;
+        shifted_sec_carry <= norm_sec - offset_sec_next;
       end else begin
         shifted_ns  <= $signed({2'b00, norm_ns}) + $signed({2'b00, step_offset.ns});
         shifted_sec <= norm_sec + step_offset.sec;
+        shifted_sec_carry <= norm_sec + offset_sec_next;
       end
 
+      // an offset below one second wraps the nanoseconds at most once, down for a negative step
       if (apply_kind == APPLY_SET) begin
         target <= '{sec: set_time.sec, ns: set_time.ns, frac: '0};
-      end else if (shifted_ns < 0) begin
+      end else if (shifted_wraps && step_negative) begin
         target.ns   <= NS_W'(shifted_ns + $signed({2'b00, NS_PER_SEC}));
-        target.sec  <= shifted_sec - 1'b1;
+        target.sec  <= shifted_sec_carry;
         target.frac <= shifted_frac;
-      end else if (shifted_ns >= $signed({2'b00, NS_PER_SEC})) begin
+      end else if (shifted_wraps) begin
         target.ns   <= NS_W'(shifted_ns - $signed({2'b00, NS_PER_SEC}));
-        target.sec  <= shifted_sec + 1'b1;
+        target.sec  <= shifted_sec_carry;
         target.frac <= shifted_frac;
       end else begin
         target.ns   <= NS_W'(shifted_ns);
@@ -464,15 +504,25 @@ module stg_ptc #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      partial_low <= '0;
-      partial_high <= '0;
+      for (int q = 0; q < 4; q++) begin
+        partial[q] <= '0;
+      end
+      for (int h = 0; h < 2; h++) begin
+        partial_half[h] <= '0;
+      end
       product <= '0;
       delta <= '0;
       inc_staged <= INC_NOMINAL;
     end else begin
-      partial_low <= ppb * $signed({1'b0, ADJ_GAIN[GAIN_HALF_W-1:0]});
-      partial_high <= ppb * $signed({1'b0, ADJ_GAIN[2*GAIN_HALF_W-1:GAIN_HALF_W]});
-      product <= (PRODUCT_W'(partial_high) <<< GAIN_HALF_W) + PRODUCT_W'(partial_low);
+      // partial products by quarters of the gain, summed over two stages
+      for (int q = 0; q < 4; q++) begin
+        partial[q] <= ppb * $signed({1'b0, ADJ_GAIN[q*GAIN_QUARTER_W+:GAIN_QUARTER_W]});
+      end
+      for (int h = 0; h < 2; h++) begin
+        partial_half[h] <= ((PPB_W + GAIN_HALF_W + 1)'(partial[2*h+1]) <<< GAIN_QUARTER_W)
+            + (PPB_W + GAIN_HALF_W + 1)'(partial[2*h]);
+      end
+      product <= (PRODUCT_W'(partial_half[1]) <<< GAIN_HALF_W) + PRODUCT_W'(partial_half[0]);
       delta <= DELTA_W'(product >>> 32);
       if (!busy && reg_write && !reg_error && (32'(offset) == P_INC_NS)) begin
         inc_staged <= {reg_req.wdata[7:0], inc[FRAC_W-1:0]};

@@ -194,8 +194,8 @@ module tb;
               $error("set or step took effect without a step pulse");
               errors++;
             end
-            epoch_expected = (epoch_expected + 1) % 16;
-            if (step.epoch != 4'(epoch_expected)) begin
+            epoch_expected = (epoch_expected + 1) % (1 << stg_pkg::EPOCH_W);
+            if (step.epoch != stg_pkg::EPOCH_W'(epoch_expected)) begin
               $error("step epoch %0d, expected %0d", step.epoch, epoch_expected);
               errors++;
             end
