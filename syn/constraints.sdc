@@ -3,8 +3,15 @@
 create_clock -name clk_core -period 2560 [get_ports clk_core]
 create_clock -name clk_host -period 10000 [get_ports clk_host]
 
-# the only crossings are the register fifos, pps_in and the reset synchronizers
-set_clock_groups -asynchronous -group [get_clocks clk_core] -group [get_clocks clk_host]
+# Clock crossings. The clocks are asynchronous, and every path between them ends in a
+# synchronizer, in a Gray-coded pointer of a crossing fifo or, from the fifo storage, in a register
+# read only once the pointer behind the data has crossed. Each is held to one period of clk_core,
+# without clock latency, so that pointer bits and fifo data skew by less than a receiving edge.
+# Hold and removal, which no common edge defines between the two clocks, are the only checks cut.
+set_max_delay -ignore_clock_latency -from [get_clocks clk_host] -to [get_clocks clk_core] 2560
+set_max_delay -ignore_clock_latency -from [get_clocks clk_core] -to [get_clocks clk_host] 2560
+set_false_path -hold -from [get_clocks clk_host] -to [get_clocks clk_core]
+set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_host]
 
 # host port
 set host_inputs [get_ports {s_axi_awvalid s_axi_awaddr* s_axi_awprot* s_axi_wvalid s_axi_wdata*
