@@ -58,7 +58,10 @@ foreach parameter $parameters {
 set_design_rules -same_polarity
 read_rtl {*}$options $sources
 link_design $top
-read_sdc $sdc
+
+# constraints run as script commands, so that a line that fails stops the run instead of being
+# passed over with a warning
+source $sdc
 
 synthesize -effort 2
 
@@ -68,6 +71,11 @@ report_wns -max > $out_dir/wns.rpt
 report_tns -max > $out_dir/tns.rpt
 report_checks -path_count 20 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 5 > $out_dir/paths.rpt
+report_checks -path_count 5000 -slack_max 300 -format end > $out_dir/near.rpt
+report_checks -path_count 10 -format end -from [get_clocks clk_host] -to [get_clocks clk_core] \
+  > $out_dir/host_to_core.rpt
+report_checks -path_count 10 -format end -from [get_clocks clk_core] -to [get_clocks clk_host] \
+  > $out_dir/core_to_host.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
 write_verilog $out_dir/$top.v
