@@ -202,9 +202,19 @@ module stg_stage #(
   assign word = tt_word_valid ? tt_word : be_word;
 
   // guard band inputs
-  // Old records always sit ahead of new ones, so one old record hides the whole queue.
-  assign stage_next.valid = tt_queue_valid && (old_records == '0) && !rec_old && !step.valid;
-  assign stage_next.sched = tt_queue_sched;
+  // Old records always sit ahead of new ones, so one old record hides the whole queue. The bound
+  // is registered to keep the record queue read off the grant path. A record pushed into an empty
+  // queue is shown from the cycle in which the lane stops covering it, and a launched head is
+  // shown one cycle longer, which only holds a background frame back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_next <= '0;
+    end else begin
+      stage_next.valid <= tt_queue_valid && (old_records == '0) && !rec_old && !step.valid;
+      stage_next.sched <= tt_queue_sched;
+    end
+  end
+
   assign be_head_valid = be_valid;
   assign be_head_len = be_head.len;
   assign be_head_slot = be_head.slot;

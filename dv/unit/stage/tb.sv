@@ -434,10 +434,12 @@ module tb;
           errors++;
         end
       end
+      // stage_next is registered, so it covers a frame from the second cycle after its push,
+      // while the lane still covers it in the first
       begin
         automatic longint earliest = -1;
         foreach (tt_staged[i]) begin
-          if (tt_staged[i].pushed <= cycle - 1 && tt_staged[i].epoch == epoch_at(cycle - 1) &&
+          if (tt_staged[i].pushed <= cycle - 2 && tt_staged[i].epoch == epoch_at(cycle - 2) &&
               (earliest < 0 || tt_staged[i].sched_ns < earliest)) begin
             earliest = tt_staged[i].sched_ns;
           end
