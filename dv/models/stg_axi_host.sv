@@ -4,23 +4,23 @@
 module stg_axi_host (
   input  logic        clk,
   input  logic        rst_n,
-  output logic        awvalid,
+  output logic        awvalid = '0,
   input  logic        awready,
-  output logic [21:0] awaddr,
-  output logic [2:0]  awprot,
-  output logic        wvalid,
+  output logic [21:0] awaddr = '0,
+  output logic [2:0]  awprot = '0,
+  output logic        wvalid = '0,
   input  logic        wready,
-  output logic [31:0] wdata,
-  output logic [3:0]  wstrb,
+  output logic [31:0] wdata = '0,
+  output logic [3:0]  wstrb = '0,
   input  logic        bvalid,
-  output logic        bready,
+  output logic        bready = '0,
   input  logic [1:0]  bresp,
-  output logic        arvalid,
+  output logic        arvalid = '0,
   input  logic        arready,
-  output logic [21:0] araddr,
-  output logic [2:0]  arprot,
+  output logic [21:0] araddr = '0,
+  output logic [2:0]  arprot = '0,
   input  logic        rvalid,
-  output logic        rready,
+  output logic        rready = '0,
   input  logic [31:0] rdata,
   input  logic [1:0]  rresp
 );
@@ -31,19 +31,17 @@ module stg_axi_host (
   int  accesses;
   semaphore lock = new(1);
 
-  initial begin
-    awvalid = 0;
-    wvalid = 0;
-    bready = 0;
-    arvalid = 0;
-    rready = 0;
-    awaddr = '0;
-    awprot = '0;
-    wdata = '0;
-    wstrb = '0;
-    araddr = '0;
-    arprot = '0;
-  end
+  // Drive 1 ps after the edge and sample in the step before it, and take a handshake from the
+  // sampled valid and ready together, as the slave sees them. A plain nonblocking drive after
+  // @(posedge clk) can be written twice in one step (valid low, then high for the next access),
+  // which Verilator resolves to the first write, and a drive from between edges only starts at the
+  // next edge, so ready alone can complete an access that the slave never saw.
+  clocking cb @(posedge clk);
+    default input #1step output #1ps;
+    inout awvalid, wvalid, bready, arvalid, rready;
+    output awaddr, wdata, wstrb, araddr;
+    input awready, wready, bvalid, bresp, arready, rvalid, rdata, rresp;
+  endclocking
 
   task automatic fail(string text);
     errors++;
@@ -51,43 +49,43 @@ module stg_axi_host (
   endtask
 
   task automatic idle_cycles(int count);
-    repeat (count) @(posedge clk);
+    repeat (count) @(cb);
   endtask
 
   // address and data go out in either order with random spacing
   task automatic write(input logic [21:0] addr, input logic [31:0] data, output logic [1:0] resp,
                        input logic [3:0] strb = 4'hF);
-    bit aw_done;
-    bit w_done;
-    int wait_cycles;
+    int address_wait;
+    int data_wait;
+    int response_wait;
     lock.get();
     accesses++;
-    aw_done = 0;
-    w_done = 0;
-    wait_cycles = 0;
+    address_wait = 0;
+    data_wait = 0;
+    response_wait = 0;
     fork
       begin
         idle_cycles($urandom_range(max_delay));
-        awaddr <= addr;
-        awvalid <= 1;
-        do @(posedge clk); while (!awready && ++wait_cycles < timeout_cycles);
-        awvalid <= 0;
+        cb.awaddr <= addr;
+        cb.awvalid <= 1;
+        do @(cb); while (!(cb.awvalid && cb.awready) && ++address_wait < timeout_cycles);
+        cb.awvalid <= 0;
       end
       begin
         idle_cycles($urandom_range(max_delay));
-        wdata <= data;
-        wstrb <= strb;
-        wvalid <= 1;
-        do @(posedge clk); while (!wready && ++wait_cycles < timeout_cycles);
-        wvalid <= 0;
+        cb.wdata <= data;
+        cb.wstrb <= strb;
+        cb.wvalid <= 1;
+        do @(cb); while (!(cb.wvalid && cb.wready) && ++data_wait < timeout_cycles);
+        cb.wvalid <= 0;
       end
     join
     idle_cycles($urandom_range(max_delay));
-    bready <= 1;
-    do @(posedge clk); while (!bvalid && ++wait_cycles < timeout_cycles);
-    bready <= 0;
-    resp = bresp;
-    if (wait_cycles >= timeout_cycles) begin
+    cb.bready <= 1;
+    do @(cb); while (!(cb.bready && cb.bvalid) && ++response_wait < timeout_cycles);
+    cb.bready <= 0;
+    resp = cb.bresp;
+    if (address_wait >= timeout_cycles || data_wait >= timeout_cycles || response_wait >= timeout_cycles) begin
       fail($sformatf("write %06x timed out", addr));
       resp = 2'b11;
     end
@@ -95,22 +93,24 @@ module stg_axi_host (
   endtask
 
   task automatic read(input logic [21:0] addr, output logic [31:0] data, output logic [1:0] resp);
-    int wait_cycles;
+    int address_wait;
+    int response_wait;
     lock.get();
     accesses++;
-    wait_cycles = 0;
+    address_wait = 0;
+    response_wait = 0;
     idle_cycles($urandom_range(max_delay));
-    araddr <= addr;
-    arvalid <= 1;
-    do @(posedge clk); while (!arready && ++wait_cycles < timeout_cycles);
-    arvalid <= 0;
+    cb.araddr <= addr;
+    cb.arvalid <= 1;
+    do @(cb); while (!(cb.arvalid && cb.arready) && ++address_wait < timeout_cycles);
+    cb.arvalid <= 0;
     idle_cycles($urandom_range(max_delay));
-    rready <= 1;
-    do @(posedge clk); while (!rvalid && ++wait_cycles < timeout_cycles);
-    rready <= 0;
-    data = rdata;
-    resp = rresp;
-    if (wait_cycles >= timeout_cycles) begin
+    cb.rready <= 1;
+    do @(cb); while (!(cb.rready && cb.rvalid) && ++response_wait < timeout_cycles);
+    cb.rready <= 0;
+    data = cb.rdata;
+    resp = cb.rresp;
+    if (address_wait >= timeout_cycles || response_wait >= timeout_cycles) begin
       fail($sformatf("read %06x timed out", addr));
       resp = 2'b11;
     end
@@ -150,33 +150,33 @@ module stg_axi_host (
     stalled = 0;
     fork
       for (int i = 0; i < count; i++) begin
-        while (i - answered >= 4 && stalled < timeout_cycles) @(posedge clk);
-        awaddr <= addr[i];
-        awvalid <= 1;
-        do @(posedge clk); while (!awready && stalled < timeout_cycles);
-        awvalid <= 0;
+        while (i - answered >= 4 && stalled < timeout_cycles) @(cb);
+        cb.awaddr <= addr[i];
+        cb.awvalid <= 1;
+        do @(cb); while (!(cb.awvalid && cb.awready) && stalled < timeout_cycles);
+        cb.awvalid <= 0;
       end
       for (int i = 0; i < count; i++) begin
-        while (i - answered >= 4 && stalled < timeout_cycles) @(posedge clk);
-        wdata <= data[i];
-        wstrb <= 4'hF;
-        wvalid <= 1;
-        do @(posedge clk); while (!wready && stalled < timeout_cycles);
-        wvalid <= 0;
+        while (i - answered >= 4 && stalled < timeout_cycles) @(cb);
+        cb.wdata <= data[i];
+        cb.wstrb <= 4'hF;
+        cb.wvalid <= 1;
+        do @(cb); while (!(cb.wvalid && cb.wready) && stalled < timeout_cycles);
+        cb.wvalid <= 0;
       end
       begin
-        bready <= 1;
+        cb.bready <= 1;
         while (answered < count && stalled < timeout_cycles) begin
-          @(posedge clk);
+          @(cb);
           stalled++;
-          if (bvalid) begin
-            if (bresp != 2'b00) fail($sformatf("write %06x = %08x answered %0d", addr[answered],
-                                               data[answered], bresp));
+          if (cb.bready && cb.bvalid) begin
+            if (cb.bresp != 2'b00) fail($sformatf("write %06x = %08x answered %0d", addr[answered],
+                                                  data[answered], cb.bresp));
             answered++;
             stalled = 0;
           end
         end
-        bready <= 0;
+        cb.bready <= 0;
       end
     join
     accesses += answered;

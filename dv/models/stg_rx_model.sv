@@ -21,6 +21,12 @@ module stg_rx_model #(
   bit           in_frame;
   stg_rx_record current;
 
+  // the wire is read as it stood just before the edge, whatever the design updates in that step
+  clocking cb @(posedge clk);
+    default input #1step;
+    input word, quiet, txd, txc;
+  endclocking
+
   function automatic bit is_preamble(logic [63:0] d, logic [7:0] c);
     return c == 8'h01 && d == 64'hD555_5555_5555_55FB;
   endfunction
@@ -30,24 +36,24 @@ module stg_rx_model #(
   endfunction
 
   task automatic fail(string text);
-    if (quiet) return;
+    if (cb.quiet) return;
     errors++;
-    $error("rx port %0d word %0d: %s", PORT, word, text);
+    $error("rx port %0d word %0d: %s", PORT, cb.word, text);
   endtask
 
-  always @(posedge clk) begin
-    if ($isunknown({txd, txc})) begin
-      if (!quiet) fail($sformatf("unknown value txd %h txc %h", txd, txc));
+  always @(cb) begin
+    if ($isunknown({cb.txd, cb.txc})) begin
+      if (!cb.quiet) fail($sformatf("unknown value txd %h txc %h", cb.txd, cb.txc));
       in_frame <= 0;
     end else if (!in_frame) begin
-      if (is_preamble(txd, txc)) begin
+      if (is_preamble(cb.txd, cb.txc)) begin
         current = new();
-        current.start_word = word;
+        current.start_word = cb.word;
         in_frame <= 1;
       end else begin
         for (int j = 0; j < 8; j++) begin
-          if (!is_idle_lane(txd, txc, j)) begin
-            fail($sformatf("lane %0d carries %02x txc %0b between frames", j, txd[8*j+:8], txc[j]));
+          if (!is_idle_lane(cb.txd, cb.txc, j)) begin
+            fail($sformatf("lane %0d carries %02x txc %0b between frames", j, cb.txd[8*j+:8], cb.txc[j]));
             break;
           end
         end
@@ -56,18 +62,18 @@ module stg_rx_model #(
       bit done;
       done = 0;
       for (int j = 0; j < 8 && !done; j++) begin
-        if (!txc[j]) begin
-          current.data.push_back(txd[8*j+:8]);
-        end else if (txd[8*j+:8] == 8'hFD) begin
-          current.term_byte = word * 8 + j;
+        if (!cb.txc[j]) begin
+          current.data.push_back(cb.txd[8*j+:8]);
+        end else if (cb.txd[8*j+:8] == 8'hFD) begin
+          current.term_byte = cb.word * 8 + j;
           for (int k = j + 1; k < 8; k++) begin
-            if (!is_idle_lane(txd, txc, k)) fail($sformatf("lane %0d after the terminate is not idle", k));
+            if (!is_idle_lane(cb.txd, cb.txc, k)) fail($sformatf("lane %0d after the terminate is not idle", k));
           end
           frames.push_back(current);
           done = 1;
         end else begin
-          if (quiet) cut++;
-          else fail($sformatf("control %02x in lane %0d inside a frame", txd[8*j+:8], j));
+          if (cb.quiet) cut++;
+          else fail($sformatf("control %02x in lane %0d inside a frame", cb.txd[8*j+:8], j));
           done = 1;
         end
       end
