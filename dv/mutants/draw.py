@@ -15,7 +15,8 @@ TABLE = pathlib.Path("dv/mutants/table.csv")
 HEADER_NOTE = [
     "# Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.sh applies to a copy",
     "# of the tree under build/mutants/<id>/, never to rtl/. The named test must fail on it.",
-    "# active: 1 runs in CI, 0 waits for the unit's own tests, waived needs a reason in note.",
+    "# active: 1 runs in CI, 0 waits for the unit's own tests, waived needs a reason in note, and",
+    "# equivalent is proved again in every run from dv/mutants/equivalence/mutant_<id>.sby or .eqy.",
 ]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "active", "note"]
 UNITS = ["ptc", "host", "cal", "bg", "strm", "hdr", "pay", "csum", "stage", "mac", "stat"]
@@ -101,10 +102,25 @@ def operators_for(text, in_reset, assign_end):
     return faults
 
 
-def candidates(unit):
+def changed_lines(path, revision):
+    """Numbers of the lines added or changed since a revision, or None for a file new since then."""
+    known = subprocess.run(["git", "cat-file", "-e", f"{revision}:{path}"], capture_output=True)
+    if known.returncode != 0:
+        return None
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", str(path)],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidates(unit, revision=None):
     """(file, line number, text, is control, faults) for every line of a unit that can take a fault."""
     found = []
     for path in sorted(pathlib.Path(f"rtl/{unit}").glob("*.sv")):
+        wanted = changed_lines(path, revision) if revision else None
         in_checks = False
         in_typedef = False
         reset_depth = None
@@ -135,6 +151,8 @@ def candidates(unit):
             if not stripped or stripped.startswith(("localparam", "parameter", "input", "output",
                                                     "logic", "typedef", "import", "module", "`",
                                                     "for ", "for(")):
+                continue
+            if revision and wanted is not None and number not in wanted:
                 continue
             faults = operators_for(code.rstrip(), in_reset, assignment_end(code))
             if faults:
@@ -186,7 +204,14 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to add, half in control logic")
     parser.add_argument("--seed", default="1", help="word from which shuf's random source is expanded")
     parser.add_argument("--units", nargs="+", default=UNITS)
+    parser.add_argument("--changed-since", metavar="REVISION",
+                        help="draw only from lines added or changed since this revision")
+    parser.add_argument("--control", action="store_true", help="draw every row from control logic")
+    parser.add_argument("--test", nargs="+", default=[], metavar="UNIT=TEST",
+                        help="test named for a unit's rows, where it differs from the unit")
+    parser.add_argument("--active", default="0", help="active value of the added rows")
     args = parser.parse_args()
+    tests = dict(item.split("=", 1) for item in args.test)
 
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
@@ -197,20 +222,21 @@ def main():
         if not pathlib.Path(f"rtl/{unit}").is_dir():
             print(f"rtl/{unit} does not exist, none drawn there")
             continue
-        pool += [(unit,) + item for item in candidates(unit)]
+        pool += [(unit,) + item for item in candidates(unit, args.changed_since)]
     pool = [item for item in shuffled(pool, args.seed) if (item[1], item[3]) not in taken]
 
-    control = [item for item in pool if item[4]][: (args.count + 1) // 2]
+    control_share = args.count if args.control else (args.count + 1) // 2
+    control = [item for item in pool if item[4]][:control_share]
     data = [item for item in pool if not item[4]][: args.count - len(control)]
     if len(control) + len(data) < args.count:
         sys.exit(f"only {len(control)} control and {len(data)} data lines to draw from")
 
     for unit, path, number, old, _, faults in sorted(control + data, key=lambda item: (item[1], item[2])):
         _, new = pick(faults, path, number, args.seed)
-        test = unit if pathlib.Path(f"dv/unit/{unit}/sim.f").exists() else ""
+        test = tests.get(unit, unit if pathlib.Path(f"dv/unit/{unit}/sim.f").exists() else "")
         rows.append({
             "id": str(next_id), "unit": unit, "file": path, "line": str(number),
-            "old": old, "new": new, "test": test, "active": "0", "note": "",
+            "old": old, "new": new, "test": test, "active": args.active, "note": "",
         })
         next_id += 1
     write_table(rows)
