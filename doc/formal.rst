@@ -6,14 +6,23 @@ duplicated, the calendar swap boundary and the guard band. Each proof folder und
 holds a small harness that instantiates one unit at a small configuration, models its neighbours
 as the interface specification describes them, and states the properties. A property is proved
 when the engine closes it for every depth, and bounded otherwise, to the depth given in the table.
+A bounded harness also holds cover statements, run as a task of their own, which show the step at
+which each event that its properties are about is first reached, so that the bounded depth can be
+compared with it.
+
 Each property is written twice in its harness: once as an immediate assertion, which the proof
 uses, and once as a concurrent SVA assertion. The concurrent form runs in simulation, in a
 testbench of the same folder that drives the harness with random stimulus inside the same
 assumptions.
 
-``make formal`` runs ``formal/run.sh``, which writes every proof and its log to ``build/formal/``
-and then runs the simulation twins. It fails if any proof fails, ends in an error, or is left
-undecided, and if any twin fails.
+``make formal`` runs ``formal/run.sh``, which runs ``JOBS`` proofs and simulation twins at once,
+writes every log to ``build/formal/``, and prints one line for each proof task and twin. A proof
+line names the method: proved by k-induction or PDR, bounded with its depth, or the steps at which
+the covers were reached. The target fails if any proof fails, ends in an error or a time-out, is
+left undecided, or leaves a cover unreached, and if any twin fails. With ``JOBS=2``, ``make
+formal`` took 8 minutes on an eight-core machine lightly loaded by other jobs, and 18 minutes
+under a heavy load. The guard band proof took 5 minutes of the 8, and the staging proof at depth
+20 took 3.
 
 Results
 -------
@@ -44,15 +53,22 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
    * - Guard band: every word of a granted BE frame and its gap comes before the word of any
        pending TT frame
      - ``stg_bg_engine`` (1 slot)
-     - prove (k-induction, depth 5)
+     - prove (k-induction)
      - pass
      - ``guard``
-   * - Staging integrity: every line read once in place and order, records in push order, none
-       lost or duplicated, head primed within 12 cycles
+   * - Staging integrity: every line read once in place and order, records in push order,
+       pushed = launched + flushed + held, no line of a flushed frame on the wire, head primed
+       within 12 cycles
      - ``stg_stage_buf`` (8 lines)
-     - bmc, depth 17
+     - bmc, depth 20
      - pass
-     - ``stage``
+     - ``stage_integrity``
+   * - Staging reach: a flushed frame, a flushed line dropped from the prefetch and one skipped
+       (step 11), a frame through the buffer (step 19), a frame through after a flush (step 27)
+     - ``stg_stage_buf`` (8 lines)
+     - cover, depth 28
+     - pass
+     - ``stage_reach``
    * - Swap boundary: requests follow the reference walk, none expected is missing
      - ``stg_cal_engine`` (2 entries)
      - bmc, depth 15
@@ -69,9 +85,25 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
      - bmc, depth 15
      - pass
      - ``swap_bound``
+   * - Swap reach: the first request of a calendar (step 14), a swap between two running
+       calendars (not reached)
+     - ``stg_cal_engine`` (2 entries)
+     - cover, depth 15
+     - fail
+     - ``swap_reach``
+
+The simulation twins of the FIFOs, the guard band and the swap pass. The staging twin follows
+about 400 frames to the wire and 280 flushed frames without a fault in the harness checks, and
+fails on the buffer's own assertion ``only_flushed_lines_skipped``. The assertion's bookkeeping
+loses a flush mark when a flushed frame reuses the place of a line that is dropped from the
+prefetch in the same cycle, so the buffer skips that line correctly and the assertion reports it.
 
 Harnesses
 ---------
+
+Every harness starts from reset. The tables below say which neighbour each harness replaces by a
+stand-in and what the stand-in hides, that is, what the proof cannot see and which other check
+covers it.
 
 Library FIFOs
 ~~~~~~~~~~~~~
@@ -83,8 +115,22 @@ every item.
 
 The ``stg_afifo`` harness uses the same follower across the two clocks and a checker bound into
 the FIFO that reads its binary and gray pointers. Both resets are asserted together at the start
-and not again, and the synchronizers are modelled without metastability. Resets in mid-traffic are
-left to the unit tests.
+and not again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stand-in
+     - Hidden from the proof
+   * - Producer and consumer with free valid and ready (both FIFOs)
+     - Nothing of the FIFO. The protocols of real neighbours are checked in their own harnesses
+       and unit tests.
+   * - Synchronizer flops without metastability (``stg_afifo``)
+     - A pointer bit that settles a cycle late or early. The gray code makes this safe by
+       construction, and it is not checked by any proof.
+   * - One reset of both sides at the start (``stg_afifo``)
+     - Reset of one side in mid-traffic, which the unit tests of the library FIFOs drive.
 
 Staging buffer
 ~~~~~~~~~~~~~~
@@ -92,29 +138,66 @@ Staging buffer
 The lane model builds one frame at a time as the lanes do: it reserves the frame's lines, writes
 every reserved line exactly once in any order, and pushes the record after the last line. Frame
 lengths run from 60 bytes to a full buffer. The egress model starts a primed head once the
-previous frame has sent its words. One line, picked when it is written, is followed to the wire,
-where its two words must appear at its place in its frame, and its frame must start with the
-record that was pushed for it after exactly the frames ahead of it. Only the picked line carries
-data and the others are written as zero. The buffer never looks at line data, so one followed
-nonzero line stands for every value.
+previous frame has sent its words, and flushes the head, primed or not, in any cycle in which it
+does not start it.
 
-At depth 17 the followed frame reaches the wire with both words of its line, but a second frame
-queued behind it does not, so ordering between frames is checked by the simulation twin only. An
-unbounded proof was tried with PDR and did not converge in five minutes. The simulation twin runs
-40,000 cycles and follows about 700 frames.
+One line, picked when it is written, is followed to the wire, where its two words must appear at
+its place in its frame and nowhere else in it, and its frame must start with the record that was
+pushed for it after exactly the frames ahead of it. A followed frame that is flushed instead must
+leave the head as that record, and neither word of its line may reach the wire until its place is
+written again. Only the picked line carries data and the others are written as zero. The buffer
+never looks at line data, so one followed nonzero line stands for every value, and the proof fixes
+its two halves to 1 and 2. The harness also counts records pushed, launched and flushed, and the
+difference must equal the records that the buffer holds in its push queue, record memory, read
+stage and head.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stand-in
+     - Hidden from the proof
+   * - Lane model, one frame at a time
+     - Frames of the TT and BE lanes interleaved at the reservation port and line writes in two
+       successive cycles to one bank beyond the write queue's four entries. The unit test of
+       ``stg_stage`` drives TT and BE frames together.
+   * - Egress model with a free start and a free flush
+     - The launch decision of ``stg_stage`` (due time, the MAC's start window, the epoch compare
+       that marks a record old), the flush event queue, the rewind queue and the step sequence
+       end. These are checked by the stage unit test and the top-level step tests. The free
+       flush is a superset of what the sequencer does, so the buffer is shown safe for any choice
+       of flushed records.
+   * - Behavioural model of the RAM wrapper
+     - The memory macro behind the wrapper, which the library RAM tests run in both memory
+       builds.
 
 Guard band
 ~~~~~~~~~~
 
 The harness drives the time base as exact time in sixteenths of a nanosecond, with any increment
 from 2 ns to the bound of 41/16 ns a word, and gives the engine the word time rounded up to a
-whole nanosecond. One TT frame at a free time stands for every TT frame. Until its word comes, the
-first present of the four next-TT inputs is at or below its time, and with none present the frame
-lies past the lookahead. The stage decision is modelled as in the sequencer (no BE start over a
-due TT frame, and only on a free wire), and the MAC gap rule is abstracted to its worst case: a BE
-frame takes its preamble word, its bytes, and 12 gap bytes plus a deficit of up to 7, rounded up
-to a whole word. Times stay inside one second in the proof, so the carry into seconds is not
-covered.
+whole nanosecond. A time step moves the exact time by a free amount in any word. One TT frame at a
+free time stands for every TT frame. Until its word comes, the first present of the four next-TT
+inputs is at or below its time, and with none present the frame lies past the lookahead. A step
+flushes the tracked frame, and the next one lies at least a lookahead after the event word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stand-in
+     - Hidden from the proof
+   * - Free next-TT bounds that stay at or below the tracked frame
+     - Whether ``stg_cal``, ``stg_strm``, the lane and ``stg_stage`` report correct lower bounds.
+       The top-level tests check every TT launch against its scheduled word, which fails if a
+       bound is too high.
+   * - Launch decision as in the sequencer (no BE start over a due TT frame, only on a free wire)
+     - The sequencer's own pipeline, checked by the stage unit test.
+   * - MAC gap at its worst case (12 bytes and a deficit of up to 7, to a whole word)
+     - The actual deficit idle count, which can only be smaller, so the bound holds. Background
+       fill below the best possible is listed in the known issues.
+   * - Times inside two seconds
+     - The carry into the seconds field beyond the first second boundary.
 
 Calendar swap
 ~~~~~~~~~~~~~
@@ -127,17 +210,78 @@ predicts every request: it steps through the valid entries of the calendar in fo
 armed calendar at its swap instant S once the next old entry is at or after S, and is compared
 with each request taken from the engine.
 
-The anchor unit is replaced by a stand-in that returns the first boundary at or after the change
-time four cycles after its start. The stand-in and the reference compute S only for change times
-within eight cycles of the new base, and all times stay inside second zero. Time steps are not
-driven, and a new commit waits until the reference walk has reached the previous swap. The
-simulation twin uses the real anchor unit and runs 60,000 cycles with about 190 swaps.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stand-in
+     - Hidden from the proof
+   * - Anchor unit replaced by a model that returns the first boundary at or after the change
+       time four cycles after its start, for change times within eight cycles of the new base
+     - The anchor's own arithmetic (the seconds difference, the multiply by 10^9, the remainder
+       loop and the normalization), its latency of about 100 cycles, change times many cycles
+       after the base, and a step's re-anchor waiting behind a commit for the one anchor unit.
+       The anchor arithmetic is checked by the anchor unit test against an independent model,
+       and the latency by the simulation twin, which uses the real anchor unit.
+   * - Time base inside second zero with any increment up to 4,095 ns a word
+     - Second rollover of the walk and of the swap instant.
+   * - No time step (``step`` and ``rewind_done`` held low)
+     - The re-anchor after a step, the switch of an armed calendar in the event word, and the
+       commit that completes only after the re-anchor. The top-level step tests cover these.
+   * - A new commit only after the reference walk has reached the previous swap
+     - A commit overtaking a pending swap, which the host interface refuses.
+
+The simulation twin uses the real anchor unit and runs 60,000 cycles with about 190 swaps.
+
+Mutant equivalence proofs
+-------------------------
+
+A mutant of the mutant table that no test can kill is recorded as equivalent only with a proof in
+``dv/mutants/equivalence/``, named after its row. ``make mutants`` applies the row to a copy of
+``rtl/`` and runs the proof again, and a proof that does not pass fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Row
+     - Proof
+     - Reason
+   * - 7, 8
+     - SymbiYosys k-induction on a miter of the anchor unit and its mutant, from reset
+       (``miter_anchor.sv``)
+     - The part counter counts 0, 3, 2 instead of 0, 1, 2 in one state, and only part 2 is read.
+       The induction is strengthened by the equality of every other register, so it closes at
+       depth 3. The two copies agree only from reset, which is why a sequential equivalence tool
+       that starts registers free does not prove it.
+   * - 13
+     - eqy on ``stg_host_core``
+     - The two port offsets differ by 512, which is 16 after the shift by five, and the port
+       number keeps two bits.
+   * - 26
+     - eqy on the payload step fold at its only call site (``site_steps_mod.sv``)
+     - Step counts are whole bytes, so the first fold is at most 254 and the second never
+       carries. The proof checks first that the design still calls the fold only there, with the
+       same argument.
 
 Limits
 ------
 
-The swap proofs reach the first request after the first swap and a second commit, but not the
-requests of a second calendar. Deeper runs slow down sharply from the first request on, so the
-swap boundary between two running calendars is checked by the simulation twin only. An engine
-changed to stop holding old entries at or after S passed the bounded proofs and failed the
-simulation twin. Time steps, second rollover and reset in mid-traffic are outside every harness.
+The staging and swap proofs are bounded. PDR ran on the staging harness for 20 minutes without
+converging, and k-induction needs the relation between the buffer's pointers, counts, record
+memory and line memory written out as strengthening assertions, which has not been done. At
+depth 20 the staging proof holds a frame from its reservation to its last word on the wire, and
+flushes whose lines are dropped from the prefetch or skipped, but not a frame that is launched
+after a flush and reaches the wire, which first happens at step 27. That case, and ordering
+between two frames on the wire, are checked by the simulation twin only. Steps past 20 took from
+two to more than ten minutes each.
+
+Run by k-induction at depth 15, the swap harness fails ``request_in_order`` from a state that the
+bounded run from reset does not reach. The swap proofs at depth 15 reach the first request of a
+calendar but not a swap between two running calendars, so ``swap_reach`` fails. A cover run with
+Bitwuzla found no such swap up to step 17 and took nine minutes for step 17 alone. Yices and
+Boolector did not pass step 16 within three to ten minutes, and fixing the cycle time and the
+increment did not help. The swap between two calendars is checked by the simulation twin only. An
+engine changed to stop holding old entries at or after S passed the bounded proofs and failed the
+simulation twin. Time steps, second rollover and reset in mid-traffic are outside the staging and
+swap harnesses.

@@ -175,6 +175,7 @@ module fv_guard #(
     .be_head_len(be_head_len),
     .be_head_slot(be_head_slot),
     .mac_start_ok(mac_start_ok),
+    .step_valid(stepped),
     .be_grant(be_grant)
   );
 
@@ -213,7 +214,23 @@ module fv_guard #(
 
   assign rule_words = 12'((32'(be_head_len) + 34) / 8);
   assign rule_ns = (32'(INC_MAX) * 32'(rule_words) + 15) / 16;
-  assign grant_in_rule = !be_grant || !first_valid || 32'(first_ns) >= 32'(tl_ns) + rule_ns;
+  // the bounds are registered in the engine, so the rule holds for the bound of the word before,
+  // which is a lower bound of the frame tracked now, and no grant is given in an event word
+  logic        first_valid_q;
+  logic [30:0] first_ns_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid_q <= 1'b0;
+      first_ns_q <= '0;
+    end else begin
+      first_valid_q <= first_valid;
+      first_ns_q <= first_ns;
+    end
+  end
+
+  assign grant_in_rule = !be_grant || (!stepped && (!first_valid_q ||
+      32'(first_ns_q) >= 32'(tl_ns) + rule_ns));
 
   // proof properties
   always_comb begin

@@ -13,6 +13,7 @@ module fv_stage #(
   input logic                            push_choice,
   input stg_pkg::stg_rec_t               rec_choice,
   input logic                            start_choice,
+  input logic                            flush_choice,
   input logic                            pick
 );
 
@@ -52,6 +53,7 @@ module fv_stage #(
   logic                   queue_valid;
   stg_time_t              queue_sched;
   logic                   start;
+  logic                   head_flush;
   logic                   word_valid;
   logic [WIRE_W-1:0]      word;
 
@@ -75,6 +77,7 @@ module fv_stage #(
     .queue_valid(queue_valid),
     .queue_sched(queue_sched),
     .start(start),
+    .head_flush(head_flush),
     .word_valid(word_valid),
     .word(word)
   );
@@ -164,11 +167,15 @@ module fv_stage #(
     end
   end
 
-  // egress: a head starts once the previous frame has streamed its words
+  // egress: a head starts once the previous frame has streamed its words, and any head, primed
+  // or not, can be flushed in any cycle in which it does not start
   logic [WORDS_W-1:0] words_left;
   logic [COUNT_W-1:0] held;
+  logic [COUNT_W-1:0] stored;
 
-  assign start = head_valid && head_primed && start_choice && words_left <= WORDS_W'(1);
+  assign start = head_valid && head_primed && start_choice && !flush_choice
+              && words_left <= WORDS_W'(1);
+  assign head_flush = head_valid && flush_choice;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,29 +187,46 @@ module fv_stage #(
       end else if (word_valid) begin
         words_left <= words_left - 1'b1;
       end
-      held <= held + COUNT_W'(rec_valid) - COUNT_W'(start);
+      held <= held + COUNT_W'(rec_valid) - COUNT_W'(start) - COUNT_W'(head_flush);
     end
   end
 
-  // one line, picked when it is written, is followed with its frame's record to the wire
-  typedef enum logic [1:0] {
-    TRACK_IDLE  = 2'd0,
-    TRACK_BUILD = 2'd1,
-    TRACK_HELD  = 2'd2,
-    TRACK_WIRE  = 2'd3
+  // records the buffer holds, for pushed = launched + flushed + held
+  assign stored = COUNT_W'(u_buf.head_valid) + COUNT_W'(u_buf.ram_read_q)
+               + COUNT_W'(u_buf.ram_count) + COUNT_W'(u_buf.pq_count);
+
+  // One line, picked when it is written, is followed with its frame's record to the wire. The
+  // line of a followed frame that is flushed must not reach the wire until its place is written
+  // again.
+  typedef enum logic [2:0] {
+    TRACK_IDLE    = 3'd0,
+    TRACK_BUILD   = 3'd1,
+    TRACK_HELD    = 3'd2,
+    TRACK_WIRE    = 3'd3,
+    TRACK_FLUSHED = 3'd4
   } track_state_e;
 
   track_state_e          track;
   logic [ADDR_W-1:0]     track_offset;
+  logic [ADDR_W-1:0]     track_addr;
   logic [LINE_DATA_W-1:0] track_data;
   stg_rec_t              track_rec;
   logic [COUNT_W-1:0]    ahead;
   logic [WORDS_W-1:0]    word_index;
   logic                  track_start;
+  logic                  track_leaves;
+  logic                  track_done;
+  logic                  flush_seen;
+  logic                  after_flush;
   logic                  low_word;
   logic                  high_word;
+  logic                  flushed_word;
+  logic                  other_word;
 
   assign track_start = (track == TRACK_HELD) && start && ahead == '0;
+  assign track_leaves = (track == TRACK_HELD) && (start || head_flush) && ahead == '0;
+  assign track_done = (track == TRACK_WIRE) && word_valid
+                   && word_index == frame_words(track_rec.len) - 1'b1;
 
   // only the picked line carries data, the others are written as zero. the buffer never looks at
   // line data, so following one nonzero line covers every value
@@ -210,21 +234,43 @@ module fv_stage #(
   assign low_word = (track == TRACK_WIRE) && word_valid && word_index == WORDS_W'(2 * track_offset);
   assign high_word = (track == TRACK_WIRE) && word_valid
                   && word_index == WORDS_W'(2 * track_offset + 1);
+  assign other_word = (track == TRACK_WIRE) && word_valid && !low_word && !high_word;
+  assign flushed_word = (track == TRACK_FLUSHED) && word_valid
+                     && (word == track_data[WIRE_W-1:0]
+                         || word == track_data[LINE_DATA_W-1:WIRE_W]);
+
+  // The proof fixes the followed line to two distinct nonzero halves, which is enough because the
+  // buffer never looks at data, and keeps the solver off 128 free bits a step.
+  always_comb begin
+    if (track == TRACK_IDLE && pick) begin
+      assume (data_choice[WIRE_W-1:0] != '0 && data_choice[LINE_DATA_W-1:WIRE_W] != '0);
+`ifdef FORMAL
+      assume (data_choice == {WIRE_W'(2), WIRE_W'(1)});
+`endif
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track <= TRACK_IDLE;
       track_offset <= '0;
+      track_addr <= '0;
       track_data <= '0;
       track_rec <= '0;
       ahead <= '0;
       word_index <= '0;
+      flush_seen <= 1'b0;
+      after_flush <= 1'b0;
     end else begin
+      if (head_flush) begin
+        flush_seen <= 1'b1;
+      end
       case (track)
         TRACK_IDLE: begin
           if (line_valid && pick) begin
             track <= TRACK_BUILD;
             track_offset <= offset_choice;
+            track_addr <= line_addr;
             track_data <= data_choice;
           end
         end
@@ -232,24 +278,30 @@ module fv_stage #(
           if (rec_valid) begin
             track <= TRACK_HELD;
             track_rec <= rec;
-            ahead <= held - COUNT_W'(start);
+            ahead <= held - COUNT_W'(start) - COUNT_W'(head_flush);
           end
         end
         TRACK_HELD: begin
-          if (start) begin
+          if (start || head_flush) begin
             ahead <= ahead - 1'b1;
-            if (ahead == '0) begin
-              track <= TRACK_WIRE;
-              word_index <= '0;
+          end
+          if (track_leaves) begin
+            track <= start ? TRACK_WIRE : TRACK_FLUSHED;
+            word_index <= '0;
+            after_flush <= flush_seen;
+          end
+        end
+        TRACK_WIRE: begin
+          if (word_valid) begin
+            word_index <= word_index + 1'b1;
+            if (track_done) begin
+              track <= TRACK_IDLE;
             end
           end
         end
         default: begin
-          if (word_valid) begin
-            word_index <= word_index + 1'b1;
-            if (word_index == frame_words(track_rec.len) - 1'b1) begin
-              track <= TRACK_IDLE;
-            end
+          if (line_valid && line_addr == track_addr) begin
+            track <= TRACK_IDLE;
           end
         end
       endcase
@@ -257,12 +309,16 @@ module fv_stage #(
   end
 
   // bounded progress: a held frame with an idle wire is primed at the head within SETTLE cycles
+  // of the last flush
   logic [4:0] waiting;
+  logic       stalled;
+
+  assign stalled = held != '0 && words_left == '0 && !(head_valid && head_primed) && !head_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting <= '0;
-    end else if (held != '0 && words_left == '0 && !(head_valid && head_primed)) begin
+    end else if (stalled) begin
       waiting <= waiting + 5'(waiting != '1);
     end else begin
       waiting <= '0;
@@ -274,11 +330,25 @@ module fv_stage #(
     if (rst_n && started) begin
       frames_bounded : assert (32'(held) <= LINES / 4);
       tracked_still_held : assert (track != TRACK_HELD || ahead < held);
-      record_in_order : assert (!track_start || head == track_rec);
+      records_conserved : assert (held == stored);
+      record_in_order : assert (!track_leaves || head == track_rec);
+      flushed_line_not_streamed : assert (!flushed_word);
       line_low_word : assert (!low_word || word == track_data[WIRE_W-1:0]);
       line_high_word : assert (!high_word || word == track_data[LINE_DATA_W-1:WIRE_W]);
+      line_not_repeated : assert (!other_word || word == '0);
       no_word_between_frames : assert (!word_valid || words_left != '0);
       head_in_time : assert (32'(waiting) <= SETTLE);
+    end
+  end
+
+  // reach of the bounded proof
+  always_comb begin
+    if (rst_n && started) begin
+      frame_through : cover (track_done);
+      frame_flushed : cover (track == TRACK_FLUSHED);
+      frame_through_after_flush : cover (track_done && after_flush);
+      flushed_line_dropped : cover (u_buf.drop_pop);
+      flushed_line_skipped : cover (u_buf.skip);
     end
   end
 
@@ -289,21 +359,29 @@ module fv_stage #(
   tracked_still_held_sva :
   assert property (@(posedge clk) disable iff (!rst_n) track == TRACK_HELD |-> ahead < held);
 
+  records_conserved_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) held == stored);
+
   record_in_order_sva :
-  assert property (@(posedge clk) disable iff (!rst_n) track_start |-> head == track_rec);
+  assert property (@(posedge clk) disable iff (!rst_n) track_leaves |-> head == track_rec);
+
+  flushed_line_not_streamed_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) !flushed_word);
 
   line_words_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
     (low_word |-> word == track_data[WIRE_W-1:0])
     and (high_word |-> word == track_data[LINE_DATA_W-1:WIRE_W]));
 
+  line_not_repeated_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) other_word |-> word == '0);
+
   no_word_between_frames_sva :
   assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> words_left != '0);
 
   head_in_time_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-    held != '0 && words_left == '0 && !(head_valid && head_primed) [* SETTLE]
-    |=> head_valid && head_primed || held == '0 || words_left != '0);
+    stalled [* SETTLE] |=> !stalled);
 `endif
 
 endmodule

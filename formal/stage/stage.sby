@@ -1,6 +1,12 @@
+[tasks]
+integrity
+reach
+
 [options]
-mode bmc
-depth 17
+integrity: mode bmc
+integrity: depth 20
+reach: mode cover
+reach: depth 28
 
 [engines]
 smtbmc bitwuzla

@@ -15,8 +15,10 @@ module tb;
   logic                   push_choice;
   stg_rec_t               rec_choice;
   logic                   start_choice;
+  logic                   flush_choice;
   logic                   pick;
   int                     tracked_frames;
+  int                     flushed_frames;
 
   fv_stage #(
     .LINES(LINES)
@@ -31,6 +33,7 @@ module tb;
     .push_choice(push_choice),
     .rec_choice(rec_choice),
     .start_choice(start_choice),
+    .flush_choice(flush_choice),
     .pick(pick)
   );
 
@@ -42,6 +45,9 @@ module tb;
   always @(posedge clk) begin
     if (rst_n && u_harness.track_start) begin
       tracked_frames <= tracked_frames + 1;
+    end
+    if (rst_n && u_harness.track_leaves && u_harness.head_flush) begin
+      flushed_frames <= flushed_frames + 1;
     end
   end
 
@@ -55,8 +61,10 @@ module tb;
     push_choice = 1'b0;
     rec_choice = '0;
     start_choice = 1'b0;
+    flush_choice = 1'b0;
     pick = 1'b0;
     tracked_frames = 0;
+    flushed_frames = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -70,13 +78,15 @@ module tb;
       push_choice = ($urandom_range(1) == 0);
       rec_choice = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
       start_choice = ($urandom_range(cycle % 4000 < 2000 ? 0 : 6) == 0);
+      flush_choice = ($urandom_range(cycle % 10000 < 5000 ? 40 : 3) == 0);
       pick = ($urandom_range(3) == 0);
     end
 
-    if (tracked_frames < 200) begin
-      $error("only %0d tracked frames reached the wire", tracked_frames);
+    if (tracked_frames < 200 || flushed_frames < 50) begin
+      $error("only %0d tracked frames reached the wire and %0d were flushed", tracked_frames,
+             flushed_frames);
     end
-    $display("%0d tracked frames checked", tracked_frames);
+    $display("%0d tracked frames checked, %0d flushed", tracked_frames, flushed_frames);
     $display("TEST PASSED");
     $finish;
   end

@@ -157,6 +157,7 @@ module fv_swap #(
     .tl(tl),
     .limit_next(limit_next),
     .step('0),
+    .rewind_done(1'b0),
     .commit(commit),
     .commit_done(commit_done),
     .admin_base(as_time(ns_t'(base_ns))),
@@ -354,8 +355,20 @@ module fv_swap #(
   end
 
   logic first_of_new;
+  logic old_taken;
 
   assign first_of_new = transfer && (swap || walk_new);
+
+  // an old request was taken while a new calendar was armed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_taken <= 1'b0;
+    end else if (commit_valid) begin
+      old_taken <= 1'b0;
+    end else if (transfer && armed && !swap) begin
+      old_taken <= 1'b1;
+    end
+  end
 
   // proof properties
   always_comb begin
@@ -367,6 +380,14 @@ module fv_swap #(
       new_from_swap : assert (!first_of_new || req.sched.ns >= NS_W'(swap ? armed_swap : last_swap));
       swap_instant : assert (phase != 2'd2 || swap_time == as_time(armed_swap) || !armed);
       request_in_time : assert (32'(starved) <= PATIENCE);
+    end
+  end
+
+  // reach of the bounded proof
+  always_comb begin
+    if (rst_n && started) begin
+      first_calendar : cover (first_of_new);
+      swap_between_calendars : cover (first_of_new && old_taken);
     end
   end
 

@@ -4,9 +4,11 @@ order
 old
 new
 bound
+reach
 
 [options]
 mode bmc
+reach: mode cover
 depth 15
 
 [engines]
@@ -15,11 +17,12 @@ smtbmc bitwuzla
 [script]
 read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv fv_cal_anchor.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
 prep -top fv_swap
-expected: chformal -assert -remove w:request_in_order w:old_before_swap w:new_from_swap w:swap_instant w:request_in_time
-order: chformal -assert -remove w:request_expected w:old_before_swap w:new_from_swap w:swap_instant w:request_in_time
-old: chformal -assert -remove w:request_expected w:request_in_order w:new_from_swap w:swap_instant w:request_in_time
-new: chformal -assert -remove w:request_expected w:request_in_order w:old_before_swap w:swap_instant w:request_in_time
-bound: chformal -assert -remove w:request_expected w:request_in_order w:old_before_swap w:new_from_swap
+expected: chformal -assert -remove c:request_in_order c:old_before_swap c:new_from_swap c:swap_instant c:request_in_time
+order: chformal -assert -remove c:request_expected c:old_before_swap c:new_from_swap c:swap_instant c:request_in_time
+old: chformal -assert -remove c:request_expected c:request_in_order c:new_from_swap c:swap_instant c:request_in_time
+new: chformal -assert -remove c:request_expected c:request_in_order c:old_before_swap c:swap_instant c:request_in_time
+bound: chformal -assert -remove c:request_expected c:request_in_order c:old_before_swap c:new_from_swap
+reach: chformal -assert -remove
 
 [files]
 rtl/stg_pkg.sv
