@@ -450,13 +450,14 @@ module stg_stage_buf #(
       end
       skipped_unflushed <= 1'b0;
     end else begin
+      // a line dropped in the cycle in which a new flush marks the same place keeps the mark
+      if (drop_pop) begin
+        line_flushed[pf_out.addr] <= 1'b0;
+      end
       if (head_flush) begin
         for (int i = 0; i < int'(head_lines); i++) begin
           line_flushed[ADDR_W'(32'(head.start) + i)] <= 1'b1;
         end
-      end
-      if (drop_pop) begin
-        line_flushed[pf_out.addr] <= 1'b0;
       end
       if (skip) begin
         for (int i = 0; i < int'(skip_lines); i++) begin
