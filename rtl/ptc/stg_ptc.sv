@@ -41,6 +41,9 @@ module stg_ptc #(
 
   localparam logic [31:0] PPS_WIDTH_NS = 32'd100_000_000;
   localparam logic [INC_W-1:0] INC_NOMINAL = {INC_NS_NOMINAL, INC_FRAC_NOMINAL};
+  localparam int unsigned INC_LEAD_NS_W = ACC_W - FRAC_W + 1;
+  localparam logic [INC_LEAD_NS_W-1:0] INC_LEAD_NS_NOMINAL =
+      INC_LEAD_NS_W'(((ACC_W + 1)'(INC_NOMINAL) * (ACC_W + 1)'(LOAD_CYCLE + 1)) >> FRAC_W);
   localparam longint ADJ_DOWN = (-longint'(ADJ_PPB_MAX) * longint'(ADJ_GAIN)) >>> 32;
   localparam longint ADJ_UP = (longint'(ADJ_PPB_MAX) * longint'(ADJ_GAIN)) >>> 32;
   localparam logic [INC_W-1:0] INC_LOW = INC_NOMINAL + INC_W'(ADJ_DOWN);
@@ -64,6 +67,7 @@ module stg_ptc #(
   logic [NS_W:0] inc_wrap_ns;
   logic [ACC_W:0] inc_up;
   logic [ACC_W:0] inc_lead;
+  logic [INC_LEAD_NS_W-1:0] inc_lead_ns_up;
   logic [ACC_W:0] inc_up_wrap;
 
   fine_time_t acc;
@@ -73,6 +77,7 @@ module stg_ptc #(
   stg_time_t now_word;
 
   logic [FRAC_W:0] acc_frac_sum;
+  logic [FRAC_W-1:0] inc_frac_next;
   logic [NS_W-1:0] acc_ns_sum[2];
   logic [NS_W:0] acc_ns_wrap[2];
   logic [ACC_W-1:0] acc_sum;
@@ -148,9 +153,20 @@ module stg_ptc #(
   logic [31:0] pps_count;
 
   // accumulator loop: sum and sum minus one second side by side
-  // The nanosecond sums for either carry of the fraction are made beside the fraction add, which
-  // only picks one, so that no 64-bit carry chain sits in the loop.
-  assign acc_frac_sum = {1'b0, acc.frac} + {1'b0, inc[FRAC_W-1:0]};
+  // The fraction sum is kept one word ahead in a register, so its carry only picks one of the
+  // nanosecond sums made for either carry, and no carry chain of the fraction sits in the loop.
+  assign inc_frac_next = (load && (apply_kind == APPLY_INC)) ? inc_staged[FRAC_W-1:0] :
+      inc[FRAC_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_frac_sum <= {1'b0, INC_FRAC_NOMINAL} + {1'b0, INC_FRAC_NOMINAL};
+    end else if (load && (apply_kind != APPLY_INC)) begin
+      acc_frac_sum <= {1'b0, target.frac} + {1'b0, inc_frac_next};
+    end else begin
+      acc_frac_sum <= {1'b0, acc_frac_sum[FRAC_W-1:0]} + {1'b0, inc_frac_next};
+    end
+  end
 
   for (genvar c = 0; c < 2; c++) begin : g_acc_carry
     assign acc_ns_sum[c] = acc.ns + NS_W'(inc[INC_W-1:FRAC_W]) + NS_W'(c);
@@ -232,8 +248,10 @@ module stg_ptc #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inc_lead <= (ACC_W + 1)'(INC_NOMINAL) * (ACC_W + 1)'(LEAD);
+      inc_lead_ns_up <= INC_LEAD_NS_NOMINAL + 1'b1;
     end else begin
       inc_lead <= (ACC_W + 1)'(inc) * (ACC_W + 1)'(LEAD);
+      inc_lead_ns_up <= INC_LEAD_NS_W'(((ACC_W + 1)'(inc) * (ACC_W + 1)'(LEAD)) >> FRAC_W) + 1'b1;
     end
   end
 
@@ -422,9 +440,10 @@ module stg_ptc #(
   // compare.
   assign lead_frac_sum = {1'b0, snap.frac} + {1'b0, inc_lead[FRAC_W-1:0]};
 
-  for (genvar c = 0; c < 2; c++) begin : g_lead_carry
-    assign lead_ns_sum[c] = {1'b0, snap.ns} + inc_lead[ACC_W:FRAC_W] + (NS_W + 1)'(c);
-  end
+  // the sum for a carry takes the increment plus one from its own register, so the two sums
+  // stay apart and the fraction carry only picks one
+  assign lead_ns_sum[0] = {1'b0, snap.ns} + (NS_W + 1)'(inc_lead[ACC_W:FRAC_W]);
+  assign lead_ns_sum[1] = {1'b0, snap.ns} + (NS_W + 1)'(inc_lead_ns_up);
 
   assign shifted_wraps = step_negative ? (shifted_ns < 0)
       : (shifted_ns >= $signed({2'b00, NS_PER_SEC}));
@@ -602,6 +621,16 @@ module stg_ptc #(
   tl_next_is_next_tl :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (tl == $past(tl_next)))
   else $error("stg_ptc: tl does not follow tl_next");
+
+  lead_sum_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inc_lead_ns_up == INC_LEAD_NS_W'(inc_lead[ACC_W:FRAC_W]) + 1'b1)
+  else $error("stg_ptc: lead increment plus one does not match the lead increment");
+
+  fraction_sum_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_frac_sum == {1'b0, acc.frac} + {1'b0, inc[FRAC_W-1:0]})
+  else $error("stg_ptc: fraction sum kept ahead does not match the accumulator");
 
   ns_below_second :
   assert property (@(posedge clk) disable iff (!rst_n) acc.ns < NS_PER_SEC)
