@@ -293,6 +293,7 @@ module stg_top
     .be_head_len(be_head_len),
     .be_head_slot(be_head_slot),
     .mac_start_ok(mac_start_ok),
+    .step(step),
     .be_grant(be_grant)
   );
 

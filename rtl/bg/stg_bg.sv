@@ -21,6 +21,7 @@ module stg_bg #(
   input  logic [CFG.ports-1:0][stg_pkg::LEN_W-1:0]  be_head_len,
   input  logic [CFG.ports-1:0][stg_pkg::SLOT_W-1:0] be_head_slot,
   input  logic [CFG.ports-1:0]                      mac_start_ok,
+  input  stg_pkg::stg_step_t                        step,
   output logic [CFG.ports-1:0]                      be_grant
 );
 
@@ -114,6 +115,7 @@ module stg_bg #(
       .be_head_len(be_head_len[p]),
       .be_head_slot(be_head_slot[p]),
       .mac_start_ok(mac_start_ok[p]),
+      .step_valid(step.valid),
       .be_grant(be_grant[p])
     );
   end

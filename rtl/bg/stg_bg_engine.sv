@@ -26,6 +26,7 @@ module stg_bg_engine #(
   input  logic [stg_pkg::LEN_W-1:0]     be_head_len,
   input  logic [stg_pkg::SLOT_W-1:0]    be_head_slot,
   input  logic                          mac_start_ok,
+  input  logic                          step_valid,
   output logic                          be_grant
 );
 
@@ -118,6 +119,8 @@ module stg_bg_engine #(
 
   // guard band
   stg_next_t [SOURCES-1:0]   sources;
+  stg_next_t [SOURCES-1:0]   bounds_q;
+  logic                      step_q;
   logic [SOURCES-1:0]        source_fits;
   logic                      fits;
   logic                      in_time;
@@ -373,17 +376,31 @@ module stg_bg_engine #(
     end
   end
 
-  // Each source is compared on its own and the first present one picks the result, which keeps
-  // the source select off the compare path.
+  // The bounds of all sources are registered together, which keeps the sources' own logic off
+  // the grant path and keeps a hand-over between two sources seamless. The bound is a cycle old,
+  // which is safe because it falls only at a time step, and no grant is given in the event word
+  // or the word after it.
   assign sources = {cal_next, strm_next, lane_next, stage_next};
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bounds_q <= '0;
+      step_q <= 1'b0;
+    end else begin
+      bounds_q <= sources;
+      step_q <= step_valid;
+    end
+  end
+
+  // Each source is compared on its own and the first present one picks the result, which keeps
+  // the source select off the compare path.
   always_comb begin
     for (int i = 0; i < SOURCES; i++) begin
-      source_fits[i] = !time_lt(sources[i].sched, end_hold_q);
+      source_fits[i] = !time_lt(bounds_q[i].sched, end_hold_q);
     end
-    fits = !cal_next.valid || source_fits[SOURCES-1];
+    fits = !bounds_q[SOURCES-1].valid || source_fits[SOURCES-1];
     for (int i = SOURCES - 2; i >= 0; i--) begin
-      if (sources[i].valid) begin
+      if (bounds_q[i].valid) begin
         fits = source_fits[i];
       end
     end
@@ -400,7 +417,7 @@ module stg_bg_engine #(
     end
   end
 
-  assign be_grant = head_steady && fits && in_time && gap_ok;
+  assign be_grant = head_steady && fits && in_time && gap_ok && !step_valid && !step_q;
 
 `ifndef SYNTHESIS
   // a bucket at zero can still owe the two frames in flight
@@ -416,12 +433,13 @@ module stg_bg_engine #(
 
   always_ff @(posedge clk) req_last <= be_req;
 
-  // the next time-triggered frame as the first present source reports it
+  // the next time-triggered frame as the first present source reported it a word earlier,
+  // which is a lower bound of the next frame in this word unless a step came between
   always_comb begin
-    next_now = cal_next;
+    next_now = bounds_q[SOURCES-1];
     for (int i = SOURCES - 2; i >= 0; i--) begin
-      if (sources[i].valid) begin
-        next_now = sources[i];
+      if (bounds_q[i].valid) begin
+        next_now = bounds_q[i];
       end
     end
   end

@@ -61,6 +61,7 @@ module tb;
     .be_head_len(be_head_len),
     .be_head_slot(be_head_slot),
     .mac_start_ok(mac_start_ok),
+    .step(bg_step),
     .be_grant(be_grant)
   );
 
@@ -98,6 +99,7 @@ module tb;
 
   int cycle = 0;
   int errors = 0;
+  stg_step_t bg_step = '0;
 
   function automatic longint ns_at(int n);
     return START_NS + (longint'(n) * PS_PER_CYCLE) / 1000;
@@ -409,6 +411,7 @@ module tb;
       end
       index += split[k];
     end
+    bg_step <= '{valid: step_event, epoch: '0};
     if (step_event) begin
       entry[3] = '{valid: 1'b1, sched: to_time(word_ns(cycle))};
       step_event = 0;
