@@ -87,13 +87,14 @@ def render(table, generator):
     ]
     for o, powers in enumerate(table):
         n, m = ORDERS[o]
-        lines.append(f"    // x^{n} + x^{m} + 1")
-        lines.append("    '{")
+        lines.append(f"      // x^{n} + x^{m} + 1")
+        lines.append("      '{")
         for b, rows in enumerate(powers):
-            words = ", ".join(f"31'h{row:08x}" for row in rows)
-            tail = "," if b < WIDTH - 1 else ""
-            lines.append(f"      '{{{words}}}{tail}")
-        lines.append("    }" + ("," if o < len(table) - 1 else ""))
+            lines.append("          '{")
+            for r, row in enumerate(rows):
+                lines.append(f"              31'h{row:08x}" + ("," if r < len(rows) - 1 else ""))
+            lines.append("          }" + ("," if b < WIDTH - 1 else ""))
+        lines.append("      }" + ("," if o < len(table) - 1 else ""))
     lines.append("  };")
     lines.append("")
     lines.append("endpackage")
@@ -103,8 +104,14 @@ def render(table, generator):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("output", type=pathlib.Path)
+    parser.add_argument("--check", action="store_true", help="compare with the file, write nothing")
     args = parser.parse_args()
-    args.output.write_text(render(build(), "rtl/strm/gen_prbs_jump.py"))
+    text = render(build(), "rtl/strm/gen_prbs_jump.py")
+    if args.check:
+        if not args.output.exists() or args.output.read_text() != text:
+            raise SystemExit(f"{args.output} differs from the generator's output")
+        return
+    args.output.write_text(text)
 
 
 if __name__ == "__main__":
