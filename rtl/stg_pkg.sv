@@ -13,25 +13,25 @@ package stg_pkg;
   } stg_cfg_t;
 
   localparam stg_cfg_t STG_CFG_FULL = '{
-    ports: 4,
-    streams: 4096,
-    entries: 8192,
-    templates: 512,
-    stage_bytes: 16384,
-    be_slots: 8,
-    ts_depth: 512,
-    lookahead_ns: 4000
+      ports: 4,
+      streams: 4096,
+      entries: 8192,
+      templates: 512,
+      stage_bytes: 16384,
+      be_slots: 8,
+      ts_depth: 512,
+      lookahead_ns: 4000
   };
 
   localparam stg_cfg_t STG_CFG_REDUCED = '{
-    ports: 1,
-    streams: 512,
-    entries: 1024,
-    templates: 512,
-    stage_bytes: 16384,
-    be_slots: 8,
-    ts_depth: 512,
-    lookahead_ns: 4000
+      ports: 1,
+      streams: 512,
+      entries: 1024,
+      templates: 512,
+      stage_bytes: 16384,
+      be_slots: 8,
+      ts_depth: 512,
+      lookahead_ns: 4000
   };
 
   // field widths, sized for the full build
@@ -93,8 +93,8 @@ package stg_pkg;
 
   // normalized time arithmetic, for values below one second
   function automatic stg_time_t time_add_ns(stg_time_t t, logic [NS_W-1:0] delta);
-    logic [NS_W:0] sum;
-    stg_time_t result;
+    logic      [NS_W:0] sum;
+    stg_time_t          result;
     sum = {1'b0, t.ns} + {1'b0, delta};
     if (sum >= {1'b0, NS_PER_SEC}) begin
       result.ns  = NS_W'(sum - {1'b0, NS_PER_SEC});
@@ -224,29 +224,29 @@ package stg_pkg;
 
   // job stage to lane
   typedef struct packed {
-    logic [STREAM_W-1:0]         stream;
-    logic                        be;
-    stg_time_t                   sched;
-    logic [EPOCH_W-1:0]          epoch;
-    logic [TMPL_W-1:0]           tmpl;
-    logic                        tmpl_copy;
-    logic [LEN_W-1:0]            len;
-    stg_pay_mode_e               pay_mode;
-    logic [PRBS_W-1:0]           prbs;
-    logic [31:0]                 pay_word;
-    logic [MODS-1:0][31:0]       field;
-    logic [SEQ_W-1:0]            seq;
-    stg_seq_state_t              seq_state;
-    logic                        bad_fcs;
-    logic                        ts_flag;
-    logic [SLOT_W-1:0]           slot;
-    logic                        gen;
+    logic [STREAM_W-1:0]   stream;
+    logic                  be;
+    stg_time_t             sched;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [TMPL_W-1:0]     tmpl;
+    logic                  tmpl_copy;
+    logic [LEN_W-1:0]      len;
+    stg_pay_mode_e         pay_mode;
+    logic [PRBS_W-1:0]     prbs;
+    logic [31:0]           pay_word;
+    logic [MODS-1:0][31:0] field;
+    logic [SEQ_W-1:0]      seq;
+    stg_seq_state_t        seq_state;
+    logic                  bad_fcs;
+    logic                  ts_flag;
+    logic [SLOT_W-1:0]     slot;
+    logic                  gen;
   } stg_job_t;
 
   // lane to staging: space, lines and records
   typedef struct packed {
-    logic              be;
-    logic [LINE_W:0]   lines;
+    logic            be;
+    logic [LINE_W:0] lines;
   } stg_alloc_t;
 
   typedef struct packed {

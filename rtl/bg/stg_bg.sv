@@ -1,28 +1,28 @@
 module stg_bg #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter type req_t = stg_pkg::stg_reg_req_t,
-  parameter type rsp_t = stg_pkg::stg_reg_rsp_t
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter type req_t = stg_pkg::stg_reg_req_t,
+    parameter type rsp_t = stg_pkg::stg_reg_rsp_t
 ) (
-  input  logic                                      clk,
-  input  logic                                      rst_n,
-  input  req_t                                      reg_req,
-  output rsp_t                                      reg_rsp,
-  input  stg_pkg::stg_time_t                        tl,
-  output logic [CFG.ports-1:0]                      be_req_valid,
-  output stg_pkg::stg_be_req_t [CFG.ports-1:0]      be_req,
-  input  logic [CFG.ports-1:0]                      be_req_ready,
-  input  logic [CFG.ports-1:0]                      be_done_valid,
-  input  stg_pkg::stg_be_done_t [CFG.ports-1:0]     be_done,
-  input  stg_pkg::stg_next_t [CFG.ports-1:0]        stage_next,
-  input  stg_pkg::stg_next_t [CFG.ports-1:0]        lane_next,
-  input  stg_pkg::stg_next_t [CFG.ports-1:0]        strm_next,
-  input  stg_pkg::stg_next_t [CFG.ports-1:0]        cal_next,
-  input  logic [CFG.ports-1:0]                      be_head_valid,
-  input  logic [CFG.ports-1:0][stg_pkg::LEN_W-1:0]  be_head_len,
-  input  logic [CFG.ports-1:0][stg_pkg::SLOT_W-1:0] be_head_slot,
-  input  logic [CFG.ports-1:0]                      mac_start_ok,
-  input  stg_pkg::stg_step_t                        step,
-  output logic [CFG.ports-1:0]                      be_grant
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  req_t                                                       reg_req,
+    output rsp_t                                                       reg_rsp,
+    input  stg_pkg::stg_time_t                                         tl,
+    output logic                  [CFG.ports-1:0]                      be_req_valid,
+    output stg_pkg::stg_be_req_t  [CFG.ports-1:0]                      be_req,
+    input  logic                  [CFG.ports-1:0]                      be_req_ready,
+    input  logic                  [CFG.ports-1:0]                      be_done_valid,
+    input  stg_pkg::stg_be_done_t [CFG.ports-1:0]                      be_done,
+    input  stg_pkg::stg_next_t    [CFG.ports-1:0]                      stage_next,
+    input  stg_pkg::stg_next_t    [CFG.ports-1:0]                      lane_next,
+    input  stg_pkg::stg_next_t    [CFG.ports-1:0]                      strm_next,
+    input  stg_pkg::stg_next_t    [CFG.ports-1:0]                      cal_next,
+    input  logic                  [CFG.ports-1:0]                      be_head_valid,
+    input  logic                  [CFG.ports-1:0][ stg_pkg::LEN_W-1:0] be_head_len,
+    input  logic                  [CFG.ports-1:0][stg_pkg::SLOT_W-1:0] be_head_slot,
+    input  logic                  [CFG.ports-1:0]                      mac_start_ok,
+    input  logic                                                       step_valid,
+    output logic                  [CFG.ports-1:0]                      be_grant
 );
 
   import stg_pkg::*;
@@ -32,20 +32,20 @@ module stg_bg #(
   localparam int unsigned PORT_SEL_W = OFFSET_W - $clog2(BG_PORT_STRIDE);
   localparam int unsigned SLOT_SEL_W = $clog2(BG_PORT_STRIDE) - $clog2(BG_SLOT_STRIDE);
 
-  logic                    in_window;
+  logic                  in_window;
   /* verilator lint_off UNUSEDSIGNAL */
   // the bus is word aligned, so the byte bits carry nothing
-  logic [OFFSET_W-1:0]     offset;
+  logic [  OFFSET_W-1:0] offset;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [PORT_SEL_W-1:0]   port_sel;
-  logic [SLOT_SEL_W-1:0]   slot_sel;
-  logic [1:0]              word_sel;
-  logic                    addr_error;
-  logic                    value_error;
-  logic [31:0]             wdata;
-  logic [CFG.ports-1:0]    cfg_write;
-  logic [31:0]             cfg_rdata[CFG.ports];
-  logic [31:0]             rdata;
+  logic [PORT_SEL_W-1:0] port_sel;
+  logic [SLOT_SEL_W-1:0] slot_sel;
+  logic [           1:0] word_sel;
+  logic                  addr_error;
+  logic                  value_error;
+  logic [          31:0] wdata;
+  logic [ CFG.ports-1:0] cfg_write;
+  logic [          31:0] cfg_rdata   [CFG.ports];
+  logic [          31:0] rdata;
 
   // decode
   assign in_window = reg_req.valid && (reg_req.addr >= WIN_BG_BASE) &&
@@ -91,32 +91,32 @@ module stg_bg #(
   // engines
   for (genvar p = 0; p < CFG.ports; p++) begin : g_port
     stg_bg_engine #(
-      .CFG(CFG),
-      .PORT(p)
+        .CFG (CFG),
+        .PORT(p)
     ) u_engine (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg_write(cfg_write[p]),
-      .cfg_slot(SLOT_W'(slot_sel)),
-      .cfg_word(word_sel),
-      .cfg_wdata(wdata),
-      .cfg_rdata(cfg_rdata[p]),
-      .tl(tl),
-      .be_req_valid(be_req_valid[p]),
-      .be_req(be_req[p]),
-      .be_req_ready(be_req_ready[p]),
-      .be_done_valid(be_done_valid[p]),
-      .be_done(be_done[p]),
-      .stage_next(stage_next[p]),
-      .lane_next(lane_next[p]),
-      .strm_next(strm_next[p]),
-      .cal_next(cal_next[p]),
-      .be_head_valid(be_head_valid[p]),
-      .be_head_len(be_head_len[p]),
-      .be_head_slot(be_head_slot[p]),
-      .mac_start_ok(mac_start_ok[p]),
-      .step_valid(step.valid),
-      .be_grant(be_grant[p])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cfg_write    (cfg_write[p]),
+        .cfg_slot     (SLOT_W'(slot_sel)),
+        .cfg_word     (word_sel),
+        .cfg_wdata    (wdata),
+        .cfg_rdata    (cfg_rdata[p]),
+        .tl           (tl),
+        .be_req_valid (be_req_valid[p]),
+        .be_req       (be_req[p]),
+        .be_req_ready (be_req_ready[p]),
+        .be_done_valid(be_done_valid[p]),
+        .be_done      (be_done[p]),
+        .stage_next   (stage_next[p]),
+        .lane_next    (lane_next[p]),
+        .strm_next    (strm_next[p]),
+        .cal_next     (cal_next[p]),
+        .be_head_valid(be_head_valid[p]),
+        .be_head_len  (be_head_len[p]),
+        .be_head_slot (be_head_slot[p]),
+        .mac_start_ok (mac_start_ok[p]),
+        .step_valid   (step_valid),
+        .be_grant     (be_grant[p])
     );
   end
 

@@ -1,33 +1,33 @@
 module stg_bg_engine #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter int unsigned PORT = 0
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter int unsigned PORT = 0
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  // slot registers
-  input  logic                          cfg_write,
-  input  logic [stg_pkg::SLOT_W-1:0]    cfg_slot,
-  input  logic [1:0]                    cfg_word,
-  input  logic [31:0]                   cfg_wdata,
-  output logic [31:0]                   cfg_rdata,
-  // requests
-  input  stg_pkg::stg_time_t            tl,
-  output logic                          be_req_valid,
-  output stg_pkg::stg_be_req_t          be_req,
-  input  logic                          be_req_ready,
-  input  logic                          be_done_valid,
-  input  stg_pkg::stg_be_done_t         be_done,
-  // guard band
-  input  stg_pkg::stg_next_t            stage_next,
-  input  stg_pkg::stg_next_t            lane_next,
-  input  stg_pkg::stg_next_t            strm_next,
-  input  stg_pkg::stg_next_t            cal_next,
-  input  logic                          be_head_valid,
-  input  logic [stg_pkg::LEN_W-1:0]     be_head_len,
-  input  logic [stg_pkg::SLOT_W-1:0]    be_head_slot,
-  input  logic                          mac_start_ok,
-  input  logic                          step_valid,
-  output logic                          be_grant
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    // slot registers
+    input  logic                                        cfg_write,
+    input  logic                  [stg_pkg::SLOT_W-1:0] cfg_slot,
+    input  logic                  [                1:0] cfg_word,
+    input  logic                  [               31:0] cfg_wdata,
+    output logic                  [               31:0] cfg_rdata,
+    // requests
+    input  stg_pkg::stg_time_t                          tl,
+    output logic                                        be_req_valid,
+    output stg_pkg::stg_be_req_t                        be_req,
+    input  logic                                        be_req_ready,
+    input  logic                                        be_done_valid,
+    input  stg_pkg::stg_be_done_t                       be_done,
+    // guard band
+    input  stg_pkg::stg_next_t                          stage_next,
+    input  stg_pkg::stg_next_t                          lane_next,
+    input  stg_pkg::stg_next_t                          strm_next,
+    input  stg_pkg::stg_next_t                          cal_next,
+    input  logic                                        be_head_valid,
+    input  logic                  [ stg_pkg::LEN_W-1:0] be_head_len,
+    input  logic                  [stg_pkg::SLOT_W-1:0] be_head_slot,
+    input  logic                                        mac_start_ok,
+    input  logic                                        step_valid,
+    output logic                                        be_grant
 );
 
   import stg_pkg::*;
@@ -70,68 +70,68 @@ module stg_bg_engine #(
   function automatic logic [DUR_W-1:0] wire_ns(logic [LEN_W-1:0] len);
     logic [WORDS_W-1:0] words;
     logic [WORDS_W+5:0] scaled;
-    words = WORDS_W'(1) + WORDS_W'((32'(len) + 26) >> 3);
+    words  = WORDS_W'(1) + WORDS_W'((32'(len) + 26) >> 3);
     scaled = ((WORDS_W + 6)'(words) << 5) + ((WORDS_W + 6)'(words) << 3) + (WORDS_W + 6)'(words);
     return DUR_W'((32'(scaled) + 15) >> INC_BOUND_SHIFT);
   endfunction
 
   // slot registers
-  logic [SLOTS-1:0]                 slot_en;
-  logic [SLOTS-1:0]                 slot_gap_mode;
-  logic [SLOTS-1:0][STREAM_W-1:0]   slot_stream;
-  logic [SLOTS-1:0][RATE_W-1:0]     slot_rate;
-  logic [SLOTS-1:0][DEPTH_W-1:0]    slot_depth;
-  logic [SLOTS-1:0][GAP_W-1:0]      slot_gap_min;
-  logic [SLOTS-1:0][GAP_W-1:0]      slot_gap_max;
+  logic        [   SLOTS-1:0]                slot_en;
+  logic        [   SLOTS-1:0]                slot_gap_mode;
+  logic        [   SLOTS-1:0][ STREAM_W-1:0] slot_stream;
+  logic        [   SLOTS-1:0][   RATE_W-1:0] slot_rate;
+  logic        [   SLOTS-1:0][  DEPTH_W-1:0] slot_depth;
+  logic        [   SLOTS-1:0][    GAP_W-1:0] slot_gap_min;
+  logic        [   SLOTS-1:0][    GAP_W-1:0] slot_gap_max;
 
   // pacing
-  logic [TICK_W-1:0]                       tick;
-  logic signed [BUCKET_W-1:0]              bucket[SLOTS];
-  logic [SLOTS-1:0]                        refill_owed;
-  logic [SLOTS-1:0][PENDING_W-1:0]         pending;
-  logic [SLOTS-1:0]                        pending_gap_mode;
-  logic                                    req_gap_mode;
-  logic [SLOTS-1:0]                        eligible;
-  logic [SLOTS-1:0]                        charge;
-  logic [SLOT_W-1:0]                       last_slot;
-  logic [SLOT_W-1:0]                       pick;
-  logic                                    pick_valid;
-  logic                                    req_take;
+  logic        [  TICK_W-1:0]                tick;
+  logic signed [BUCKET_W-1:0]                bucket           [SLOTS];
+  logic        [   SLOTS-1:0]                refill_owed;
+  logic        [   SLOTS-1:0][PENDING_W-1:0] pending;
+  logic        [   SLOTS-1:0]                pending_gap_mode;
+  logic                                      req_gap_mode;
+  logic        [   SLOTS-1:0]                eligible;
+  logic        [   SLOTS-1:0]                charge;
+  logic        [  SLOT_W-1:0]                last_slot;
+  logic        [  SLOT_W-1:0]                pick;
+  logic                                      pick_valid;
+  logic                                      req_take;
 
   // random gaps
-  draw_state_e               draw_state;
-  logic [31:0]               rand_state;
-  logic [SLOT_W-1:0]         draw_slot;
-  logic [GAP_W:0]            draw_span;
-  logic [1:0]                draw_byte;
-  logic [31:0]               draw_x;
-  logic [GAP_W:0]            draw_acc;
-  logic [SLOTS-1:0]          gap_ready;
-  logic [SLOTS-1:0][GAP_W-1:0] gap_bytes;
-  logic [SLOTS-1:0]          gap_wanted;
-  logic [SLOT_W-1:0]         want_slot;
-  logic                      want_valid;
-  logic [IDLE_W-1:0]         idle_words;
-  logic                      gap_ok;
-  logic                      grant_q;
-  logic                      start_ok_q;
-  logic [SLOT_W-1:0]         head_slot_q;
+  draw_state_e                               draw_state;
+  logic        [        31:0]                rand_state;
+  logic        [  SLOT_W-1:0]                draw_slot;
+  logic        [     GAP_W:0]                draw_span;
+  logic        [         1:0]                draw_byte;
+  logic        [        31:0]                draw_x;
+  logic        [     GAP_W:0]                draw_acc;
+  logic        [   SLOTS-1:0]                gap_ready;
+  logic        [   SLOTS-1:0][    GAP_W-1:0] gap_bytes;
+  logic        [   SLOTS-1:0]                gap_wanted;
+  logic        [  SLOT_W-1:0]                want_slot;
+  logic                                      want_valid;
+  logic        [  IDLE_W-1:0]                idle_words;
+  logic                                      gap_ok;
+  logic                                      grant_q;
+  logic                                      start_ok_q;
+  logic        [  SLOT_W-1:0]                head_slot_q;
 
   // guard band
-  stg_next_t [SOURCES-1:0]   sources;
-  stg_next_t [SOURCES-1:0]   bounds_q;
-  logic                      step_q;
-  logic [SOURCES-1:0]        source_fits;
-  logic                      fits;
-  logic                      in_time;
-  logic [DUR_W-1:0]          dur_q;
-  stg_time_t                 end_q;
-  stg_time_t                 end_hold_q;
-  stg_time_t                 late_q;
-  stg_time_t                 late_hold_q;
-  logic [HISTORY-1:0]        head_seen;
-  logic [HISTORY-1:0][LEN_W-1:0] head_len_seen;
-  logic                      head_steady;
+  stg_next_t   [ SOURCES-1:0]                sources;
+  stg_next_t   [ SOURCES-1:0]                bounds_q;
+  logic                                      step_q;
+  logic        [ SOURCES-1:0]                source_fits;
+  logic                                      fits;
+  logic                                      in_time;
+  logic        [   DUR_W-1:0]                dur_q;
+  stg_time_t                                 end_q;
+  stg_time_t                                 end_hold_q;
+  stg_time_t                                 late_q;
+  stg_time_t                                 late_hold_q;
+  logic        [ HISTORY-1:0]                head_seen;
+  logic        [ HISTORY-1:0][    LEN_W-1:0] head_len_seen;
+  logic                                      head_steady;
 
   // register reads
   always_comb begin
@@ -165,7 +165,7 @@ module stg_bg_engine #(
           slot_gap_mode[cfg_slot] <= cfg_wdata[B_CTRL_GAP_MODE];
           slot_stream[cfg_slot] <= cfg_wdata[B_CTRL_STREAM_LSB+:STREAM_W];
         end
-        2'(B_RATE >> 2): slot_rate[cfg_slot] <= cfg_wdata[RATE_W-1:0];
+        2'(B_RATE >> 2):  slot_rate[cfg_slot] <= cfg_wdata[RATE_W-1:0];
         2'(B_DEPTH >> 2): slot_depth[cfg_slot] <= cfg_wdata[DEPTH_W-1:0];
         default: begin
           slot_gap_min[cfg_slot] <= cfg_wdata[GAP_W-1:0];
@@ -197,7 +197,7 @@ module stg_bg_engine #(
         logic signed [BUCKET_W-1:0] filled;
         logic signed [BUCKET_W-1:0] depth;
         filled = bucket[s] + BUCKET_W'(slot_rate[s]);
-        depth = BUCKET_W'(slot_depth[s]);
+        depth  = BUCKET_W'(slot_depth[s]);
         if (charge[s]) begin
           // a refill that meets a charge waits one cycle
           bucket[s] <= bucket[s] - BUCKET_W'(be_done.len);
@@ -263,12 +263,12 @@ module stg_bg_engine #(
 
   // random gap draws, one slot at a time
   always_comb begin
-    want_slot = '0;
+    want_slot  = '0;
     want_valid = 1'b0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
       gap_wanted[s] = slot_en[s] && slot_gap_mode[s] && !gap_ready[s];
       if (gap_wanted[s]) begin
-        want_slot = SLOT_W'(s);
+        want_slot  = SLOT_W'(s);
         want_valid = 1'b1;
       end
     end
@@ -295,7 +295,7 @@ module stg_bg_engine #(
       case (draw_state)
         DRAW_IDLE: begin
           if (want_valid) begin
-            draw_slot <= want_slot;
+            draw_slot  <= want_slot;
             draw_state <= DRAW_STEP;
           end
         end
@@ -385,10 +385,10 @@ module stg_bg_engine #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bounds_q <= '0;
-      step_q <= 1'b0;
+      step_q   <= 1'b0;
     end else begin
       bounds_q <= sources;
-      step_q <= step_valid;
+      step_q   <= step_valid;
     end
   end
 
@@ -425,10 +425,10 @@ module stg_bg_engine #(
 
   // disable iff reads the reset as data, which the linter reports as a mixed use
   /* verilator lint_off SYNCASYNCNET */
-  logic req_waits;
-  logic req_kept;
-  logic grant_fits;
-  stg_next_t next_now;
+  logic        req_waits;
+  logic        req_kept;
+  logic        grant_fits;
+  stg_next_t   next_now;
   stg_be_req_t req_last;
 
   always_ff @(posedge clk) req_last <= be_req;
@@ -446,8 +446,9 @@ module stg_bg_engine #(
 
   assign req_waits = be_req_valid && !be_req_ready;
   assign req_kept = be_req_valid && (be_req == req_last);
-  assign grant_fits = !next_now.valid ||
-      !time_lt(next_now.sched, time_add_ns(tl, NS_W'(wire_ns(be_head_len))));
+  assign grant_fits = !next_now.valid || !time_lt(
+      next_now.sched, time_add_ns(tl, NS_W'(wire_ns(be_head_len)))
+  );
 
   request_stable :
   assert property (@(posedge clk) disable iff (!rst_n) req_waits |=> req_kept)

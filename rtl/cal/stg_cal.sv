@@ -1,26 +1,26 @@
 module stg_cal
   import stg_pkg::*;
 #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter type req_t = stg_pkg::stg_reg_req_t,
-  parameter type rsp_t = stg_pkg::stg_reg_rsp_t
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter type req_t = stg_pkg::stg_reg_req_t,
+    parameter type rsp_t = stg_pkg::stg_reg_rsp_t
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
-  input  req_t                                 reg_req,
-  output rsp_t                                 reg_rsp,
-  input  stg_pkg::stg_time_t                   tl,
-  input  stg_pkg::stg_step_t                   step,
-  input  logic [CFG.ports-1:0]                 rewind_done,
-  input  stg_pkg::stg_commit_t [CFG.ports-1:0] cal_commit,
-  output logic [CFG.ports-1:0]                 cal_commit_done,
-  output logic [CFG.ports-1:0]                 cal_admin_ok,
-  input  logic [CFG.ports-1:0]                 cal_pending,
-  output logic [CFG.ports-1:0]                 tt_req_valid,
-  output stg_pkg::stg_tt_req_t [CFG.ports-1:0] tt_req,
-  input  logic [CFG.ports-1:0]                 tt_req_ready,
-  output stg_pkg::stg_next_t [CFG.ports-1:0]   cal_next,
-  output logic [CFG.ports-1:0]                 skip_evt
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  req_t                                 reg_req,
+    output rsp_t                                 reg_rsp,
+    input  stg_pkg::stg_time_t                   tl,
+    input  stg_pkg::stg_step_t                   step,
+    input  logic                 [CFG.ports-1:0] rewind_done,
+    input  stg_pkg::stg_commit_t [CFG.ports-1:0] cal_commit,
+    output logic                 [CFG.ports-1:0] cal_commit_done,
+    output logic                 [CFG.ports-1:0] cal_admin_ok,
+    input  logic                 [CFG.ports-1:0] cal_pending,
+    output logic                 [CFG.ports-1:0] tt_req_valid,
+    output stg_pkg::stg_tt_req_t [CFG.ports-1:0] tt_req,
+    input  logic                 [CFG.ports-1:0] tt_req_ready,
+    output stg_pkg::stg_next_t   [CFG.ports-1:0] cal_next,
+    output logic                 [CFG.ports-1:0] skip_evt
 );
 
   localparam int unsigned INDEX_W = (CFG.entries > 1) ? $clog2(CFG.entries) : 1;
@@ -31,10 +31,10 @@ module stg_cal
 
   // The limit is formed from tl in one cycle, so the engines can compare against it a cycle
   // before they use it.
-  stg_time_t limit_next;
-  logic [NS_W-1:0] tl_ns_plus;
-  logic [NS_W:0] tl_ns_wrap;
-  logic [SEC_W-1:0] tl_sec_inc;
+  stg_time_t             limit_next;
+  logic      [ NS_W-1:0] tl_ns_plus;
+  logic      [   NS_W:0] tl_ns_wrap;
+  logic      [SEC_W-1:0] tl_sec_inc;
 
   // Both sums are formed and the borrow of the second one selects. A compare in front of one
   // shared adder was the slower path in synthesis.
@@ -50,93 +50,93 @@ module stg_cal
     if (!rst_n) begin
       limit_next <= '0;
     end else if (!tl_ns_wrap[NS_W]) begin
-      limit_next.ns <= tl_ns_wrap[NS_W-1:0];
+      limit_next.ns  <= tl_ns_wrap[NS_W-1:0];
       limit_next.sec <= tl_sec_inc;
     end else begin
-      limit_next.ns <= tl_ns_plus;
+      limit_next.ns  <= tl_ns_plus;
       limit_next.sec <= tl.sec;
     end
   end
 
-  stg_time_t [CFG.ports-1:0] admin_base;
-  logic [CFG.ports-1:0][NS_W-1:0] admin_cycle;
-  logic [CFG.ports-1:0][COUNT_W-1:0] admin_count;
-  logic [CFG.ports-1:0] running;
-  logic [CFG.ports-1:0] oper_bank;
-  logic [CFG.ports-1:0][1:0] phase;
-  stg_time_t [CFG.ports-1:0] oper_base;
-  logic [CFG.ports-1:0][NS_W-1:0] oper_cycle;
-  logic [CFG.ports-1:0][COUNT_W-1:0] oper_count;
-  stg_time_t [CFG.ports-1:0] swap_time;
-  logic [CFG.ports-1:0] host_valid;
-  logic host_write;
-  logic host_word;
-  logic [INDEX_W-1:0] host_entry;
-  logic [CFG.ports-1:0][31:0] host_wdata;
-  logic [CFG.ports-1:0][31:0] host_rdata;
+  stg_time_t [CFG.ports-1:0]              admin_base;
+  logic      [CFG.ports-1:0][   NS_W-1:0] admin_cycle;
+  logic      [CFG.ports-1:0][COUNT_W-1:0] admin_count;
+  logic      [CFG.ports-1:0]              running;
+  logic      [CFG.ports-1:0]              oper_bank;
+  logic      [CFG.ports-1:0][        1:0] phase;
+  stg_time_t [CFG.ports-1:0]              oper_base;
+  logic      [CFG.ports-1:0][   NS_W-1:0] oper_cycle;
+  logic      [CFG.ports-1:0][COUNT_W-1:0] oper_count;
+  stg_time_t [CFG.ports-1:0]              swap_time;
+  logic      [CFG.ports-1:0]              host_valid;
+  logic                                   host_write;
+  logic                                   host_word;
+  logic      [  INDEX_W-1:0]              host_entry;
+  logic      [CFG.ports-1:0][       31:0] host_wdata;
+  logic      [CFG.ports-1:0][       31:0] host_rdata;
 
   stg_cal_regs #(
-    .CFG(CFG),
-    .req_t(req_t),
-    .rsp_t(rsp_t)
+      .CFG  (CFG),
+      .req_t(req_t),
+      .rsp_t(rsp_t)
   ) u_regs (
-    .clk(clk),
-    .rst_n(rst_n),
-    .reg_req(reg_req),
-    .reg_rsp(reg_rsp),
-    .cal_pending(cal_pending),
-    .admin_base(admin_base),
-    .admin_cycle(admin_cycle),
-    .admin_count(admin_count),
-    .admin_ok(cal_admin_ok),
-    .running(running),
-    .oper_bank(oper_bank),
-    .phase(phase),
-    .oper_base(oper_base),
-    .oper_cycle(oper_cycle),
-    .oper_count(oper_count),
-    .swap_time(swap_time),
-    .host_valid(host_valid),
-    .host_write(host_write),
-    .host_word(host_word),
-    .host_entry(host_entry),
-    .host_wdata(host_wdata),
-    .host_rdata(host_rdata)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reg_req    (reg_req),
+      .reg_rsp    (reg_rsp),
+      .cal_pending(cal_pending),
+      .admin_base (admin_base),
+      .admin_cycle(admin_cycle),
+      .admin_count(admin_count),
+      .admin_ok   (cal_admin_ok),
+      .running    (running),
+      .oper_bank  (oper_bank),
+      .phase      (phase),
+      .oper_base  (oper_base),
+      .oper_cycle (oper_cycle),
+      .oper_count (oper_count),
+      .swap_time  (swap_time),
+      .host_valid (host_valid),
+      .host_write (host_write),
+      .host_word  (host_word),
+      .host_entry (host_entry),
+      .host_wdata (host_wdata),
+      .host_rdata (host_rdata)
   );
 
   for (genvar p = 0; p < CFG.ports; p++) begin : g_port
     stg_cal_engine #(
-      .CFG(CFG)
+        .CFG(CFG)
     ) u_engine (
-      .clk(clk),
-      .rst_n(rst_n),
-      .tl(tl),
-      .limit_next(limit_next),
-      .step(step),
-      .rewind_done(rewind_done[p]),
-      .commit(cal_commit[p]),
-      .commit_done(cal_commit_done[p]),
-      .admin_base(admin_base[p]),
-      .admin_cycle(admin_cycle[p]),
-      .admin_count(admin_count[p]),
-      .running(running[p]),
-      .oper_bank(oper_bank[p]),
-      .phase(phase[p]),
-      .oper_base(oper_base[p]),
-      .oper_cycle(oper_cycle[p]),
-      .oper_count(oper_count[p]),
-      .swap_time(swap_time[p]),
-      .host_valid(host_valid[p]),
-      .host_write(host_write),
-      .host_word(host_word),
-      .host_entry(host_entry),
-      .host_wdata(host_wdata[p]),
-      .host_rdata(host_rdata[p]),
-      .req_valid(tt_req_valid[p]),
-      .req(tt_req[p]),
-      .req_ready(tt_req_ready[p]),
-      .next(cal_next[p]),
-      .skip_evt(skip_evt[p])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .tl         (tl),
+        .limit_next (limit_next),
+        .step       (step),
+        .rewind_done(rewind_done[p]),
+        .commit     (cal_commit[p]),
+        .commit_done(cal_commit_done[p]),
+        .admin_base (admin_base[p]),
+        .admin_cycle(admin_cycle[p]),
+        .admin_count(admin_count[p]),
+        .running    (running[p]),
+        .oper_bank  (oper_bank[p]),
+        .phase      (phase[p]),
+        .oper_base  (oper_base[p]),
+        .oper_cycle (oper_cycle[p]),
+        .oper_count (oper_count[p]),
+        .swap_time  (swap_time[p]),
+        .host_valid (host_valid[p]),
+        .host_write (host_write),
+        .host_word  (host_word),
+        .host_entry (host_entry),
+        .host_wdata (host_wdata[p]),
+        .host_rdata (host_rdata[p]),
+        .req_valid  (tt_req_valid[p]),
+        .req        (tt_req[p]),
+        .req_ready  (tt_req_ready[p]),
+        .next       (cal_next[p]),
+        .skip_evt   (skip_evt[p])
     );
   end
 

@@ -1,15 +1,15 @@
 module stg_cal_anchor
   import stg_pkg::*;
 (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             start,
-  input  stg_time_t        point,
-  input  stg_time_t        base,
-  input  logic [NS_W-1:0]  cycle_ns,
-  output logic             busy,
-  output logic             done,
-  output stg_time_t        result
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 start,
+    input  stg_time_t            point,
+    input  stg_time_t            base,
+    input  logic      [NS_W-1:0] cycle_ns,
+    output logic                 busy,
+    output logic                 done,
+    output stg_time_t            result
 );
 
   // dsec * 10^9 is formed as ((dsec * 5^9) << 9) by nine shift-and-add steps
@@ -38,42 +38,42 @@ module stg_cal_anchor
     A_NORM
   } anchor_state_e;
 
-  anchor_state_e state;
-  stg_time_t point_q;
-  stg_time_t base_q;
-  logic [NS_W-1:0] cycle_q;
-  logic sec_later;
-  logic sec_same;
-  logic ns_later;
-  logic after_base;
-  logic [SEC_HALF_W:0] diff_sec_low;
-  logic [PART_W-2:0] diff_ns_low;
-  logic [NS_W:0] diff_ns;
-  logic [SEC_W-1:0] sec_next;
-  logic [LIN_W-1:0] acc;
-  logic [LIN_W-1:0] addend;
-  logic carry;
-  logic [1:0] part;
-  logic [STEP_W-1:0] step_count;
-  logic [REM_W-1:0] remainder;
-  logic [NS_W-1:0] gap;
-  logic [NS_W:0] sum;
+  anchor_state_e                state;
+  stg_time_t                    point_q;
+  stg_time_t                    base_q;
+  logic          [    NS_W-1:0] cycle_q;
+  logic                         sec_later;
+  logic                         sec_same;
+  logic                         ns_later;
+  logic                         after_base;
+  logic          [SEC_HALF_W:0] diff_sec_low;
+  logic          [  PART_W-2:0] diff_ns_low;
+  logic          [      NS_W:0] diff_ns;
+  logic          [   SEC_W-1:0] sec_next;
+  logic          [   LIN_W-1:0] acc;
+  logic          [   LIN_W-1:0] addend;
+  logic                         carry;
+  logic          [         1:0] part;
+  logic          [  STEP_W-1:0] step_count;
+  logic          [   REM_W-1:0] remainder;
+  logic          [    NS_W-1:0] gap;
+  logic          [      NS_W:0] sum;
 
   // The wide sums run through one 26-bit adder, a part a cycle. acc and addend rotate right by a
   // part each cycle, so the adder always reads their low bits and no mux stands before the carry
   // chain. Longer chains, and muxes decoded from the state in front of them, missed the clock.
-  logic [PART_W:0] part_sum;
-  logic [LIN_W-1:0] acc_next;
-  logic last_part;
+  logic          [    PART_W:0] part_sum;
+  logic          [   LIN_W-1:0] acc_next;
+  logic                         last_part;
 
-  assign part_sum = {1'b0, acc[PART_W-1:0]} + {1'b0, addend[PART_W-1:0]} + (PART_W + 1)'(carry);
-  assign acc_next = {part_sum[PART_W-1:0], acc[LIN_W-1:PART_W]};
+  assign part_sum  = {1'b0, acc[PART_W-1:0]} + {1'b0, addend[PART_W-1:0]} + (PART_W + 1)'(carry);
+  assign acc_next  = {part_sum[PART_W-1:0], acc[LIN_W-1:PART_W]};
   assign last_part = (part == 2'(PARTS - 1));
 
   // No seconds borrow is taken, because dsec * 10^9 + dns equals the plain seconds difference
   // times 10^9 plus the signed nanoseconds difference. The seconds are subtracted in halves.
   logic [SEC_HALF_W:0] sec_low_diff;
-  logic [SEC_W-1:0] diff_sec;
+  logic [   SEC_W-1:0] diff_sec;
 
   assign sec_low_diff = {1'b0, point_q.sec[SEC_HALF_W-1:0]} - {1'b0, base_q.sec[SEC_HALF_W-1:0]};
   assign diff_sec[SEC_W-1:SEC_HALF_W] = point_q.sec[SEC_W-1:SEC_HALF_W]
@@ -146,11 +146,11 @@ module stg_cal_anchor
 
         A_LOAD: begin
           diff_ns <= {part_sum[NS_W-PART_W+1:0], diff_ns_low};
-          carry <= 1'b0;
+          carry   <= 1'b0;
           if (!after_base) begin
             result <= base_q;
-            done <= 1'b1;
-            state <= A_IDLE;
+            done   <= 1'b1;
+            state  <= A_IDLE;
           end else begin
             acc <= LIN_W'(diff_sec);
             addend <= LIN_W'(diff_sec) << 2;
@@ -168,7 +168,7 @@ module stg_cal_anchor
             part <= part + 1'b1;
           end else begin
             carry <= 1'b0;
-            part <= '0;
+            part  <= '0;
             if (step_count == STEP_W'(MUL_STEPS - 1)) begin
               acc <= acc_next << MUL_SHIFT;
               addend <= {{(LIN_W - NS_W - 1) {diff_ns[NS_W]}}, diff_ns};
@@ -213,21 +213,21 @@ module stg_cal_anchor
         end
 
         A_GAP: begin
-          gap <= (remainder == '0) ? '0 : cycle_q - NS_W'(remainder);
+          gap   <= (remainder == '0) ? '0 : cycle_q - NS_W'(remainder);
           state <= A_SUM;
         end
 
         A_SUM: begin
-          sum <= {1'b0, point_q.ns} + {1'b0, gap};
+          sum   <= {1'b0, point_q.ns} + {1'b0, gap};
           state <= A_NORM;
         end
 
         A_NORM: begin
           if (sum >= {1'b0, NS_PER_SEC}) begin
-            result.ns <= NS_W'(sum - {1'b0, NS_PER_SEC});
+            result.ns  <= NS_W'(sum - {1'b0, NS_PER_SEC});
             result.sec <= sec_next;
           end else begin
-            result.ns <= sum[NS_W-1:0];
+            result.ns  <= sum[NS_W-1:0];
             result.sec <= point_q.sec;
           end
           step_count <= '0;
@@ -268,8 +268,7 @@ module stg_cal_anchor
   else $error("stg_cal_anchor: remainder %0d not below cycle %0d", remainder, cycle_q);
 
   result_not_before_point :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    done |-> !time_lt(result, point_q))
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !time_lt(result, point_q))
   else $error("stg_cal_anchor: result before the point");
 `endif
 

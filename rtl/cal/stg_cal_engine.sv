@@ -1,47 +1,47 @@
 module stg_cal_engine
   import stg_pkg::*;
 #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  localparam int unsigned INDEX_W = (CFG.entries > 1) ? $clog2(CFG.entries) : 1,
-  localparam int unsigned COUNT_W = $clog2(CFG.entries + 1)
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    localparam int unsigned INDEX_W = (CFG.entries > 1) ? $clog2(CFG.entries) : 1,
+    localparam int unsigned COUNT_W = $clog2(CFG.entries + 1)
 ) (
-  input  logic                clk,
-  input  logic                rst_n,
-  input  stg_time_t           tl,
-  input  stg_time_t           limit_next,
-  input  stg_step_t           step,
-  input  logic                rewind_done,
+    input logic      clk,
+    input logic      rst_n,
+    input stg_time_t tl,
+    input stg_time_t limit_next,
+    input stg_step_t step,
+    input logic      rewind_done,
 
-  // commit
-  input  stg_commit_t         commit,
-  output logic                commit_done,
-  input  stg_time_t           admin_base,
-  input  logic [NS_W-1:0]     admin_cycle,
-  input  logic [COUNT_W-1:0]  admin_count,
+    // commit
+    input  stg_commit_t               commit,
+    output logic                      commit_done,
+    input  stg_time_t                 admin_base,
+    input  logic        [   NS_W-1:0] admin_cycle,
+    input  logic        [COUNT_W-1:0] admin_count,
 
-  // status
-  output logic                running,
-  output logic                oper_bank,
-  output logic [1:0]          phase,
-  output stg_time_t           oper_base,
-  output logic [NS_W-1:0]     oper_cycle,
-  output logic [COUNT_W-1:0]  oper_count,
-  output stg_time_t           swap_time,
+    // status
+    output logic                    running,
+    output logic                    oper_bank,
+    output logic      [        1:0] phase,
+    output stg_time_t               oper_base,
+    output logic      [   NS_W-1:0] oper_cycle,
+    output logic      [COUNT_W-1:0] oper_count,
+    output stg_time_t               swap_time,
 
-  // host access to the administrative bank
-  input  logic                host_valid,
-  input  logic                host_write,
-  input  logic                host_word,
-  input  logic [INDEX_W-1:0]  host_entry,
-  input  logic [31:0]         host_wdata,
-  output logic [31:0]         host_rdata,
+    // host access to the administrative bank
+    input  logic               host_valid,
+    input  logic               host_write,
+    input  logic               host_word,
+    input  logic [INDEX_W-1:0] host_entry,
+    input  logic [       31:0] host_wdata,
+    output logic [       31:0] host_rdata,
 
-  // requests
-  output logic                req_valid,
-  output stg_tt_req_t         req,
-  input  logic                req_ready,
-  output stg_next_t           next,
-  output logic                skip_evt
+    // requests
+    output logic        req_valid,
+    output stg_tt_req_t req,
+    input  logic        req_ready,
+    output stg_next_t   next,
+    output logic        skip_evt
 );
 
   localparam int unsigned REQ_DEPTH = 4;
@@ -85,8 +85,8 @@ module stg_cal_engine
   } time_sum_t;
 
   function automatic time_sum_t time_sum(stg_time_t start, logic [NS_W-1:0] delta);
-    time_sum_t sum;
-    logic [NS_HIGH_W:0] high;
+    time_sum_t               sum;
+    logic      [NS_HIGH_W:0] high;
     high = {1'b0, start.ns[NS_W-1:NS_LOW_W]} + {1'b0, delta[NS_W-1:NS_LOW_W]};
     sum.sec_high = start.sec[SEC_W-1:SEC_LOW_W];
     sum.sec_low = start.sec[SEC_LOW_W-1:0];
@@ -106,17 +106,17 @@ module stg_cal_engine
   endfunction
 
   function automatic stg_time_t time_pick(time_sum_t sum);
-    logic [NS_HIGH_W-1:0] ns_high;
-    logic [NS_HIGH_W:0] wrap_high;
-    stg_time_t t;
+    logic      [NS_HIGH_W-1:0] ns_high;
+    logic      [  NS_HIGH_W:0] wrap_high;
+    stg_time_t                 t;
     ns_high = sum.ns_high[sum.ns_low[NS_LOW_W]];
     wrap_high = sum.wrap_low[NS_LOW_W+1] ? sum.wrap_high[2] : sum.wrap_high[sum.wrap_low[NS_LOW_W]];
     if (wrap_high[NS_HIGH_W]) begin
       t.sec = {sum.sec_high, sum.sec_low};
-      t.ns = {ns_high, sum.ns_low[NS_LOW_W-1:0]};
+      t.ns  = {ns_high, sum.ns_low[NS_LOW_W-1:0]};
     end else begin
       t.sec = {sum.sec_low_full ? sum.sec_high_inc : sum.sec_high, sum.sec_low_inc};
-      t.ns = {wrap_high[NS_HIGH_W-1:0], sum.wrap_low[NS_LOW_W-1:0]};
+      t.ns  = {wrap_high[NS_HIGH_W-1:0], sum.wrap_low[NS_LOW_W-1:0]};
     end
     return t;
   endfunction
@@ -137,11 +137,11 @@ module stg_cal_engine
     order_t o;
     o.sec_high_lt = (a.sec[SEC_W-1:SEC_LOW_W] < b.sec[SEC_W-1:SEC_LOW_W]);
     o.sec_high_eq = (a.sec[SEC_W-1:SEC_LOW_W] == b.sec[SEC_W-1:SEC_LOW_W]);
-    o.sec_low_lt = (a.sec[SEC_LOW_W-1:0] < b.sec[SEC_LOW_W-1:0]);
-    o.sec_low_eq = (a.sec[SEC_LOW_W-1:0] == b.sec[SEC_LOW_W-1:0]);
-    o.ns_high_lt = (a.ns[NS_W-1:NS_LOW_W] < b.ns[NS_W-1:NS_LOW_W]);
-    o.ns_high_eq = (a.ns[NS_W-1:NS_LOW_W] == b.ns[NS_W-1:NS_LOW_W]);
-    o.ns_low_lt = (a.ns[NS_LOW_W-1:0] < b.ns[NS_LOW_W-1:0]);
+    o.sec_low_lt  = (a.sec[SEC_LOW_W-1:0] < b.sec[SEC_LOW_W-1:0]);
+    o.sec_low_eq  = (a.sec[SEC_LOW_W-1:0] == b.sec[SEC_LOW_W-1:0]);
+    o.ns_high_lt  = (a.ns[NS_W-1:NS_LOW_W] < b.ns[NS_W-1:NS_LOW_W]);
+    o.ns_high_eq  = (a.ns[NS_W-1:NS_LOW_W] == b.ns[NS_W-1:NS_LOW_W]);
+    o.ns_low_lt   = (a.ns[NS_LOW_W-1:0] < b.ns[NS_LOW_W-1:0]);
     return o;
   endfunction
 
@@ -152,119 +152,119 @@ module stg_cal_engine
   endfunction
 
   // swap control
-  stg_time_t change;
-  stg_time_t block_time;
-  logic block_fresh;
-  logic blocked;
-  stg_time_t pend_base;
-  logic [NS_W-1:0] pend_cycle;
-  logic [COUNT_W-1:0] pend_count;
-  logic anchor_busy;
-  logic anchor_done;
-  stg_time_t anchor_result;
-  logic anchor_start;
-  stg_time_t anchor_point;
-  stg_time_t anchor_base;
-  logic [NS_W-1:0] anchor_cycle;
-  logic [1:0] anchor_owner;
-  logic commit_anchor_go;
-  logic switch_now;
+  stg_time_t                                   change;
+  stg_time_t                                   block_time;
+  logic                                        block_fresh;
+  logic                                        blocked;
+  stg_time_t                                   pend_base;
+  logic        [       NS_W-1:0]               pend_cycle;
+  logic        [    COUNT_W-1:0]               pend_count;
+  logic                                        anchor_busy;
+  logic                                        anchor_done;
+  stg_time_t                                   anchor_result;
+  logic                                        anchor_start;
+  stg_time_t                                   anchor_point;
+  stg_time_t                                   anchor_base;
+  logic        [       NS_W-1:0]               anchor_cycle;
+  logic        [            1:0]               anchor_owner;
+  logic                                        commit_anchor_go;
+  logic                                        switch_now;
 
   // calendar being walked
-  stg_time_t run_base;
-  logic [NS_W-1:0] run_cycle;
-  logic [COUNT_W-1:0] run_count;
+  stg_time_t                                   run_base;
+  logic        [       NS_W-1:0]               run_cycle;
+  logic        [    COUNT_W-1:0]               run_count;
 
   // calendar retired by the last swap, kept until commit done
-  logic prev_running;
-  stg_time_t prev_base;
-  logic [NS_W-1:0] prev_cycle;
-  logic [COUNT_W-1:0] prev_count;
-  logic [INDEX_W-1:0] prev_last_index;
+  logic                                        prev_running;
+  stg_time_t                                   prev_base;
+  logic        [       NS_W-1:0]               prev_cycle;
+  logic        [    COUNT_W-1:0]               prev_count;
+  logic        [    INDEX_W-1:0]               prev_last_index;
 
   // operational registers as the host reads them
-  logic reveal_wait;
-  stg_time_t reveal_sched;
-  logic reveal_reached;
+  logic                                        reveal_wait;
+  stg_time_t                                   reveal_sched;
+  logic                                        reveal_reached;
 
   // re-anchor after a time step
-  logic [1:0] reanchor;
-  logic step_seen;
-  logic rewind_end;
-  logic rewind_seen;
-  logic bound_live;
-  logic point_ok;
-  logic point_settled;
-  order_t point_order;
-  stg_time_t point;
-  logic hold;
-  logic step_anchor_go;
-  logic step_switch;
-  logic step_skip_anchor;
+  logic        [            1:0]               reanchor;
+  logic                                        step_seen;
+  logic                                        rewind_end;
+  logic                                        rewind_seen;
+  logic                                        bound_live;
+  logic                                        point_ok;
+  logic                                        point_settled;
+  order_t                                      point_order;
+  stg_time_t                                   point;
+  logic                                        hold;
+  logic                                        step_anchor_go;
+  logic                                        step_switch;
+  logic                                        step_skip_anchor;
 
   // walk state
-  logic [INDEX_W-1:0] index;
-  logic [INDEX_W-1:0] last_index;
-  stg_time_t cycle_start;
-  time_sum_t next_start_sum;
-  stg_time_t next_start;
-  logic [1:0] next_start_age;
-  stg_time_t last_sched;
-  logic last_moved;
-  order_t last_order;
-  logic [EPOCH_W-1:0] epoch;
+  logic        [    INDEX_W-1:0]               index;
+  logic        [    INDEX_W-1:0]               last_index;
+  stg_time_t                                   cycle_start;
+  time_sum_t                                   next_start_sum;
+  stg_time_t                                   next_start;
+  logic        [            1:0]               next_start_age;
+  stg_time_t                                   last_sched;
+  logic                                        last_moved;
+  order_t                                      last_order;
+  logic        [    EPOCH_W-1:0]               epoch;
 
   // pipeline: ram output, operand, sum, normalized time, head
-  logic read_valid;
-  stg_time_t read_start;
-  logic op_valid;
-  stg_time_t op_start;
-  logic [NS_W-1:0] op_delta;
-  logic [STREAM_W-1:0] op_stream;
-  logic op_skip;
-  logic sum_valid;
-  time_sum_t sum;
-  logic [STREAM_W-1:0] sum_stream;
-  logic sum_skip;
-  logic norm_valid;
-  stg_time_t norm_sched;
-  logic [STREAM_W-1:0] norm_stream;
-  logic norm_skip;
-  logic head_valid;
-  stg_time_t head_sched;
-  logic [STREAM_W-1:0] head_stream;
-  logic head_skip;
+  logic                                        read_valid;
+  stg_time_t                                   read_start;
+  logic                                        op_valid;
+  stg_time_t                                   op_start;
+  logic        [       NS_W-1:0]               op_delta;
+  logic        [   STREAM_W-1:0]               op_stream;
+  logic                                        op_skip;
+  logic                                        sum_valid;
+  time_sum_t                                   sum;
+  logic        [   STREAM_W-1:0]               sum_stream;
+  logic                                        sum_skip;
+  logic                                        norm_valid;
+  stg_time_t                                   norm_sched;
+  logic        [   STREAM_W-1:0]               norm_stream;
+  logic                                        norm_skip;
+  logic                                        head_valid;
+  stg_time_t                                   head_sched;
+  logic        [   STREAM_W-1:0]               head_stream;
+  logic                                        head_skip;
 
   // head flags, formed a cycle ahead for both a new head and a waiting one
-  logic head_moved;
-  order_t due_moved;
-  order_t due_stayed;
-  order_t block_moved;
-  order_t block_stayed;
-  logic head_due;
-  logic head_before_block;
-  logic head_held;
-  logic emit;
-  logic skip_take;
-  logic advance;
-  logic wrap;
-  logic issue;
+  logic                                        head_moved;
+  order_t                                      due_moved;
+  order_t                                      due_stayed;
+  order_t                                      block_moved;
+  order_t                                      block_stayed;
+  logic                                        head_due;
+  logic                                        head_before_block;
+  logic                                        head_held;
+  logic                                        emit;
+  logic                                        skip_take;
+  logic                                        advance;
+  logic                                        wrap;
+  logic                                        issue;
 
   // request fifo
-  logic fifo_in_ready;
-  stg_tt_req_t push_req;
-  logic [REQ_COUNT_W-1:0] fifo_count;
+  logic                                        fifo_in_ready;
+  stg_tt_req_t                                 push_req;
+  logic        [REQ_COUNT_W-1:0]               fifo_count;
 
   // banks
-  logic [1:0] offset_en;
-  logic [1:0] offset_we;
-  logic [1:0] stream_en;
-  logic [1:0] stream_we;
-  logic [1:0][INDEX_W-1:0] bank_addr;
-  logic [1:0][NS_W-1:0] offset_rdata;
-  logic [1:0][STREAM_W-1:0] stream_rdata;
-  logic host_bank_q;
-  logic host_word_q;
+  logic        [            1:0]               offset_en;
+  logic        [            1:0]               offset_we;
+  logic        [            1:0]               stream_en;
+  logic        [            1:0]               stream_we;
+  logic        [            1:0][ INDEX_W-1:0] bank_addr;
+  logic        [            1:0][    NS_W-1:0] offset_rdata;
+  logic        [            1:0][STREAM_W-1:0] stream_rdata;
+  logic                                        host_bank_q;
+  logic                                        host_word_q;
 
   // The head flags are compared against the limit and block time of the next cycle. A new head
   // and a waiting one each have their own register, because synthesis turned a select between
@@ -318,15 +318,15 @@ module stg_cal_engine
   always_comb begin
     if (commit_anchor_go) begin
       anchor_point = change;
-      anchor_base = pend_base;
+      anchor_base  = pend_base;
       anchor_cycle = pend_cycle;
     end else if (step_switch) begin
       anchor_point = point;
-      anchor_base = swap_time;
+      anchor_base  = swap_time;
       anchor_cycle = pend_cycle;
     end else begin
       anchor_point = point;
-      anchor_base = run_base;
+      anchor_base  = run_base;
       anchor_cycle = run_cycle;
     end
   end
@@ -334,7 +334,7 @@ module stg_cal_engine
   // bank ports: the engine owns the operational bank, the host the other one
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic engine_side;
-    assign engine_side = (oper_bank == 1'(b));
+    assign engine_side  = (oper_bank == 1'(b));
     assign offset_en[b] = engine_side ? issue : host_valid && (!host_write || !host_word);
     assign offset_we[b] = !engine_side && host_write;
     assign stream_en[b] = engine_side ? issue : host_valid && (!host_write || host_word);
@@ -342,27 +342,27 @@ module stg_cal_engine
     assign bank_addr[b] = engine_side ? index : host_entry;
 
     stg_ram_sp #(
-      .WIDTH(NS_W),
-      .DEPTH(CFG.entries)
+        .WIDTH(NS_W),
+        .DEPTH(CFG.entries)
     ) u_offset (
-      .clk(clk),
-      .en(offset_en[b]),
-      .we(offset_we[b]),
-      .addr(bank_addr[b]),
-      .wdata(host_wdata),
-      .rdata(offset_rdata[b])
+        .clk  (clk),
+        .en   (offset_en[b]),
+        .we   (offset_we[b]),
+        .addr (bank_addr[b]),
+        .wdata(host_wdata),
+        .rdata(offset_rdata[b])
     );
 
     stg_ram_sp #(
-      .WIDTH(STREAM_W),
-      .DEPTH(CFG.entries)
+        .WIDTH(STREAM_W),
+        .DEPTH(CFG.entries)
     ) u_stream (
-      .clk(clk),
-      .en(stream_en[b]),
-      .we(stream_we[b]),
-      .addr(bank_addr[b]),
-      .wdata(host_wdata[STREAM_W-1:0]),
-      .rdata(stream_rdata[b])
+        .clk  (clk),
+        .en   (stream_en[b]),
+        .we   (stream_we[b]),
+        .addr (bank_addr[b]),
+        .wdata(host_wdata[STREAM_W-1:0]),
+        .rdata(stream_rdata[b])
     );
   end
 
@@ -380,15 +380,15 @@ module stg_cal_engine
 
   // anchor unit
   stg_cal_anchor u_anchor (
-    .clk(clk),
-    .rst_n(rst_n),
-    .start(anchor_start),
-    .point(anchor_point),
-    .base(anchor_base),
-    .cycle_ns(anchor_cycle),
-    .busy(anchor_busy),
-    .done(anchor_done),
-    .result(anchor_result)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (anchor_start),
+      .point   (anchor_point),
+      .base    (anchor_base),
+      .cycle_ns(anchor_cycle),
+      .busy    (anchor_busy),
+      .done    (anchor_done),
+      .result  (anchor_result)
   );
 
   // commit, swap, restore and re-anchor
@@ -511,7 +511,7 @@ module stg_cal_engine
 
       // The swap test of the point is registered, so it is used from the cycle after the point.
       point_settled <= point_ok && !step.valid && !rewind_seen;
-      point_order <= order(point, swap_time);
+      point_order   <= order(point, swap_time);
 
       // A step restarts the sequence from any state. The result of an anchor run it interrupts is
       // dropped, and the unit stays owned until that run ends.
@@ -615,8 +615,8 @@ module stg_cal_engine
       head_skip <= 1'b0;
     end else if (switch_now || step.valid) begin
       read_valid <= 1'b0;
-      op_valid <= 1'b0;
-      sum_valid <= 1'b0;
+      op_valid   <= 1'b0;
+      sum_valid  <= 1'b0;
       norm_valid <= 1'b0;
       head_valid <= 1'b0;
     end else if (advance) begin
@@ -656,7 +656,7 @@ module stg_cal_engine
       epoch <= '0;
       skip_evt <= 1'b0;
     end else begin
-      skip_evt <= skip_take;
+      skip_evt   <= skip_take;
       last_moved <= switch_now || reanchor_done || emit || skip_take;
       last_order <= order(last_sched, block_time);
       if (switch_now) begin
@@ -674,8 +674,8 @@ module stg_cal_engine
 
   stg_next_t bound;
   stg_time_t bound_candidate;
-  logic candidate_before_block;
-  logic bound_known;
+  logic      candidate_before_block;
+  logic      bound_known;
 
   // The bound is decided on registered flags. For the cycle after the block time or last_sched is
   // loaded the flag is stale and the bound keeps its value, which is at or below the new bound. The
@@ -730,23 +730,23 @@ module stg_cal_engine
   end
 
   assign push_req.stream = head_stream;
-  assign push_req.sched = head_sched;
-  assign push_req.epoch = epoch;
+  assign push_req.sched  = head_sched;
+  assign push_req.epoch  = epoch;
 
   stg_fifo #(
-    .T(stg_tt_req_t),
-    .DEPTH(REQ_DEPTH)
+      .T(stg_tt_req_t),
+      .DEPTH(REQ_DEPTH)
   ) u_req_fifo (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(fifo_flush),
-    .in_valid(emit),
-    .in_ready(fifo_in_ready),
-    .in_data(push_req),
-    .out_valid(req_valid),
-    .out_ready(req_ready),
-    .out_data(req),
-    .count(fifo_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (fifo_flush),
+      .in_valid (emit),
+      .in_ready (fifo_in_ready),
+      .in_data  (push_req),
+      .out_valid(req_valid),
+      .out_ready(req_ready),
+      .out_data (req),
+      .count    (fifo_count)
   );
 
   // the fifo head is stale in the word of a step, and tl is a lower bound of any later request
@@ -784,17 +784,17 @@ module stg_cal_engine
   end
 
   stg_time_t last_pushed;
-  logic pushed_any;
+  logic      pushed_any;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_pushed <= '0;
-      pushed_any <= 1'b0;
+      pushed_any  <= 1'b0;
     end else if (step.valid) begin
       pushed_any <= 1'b0;
     end else if (emit) begin
       last_pushed <= head_sched;
-      pushed_any <= 1'b1;
+      pushed_any  <= 1'b1;
     end
   end
 
@@ -804,27 +804,33 @@ module stg_cal_engine
 
   req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid && !req_ready && !fifo_flush |=> req_valid && $stable(req))
+    req_valid && !req_ready && !fifo_flush |=> req_valid && $stable(
+      req
+  ))
   else $error("stg_cal_engine: request changed before it was taken");
 
   sched_non_decreasing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    emit && pushed_any |-> !time_lt(head_sched, last_pushed))
+  assert property (@(posedge clk) disable iff (!rst_n) emit && pushed_any |-> !time_lt(
+      head_sched, last_pushed
+  ))
   else $error("stg_cal_engine: scheduled time went backwards");
 
   old_before_change :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    emit && phase == PHASE_ANCHOR |-> time_lt(head_sched, change))
+  assert property (@(posedge clk) disable iff (!rst_n) emit && phase == PHASE_ANCHOR |-> time_lt(
+      head_sched, change
+  ))
   else $error("stg_cal_engine: old entry at or after the change time while anchoring");
 
   old_before_swap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    emit && phase == PHASE_ARMED |-> time_lt(head_sched, swap_time))
+  assert property (@(posedge clk) disable iff (!rst_n) emit && phase == PHASE_ARMED |-> time_lt(
+      head_sched, swap_time
+  ))
   else $error("stg_cal_engine: old entry at or after the swap instant");
 
   new_not_before_swap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    emit && phase == PHASE_LOCKED |-> !time_lt(head_sched, swap_time))
+  assert property (@(posedge clk) disable iff (!rst_n) emit && phase == PHASE_LOCKED |-> !time_lt(
+      head_sched, swap_time
+  ))
   else $error("stg_cal_engine: new entry before the swap instant");
 
   emit_below_limit :
@@ -832,13 +838,16 @@ module stg_cal_engine
   else $error("stg_cal_engine: entry emitted outside the lookahead");
 
   due_flag_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    head_valid |-> head_due == time_lt(head_sched, limit))
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_due == time_lt(
+      head_sched, limit
+  ))
   else $error("stg_cal_engine: head due flag differs from its compare");
 
   block_flag_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    head_valid && !block_fresh |-> head_before_block == time_lt(head_sched, block_time))
+    head_valid && !block_fresh |-> head_before_block == time_lt(
+      head_sched, block_time
+  ))
   else $error("stg_cal_engine: head block flag differs from its compare");
 
   head_waits_while_fresh :
@@ -855,7 +864,9 @@ module stg_cal_engine
   swap_flag_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
     point_settled && !block_fresh && phase == PHASE_ARMED
-    |-> step_switch == !time_lt(point, swap_time))
+    |-> step_switch == !time_lt(
+      point, swap_time
+  ))
   else $error("stg_cal_engine: registered swap test of the point differs from its compare");
 
   commit_when_idle :
@@ -885,18 +896,23 @@ module stg_cal_engine
   else $error("stg_cal_engine: rewind end with no step sequence waiting for it");
 
   nothing_before_point :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (emit || skip_take) && point_ok |-> !time_lt(head_sched, point))
+  assert property (@(posedge clk) disable iff (!rst_n) (emit || skip_take) && point_ok |-> !time_lt(
+      head_sched, point
+  ))
   else $error("stg_cal_engine: entry before the re-anchor point");
 
   bound_below_point :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hold && !step.valid && next.valid && point_ok |-> !time_lt(point, next.sched))
+    hold && !step.valid && next.valid && point_ok |-> !time_lt(
+      point, next.sched
+  ))
   else $error("stg_cal_engine: next bound after the re-anchor point while held");
 
   old_view_ends_after_swap :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reveal_wait && phase == PHASE_LOCKED |-> !time_lt(reveal_sched, swap_time))
+    reveal_wait && phase == PHASE_LOCKED |-> !time_lt(
+      reveal_sched, swap_time
+  ))
   else $error("stg_cal_engine: operational registers held for an entry before the swap instant");
 
   nothing_out_while_held :

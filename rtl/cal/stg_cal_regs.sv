@@ -2,40 +2,40 @@ module stg_cal_regs
   import stg_pkg::*;
   import stg_regmap_pkg::*;
 #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter type req_t = stg_pkg::stg_reg_req_t,
-  parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
-  localparam int unsigned INDEX_W = (CFG.entries > 1) ? $clog2(CFG.entries) : 1,
-  localparam int unsigned COUNT_W = $clog2(CFG.entries + 1)
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter type req_t = stg_pkg::stg_reg_req_t,
+    parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
+    localparam int unsigned INDEX_W = (CFG.entries > 1) ? $clog2(CFG.entries) : 1,
+    localparam int unsigned COUNT_W = $clog2(CFG.entries + 1)
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
-  input  req_t                                reg_req,
-  output rsp_t                                reg_rsp,
-  input  logic [CFG.ports-1:0]                cal_pending,
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  req_t                 reg_req,
+    output rsp_t                 reg_rsp,
+    input  logic [CFG.ports-1:0] cal_pending,
 
-  // administrative parameters
-  output stg_time_t [CFG.ports-1:0]           admin_base,
-  output logic [CFG.ports-1:0][NS_W-1:0]      admin_cycle,
-  output logic [CFG.ports-1:0][COUNT_W-1:0]   admin_count,
-  output logic [CFG.ports-1:0]                admin_ok,
+    // administrative parameters
+    output stg_time_t [CFG.ports-1:0]              admin_base,
+    output logic      [CFG.ports-1:0][   NS_W-1:0] admin_cycle,
+    output logic      [CFG.ports-1:0][COUNT_W-1:0] admin_count,
+    output logic      [CFG.ports-1:0]              admin_ok,
 
-  // engine status
-  input  logic [CFG.ports-1:0]                running,
-  input  logic [CFG.ports-1:0]                oper_bank,
-  input  logic [CFG.ports-1:0][1:0]           phase,
-  input  stg_time_t [CFG.ports-1:0]           oper_base,
-  input  logic [CFG.ports-1:0][NS_W-1:0]      oper_cycle,
-  input  logic [CFG.ports-1:0][COUNT_W-1:0]   oper_count,
-  input  stg_time_t [CFG.ports-1:0]           swap_time,
+    // engine status
+    input logic      [CFG.ports-1:0]              running,
+    input logic      [CFG.ports-1:0]              oper_bank,
+    input logic      [CFG.ports-1:0][        1:0] phase,
+    input stg_time_t [CFG.ports-1:0]              oper_base,
+    input logic      [CFG.ports-1:0][   NS_W-1:0] oper_cycle,
+    input logic      [CFG.ports-1:0][COUNT_W-1:0] oper_count,
+    input stg_time_t [CFG.ports-1:0]              swap_time,
 
-  // bank access
-  output logic [CFG.ports-1:0]                host_valid,
-  output logic                                host_write,
-  output logic                                host_word,
-  output logic [INDEX_W-1:0]                  host_entry,
-  output logic [CFG.ports-1:0][31:0]          host_wdata,
-  input  logic [CFG.ports-1:0][31:0]          host_rdata
+    // bank access
+    output logic [CFG.ports-1:0]       host_valid,
+    output logic                       host_write,
+    output logic                       host_word,
+    output logic [  INDEX_W-1:0]       host_entry,
+    output logic [CFG.ports-1:0][31:0] host_wdata,
+    input  logic [CFG.ports-1:0][31:0] host_rdata
 );
 
   localparam int unsigned CTRL_PORT_LSB = $clog2(CAL_CTRL_STRIDE);
@@ -49,26 +49,26 @@ module stg_cal_regs
   localparam int unsigned STATE_PHASE_LSB = 4;
 
   // administrative copies as written
-  logic [CFG.ports-1:0][SEC_HI_W-1:0] base_sec_hi;
-  logic [CFG.ports-1:0][31:0] base_sec_lo;
-  logic [CFG.ports-1:0][31:0] base_ns;
-  logic [CFG.ports-1:0][31:0] cycle_ns;
-  logic [CFG.ports-1:0][31:0] count;
+  logic [    CFG.ports-1:0][SEC_HI_W-1:0] base_sec_hi;
+  logic [    CFG.ports-1:0][        31:0] base_sec_lo;
+  logic [    CFG.ports-1:0][        31:0] base_ns;
+  logic [    CFG.ports-1:0][        31:0] cycle_ns;
+  logic [    CFG.ports-1:0][        31:0] count;
 
   // decode
-  logic [REG_ADDR_W-1:0] addr;
-  logic in_ctrl;
-  logic in_bank;
-  logic [PORT_W-1:0] ctrl_port;
-  logic [CTRL_PORT_LSB-1:0] ctrl_offset;
-  logic [PORT_W-1:0] bank_port;
-  logic [ENTRY_W-1:0] bank_entry;
-  logic bank_word;
-  logic [PORT_W-1:0] ctrl_sel;
-  logic [PORT_W-1:0] bank_sel;
-  logic ctrl_port_ok;
-  logic bank_ok;
-  logic admin_locked;
+  logic [   REG_ADDR_W-1:0]               addr;
+  logic                                   in_ctrl;
+  logic                                   in_bank;
+  logic [       PORT_W-1:0]               ctrl_port;
+  logic [CTRL_PORT_LSB-1:0]               ctrl_offset;
+  logic [       PORT_W-1:0]               bank_port;
+  logic [      ENTRY_W-1:0]               bank_entry;
+  logic                                   bank_word;
+  logic [       PORT_W-1:0]               ctrl_sel;
+  logic [       PORT_W-1:0]               bank_sel;
+  logic                                   ctrl_port_ok;
+  logic                                   bank_ok;
+  logic                                   admin_locked;
 
   assign addr = reg_req.addr;
   assign in_ctrl = (addr & ~(WIN_CAL_CTRL_SIZE - 1'b1)) == WIN_CAL_CTRL_BASE;
@@ -129,9 +129,9 @@ module stg_cal_regs
   assign admin_locked = view[ctrl_sel].locked;
 
   // control register read and write
-  logic ctrl_error;
+  logic        ctrl_error;
   logic [31:0] ctrl_rdata;
-  logic [4:0] ctrl_write_sel;
+  logic [ 4:0] ctrl_write_sel;
 
   always_comb begin
     ctrl_error = 1'b0;
@@ -228,10 +228,10 @@ module stg_cal_regs
   end
 
   // bank access: request, ram cycle, response
-  logic bank_error;
-  logic bank_go;
-  logic bank_wait;
-  logic bank_wait_write;
+  logic              bank_error;
+  logic              bank_go;
+  logic              bank_wait;
+  logic              bank_wait_write;
   logic [PORT_W-1:0] bank_wait_sel;
 
   always_comb begin
@@ -260,7 +260,7 @@ module stg_cal_regs
       bank_wait_sel <= '0;
     end else begin
       host_valid <= '0;
-      bank_wait <= |host_valid;
+      bank_wait  <= |host_valid;
       if (bank_go) begin
         // One copy of the write data is kept per port, because each bit drives the data pins of
         // every bank macro of its port.

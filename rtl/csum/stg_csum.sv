@@ -1,36 +1,36 @@
 module stg_csum
   import stg_pkg::*;
 #(
-  // the same in every build, kept for the common parameter list
-  /* verilator lint_off UNUSEDPARAM */
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  /* verilator lint_on UNUSEDPARAM */
-  localparam int unsigned LINE_BYTES = LINE_DATA_W / 8,
-  localparam int unsigned LINE_WORDS = LINE_DATA_W / 16
+    // the same in every build, kept for the common parameter list
+    /* verilator lint_off UNUSEDPARAM */
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned LINE_BYTES = LINE_DATA_W / 8,
+    localparam int unsigned LINE_WORDS = LINE_DATA_W / 16
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                       in_valid,
-  input logic                       in_first,
-  input logic                       in_last,
-  input logic     [     LINE_W-1:0] in_index,
-  input logic     [LINE_DATA_W-1:0] in_data,
-  input logic     [ LINE_BYTES-1:0] in_keep,
-  input logic     [ LINE_WORDS-1:0] in_ipv4_words,
-  input logic     [ LINE_WORDS-1:0] in_udp_words,
-  input logic     [ LINE_WORDS-1:0] in_pseudo_words,
-  input logic                       in_hold_ipv4,
-  input logic                       in_hold_udp,
-  input stg_rec_t                   in_rec,
-  input logic     [            3:0] in_ipv4_pos,
-  input logic     [            3:0] in_udp_pos,
+    input logic                       in_valid,
+    input logic                       in_first,
+    input logic                       in_last,
+    input logic     [     LINE_W-1:0] in_index,
+    input logic     [LINE_DATA_W-1:0] in_data,
+    input logic     [ LINE_BYTES-1:0] in_keep,
+    input logic     [ LINE_WORDS-1:0] in_ipv4_words,
+    input logic     [ LINE_WORDS-1:0] in_udp_words,
+    input logic     [ LINE_WORDS-1:0] in_pseudo_words,
+    input logic                       in_hold_ipv4,
+    input logic                       in_hold_udp,
+    input stg_rec_t                   in_rec,
+    input logic     [            3:0] in_ipv4_pos,
+    input logic     [            3:0] in_udp_pos,
 
-  output logic      line_valid,
-  output stg_line_t line,
-  output logic      rec_valid,
-  output stg_rec_t  rec,
-  output logic      tt_done
+    output logic      line_valid,
+    output stg_line_t line,
+    output logic      rec_valid,
+    output stg_rec_t  rec,
+    output logic      tt_done
 );
 
   localparam int unsigned HELD = 2;
@@ -76,8 +76,8 @@ module stg_csum
   endfunction
 
   function automatic logic [LINE_DATA_W-1:0] patch(
-    logic [LINE_DATA_W-1:0] data, logic [LINE_BYTES-1:0] keep, logic ipv4, logic [3:0] ipv4_pos,
-    logic [15:0] ipv4_value, logic udp, logic [3:0] udp_pos, logic [15:0] udp_value);
+      logic [LINE_DATA_W-1:0] data, logic [LINE_BYTES-1:0] keep, logic ipv4, logic [3:0] ipv4_pos,
+      logic [15:0] ipv4_value, logic udp, logic [3:0] udp_pos, logic [15:0] udp_value);
     logic [LINE_DATA_W-1:0] result;
     result = data;
     if (ipv4) begin
@@ -212,27 +212,27 @@ module stg_csum
       line.be <= in_rec.be;
       line.line <= in_rec.start + held_index[0];
       line.data <= patch(
-        held_data[0],
-        held_keep[0],
-        held_ipv4[0],
-        in_ipv4_pos,
-        ipv4_csum,
-        held_udp[0],
-        in_udp_pos,
-        udp_csum
+          held_data[0],
+          held_keep[0],
+          held_ipv4[0],
+          in_ipv4_pos,
+          ipv4_csum,
+          held_udp[0],
+          in_udp_pos,
+          udp_csum
       );
     end else if (write_second && held_valid[1]) begin
       line.be <= in_rec.be;
       line.line <= in_rec.start + held_index[1];
       line.data <= patch(
-        held_data[1],
-        held_keep[1],
-        held_ipv4[1],
-        in_ipv4_pos,
-        ipv4_csum,
-        held_udp[1],
-        in_udp_pos,
-        udp_csum
+          held_data[1],
+          held_keep[1],
+          held_ipv4[1],
+          in_ipv4_pos,
+          ipv4_csum,
+          held_udp[1],
+          in_udp_pos,
+          udp_csum
       );
     end
     if (in_valid && in_hold) begin

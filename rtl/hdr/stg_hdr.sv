@@ -2,61 +2,61 @@ module stg_hdr
   import stg_pkg::*;
   import stg_lane_pkg::*;
 #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter type req_t = stg_pkg::stg_reg_req_t,
-  parameter type rsp_t = stg_pkg::stg_reg_rsp_t
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter type req_t = stg_pkg::stg_reg_req_t,
+    parameter type rsp_t = stg_pkg::stg_reg_rsp_t
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  req_t                     reg_req,
-  output rsp_t                     reg_rsp,
-  input  logic [CFG.templates-1:0] tmpl_version,
-  input  logic                     strm_pending,
-  input  stg_step_t                step,
+    input  req_t                          reg_req,
+    output rsp_t                          reg_rsp,
+    input  logic      [CFG.templates-1:0] tmpl_version,
+    input  logic                          strm_pending,
+    input  stg_step_t                     step,
 
-  input  logic     [CFG.ports-1:0] tt_job_valid,
-  input  stg_job_t [CFG.ports-1:0] tt_job,
-  output logic     [CFG.ports-1:0] tt_job_ready,
-  input  logic     [CFG.ports-1:0] be_job_valid,
-  input  stg_job_t [CFG.ports-1:0] be_job,
-  output logic     [CFG.ports-1:0] be_job_ready,
+    input  logic     [CFG.ports-1:0] tt_job_valid,
+    input  stg_job_t [CFG.ports-1:0] tt_job,
+    output logic     [CFG.ports-1:0] tt_job_ready,
+    input  logic     [CFG.ports-1:0] be_job_valid,
+    input  stg_job_t [CFG.ports-1:0] be_job,
+    output logic     [CFG.ports-1:0] be_job_ready,
 
-  output stg_next_t [CFG.ports-1:0] lane_next,
-  output logic      [CFG.ports-1:0] tmpl_release_valid,
-  output logic      [CFG.ports-1:0] tmpl_release_gen,
+    output stg_next_t [CFG.ports-1:0] lane_next,
+    output logic      [CFG.ports-1:0] tmpl_release_valid,
+    output logic      [CFG.ports-1:0] tmpl_release_gen,
 
-  output logic       [CFG.ports-1:0]             alloc_valid,
-  output stg_alloc_t [CFG.ports-1:0]             alloc,
-  input  logic       [CFG.ports-1:0]             alloc_ready,
-  input  logic       [CFG.ports-1:0][LINE_W-1:0] alloc_start,
+    output logic       [CFG.ports-1:0]             alloc_valid,
+    output stg_alloc_t [CFG.ports-1:0]             alloc,
+    input  logic       [CFG.ports-1:0]             alloc_ready,
+    input  logic       [CFG.ports-1:0][LINE_W-1:0] alloc_start,
 
-  input logic [CFG.ports-1:0] tt_done,
+    input logic [CFG.ports-1:0] tt_done,
 
-  output logic          [CFG.ports-1:0]                  lane_valid,
-  output logic          [CFG.ports-1:0]                  lane_first,
-  output logic          [CFG.ports-1:0]                  lane_last,
-  output logic          [CFG.ports-1:0][     LINE_W-1:0] lane_index,
-  output logic          [CFG.ports-1:0][LINE_DATA_W-1:0] lane_data,
-  output logic          [CFG.ports-1:0][ LINE_BYTES-1:0] lane_head,
-  output logic          [CFG.ports-1:0][ LINE_BYTES-1:0] lane_keep,
-  output logic          [CFG.ports-1:0][ LINE_WORDS-1:0] lane_ipv4_words,
-  output logic          [CFG.ports-1:0][ LINE_WORDS-1:0] lane_udp_words,
-  output logic          [CFG.ports-1:0][ LINE_WORDS-1:0] lane_pseudo_words,
-  output logic          [CFG.ports-1:0]                  lane_hold_ipv4,
-  output logic          [CFG.ports-1:0]                  lane_hold_udp,
-  output stg_rec_t      [CFG.ports-1:0]                  lane_rec,
-  output stg_pay_mode_e [CFG.ports-1:0]                  lane_pay_mode,
-  output logic          [CFG.ports-1:0][     PRBS_W-1:0] lane_prbs,
-  output logic          [CFG.ports-1:0][           31:0] lane_pay_word,
-  output logic          [CFG.ports-1:0][            3:0] lane_ipv4_pos,
-  output logic          [CFG.ports-1:0][            3:0] lane_udp_pos,
+    output logic          [CFG.ports-1:0]                  lane_valid,
+    output logic          [CFG.ports-1:0]                  lane_first,
+    output logic          [CFG.ports-1:0]                  lane_last,
+    output logic          [CFG.ports-1:0][     LINE_W-1:0] lane_index,
+    output logic          [CFG.ports-1:0][LINE_DATA_W-1:0] lane_data,
+    output logic          [CFG.ports-1:0][ LINE_BYTES-1:0] lane_head,
+    output logic          [CFG.ports-1:0][ LINE_BYTES-1:0] lane_keep,
+    output logic          [CFG.ports-1:0][ LINE_WORDS-1:0] lane_ipv4_words,
+    output logic          [CFG.ports-1:0][ LINE_WORDS-1:0] lane_udp_words,
+    output logic          [CFG.ports-1:0][ LINE_WORDS-1:0] lane_pseudo_words,
+    output logic          [CFG.ports-1:0]                  lane_hold_ipv4,
+    output logic          [CFG.ports-1:0]                  lane_hold_udp,
+    output stg_rec_t      [CFG.ports-1:0]                  lane_rec,
+    output stg_pay_mode_e [CFG.ports-1:0]                  lane_pay_mode,
+    output logic          [CFG.ports-1:0][     PRBS_W-1:0] lane_prbs,
+    output logic          [CFG.ports-1:0][           31:0] lane_pay_word,
+    output logic          [CFG.ports-1:0][            3:0] lane_ipv4_pos,
+    output logic          [CFG.ports-1:0][            3:0] lane_udp_pos,
 
-  // old time-triggered work and discarded jobs
-  output logic           [CFG.ports-1:0] lane_old_tt,
-  output logic           [CFG.ports-1:0] lane_flush_valid,
-  output stg_flush_evt_t [CFG.ports-1:0] lane_flush,
-  input  logic           [CFG.ports-1:0] lane_flush_ready
+    // old time-triggered work and discarded jobs
+    output logic           [CFG.ports-1:0] lane_old_tt,
+    output logic           [CFG.ports-1:0] lane_flush_valid,
+    output stg_flush_evt_t [CFG.ports-1:0] lane_flush,
+    input  logic           [CFG.ports-1:0] lane_flush_ready
 );
 
   import stg_regmap_pkg::*;
@@ -144,7 +144,7 @@ module stg_hdr
   stg_hdr_frame_t [              CFG.ports-1:0]                 frame;
 
   // step epoch
-  logic [EPOCH_W-1:0] epoch_cur;
+  logic           [                EPOCH_W-1:0]                 epoch_cur;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,41 +156,41 @@ module stg_hdr
 
   for (genvar p = 0; p < CFG.ports; p++) begin : g_lane
     stg_hdr_lane #(
-      .CFG  (CFG),
-      .ROW_W(ROW_W)
+        .CFG  (CFG),
+        .ROW_W(ROW_W)
     ) u_lane (
-      .clk(clk),
-      .rst_n(rst_n),
-      .tt_job_valid(tt_job_valid[p]),
-      .tt_job(tt_job[p]),
-      .tt_job_ready(tt_job_ready[p]),
-      .be_job_valid(be_job_valid[p]),
-      .be_job(be_job[p]),
-      .be_job_ready(be_job_ready[p]),
-      .lane_next(lane_next[p]),
-      .tmpl_release_valid(tmpl_release_valid[p]),
-      .tmpl_release_gen(tmpl_release_gen[p]),
-      .alloc_valid(alloc_valid[p]),
-      .alloc(alloc[p]),
-      .alloc_ready(alloc_ready[p]),
-      .alloc_start(alloc_start[p]),
-      .mem_req(lane_req[p]),
-      .mem_row(lane_row[p]),
-      .mem_layout(lane_layout[p]),
-      .mem_grant(lane_grant[p]),
-      .mem_rvalid(lane_rvalid[p]),
-      .mem_rdata(bank_rdata),
-      .mem_layout_rdata(layout_rdata),
-      .tt_done(tt_done[p]),
-      .line_valid(lane_valid[p]),
-      .line(line[p]),
-      .frame(frame[p]),
-      .epoch_cur(epoch_cur),
-      .step_valid(step.valid),
-      .old_tt(lane_old_tt[p]),
-      .flush_valid(lane_flush_valid[p]),
-      .flush(lane_flush[p]),
-      .flush_ready(lane_flush_ready[p])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .tt_job_valid      (tt_job_valid[p]),
+        .tt_job            (tt_job[p]),
+        .tt_job_ready      (tt_job_ready[p]),
+        .be_job_valid      (be_job_valid[p]),
+        .be_job            (be_job[p]),
+        .be_job_ready      (be_job_ready[p]),
+        .lane_next         (lane_next[p]),
+        .tmpl_release_valid(tmpl_release_valid[p]),
+        .tmpl_release_gen  (tmpl_release_gen[p]),
+        .alloc_valid       (alloc_valid[p]),
+        .alloc             (alloc[p]),
+        .alloc_ready       (alloc_ready[p]),
+        .alloc_start       (alloc_start[p]),
+        .mem_req           (lane_req[p]),
+        .mem_row           (lane_row[p]),
+        .mem_layout        (lane_layout[p]),
+        .mem_grant         (lane_grant[p]),
+        .mem_rvalid        (lane_rvalid[p]),
+        .mem_rdata         (bank_rdata),
+        .mem_layout_rdata  (layout_rdata),
+        .tt_done           (tt_done[p]),
+        .line_valid        (lane_valid[p]),
+        .line              (line[p]),
+        .frame             (frame[p]),
+        .epoch_cur         (epoch_cur),
+        .step_valid        (step.valid),
+        .old_tt            (lane_old_tt[p]),
+        .flush_valid       (lane_flush_valid[p]),
+        .flush             (lane_flush[p]),
+        .flush_ready       (lane_flush_ready[p])
     );
 
     assign lane_first[p] = line[p].first;
@@ -277,28 +277,28 @@ module stg_hdr
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     stg_ram_sp #(
-      .WIDTH(BANK_W),
-      .DEPTH(BANK_DEPTH)
+        .WIDTH(BANK_W),
+        .DEPTH(BANK_DEPTH)
     ) u_bank (
-      .clk(clk),
-      .en(bank_en[b]),
-      .we(bank_we),
-      .addr(bank_addr),
-      .wdata(host_wdata),
-      .rdata(bank_rdata[b*BANK_W+:BANK_W])
+        .clk  (clk),
+        .en   (bank_en[b]),
+        .we   (bank_we),
+        .addr (bank_addr),
+        .wdata(host_wdata),
+        .rdata(bank_rdata[b*BANK_W+:BANK_W])
     );
   end
 
   stg_ram_sp #(
-    .WIDTH(LAYOUT_W),
-    .DEPTH(LAYOUT_DEPTH)
+      .WIDTH(LAYOUT_W),
+      .DEPTH(LAYOUT_DEPTH)
   ) u_layout (
-    .clk(clk),
-    .en(layout_en),
-    .we(layout_we),
-    .addr(layout_addr),
-    .wdata(host_row),
-    .rdata(layout_rdata)
+      .clk  (clk),
+      .en   (layout_en),
+      .we   (layout_we),
+      .addr (layout_addr),
+      .wdata(host_row),
+      .rdata(layout_rdata)
   );
 
   // host request decode

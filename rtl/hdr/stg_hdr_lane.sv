@@ -2,50 +2,50 @@ module stg_hdr_lane
   import stg_pkg::*;
   import stg_lane_pkg::*;
 #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter int unsigned ROW_W = 512,
-  localparam int unsigned TIDX_W = (CFG.templates > 1) ? $clog2(CFG.templates) : 1,
-  localparam int unsigned ROW_ADDR_W = TIDX_W + 2
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter int unsigned ROW_W = 512,
+    localparam int unsigned TIDX_W = (CFG.templates > 1) ? $clog2(CFG.templates) : 1,
+    localparam int unsigned ROW_ADDR_W = TIDX_W + 2
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic     tt_job_valid,
-  input  stg_job_t tt_job,
-  output logic     tt_job_ready,
-  input  logic     be_job_valid,
-  input  stg_job_t be_job,
-  output logic     be_job_ready,
+    input  logic     tt_job_valid,
+    input  stg_job_t tt_job,
+    output logic     tt_job_ready,
+    input  logic     be_job_valid,
+    input  stg_job_t be_job,
+    output logic     be_job_ready,
 
-  output stg_next_t lane_next,
-  output logic      tmpl_release_valid,
-  output logic      tmpl_release_gen,
+    output stg_next_t lane_next,
+    output logic      tmpl_release_valid,
+    output logic      tmpl_release_gen,
 
-  output logic                    alloc_valid,
-  output stg_alloc_t              alloc,
-  input  logic                    alloc_ready,
-  input  logic       [LINE_W-1:0] alloc_start,
+    output logic                    alloc_valid,
+    output stg_alloc_t              alloc,
+    input  logic                    alloc_ready,
+    input  logic       [LINE_W-1:0] alloc_start,
 
-  output logic                         mem_req,
-  output logic        [ROW_ADDR_W-1:0] mem_row,
-  output logic                         mem_layout,
-  input  logic                         mem_grant,
-  input  logic                         mem_rvalid,
-  input  logic        [     ROW_W-1:0] mem_rdata,
-  input  stg_layout_t                  mem_layout_rdata,
+    output logic                         mem_req,
+    output logic        [ROW_ADDR_W-1:0] mem_row,
+    output logic                         mem_layout,
+    input  logic                         mem_grant,
+    input  logic                         mem_rvalid,
+    input  logic        [     ROW_W-1:0] mem_rdata,
+    input  stg_layout_t                  mem_layout_rdata,
 
-  input  logic           tt_done,
-  output logic           line_valid,
-  output stg_hdr_line_t  line,
-  output stg_hdr_frame_t frame,
+    input  logic           tt_done,
+    output logic           line_valid,
+    output stg_hdr_line_t  line,
+    output stg_hdr_frame_t frame,
 
-  // time step
-  input  logic [EPOCH_W-1:0] epoch_cur,
-  input  logic               step_valid,
-  output logic               old_tt,
-  output logic               flush_valid,
-  output stg_flush_evt_t     flush,
-  input  logic               flush_ready
+    // time step
+    input  logic           [EPOCH_W-1:0] epoch_cur,
+    input  logic                         step_valid,
+    output logic                         old_tt,
+    output logic                         flush_valid,
+    output stg_flush_evt_t               flush,
+    input  logic                         flush_ready
 );
 
   localparam int unsigned ITEMS = MODS + 5;
@@ -102,7 +102,7 @@ module stg_hdr_lane
   logic                                        tt_queue_ready;
   logic                                        tt_queue_valid;
   stg_time_t                                   tt_queue_sched;
-  logic           [     TT_COUNT_W-1:0]        tt_queue_count;
+  logic           [ TT_COUNT_W-1:0]            tt_queue_count;
   logic                                        grant;
   logic                                        tt_grant;
 
@@ -221,19 +221,19 @@ module stg_hdr_lane
 
   // tt frames with lines, oldest first, until their records are pushed
   stg_fifo #(
-    .T(stg_time_t),
-    .DEPTH(TT_QUEUE_DEPTH)
+      .T(stg_time_t),
+      .DEPTH(TT_QUEUE_DEPTH)
   ) u_tt_queue (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(1'b0),
-    .in_valid(tt_grant),
-    .in_ready(tt_queue_ready),
-    .in_data(tt_cand.sched),
-    .out_valid(tt_queue_valid),
-    .out_ready(tt_done),
-    .out_data(tt_queue_sched),
-    .count(tt_queue_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (tt_grant),
+      .in_ready (tt_queue_ready),
+      .in_data  (tt_cand.sched),
+      .out_valid(tt_queue_valid),
+      .out_ready(tt_done),
+      .out_data (tt_queue_sched),
+      .count    (tt_queue_count)
   );
 
   // Old frames lead the queue: a step makes every queued frame old, and only old jobs are given

@@ -1,80 +1,80 @@
 module stg_host_axi #(
-  parameter int unsigned ADDR_W = 22,
-  parameter int unsigned DATA_W = 32,
-  parameter int unsigned OUTSTANDING = 8
+    parameter int unsigned ADDR_W = 22,
+    parameter int unsigned DATA_W = 32,
+    parameter int unsigned OUTSTANDING = 8
 ) (
-  input logic clk_host,
-  input logic rst_host_n,
-  input logic link_up,
-  input logic core_up,
+    input logic clk_host,
+    input logic rst_host_n,
+    input logic link_up,
+    input logic core_up,
 
-  input  logic              s_axi_awvalid,
-  output logic              s_axi_awready,
-  input  logic [ADDR_W-1:0] s_axi_awaddr,
-  input  logic              s_axi_wvalid,
-  output logic              s_axi_wready,
-  input  logic [DATA_W-1:0] s_axi_wdata,
-  input  logic [       3:0] s_axi_wstrb,
-  output logic              s_axi_bvalid,
-  input  logic              s_axi_bready,
-  output logic [       1:0] s_axi_bresp,
-  input  logic              s_axi_arvalid,
-  output logic              s_axi_arready,
-  input  logic [ADDR_W-1:0] s_axi_araddr,
-  output logic              s_axi_rvalid,
-  input  logic              s_axi_rready,
-  output logic [DATA_W-1:0] s_axi_rdata,
-  output logic [       1:0] s_axi_rresp,
+    input  logic              s_axi_awvalid,
+    output logic              s_axi_awready,
+    input  logic [ADDR_W-1:0] s_axi_awaddr,
+    input  logic              s_axi_wvalid,
+    output logic              s_axi_wready,
+    input  logic [DATA_W-1:0] s_axi_wdata,
+    input  logic [       3:0] s_axi_wstrb,
+    output logic              s_axi_bvalid,
+    input  logic              s_axi_bready,
+    output logic [       1:0] s_axi_bresp,
+    input  logic              s_axi_arvalid,
+    output logic              s_axi_arready,
+    input  logic [ADDR_W-1:0] s_axi_araddr,
+    output logic              s_axi_rvalid,
+    input  logic              s_axi_rready,
+    output logic [DATA_W-1:0] s_axi_rdata,
+    output logic [       1:0] s_axi_rresp,
 
-  output logic              req_valid,
-  input  logic              req_ready,
-  output logic              req_write,
-  output logic              req_strb_ok,
-  output logic [ADDR_W-1:0] req_addr,
-  output logic [DATA_W-1:0] req_wdata,
+    output logic              req_valid,
+    input  logic              req_ready,
+    output logic              req_write,
+    output logic              req_strb_ok,
+    output logic [ADDR_W-1:0] req_addr,
+    output logic [DATA_W-1:0] req_wdata,
 
-  input  logic              rsp_valid,
-  output logic              rsp_ready,
-  // the response kind is only compared with the oldest transfer by an assertion
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic              rsp_write,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic              rsp_error,
-  input  logic [DATA_W-1:0] rsp_rdata
+    input  logic              rsp_valid,
+    output logic              rsp_ready,
+    // the response kind is only compared with the oldest transfer by an assertion
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              rsp_write,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              rsp_error,
+    input  logic [DATA_W-1:0] rsp_rdata
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned COUNT_W = $clog2(OUTSTANDING + 1);
 
-  logic aw_held;
-  logic [ADDR_W-1:0] aw_addr;
-  logic w_held;
-  logic [DATA_W-1:0] w_data;
-  logic w_strb_ok;
-  logic ar_held;
-  logic [ADDR_W-1:0] ar_addr;
+  logic                      aw_held;
+  logic        [ ADDR_W-1:0] aw_addr;
+  logic                      w_held;
+  logic        [ DATA_W-1:0] w_data;
+  logic                      w_strb_ok;
+  logic                      ar_held;
+  logic        [ ADDR_W-1:0] ar_addr;
 
-  logic write_waiting;
-  logic read_waiting;
-  logic prefer_read;
-  logic can_push;
-  logic push_write;
-  logic push_read;
+  logic                      write_waiting;
+  logic                      read_waiting;
+  logic                      prefer_read;
+  logic                      can_push;
+  logic                      push_write;
+  logic                      push_read;
 
-  logic order_in_ready;
-  logic order_valid;
-  logic order_write;
-  logic order_pop;
-  logic [COUNT_W-1:0] order_count;
-  logic [COUNT_W-1:0] dead;
-  int unsigned taken;
-  logic room;
-  logic room_to_pair;
-  logic room_for_two;
-  logic head_dead;
-  logic load_b;
-  logic load_r;
+  logic                      order_in_ready;
+  logic                      order_valid;
+  logic                      order_write;
+  logic                      order_pop;
+  logic        [COUNT_W-1:0] order_count;
+  logic        [COUNT_W-1:0] dead;
+  int unsigned               taken;
+  logic                      room;
+  logic                      room_to_pair;
+  logic                      room_for_two;
+  logic                      head_dead;
+  logic                      load_b;
+  logic                      load_r;
 
   // At most OUTSTANDING accesses are taken and not yet answered. A half write and a response
   // waiting on its channel each count as one, and a read leaves the last place to a write that
@@ -147,19 +147,19 @@ module stg_host_axi #(
 
   // order of accepted transfers
   stg_fifo #(
-    .T(logic),
-    .DEPTH(OUTSTANDING)
+      .T(logic),
+      .DEPTH(OUTSTANDING)
   ) u_order (
-    .clk(clk_host),
-    .rst_n(rst_host_n),
-    .flush(1'b0),
-    .in_valid(push_write || push_read),
-    .in_ready(order_in_ready),
-    .in_data(push_write),
-    .out_valid(order_valid),
-    .out_ready(order_pop),
-    .out_data(order_write),
-    .count(order_count)
+      .clk      (clk_host),
+      .rst_n    (rst_host_n),
+      .flush    (1'b0),
+      .in_valid (push_write || push_read),
+      .in_ready (order_in_ready),
+      .in_data  (push_write),
+      .out_valid(order_valid),
+      .out_ready(order_pop),
+      .out_data (order_write),
+      .count    (order_count)
   );
 
   // transfers outstanding when the core side went down complete with SLVERR
@@ -213,35 +213,35 @@ module stg_host_axi #(
   master_aw_held :
   assume property (@(posedge clk_host) disable iff (!rst_host_n)
     s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
-    s_axi_awaddr
+      s_axi_awaddr
   ))
   else $error("stg_host_axi: awvalid dropped or awaddr changed before awready");
 
   master_w_held :
   assume property (@(posedge clk_host) disable iff (!rst_host_n)
     s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
-    {s_axi_wdata, s_axi_wstrb}
+      {s_axi_wdata, s_axi_wstrb}
   ))
   else $error("stg_host_axi: wvalid dropped or wdata changed before wready");
 
   master_ar_held :
   assume property (@(posedge clk_host) disable iff (!rst_host_n)
     s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
-    s_axi_araddr
+      s_axi_araddr
   ))
   else $error("stg_host_axi: arvalid dropped or araddr changed before arready");
 
   slave_b_held :
   assert property (@(posedge clk_host) disable iff (!rst_host_n)
     s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
-    s_axi_bresp
+      s_axi_bresp
   ))
   else $error("stg_host_axi: bvalid dropped or bresp changed before bready");
 
   slave_r_held :
   assert property (@(posedge clk_host) disable iff (!rst_host_n)
     s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
-    {s_axi_rdata, s_axi_rresp}
+      {s_axi_rdata, s_axi_rresp}
   ))
   else $error("stg_host_axi: rvalid dropped or rdata changed before rready");
 

@@ -1,40 +1,40 @@
 module stg_host_core #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter type req_t = stg_pkg::stg_reg_req_t,
-  parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
-  parameter int unsigned NUM_TARGETS = 1
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter type req_t = stg_pkg::stg_reg_req_t,
+    parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
+    parameter int unsigned NUM_TARGETS = 1
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic host_up,
+    input logic clk,
+    input logic rst_n,
+    input logic host_up,
 
-  input  logic                           req_valid,
-  output logic                           req_ready,
-  input  logic                           req_write,
-  input  logic                           req_strb_ok,
-  input  logic [stg_pkg::REG_ADDR_W-1:0] req_addr,
-  input  logic [stg_pkg::REG_DATA_W-1:0] req_wdata,
+    input  logic                           req_valid,
+    output logic                           req_ready,
+    input  logic                           req_write,
+    input  logic                           req_strb_ok,
+    input  logic [stg_pkg::REG_ADDR_W-1:0] req_addr,
+    input  logic [stg_pkg::REG_DATA_W-1:0] req_wdata,
 
-  output logic                           rsp_valid,
-  input  logic                           rsp_ready,
-  output logic                           rsp_write,
-  output logic                           rsp_error,
-  output logic [stg_pkg::REG_DATA_W-1:0] rsp_rdata,
+    output logic                           rsp_valid,
+    input  logic                           rsp_ready,
+    output logic                           rsp_write,
+    output logic                           rsp_error,
+    output logic [stg_pkg::REG_DATA_W-1:0] rsp_rdata,
 
-  output req_t                   reg_req,
-  input  rsp_t [NUM_TARGETS-1:0] reg_rsp_in,
+    output req_t                   reg_req,
+    input  rsp_t [NUM_TARGETS-1:0] reg_rsp_in,
 
-  input  stg_pkg::stg_time_t                   tl_next,
-  output stg_pkg::stg_commit_t [CFG.ports-1:0] cal_commit,
-  input  logic                 [CFG.ports-1:0] cal_commit_done,
-  input  logic                 [CFG.ports-1:0] cal_admin_ok,
-  output stg_pkg::stg_commit_t                 strm_commit,
-  input  logic                                 strm_commit_done,
-  output logic                 [CFG.ports-1:0] cal_pending,
-  output logic                                 strm_pending,
-  input  logic                                 ts_event,
-  input  logic                 [CFG.ports-1:0] step_busy,
-  output logic                                 irq_core
+    input  stg_pkg::stg_time_t                   tl_next,
+    output stg_pkg::stg_commit_t [CFG.ports-1:0] cal_commit,
+    input  logic                 [CFG.ports-1:0] cal_commit_done,
+    input  logic                 [CFG.ports-1:0] cal_admin_ok,
+    output stg_pkg::stg_commit_t                 strm_commit,
+    input  logic                                 strm_commit_done,
+    output logic                 [CFG.ports-1:0] cal_pending,
+    output logic                                 strm_pending,
+    input  logic                                 ts_event,
+    input  logic                 [CFG.ports-1:0] step_busy,
+    output logic                                 irq_core
 );
 
   import stg_pkg::*;
@@ -57,47 +57,47 @@ module stg_host_core #(
     logic [2:0] reason;
   } commit_status_t;
 
-  engine_state_e state;
-  logic take;
-  logic stale;
-  logic [TIMER_W-1:0] timer;
-  rsp_t bus_rsp;
+  engine_state_e                        state;
+  logic                                 take;
+  logic                                 stale;
+  logic           [   TIMER_W-1:0]      timer;
+  rsp_t                                 bus_rsp;
 
-  logic aligned;
-  logic in_global;
-  logic in_unit_window;
-  logic [OFFSET_W-1:0] offset;
-  logic local_write;
-  logic local_error;
-  logic [REG_DATA_W-1:0] local_rdata;
+  logic                                 aligned;
+  logic                                 in_global;
+  logic                                 in_unit_window;
+  logic           [  OFFSET_W-1:0]      offset;
+  logic                                 local_write;
+  logic                                 local_error;
+  logic           [REG_DATA_W-1:0]      local_rdata;
 
   // global registers
-  logic [IRQ_W-1:0] irq_sticky;
-  logic [IRQ_W-1:0] irq_status;
-  logic [IRQ_W-1:0] irq_enable;
-  logic [REG_DATA_W-1:0] scratch;
-  logic step_busy_any;
-  logic step_busy_any_q;
-  logic step_done;
-  stg_time_t strm_change;
-  commit_status_t strm_status;
-  stg_time_t [CFG.ports-1:0] cal_change;
-  commit_status_t [CFG.ports-1:0] cal_status;
+  logic           [     IRQ_W-1:0]      irq_sticky;
+  logic           [     IRQ_W-1:0]      irq_status;
+  logic           [     IRQ_W-1:0]      irq_enable;
+  logic           [REG_DATA_W-1:0]      scratch;
+  logic                                 step_busy_any;
+  logic                                 step_busy_any_q;
+  logic                                 step_done;
+  stg_time_t                            strm_change;
+  commit_status_t                       strm_status;
+  stg_time_t      [ CFG.ports-1:0]      cal_change;
+  commit_status_t [ CFG.ports-1:0]      cal_status;
 
   // commit checks
-  stg_time_t change_floor;
-  logic floor_wrap;
-  logic [NS_W-1:0] floor_sum;
-  logic [NS_W-1:0] floor_sum_wrapped;
-  logic cal_hit;
-  logic [PORT_W-1:0] cal_port;
-  logic [4:0] cal_word;
-  logic strm_commit_write;
-  logic [CFG.ports-1:0] cal_commit_write;
-  logic strm_refuse;
-  logic [2:0] strm_reason;
-  logic [CFG.ports-1:0] cal_refuse;
-  logic [CFG.ports-1:0][2:0] cal_reason;
+  stg_time_t                            change_floor;
+  logic                                 floor_wrap;
+  logic           [      NS_W-1:0]      floor_sum;
+  logic           [      NS_W-1:0]      floor_sum_wrapped;
+  logic                                 cal_hit;
+  logic           [    PORT_W-1:0]      cal_port;
+  logic           [           4:0]      cal_word;
+  logic                                 strm_commit_write;
+  logic           [ CFG.ports-1:0]      cal_commit_write;
+  logic                                 strm_refuse;
+  logic           [           2:0]      strm_reason;
+  logic           [ CFG.ports-1:0]      cal_refuse;
+  logic           [ CFG.ports-1:0][2:0] cal_reason;
 
   function automatic logic in_range(logic [REG_ADDR_W-1:0] addr, logic [REG_ADDR_W-1:0] base,
                                     logic [REG_ADDR_W-1:0] size);
@@ -108,31 +108,31 @@ module stg_host_core #(
   assign aligned = (req_addr[1:0] == 2'b00);
   assign in_global = in_range(req_addr, WIN_GLOBAL_BASE, WIN_GLOBAL_SIZE);
   assign in_unit_window = in_range(
-    req_addr, WIN_PTC_BASE, WIN_PTC_SIZE
+      req_addr, WIN_PTC_BASE, WIN_PTC_SIZE
   ) || in_range(
-    req_addr, WIN_CAL_CTRL_BASE, WIN_CAL_CTRL_SIZE
+      req_addr, WIN_CAL_CTRL_BASE, WIN_CAL_CTRL_SIZE
   ) || in_range(
-    req_addr, WIN_BG_BASE, WIN_BG_SIZE
+      req_addr, WIN_BG_BASE, WIN_BG_SIZE
   ) || in_range(
-    req_addr, WIN_STAT_PORT_BASE, WIN_STAT_PORT_SIZE
+      req_addr, WIN_STAT_PORT_BASE, WIN_STAT_PORT_SIZE
   ) || in_range(
-    req_addr, WIN_TS_BASE, WIN_TS_SIZE
+      req_addr, WIN_TS_BASE, WIN_TS_SIZE
   ) || in_range(
-    req_addr, WIN_STRM_CTRL_BASE, WIN_STRM_CTRL_SIZE
+      req_addr, WIN_STRM_CTRL_BASE, WIN_STRM_CTRL_SIZE
   ) || in_range(
-    req_addr, WIN_LAYOUT_BASE, WIN_LAYOUT_SIZE
+      req_addr, WIN_LAYOUT_BASE, WIN_LAYOUT_SIZE
   ) || in_range(
-    req_addr, WIN_MODDEF_BASE, WIN_MODDEF_SIZE
+      req_addr, WIN_MODDEF_BASE, WIN_MODDEF_SIZE
   ) || in_range(
-    req_addr, WIN_TMPL_BASE, WIN_TMPL_SIZE
+      req_addr, WIN_TMPL_BASE, WIN_TMPL_SIZE
   ) || in_range(
-    req_addr, WIN_DESC_BASE, WIN_DESC_SIZE
+      req_addr, WIN_DESC_BASE, WIN_DESC_SIZE
   ) || in_range(
-    req_addr, WIN_CAL_BANK_BASE, WIN_CAL_BANK_SIZE
+      req_addr, WIN_CAL_BANK_BASE, WIN_CAL_BANK_SIZE
   ) || in_range(
-    req_addr, WIN_STAT_STRM_BASE, WIN_STAT_STRM_SIZE
+      req_addr, WIN_STAT_STRM_BASE, WIN_STAT_STRM_SIZE
   ) || in_range(
-    req_addr, WIN_LIST_BASE, WIN_LIST_SIZE
+      req_addr, WIN_LIST_BASE, WIN_LIST_SIZE
   );
   assign offset = req_addr[OFFSET_W-1:0];
 
@@ -490,7 +490,7 @@ module stg_host_core #(
   response_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     rsp_valid && !rsp_ready |=> !host_up || (rsp_valid && $stable(
-    {rsp_error, rsp_rdata}
+      {rsp_error, rsp_rdata}
   )))
   else $error("stg_host_core: response dropped before it was taken");
   /* verilator lint_on SYNCASYNCNET */

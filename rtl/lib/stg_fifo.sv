@@ -1,26 +1,26 @@
 module stg_fifo #(
-  parameter type T = logic [7:0],
-  parameter int unsigned DEPTH = 4,
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter type T = logic [7:0],
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  logic               flush,
-  input  logic               in_valid,
-  output logic               in_ready,
-  input  T                   in_data,
-  output logic               out_valid,
-  input  logic               out_ready,
-  output T                   out_data,
-  output logic [COUNT_W-1:0] count
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               flush,
+    input  logic               in_valid,
+    output logic               in_ready,
+    input  T                   in_data,
+    output logic               out_valid,
+    input  logic               out_ready,
+    output T                   out_data,
+    output logic [COUNT_W-1:0] count
 );
 
-  T mem[DEPTH];
+  T                 mem    [DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
-  logic push;
-  logic pop;
+  logic             push;
+  logic             pop;
 
   assign in_ready = (32'(count) < DEPTH);
   assign out_valid = (count != '0);
@@ -36,11 +36,11 @@ module stg_fifo #(
     if (!rst_n) begin
       wr_ptr <= '0;
       rd_ptr <= '0;
-      count <= '0;
+      count  <= '0;
     end else if (flush) begin
       wr_ptr <= '0;
       rd_ptr <= '0;
-      count <= '0;
+      count  <= '0;
     end else begin
       if (push) begin
         wr_ptr <= next_ptr(wr_ptr);
@@ -66,7 +66,9 @@ module stg_fifo #(
 
   out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready && !flush |=> out_valid && $stable(out_data))
+    out_valid && !out_ready && !flush |=> out_valid && $stable(
+      out_data
+  ))
   else $error("stg_fifo: head changed while stalled");
 `endif
 

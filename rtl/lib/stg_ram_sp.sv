@@ -1,14 +1,14 @@
 module stg_ram_sp #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 64,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              en,
-  input  logic              we,
-  input  logic [ADDR_W-1:0] addr,
-  input  logic [WIDTH-1:0]  wdata,
-  output logic [WIDTH-1:0]  rdata
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
   localparam int unsigned BITS = WIDTH * DEPTH;
@@ -21,15 +21,15 @@ module stg_ram_sp #(
 
   if (USE_MACROS) begin : g_macro
     stg_ram_tile #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
     ) u_tile (
-      .clk(clk),
-      .en(en),
-      .we(we),
-      .addr(addr),
-      .wdata(wdata),
-      .rdata(rdata)
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
     );
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];

@@ -1,14 +1,14 @@
 module stg_ram_tile #(
-  parameter int unsigned WIDTH = 64,
-  parameter int unsigned DEPTH = 8192,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 8192,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              en,
-  input  logic              we,
-  input  logic [ADDR_W-1:0] addr,
-  input  logic [ WIDTH-1:0] wdata,
-  output logic [ WIDTH-1:0] rdata
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
   // macro shapes, earlier ones win a tie
@@ -38,7 +38,7 @@ module stg_ram_tile #(
 
   function automatic int unsigned macro_count(int unsigned kind);
     return ((WIDTH + macro_width(kind) - 1) / macro_width(kind)) *
-      ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind));
+        ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind));
   endfunction
 
   // Every macro is charged 8,192 bits on top of its own for halo and pin routing, so a deep
@@ -67,11 +67,11 @@ module stg_ram_tile #(
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned WIDE_W = COLUMNS * MACRO_WIDTH;
 
-  logic [MACRO_ADDR_W-1:0] macro_addr;
-  logic [ROW_W-1:0] row;
-  logic [ROW_W-1:0] read_row;
-  logic [WIDE_W-1:0] wdata_wide;
-  logic [ROWS-1:0][WIDE_W-1:0] rdata_row;
+  logic [MACRO_ADDR_W-1:0]             macro_addr;
+  logic [       ROW_W-1:0]             row;
+  logic [       ROW_W-1:0]             read_row;
+  logic [      WIDE_W-1:0]             wdata_wide;
+  logic [        ROWS-1:0][WIDE_W-1:0] rdata_row;
 
   // address split
   if (ROWS > 1) begin : g_rows
@@ -93,39 +93,39 @@ module stg_ram_tile #(
     for (genvar c = 0; c < COLUMNS; c++) begin : g_column
       if (KIND == KIND_2048X39) begin : g_2048x39
         fakeram7_2048x39 u_macro (
-          .clk(clk),
-          .ce_in(select),
-          .we_in(we),
-          .addr_in(macro_addr),
-          .wd_in(wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .rd_out(rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            .clk    (clk),
+            .ce_in  (select),
+            .we_in  (we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end else if (KIND == KIND_256X32) begin : g_256x32
         fakeram7_256x32 u_macro (
-          .clk(clk),
-          .ce_in(select),
-          .we_in(we),
-          .addr_in(macro_addr),
-          .wd_in(wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .rd_out(rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            .clk    (clk),
+            .ce_in  (select),
+            .we_in  (we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end else if (KIND == KIND_256X256) begin : g_256x256
         fakeram7_256x256 u_macro (
-          .clk(clk),
-          .ce_in(select),
-          .we_in(we),
-          .addr_in(macro_addr),
-          .wd_in(wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .rd_out(rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            .clk    (clk),
+            .ce_in  (select),
+            .we_in  (we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end else if (KIND == KIND_128X64) begin : g_128x64
         fakeram7_128x64 u_macro (
-          .clk(clk),
-          .ce_in(select),
-          .we_in(we),
-          .addr_in(macro_addr),
-          .wd_in(wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .rd_out(rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            .clk    (clk),
+            .ce_in  (select),
+            .we_in  (we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end

@@ -1,27 +1,27 @@
 // the mac has no size-dependent state, so CFG is carried for the common interface only
 /* verilator lint_off UNUSEDPARAM */
 module stg_mac #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter int unsigned PORT = 0
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter int unsigned PORT = 0
 ) (
-  /* verilator lint_on UNUSEDPARAM */
-  input  logic                            clk,
-  input  logic                            rst_n,
-  // launch and frame words from staging
-  input  logic                            launch_valid,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the record also carries the start line, epoch and rewind state, which the mac has no use for
-  input  stg_pkg::stg_launch_t            launch,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                            word_valid,
-  input  logic [stg_pkg::WIRE_W-1:0]      word,
-  output logic                            start_ok,
-  // 25gmii
-  output logic [stg_pkg::WIRE_W-1:0]      gmii_txd,
-  output logic [stg_pkg::WIRE_W/8-1:0]    gmii_txc,
-  // statistics
-  output logic                            launch_evt_valid,
-  output stg_pkg::stg_launch_evt_t        launch_evt
+    /* verilator lint_on UNUSEDPARAM */
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    // launch and frame words from staging
+    input  logic                                             launch_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the record also carries the start line, epoch and rewind state, which the mac has no use for
+    input  stg_pkg::stg_launch_t                             launch,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                             word_valid,
+    input  logic                     [  stg_pkg::WIRE_W-1:0] word,
+    output logic                                             start_ok,
+    // 25gmii
+    output logic                     [  stg_pkg::WIRE_W-1:0] gmii_txd,
+    output logic                     [stg_pkg::WIRE_W/8-1:0] gmii_txc,
+    // statistics
+    output logic                                             launch_evt_valid,
+    output stg_pkg::stg_launch_evt_t                         launch_evt
 );
 
   import stg_pkg::*;
@@ -50,7 +50,7 @@ module stg_mac #(
   function automatic logic [CRC_W-1:0] crc_bytes(logic [CRC_W-1:0] crc, logic [WIRE_W-1:0] data,
                                                  int unsigned nbytes);
     logic [CRC_W-1:0] value;
-    logic feedback;
+    logic             feedback;
     value = crc;
     for (int unsigned i = 0; i < 8 * nbytes; i++) begin
       feedback = value[0] ^ data[i];
@@ -82,88 +82,88 @@ module stg_mac #(
   endfunction
 
   // input stage
-  logic                   r0_valid;
-  logic [WIRE_W-1:0]      r0_data;
-  logic                   r0_first;
-  logic [LANES-1:0]       r0_last_lane;
-  logic [LANES-1:0][PATCH_W-1:0] r0_patch;
+  logic                                   r0_valid;
+  logic        [ WIRE_W-1:0]              r0_data;
+  logic                                   r0_first;
+  logic        [  LANES-1:0]              r0_last_lane;
+  logic        [  LANES-1:0][PATCH_W-1:0] r0_patch;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // read only by the assertions
-  logic                   in_busy;
+  logic                                   in_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LEN_W-1:0]       in_left;
-  logic signed [REL_W-1:0] in_rel;
-  logic [LEN_W-1:0]       left_now;
-  logic signed [REL_W-1:0] rel_now;
-  logic                   last_now;
-  logic [LANES-1:0][PATCH_W-1:0] patch_now;
-  logic [LANES-1:0]       last_lane_now;
-  logic [WIRE_W-1:0]      aligned_now;
-  logic [LANES-1:0][PATCH_W-1:0] aligned_patch_now;
-  logic [WIRE_W-1:0]      r0_aligned;
-  logic [LANES-1:0][PATCH_W-1:0] r0_aligned_patch;
+  logic        [  LEN_W-1:0]              in_left;
+  logic signed [  REL_W-1:0]              in_rel;
+  logic        [  LEN_W-1:0]              left_now;
+  logic signed [  REL_W-1:0]              rel_now;
+  logic                                   last_now;
+  logic        [  LANES-1:0][PATCH_W-1:0] patch_now;
+  logic        [  LANES-1:0]              last_lane_now;
+  logic        [ WIRE_W-1:0]              aligned_now;
+  logic        [  LANES-1:0][PATCH_W-1:0] aligned_patch_now;
+  logic        [ WIRE_W-1:0]              r0_aligned;
+  logic        [  LANES-1:0][PATCH_W-1:0] r0_aligned_patch;
 
   // signature context
-  logic                   sig_en;
-  logic                   sig_late;
-  logic [TIME_W-1:0]      sig_time;
-  logic [18:0]            comp_sum;
-  logic [15:0]            comp;
-  logic [18:0]            comp_sum_now;
-  logic [15:0]            comp_folded;
+  logic                                   sig_en;
+  logic                                   sig_late;
+  logic        [ TIME_W-1:0]              sig_time;
+  logic        [       18:0]              comp_sum;
+  logic        [       15:0]              comp;
+  logic        [       18:0]              comp_sum_now;
+  logic        [       15:0]              comp_folded;
 
   // patch and crc stages
-  logic                   r1_valid;
-  logic [WIRE_W-1:0]      r1_data;
-  logic                   r1_first;
-  logic [LANES-1:0]       r1_last_lane;
-  logic [CRC_W-1:0]       state_crc;
-  logic [CRC_W-1:0]       init_crc;
-  logic [WIRE_W-1:0]      patched;
-  logic [CRC_W-1:0]       crc_q;
-  logic [WIRE_W-1:0]      aligned_patched;
-  logic [CRC_W-1:0]       data_crc;
-  logic [CRC_W-1:0]       r1_data_crc;
-  logic [CRC_W-1:0]       state_part[LANES];
-  logic [CRC_W-1:0]       init_part[LANES];
-  logic [WIRE_W-1:0]      r2_data;
+  logic                                   r1_valid;
+  logic        [ WIRE_W-1:0]              r1_data;
+  logic                                   r1_first;
+  logic        [  LANES-1:0]              r1_last_lane;
+  logic        [  CRC_W-1:0]              state_crc;
+  logic        [  CRC_W-1:0]              init_crc;
+  logic        [ WIRE_W-1:0]              patched;
+  logic        [  CRC_W-1:0]              crc_q;
+  logic        [ WIRE_W-1:0]              aligned_patched;
+  logic        [  CRC_W-1:0]              data_crc;
+  logic        [  CRC_W-1:0]              r1_data_crc;
+  logic        [  CRC_W-1:0]              state_part        [LANES];
+  logic        [  CRC_W-1:0]              init_part         [LANES];
+  logic        [ WIRE_W-1:0]              r2_data;
 
   // transmit stage
-  logic                   l1_valid;
-  logic [LEN_W-1:0]       l1_len;
-  logic                   l1_bad_fcs;
-  logic                   l2_valid;
-  logic [LEN_W-1:0]       l2_len;
-  logic                   l2_bad_fcs;
-  logic                   tx_active;
-  logic [LEN_W-1:0]       tx_rem;
-  logic                   tx_bad_fcs;
-  logic [CRC_W-1:0]       fcs;
-  logic [WIRE_W-1:0]      txd_next;
-  logic [LANES-1:0]       txc_next;
+  logic                                   l1_valid;
+  logic        [  LEN_W-1:0]              l1_len;
+  logic                                   l1_bad_fcs;
+  logic                                   l2_valid;
+  logic        [  LEN_W-1:0]              l2_len;
+  logic                                   l2_bad_fcs;
+  logic                                   tx_active;
+  logic        [  LEN_W-1:0]              tx_rem;
+  logic                                   tx_bad_fcs;
+  logic        [  CRC_W-1:0]              fcs;
+  logic        [ WIRE_W-1:0]              txd_next;
+  logic        [  LANES-1:0]              txc_next;
 
   // gap accounting, in decision cycles
-  logic                   out_of_reset;
-  logic                   have_prev;
-  logic                   prev_be;
-  logic [LEN_W-4:0]       prev_term_word;
-  logic [3:0]             prev_term_idle;
-  logic [WORDS_W-1:0]     since;
-  logic [WORDS_W-1:0]     words_min;
-  logic [2:0]             dic;
-  logic [WORDS_W-1:0]     prev_span;
-  logic [WORDS_W-1:0]     gap_words;
-  logic [1:0]             gap_words_sat;
-  logic [5:0]             gap_prev;
-  logic [3:0]             dic_now;
-  logic [4:0]             threshold;
-  logic [3:0]             term_idle;
-  logic [1:0]             gap_words_min;
+  logic                                   out_of_reset;
+  logic                                   have_prev;
+  logic                                   prev_be;
+  logic        [  LEN_W-4:0]              prev_term_word;
+  logic        [        3:0]              prev_term_idle;
+  logic        [WORDS_W-1:0]              since;
+  logic        [WORDS_W-1:0]              words_min;
+  logic        [        2:0]              dic;
+  logic        [WORDS_W-1:0]              prev_span;
+  logic        [WORDS_W-1:0]              gap_words;
+  logic        [        1:0]              gap_words_sat;
+  logic        [        5:0]              gap_prev;
+  logic        [        3:0]              dic_now;
+  logic        [        4:0]              threshold;
+  logic        [        3:0]              term_idle;
+  logic        [        1:0]              gap_words_min;
 
   // input words
   assign left_now = launch_valid ? LEN_W'(launch.rec.len - LEN_W'(4)) : in_left;
-  assign rel_now = launch_valid ? -REL_W'(launch.rec.sig_off) : in_rel;
+  assign rel_now  = launch_valid ? -REL_W'(launch.rec.sig_off) : in_rel;
   assign last_now = (left_now <= LEN_W'(LANES));
 
   // Lane j holds signature byte k when the word starts k - j bytes into the signature. A first word
@@ -185,15 +185,15 @@ module stg_mac #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r0_valid <= 1'b0;
-      in_busy <= 1'b0;
-      in_left <= '0;
-      in_rel <= '0;
+      in_busy  <= 1'b0;
+      in_left  <= '0;
+      in_rel   <= '0;
     end else begin
       r0_valid <= word_valid;
       if (word_valid) begin
         in_busy <= !last_now;
         in_left <= left_now - LEN_W'(LANES);
-        in_rel <= rel_now + REL_W'(LANES);
+        in_rel  <= rel_now + REL_W'(LANES);
       end
     end
   end
@@ -233,7 +233,7 @@ module stg_mac #(
 
   always_ff @(posedge clk) begin
     if (launch_valid) begin
-      sig_en <= launch.rec.sig_en;
+      sig_en   <= launch.rec.sig_en;
       sig_late <= launch.late;
       sig_time <= launch.launch;
       comp_sum <= comp_sum_now;
@@ -242,10 +242,9 @@ module stg_mac #(
   end
 
   // signature patch, each lane decoded a stage ahead, on the word and on its moved copy
-  function automatic logic [WIRE_W-1:0] apply_patch(logic [WIRE_W-1:0] data,
-                                                    logic [LANES-1:0][PATCH_W-1:0] patch,
-                                                    logic late, logic [15:0] comp_word,
-                                                    logic [TIME_W-1:0] time_value);
+  function automatic logic [WIRE_W-1:0] apply_patch(
+      logic [WIRE_W-1:0] data, logic [LANES-1:0][PATCH_W-1:0] patch, logic late,
+      logic [15:0] comp_word, logic [TIME_W-1:0] time_value);
     logic [WIRE_W-1:0] result;
     result = data;
     for (int j = 0; j < LANES; j++) begin
@@ -294,17 +293,17 @@ module stg_mac #(
   // crc over the patched words
   for (genvar n = 0; n < LANES; n++) begin : g_state_crc
     assign state_part[n] = crc_bytes(crc_q, '0, n + 1);
-    assign init_part[n] = crc_bytes(CRC_INIT, '0, n + 1);
+    assign init_part[n]  = crc_bytes(CRC_INIT, '0, n + 1);
   end
 
   // the last byte lane of a word is held one-hot, so a byte count costs one and-or level
   always_comb begin
     state_crc = '0;
-    init_crc = '0;
+    init_crc  = '0;
     for (int n = 0; n < LANES; n++) begin
       if (r1_last_lane[n]) begin
         state_crc = state_crc | state_part[n];
-        init_crc = init_crc | init_part[n];
+        init_crc  = init_crc | init_part[n];
       end
     end
   end
@@ -342,7 +341,7 @@ module stg_mac #(
   always_comb begin
     logic signed [LEN_W:0] rem;
     logic signed [LEN_W:0] lane;
-    logic [1:0] fcs_byte;
+    logic        [    1:0] fcs_byte;
     txd_next = {LANES{GMII_IDLE}};
     txc_next = '1;
     rem = (LEN_W + 1)'(tx_rem);
@@ -405,8 +404,7 @@ module stg_mac #(
     end else begin
       dic_now = 4'(dic) - 4'(gap_prev - 6'(IPG_BYTES));
     end
-    threshold = launch.rec.be ? 5'(IPG_BYTES) + 5'(dic_now) :
-        5'(IPG_BYTES - DIC_MAX) + 5'(dic_now);
+    threshold = launch.rec.be ? 5'(IPG_BYTES) + 5'(dic_now) : 5'(IPG_BYTES - DIC_MAX) + 5'(dic_now);
     term_idle = 4'(LANES) - 4'(launch.rec.len[2:0]);
     gap_words_min = (threshold <= 5'(term_idle)) ? 2'd0 : 2'((threshold - 5'(term_idle) + 5'd7) >> 3);
   end

@@ -1,49 +1,49 @@
 module stg_pay
   import stg_pkg::*;
 #(
-  // the same in every build, kept for the common parameter list
-  /* verilator lint_off UNUSEDPARAM */
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  /* verilator lint_on UNUSEDPARAM */
-  localparam int unsigned LINE_BYTES = LINE_DATA_W / 8,
-  localparam int unsigned LINE_WORDS = LINE_DATA_W / 16
+    // the same in every build, kept for the common parameter list
+    /* verilator lint_off UNUSEDPARAM */
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned LINE_BYTES = LINE_DATA_W / 8,
+    localparam int unsigned LINE_WORDS = LINE_DATA_W / 16
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                            in_valid,
-  input logic                            in_first,
-  input logic                            in_last,
-  input logic          [     LINE_W-1:0] in_index,
-  input logic          [LINE_DATA_W-1:0] in_data,
-  input logic          [ LINE_BYTES-1:0] in_head,
-  input logic          [ LINE_BYTES-1:0] in_keep,
-  input logic          [ LINE_WORDS-1:0] in_ipv4_words,
-  input logic          [ LINE_WORDS-1:0] in_udp_words,
-  input logic          [ LINE_WORDS-1:0] in_pseudo_words,
-  input logic                            in_hold_ipv4,
-  input logic                            in_hold_udp,
-  input stg_rec_t                        in_rec,
-  input stg_pay_mode_e                   in_pay_mode,
-  input logic          [     PRBS_W-1:0] in_prbs,
-  input logic          [           31:0] in_pay_word,
-  input logic          [            3:0] in_ipv4_pos,
-  input logic          [            3:0] in_udp_pos,
+    input logic                            in_valid,
+    input logic                            in_first,
+    input logic                            in_last,
+    input logic          [     LINE_W-1:0] in_index,
+    input logic          [LINE_DATA_W-1:0] in_data,
+    input logic          [ LINE_BYTES-1:0] in_head,
+    input logic          [ LINE_BYTES-1:0] in_keep,
+    input logic          [ LINE_WORDS-1:0] in_ipv4_words,
+    input logic          [ LINE_WORDS-1:0] in_udp_words,
+    input logic          [ LINE_WORDS-1:0] in_pseudo_words,
+    input logic                            in_hold_ipv4,
+    input logic                            in_hold_udp,
+    input stg_rec_t                        in_rec,
+    input stg_pay_mode_e                   in_pay_mode,
+    input logic          [     PRBS_W-1:0] in_prbs,
+    input logic          [           31:0] in_pay_word,
+    input logic          [            3:0] in_ipv4_pos,
+    input logic          [            3:0] in_udp_pos,
 
-  output logic                       out_valid,
-  output logic                       out_first,
-  output logic                       out_last,
-  output logic     [     LINE_W-1:0] out_index,
-  output logic     [LINE_DATA_W-1:0] out_data,
-  output logic     [ LINE_BYTES-1:0] out_keep,
-  output logic     [ LINE_WORDS-1:0] out_ipv4_words,
-  output logic     [ LINE_WORDS-1:0] out_udp_words,
-  output logic     [ LINE_WORDS-1:0] out_pseudo_words,
-  output logic                       out_hold_ipv4,
-  output logic                       out_hold_udp,
-  output stg_rec_t                   out_rec,
-  output logic     [            3:0] out_ipv4_pos,
-  output logic     [            3:0] out_udp_pos
+    output logic                       out_valid,
+    output logic                       out_first,
+    output logic                       out_last,
+    output logic     [     LINE_W-1:0] out_index,
+    output logic     [LINE_DATA_W-1:0] out_data,
+    output logic     [ LINE_BYTES-1:0] out_keep,
+    output logic     [ LINE_WORDS-1:0] out_ipv4_words,
+    output logic     [ LINE_WORDS-1:0] out_udp_words,
+    output logic     [ LINE_WORDS-1:0] out_pseudo_words,
+    output logic                       out_hold_ipv4,
+    output logic                       out_hold_udp,
+    output stg_rec_t                   out_rec,
+    output logic     [            3:0] out_ipv4_pos,
+    output logic     [            3:0] out_udp_pos
 );
 
   typedef logic [LINE_DATA_W-1:0][PRBS_W-1:0] out_matrix_t;
@@ -91,17 +91,17 @@ module stg_pay
   localparam int unsigned PRBS_TAP[ORDERS] = '{6, 14, 18, 28};
 
   localparam out_matrix_t OUT_MATRIX[ORDERS] = '{
-    prbs_out_matrix(PRBS_ORDER[0], PRBS_TAP[0]),
-    prbs_out_matrix(PRBS_ORDER[1], PRBS_TAP[1]),
-    prbs_out_matrix(PRBS_ORDER[2], PRBS_TAP[2]),
-    prbs_out_matrix(PRBS_ORDER[3], PRBS_TAP[3])
+      prbs_out_matrix(PRBS_ORDER[0], PRBS_TAP[0]),
+      prbs_out_matrix(PRBS_ORDER[1], PRBS_TAP[1]),
+      prbs_out_matrix(PRBS_ORDER[2], PRBS_TAP[2]),
+      prbs_out_matrix(PRBS_ORDER[3], PRBS_TAP[3])
   };
 
   localparam state_matrix_t STATE_MATRIX[ORDERS] = '{
-    prbs_state_matrix(PRBS_ORDER[0], PRBS_TAP[0]),
-    prbs_state_matrix(PRBS_ORDER[1], PRBS_TAP[1]),
-    prbs_state_matrix(PRBS_ORDER[2], PRBS_TAP[2]),
-    prbs_state_matrix(PRBS_ORDER[3], PRBS_TAP[3])
+      prbs_state_matrix(PRBS_ORDER[0], PRBS_TAP[0]),
+      prbs_state_matrix(PRBS_ORDER[1], PRBS_TAP[1]),
+      prbs_state_matrix(PRBS_ORDER[2], PRBS_TAP[2]),
+      prbs_state_matrix(PRBS_ORDER[3], PRBS_TAP[3])
   };
 
   logic [     PRBS_W-1:0] state_q;

@@ -1,21 +1,21 @@
 module stg_ptc #(
-  // the clock has no size-dependent state, and CFG is kept for the common unit interface
-  /* verilator lint_off UNUSEDPARAM */
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  /* verilator lint_on UNUSEDPARAM */
-  parameter type req_t = stg_pkg::stg_reg_req_t,
-  parameter type rsp_t = stg_pkg::stg_reg_rsp_t
+    // the clock has no size-dependent state, and CFG is kept for the common unit interface
+    /* verilator lint_off UNUSEDPARAM */
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter type req_t = stg_pkg::stg_reg_req_t,
+    parameter type rsp_t = stg_pkg::stg_reg_rsp_t
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  req_t               reg_req,
-  output rsp_t               reg_rsp,
-  output stg_pkg::stg_time_t tl,
-  output stg_pkg::stg_time_t tl_next,
-  output stg_pkg::stg_time_t pin_time,
-  output stg_pkg::stg_step_t step,
-  input  logic               pps_in,
-  output logic               pps_out
+    input  logic               clk,
+    input  logic               rst_n,
+    input  req_t               reg_req,
+    output rsp_t               reg_rsp,
+    output stg_pkg::stg_time_t tl,
+    output stg_pkg::stg_time_t tl_next,
+    output stg_pkg::stg_time_t pin_time,
+    output stg_pkg::stg_step_t step,
+    input  logic               pps_in,
+    output logic               pps_out
 );
 
   import stg_pkg::*;
@@ -63,94 +63,94 @@ module stg_ptc #(
     logic [FRAC_W-1:0] frac;
   } fine_time_t;
 
-  logic [INC_W-1:0] inc;
-  logic [NS_W:0] inc_wrap_ns;
-  logic [ACC_W:0] inc_up;
-  logic [ACC_W:0] inc_lead;
-  logic [INC_LEAD_NS_W-1:0] inc_lead_ns_up;
-  logic [ACC_W:0] inc_up_wrap;
+  logic        [             INC_W-1:0] inc;
+  logic        [                NS_W:0] inc_wrap_ns;
+  logic        [               ACC_W:0] inc_up;
+  logic        [               ACC_W:0] inc_lead;
+  logic        [     INC_LEAD_NS_W-1:0] inc_lead_ns_up;
+  logic        [               ACC_W:0] inc_up_wrap;
 
-  fine_time_t acc;
-  logic [SEC_W-1:0] acc_sec_plus_one;
-  fine_time_t now;
-  stg_time_t acc_word;
-  stg_time_t now_word;
+  fine_time_t                           acc;
+  logic        [             SEC_W-1:0] acc_sec_plus_one;
+  fine_time_t                           now;
+  stg_time_t                            acc_word;
+  stg_time_t                            now_word;
 
-  logic [FRAC_W:0] acc_frac_sum;
-  logic [FRAC_W-1:0] inc_frac_next;
-  logic [NS_W-1:0] acc_ns_sum[2];
-  logic [NS_W:0] acc_ns_wrap[2];
-  logic [ACC_W-1:0] acc_sum;
-  logic [ACC_W:0] acc_wrap;
-  logic acc_wraps;
-  fine_time_t acc_advance;
-  logic [NS_W-1:0] word_sum_ns;
-  logic [ACC_W:0] word_wrap;
-  logic word_wraps;
-  stg_time_t word_advance;
+  logic        [              FRAC_W:0] acc_frac_sum;
+  logic        [            FRAC_W-1:0] inc_frac_next;
+  logic        [              NS_W-1:0] acc_ns_sum        [             2];
+  logic        [                NS_W:0] acc_ns_wrap       [             2];
+  logic        [             ACC_W-1:0] acc_sum;
+  logic        [               ACC_W:0] acc_wrap;
+  logic                                 acc_wraps;
+  fine_time_t                           acc_advance;
+  logic        [              NS_W-1:0] word_sum_ns;
+  logic        [               ACC_W:0] word_wrap;
+  logic                                 word_wraps;
+  stg_time_t                            word_advance;
 
-  fine_time_t pin_line[PIN_DEPTH];
-  stg_time_t word_line[LAUNCH_LATENCY];
-  logic [INC_W-1:0] inc_written;
+  fine_time_t                           pin_line          [     PIN_DEPTH];
+  stg_time_t                            word_line         [LAUNCH_LATENCY];
+  logic        [             INC_W-1:0] inc_written;
 
   // register interface
-  logic in_window;
-  logic [OFFSET_W-1:0] offset;
-  logic reg_write;
-  logic reg_read;
-  logic reg_error;
-  logic [31:0] reg_rdata;
+  logic                                 in_window;
+  logic        [          OFFSET_W-1:0] offset;
+  logic                                 reg_write;
+  logic                                 reg_read;
+  logic                                 reg_error;
+  logic        [                  31:0] reg_rdata;
 
-  stg_time_t set_time;
-  stg_time_t step_offset;
-  fine_time_t latched;
-  logic pps_enable;
-  logic [31:0] adj_ppb;
+  stg_time_t                            set_time;
+  stg_time_t                            step_offset;
+  fine_time_t                           latched;
+  logic                                 pps_enable;
+  logic        [                  31:0] adj_ppb;
 
   // update engine
-  logic busy;
-  apply_kind_e apply_kind;
-  logic [COUNT_W-1:0] apply_count;
-  logic step_negative;
-  logic load;
-  fine_time_t snap;
-  logic [SEC_W-1:0] lead_sec;
-  logic [SEC_W-1:0] lead_sec_next;
-  logic [SEC_W-1:0] offset_sec_next;
-  logic [NS_W:0] lead_ns;
-  logic [FRAC_W-1:0] lead_frac;
-  logic [FRAC_W:0] lead_frac_sum;
-  logic [NS_W:0] lead_ns_sum[2];
-  logic [SEC_W-1:0] norm_sec;
-  logic [NS_W-1:0] norm_ns;
-  logic [FRAC_W-1:0] norm_frac;
-  logic [SEC_W-1:0] shifted_sec;
-  logic [SEC_W-1:0] shifted_sec_carry;
-  logic shifted_wraps;
-  logic signed [NS_W+1:0] shifted_ns;
-  logic [FRAC_W-1:0] shifted_frac;
-  fine_time_t target;
-  stg_time_t target_word;
-  logic [INC_W-1:0] inc_staged;
-  logic inc_from_ppb;
+  logic                                 busy;
+  apply_kind_e                          apply_kind;
+  logic        [           COUNT_W-1:0] apply_count;
+  logic                                 step_negative;
+  logic                                 load;
+  fine_time_t                           snap;
+  logic        [             SEC_W-1:0] lead_sec;
+  logic        [             SEC_W-1:0] lead_sec_next;
+  logic        [             SEC_W-1:0] offset_sec_next;
+  logic        [                NS_W:0] lead_ns;
+  logic        [            FRAC_W-1:0] lead_frac;
+  logic        [              FRAC_W:0] lead_frac_sum;
+  logic        [                NS_W:0] lead_ns_sum       [             2];
+  logic        [             SEC_W-1:0] norm_sec;
+  logic        [              NS_W-1:0] norm_ns;
+  logic        [            FRAC_W-1:0] norm_frac;
+  logic        [             SEC_W-1:0] shifted_sec;
+  logic        [             SEC_W-1:0] shifted_sec_carry;
+  logic                                 shifted_wraps;
+  logic signed [              NS_W+1:0] shifted_ns;
+  logic        [            FRAC_W-1:0] shifted_frac;
+  fine_time_t                           target;
+  stg_time_t                            target_word;
+  logic        [             INC_W-1:0] inc_staged;
+  logic                                 inc_from_ppb;
 
   // ppb multiply
-  logic signed [PPB_W-1:0] ppb;
-  logic signed [PPB_W+GAIN_QUARTER_W:0] partial[4];
-  logic signed [PPB_W+GAIN_HALF_W:0] partial_half[2];
-  logic signed [PRODUCT_W-1:0] product;
-  logic signed [DELTA_W-1:0] delta;
+  logic signed [             PPB_W-1:0] ppb;
+  logic signed [PPB_W+GAIN_QUARTER_W:0] partial           [             4];
+  logic signed [   PPB_W+GAIN_HALF_W:0] partial_half      [             2];
+  logic signed [         PRODUCT_W-1:0] product;
+  logic signed [           DELTA_W-1:0] delta;
 
   // events and pps
-  stg_time_t event_time;
-  logic [31:0] event_count;
-  logic [EPOCH_W-1:0] epoch;
-  logic step_pending;
-  logic event_pending;
-  logic pps_sync;
-  logic pps_sync_prev;
-  stg_time_t pps_time;
-  logic [31:0] pps_count;
+  stg_time_t                            event_time;
+  logic        [                  31:0] event_count;
+  logic        [           EPOCH_W-1:0] epoch;
+  logic                                 step_pending;
+  logic                                 event_pending;
+  logic                                 pps_sync;
+  logic                                 pps_sync_prev;
+  stg_time_t                            pps_time;
+  logic        [                  31:0] pps_count;
 
   // accumulator loop: sum and sum minus one second side by side
   // The fraction sum is kept one word ahead in a register, so its carry only picks one of the
@@ -169,7 +169,7 @@ module stg_ptc #(
   end
 
   for (genvar c = 0; c < 2; c++) begin : g_acc_carry
-    assign acc_ns_sum[c] = acc.ns + NS_W'(inc[INC_W-1:FRAC_W]) + NS_W'(c);
+    assign acc_ns_sum[c]  = acc.ns + NS_W'(inc[INC_W-1:FRAC_W]) + NS_W'(c);
     assign acc_ns_wrap[c] = {1'b0, acc.ns} + inc_wrap_ns + (NS_W + 1)'(c);
   end
 
@@ -319,7 +319,7 @@ module stg_ptc #(
         end
         P_ADJ_PPB: begin
           reg_error = busy || ($signed(reg_req.wdata) > ADJ_PPB_MAX) ||
-            ($signed(reg_req.wdata) < -ADJ_PPB_MAX);
+              ($signed(reg_req.wdata) < -ADJ_PPB_MAX);
         end
         default: begin
           reg_error = 1'b1;
@@ -445,8 +445,9 @@ module stg_ptc #(
   assign lead_ns_sum[0] = {1'b0, snap.ns} + (NS_W + 1)'(inc_lead[ACC_W:FRAC_W]);
   assign lead_ns_sum[1] = {1'b0, snap.ns} + (NS_W + 1)'(inc_lead_ns_up);
 
-  assign shifted_wraps = step_negative ? (shifted_ns < 0)
-      : (shifted_ns >= $signed({2'b00, NS_PER_SEC}));
+  assign shifted_wraps = step_negative ? (shifted_ns < 0) : (shifted_ns >= $signed(
+      {2'b00, NS_PER_SEC}
+  ));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,11 +483,11 @@ module stg_ptc #(
 
       shifted_frac <= norm_frac;
       if (step_negative) begin
-        shifted_ns  <= $signed({2'b00, norm_ns}) - $signed({2'b00, step_offset.ns});
+        shifted_ns <= $signed({2'b00, norm_ns}) - $signed({2'b00, step_offset.ns});
         shifted_sec <= norm_sec - step_offset.sec;
         shifted_sec_carry <= norm_sec - offset_sec_next;
       end else begin
-        shifted_ns  <= $signed({2'b00, norm_ns}) + $signed({2'b00, step_offset.ns});
+        shifted_ns <= $signed({2'b00, norm_ns}) + $signed({2'b00, step_offset.ns});
         shifted_sec <= norm_sec + step_offset.sec;
         shifted_sec_carry <= norm_sec + offset_sec_next;
       end
@@ -542,7 +543,7 @@ module stg_ptc #(
             + (PPB_W + GAIN_HALF_W + 1)'(partial[2*h]);
       end
       product <= (PRODUCT_W'(partial_half[1]) <<< GAIN_HALF_W) + PRODUCT_W'(partial_half[0]);
-      delta <= DELTA_W'(product >>> 32);
+      delta   <= DELTA_W'(product >>> 32);
       if (!busy && reg_write && !reg_error && (32'(offset) == P_INC_NS)) begin
         inc_staged <= {reg_req.wdata[7:0], inc[FRAC_W-1:0]};
       end else if (!busy && reg_write && !reg_error && (32'(offset) == P_INC_FRAC)) begin
@@ -583,13 +584,13 @@ module stg_ptc #(
   // first synchronizer stage saw pps_in high, so the two synchronizer
   // cycles are taken back out of the delay line
   stg_sync #(
-    .WIDTH (1),
-    .STAGES(PPS_SYNC_STAGES)
+      .WIDTH (1),
+      .STAGES(PPS_SYNC_STAGES)
   ) u_pps_sync (
-    .clk(clk),
-    .rst_n(rst_n),
-    .d(pps_in),
-    .q(pps_sync)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (pps_in),
+      .q    (pps_sync)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

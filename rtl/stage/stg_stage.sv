@@ -1,51 +1,51 @@
 // the port number only labels the assertions
 /* verilator lint_off UNUSEDPARAM */
 module stg_stage #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter int unsigned PORT = 0
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter int unsigned PORT = 0
 ) (
-  /* verilator lint_on UNUSEDPARAM */
-  input  logic                            clk,
-  input  logic                            rst_n,
-  // space, lines and records from the lane
-  input  logic                            alloc_valid,
-  input  stg_pkg::stg_alloc_t             alloc,
-  output logic                            alloc_ready,
-  output logic [stg_pkg::LINE_W-1:0]      alloc_start,
-  input  logic                            line_valid,
-  input  stg_pkg::stg_line_t              line,
-  input  logic                            rec_valid,
-  input  stg_pkg::stg_rec_t               rec,
-  // time
-  input  stg_pkg::stg_time_t              tl,
-  input  stg_pkg::stg_time_t              tl_next,
-  input  stg_pkg::stg_step_t              step,
-  // launch and words to the mac
-  output logic                            launch_valid,
-  output stg_pkg::stg_launch_t            launch,
-  output logic                            word_valid,
-  output logic [stg_pkg::WIRE_W-1:0]      word,
-  input  logic                            mac_start_ok,
-  // guard band
-  output stg_pkg::stg_next_t              stage_next,
-  output logic                            be_head_valid,
-  output logic [stg_pkg::LEN_W-1:0]       be_head_len,
-  output logic [stg_pkg::SLOT_W-1:0]      be_head_slot,
-  input  logic                            be_grant,
-  // step sequence
-  input  logic                            strm_old_tt,
-  input  logic                            lane_old_tt,
-  input  logic                            lane_flush_valid,
-  input  stg_pkg::stg_flush_evt_t         lane_flush,
-  output logic                            lane_flush_ready,
-  output logic                            flush_evt_valid,
-  output stg_pkg::stg_flush_evt_t         flush_evt,
-  input  logic                            flush_evt_ready,
-  output logic                            rewind_valid,
-  output stg_pkg::stg_flush_evt_t         rewind,
-  input  logic                            rewind_ready,
-  output logic                            rewind_done,
-  output logic                            step_busy
+    /* verilator lint_on UNUSEDPARAM */
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    // space, lines and records from the lane
+    input  logic                                          alloc_valid,
+    input  stg_pkg::stg_alloc_t                           alloc,
+    output logic                                          alloc_ready,
+    output logic                    [stg_pkg::LINE_W-1:0] alloc_start,
+    input  logic                                          line_valid,
+    input  stg_pkg::stg_line_t                            line,
+    input  logic                                          rec_valid,
+    input  stg_pkg::stg_rec_t                             rec,
+    // time
+    input  stg_pkg::stg_time_t                            tl,
+    input  stg_pkg::stg_time_t                            tl_next,
+    input  stg_pkg::stg_step_t                            step,
+    // launch and words to the mac
+    output logic                                          launch_valid,
+    output stg_pkg::stg_launch_t                          launch,
+    output logic                                          word_valid,
+    output logic                    [stg_pkg::WIRE_W-1:0] word,
+    input  logic                                          mac_start_ok,
+    // guard band
+    output stg_pkg::stg_next_t                            stage_next,
+    output logic                                          be_head_valid,
+    output logic                    [ stg_pkg::LEN_W-1:0] be_head_len,
+    output logic                    [stg_pkg::SLOT_W-1:0] be_head_slot,
+    input  logic                                          be_grant,
+    // step sequence
+    input  logic                                          strm_old_tt,
+    input  logic                                          lane_old_tt,
+    input  logic                                          lane_flush_valid,
+    input  stg_pkg::stg_flush_evt_t                       lane_flush,
+    output logic                                          lane_flush_ready,
+    output logic                                          flush_evt_valid,
+    output stg_pkg::stg_flush_evt_t                       flush_evt,
+    input  logic                                          flush_evt_ready,
+    output logic                                          rewind_valid,
+    output stg_pkg::stg_flush_evt_t                       rewind,
+    input  logic                                          rewind_ready,
+    output logic                                          rewind_done,
+    output logic                                          step_busy
 );
 
   import stg_pkg::*;
@@ -55,108 +55,108 @@ module stg_stage #(
   localparam int unsigned EVENT_DEPTH = 2;
   localparam int unsigned RECORDS_W = LINE_W;
 
-  logic      tt_alloc_ready;
-  logic      be_alloc_ready;
-  logic [LINE_W-1:0] tt_alloc_start;
-  logic [LINE_W-1:0] be_alloc_start;
+  logic                                       tt_alloc_ready;
+  logic                                       be_alloc_ready;
+  logic           [               LINE_W-1:0] tt_alloc_start;
+  logic           [               LINE_W-1:0] be_alloc_start;
 
-  logic      tt_head_valid;
-  stg_rec_t  tt_head;
-  logic      tt_primed;
-  logic      tt_queue_valid;
-  stg_time_t tt_queue_sched;
-  logic      tt_start;
-  logic      tt_word_valid;
-  logic [WIRE_W-1:0] tt_word;
+  logic                                       tt_head_valid;
+  stg_rec_t                                   tt_head;
+  logic                                       tt_primed;
+  logic                                       tt_queue_valid;
+  stg_time_t                                  tt_queue_sched;
+  logic                                       tt_start;
+  logic                                       tt_word_valid;
+  logic           [               WIRE_W-1:0] tt_word;
 
-  logic      be_valid;
-  stg_rec_t  be_head;
-  logic      be_primed;
-  logic      be_start;
-  logic      be_word_valid;
-  logic [WIRE_W-1:0] be_word;
+  logic                                       be_valid;
+  stg_rec_t                                   be_head;
+  logic                                       be_primed;
+  logic                                       be_start;
+  logic                                       be_word_valid;
+  logic           [               WIRE_W-1:0] be_word;
 
-  logic      tt_due;
-  logic      tt_late;
+  logic                                       tt_due;
+  logic                                       tt_late;
 
   // step sequence
-  logic [EPOCH_W-1:0]   epoch_cur;
-  logic                 head_old;
-  logic                 rec_tt;
-  logic                 rec_old;
-  logic                 head_flush;
-  logic                 tt_started;
-  logic [RECORDS_W-1:0] tt_records;
-  logic [RECORDS_W-1:0] old_records;
-  logic                 busy;
-  logic                 done;
-  logic                 sequence_end;
-  logic                 out_of_reset;
+  logic           [              EPOCH_W-1:0] epoch_cur;
+  logic                                       head_old;
+  logic                                       rec_tt;
+  logic                                       rec_old;
+  logic                                       head_flush;
+  logic                                       tt_started;
+  logic           [            RECORDS_W-1:0] tt_records;
+  logic           [            RECORDS_W-1:0] old_records;
+  logic                                       busy;
+  logic                                       done;
+  logic                                       sequence_end;
+  logic                                       out_of_reset;
 
   // flush events
-  logic                 event_in_valid;
-  logic                 event_in_ready;
-  stg_flush_evt_t       event_in;
-  logic                 event_valid;
-  stg_flush_evt_t       event_out;
-  logic                 event_pop;
+  logic                                       event_in_valid;
+  logic                                       event_in_ready;
+  stg_flush_evt_t                             event_in;
+  logic                                       event_valid;
+  stg_flush_evt_t                             event_out;
+  logic                                       event_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   // read only by the assertions
-  logic [$clog2(EVENT_DEPTH+1)-1:0] event_count;
+  logic           [$clog2(EVENT_DEPTH+1)-1:0] event_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 rewind_full;
+  logic                                       rewind_full;
 
   // tt buffer
   stg_stage_buf #(
-    .LINES(LINES)
+      .LINES(LINES)
   ) u_tt (
-    .clk(clk),
-    .rst_n(rst_n),
-    .alloc_valid(alloc_valid && !alloc.be),
-    .alloc_lines(alloc.lines),
-    .alloc_ready(tt_alloc_ready),
-    .alloc_start(tt_alloc_start),
-    .line_valid(line_valid && !line.be),
-    .line_addr(line.line),
-    .line_data(line.data),
-    .rec_valid(rec_valid && !rec.be),
-    .rec(rec),
-    .head_valid(tt_head_valid),
-    .head(tt_head),
-    .head_primed(tt_primed),
-    .queue_valid(tt_queue_valid),
-    .queue_sched(tt_queue_sched),
-    .start(tt_start),
-    .head_flush(head_flush),
-    .word_valid(tt_word_valid),
-    .word(tt_word)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(alloc_valid && !alloc.be),
+      .alloc_lines(alloc.lines),
+      .alloc_ready(tt_alloc_ready),
+      .alloc_start(tt_alloc_start),
+      .line_valid (line_valid && !line.be),
+      .line_addr  (line.line),
+      .line_data  (line.data),
+      .rec_valid  (rec_valid && !rec.be),
+      .rec        (rec),
+      .head_valid (tt_head_valid),
+      .head       (tt_head),
+      .head_primed(tt_primed),
+      .queue_valid(tt_queue_valid),
+      .queue_sched(tt_queue_sched),
+      .start      (tt_start),
+      .head_flush (head_flush),
+      .word_valid (tt_word_valid),
+      .word       (tt_word)
   );
 
   // be buffer
   /* verilator lint_off PINCONNECTEMPTY */
   stg_stage_buf #(
-    .LINES(LINES)
+      .LINES(LINES)
   ) u_be (
-    .clk(clk),
-    .rst_n(rst_n),
-    .alloc_valid(alloc_valid && alloc.be),
-    .alloc_lines(alloc.lines),
-    .alloc_ready(be_alloc_ready),
-    .alloc_start(be_alloc_start),
-    .line_valid(line_valid && line.be),
-    .line_addr(line.line),
-    .line_data(line.data),
-    .rec_valid(rec_valid && rec.be),
-    .rec(rec),
-    .head_valid(be_valid),
-    .head(be_head),
-    .head_primed(be_primed),
-    .queue_valid(),
-    .queue_sched(),
-    .start(be_start),
-    .head_flush(1'b0),
-    .word_valid(be_word_valid),
-    .word(be_word)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(alloc_valid && alloc.be),
+      .alloc_lines(alloc.lines),
+      .alloc_ready(be_alloc_ready),
+      .alloc_start(be_alloc_start),
+      .line_valid (line_valid && line.be),
+      .line_addr  (line.line),
+      .line_data  (line.data),
+      .rec_valid  (rec_valid && rec.be),
+      .rec        (rec),
+      .head_valid (be_valid),
+      .head       (be_head),
+      .head_primed(be_primed),
+      .queue_valid(),
+      .queue_sched(),
+      .start      (be_start),
+      .head_flush (1'b0),
+      .word_valid (be_word_valid),
+      .word       (be_word)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -173,12 +173,12 @@ module stg_stage #(
   end
 
   assign head_old = step.valid || (tt_head.epoch != epoch_cur);
-  assign rec_tt = rec_valid && !rec.be;
-  assign rec_old = rec_tt && (step.valid || (rec.epoch != epoch_cur));
+  assign rec_tt   = rec_valid && !rec.be;
+  assign rec_old  = rec_tt && (step.valid || (rec.epoch != epoch_cur));
 
   // launch decision for the word at tl
-  assign tt_due = tt_head_valid && !head_old && time_lt(tt_head.sched, tl_next);
-  assign tt_late = time_lt(tt_head.sched, tl);
+  assign tt_due   = tt_head_valid && !head_old && time_lt(tt_head.sched, tl_next);
+  assign tt_late  = time_lt(tt_head.sched, tl);
   assign tt_start = tt_due && tt_primed && mac_start_ok;
   assign be_start = !tt_due && be_valid && be_primed && mac_start_ok && be_grant;
 
@@ -216,16 +216,16 @@ module stg_stage #(
   end
 
   assign be_head_valid = be_valid;
-  assign be_head_len = be_head.len;
-  assign be_head_slot = be_head.slot;
+  assign be_head_len   = be_head.len;
+  assign be_head_slot  = be_head.slot;
 
   // record counts
   // A launch is taken off the count one cycle late, which keeps the launch decision off the
   // adders. No launch starts in the event word, so the copy made there is exact.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tt_started <= 1'b0;
-      tt_records <= '0;
+      tt_started  <= 1'b0;
+      tt_records  <= '0;
       old_records <= '0;
     end else begin
       tt_started <= tt_start;
@@ -265,19 +265,19 @@ module stg_stage #(
   end
 
   stg_fifo #(
-    .T(stg_flush_evt_t),
-    .DEPTH(EVENT_DEPTH)
+      .T(stg_flush_evt_t),
+      .DEPTH(EVENT_DEPTH)
   ) u_events (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(1'b0),
-    .in_valid(event_in_valid),
-    .in_ready(event_in_ready),
-    .in_data(event_in),
-    .out_valid(event_valid),
-    .out_ready(event_pop),
-    .out_data(event_out),
-    .count(event_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (event_in_valid),
+      .in_ready (event_in_ready),
+      .in_data  (event_in),
+      .out_valid(event_valid),
+      .out_ready(event_pop),
+      .out_data (event_out),
+      .count    (event_count)
   );
 
   // each event goes to the statistics and the rewind queue in the same cycle
@@ -286,16 +286,16 @@ module stg_stage #(
   assign event_pop = flush_evt_valid && flush_evt_ready;
 
   stg_stage_rewind #(
-    .DEPTH(REWIND_DEPTH)
+      .DEPTH(REWIND_DEPTH)
   ) u_rewind (
-    .clk(clk),
-    .rst_n(rst_n),
-    .push_valid(event_pop),
-    .push(event_out),
-    .full(rewind_full),
-    .out_valid(rewind_valid),
-    .out(rewind),
-    .out_ready(rewind_ready)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(event_pop),
+      .push      (event_out),
+      .full      (rewind_full),
+      .out_valid (rewind_valid),
+      .out       (rewind),
+      .out_ready (rewind_ready)
   );
 
   // sequence state
@@ -315,7 +315,7 @@ module stg_stage #(
   end
 
   assign rewind_done = done && !step.valid;
-  assign step_busy = busy || done;
+  assign step_busy   = busy || done;
 
 `ifndef SYNTHESIS
   // disable iff reads the reset as data, which the linter reports as a mixed use
@@ -340,10 +340,10 @@ module stg_stage #(
   assert property (@(posedge clk) disable iff (!rst_n) be_start |-> !tt_due)
   else $error("stg_stage: background frame started over a due frame");
 
-  logic launched_on_time;
-  logic within_word;
-  logic alloc_waits;
-  logic alloc_kept;
+  logic       launched_on_time;
+  logic       within_word;
+  logic       alloc_waits;
+  logic       alloc_kept;
   stg_alloc_t alloc_last;
 
   always_ff @(posedge clk) alloc_last <= alloc;
@@ -381,14 +381,16 @@ module stg_stage #(
         sequence_cycles <= sequence_cycles + 1'b1;
       end
       flushes_taken <= flushes_taken + 32'(head_flush) + 32'(lane_flush_valid && lane_flush_ready);
-      events_sent <= events_sent + 32'(event_pop);
+      events_sent   <= events_sent + 32'(event_pop);
     end
   end
 
   sequence_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) step_busy |-> sequence_cycles <= STEP_BOUND)
-  else $error("stg_stage: step sequence still running %0d cycles after its event word",
-              sequence_cycles);
+  else
+    $error(
+        "stg_stage: step sequence still running %0d cycles after its event word", sequence_cycles
+    );
 
   no_old_launch :
   assert property (@(posedge clk) disable iff (!rst_n) tt_start |-> !(step_busy && head_old))
@@ -405,8 +407,13 @@ module stg_stage #(
   one_event_per_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
     flushes_taken == events_sent + 32'(event_count))
-  else $error("stg_stage: %0d flushes, %0d events sent, %0d queued", flushes_taken, events_sent,
-              event_count);
+  else
+    $error(
+        "stg_stage: %0d flushes, %0d events sent, %0d queued",
+        flushes_taken,
+        events_sent,
+        event_count
+    );
 
   old_records_counted :
   assert property (@(posedge clk) disable iff (!rst_n) old_records <= tt_records)
@@ -422,12 +429,16 @@ module stg_stage #(
 
   flush_event_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    flush_evt_valid && !flush_evt_ready |=> flush_evt_valid && $stable(flush_evt))
+    flush_evt_valid && !flush_evt_ready |=> flush_evt_valid && $stable(
+      flush_evt
+  ))
   else $error("stg_stage: flush event changed while stalled");
 
   lane_flush_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lane_flush_valid && !lane_flush_ready |=> lane_flush_valid && $stable(lane_flush))
+    lane_flush_valid && !lane_flush_ready |=> lane_flush_valid && $stable(
+      lane_flush
+  ))
   else $error("stg_stage: lane discard changed while stalled");
   /* verilator lint_on SYNCASYNCNET */
 `endif

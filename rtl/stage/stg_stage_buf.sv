@@ -1,31 +1,31 @@
 module stg_stage_buf #(
-  parameter int unsigned LINES = 1024,
-  localparam int unsigned ADDR_W = $clog2(LINES)
+    parameter  int unsigned LINES  = 1024,
+    localparam int unsigned ADDR_W = $clog2(LINES)
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  // space
-  input  logic                              alloc_valid,
-  input  logic [ADDR_W:0]                   alloc_lines,
-  output logic                              alloc_ready,
-  output logic [ADDR_W-1:0]                 alloc_start,
-  // lines and records from the lane
-  input  logic                              line_valid,
-  input  logic [ADDR_W-1:0]                 line_addr,
-  input  logic [stg_pkg::LINE_DATA_W-1:0]   line_data,
-  input  logic                              rec_valid,
-  input  stg_pkg::stg_rec_t                 rec,
-  // head of the record queue
-  output logic                              head_valid,
-  output stg_pkg::stg_rec_t                 head,
-  output logic                              head_primed,
-  output logic                              queue_valid,
-  output stg_pkg::stg_time_t                queue_sched,
-  input  logic                              start,
-  input  logic                              head_flush,
-  // frame words, one cycle after start
-  output logic                              word_valid,
-  output logic [stg_pkg::WIRE_W-1:0]        word
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    // space
+    input  logic                                          alloc_valid,
+    input  logic               [                ADDR_W:0] alloc_lines,
+    output logic                                          alloc_ready,
+    output logic               [              ADDR_W-1:0] alloc_start,
+    // lines and records from the lane
+    input  logic                                          line_valid,
+    input  logic               [              ADDR_W-1:0] line_addr,
+    input  logic               [stg_pkg::LINE_DATA_W-1:0] line_data,
+    input  logic                                          rec_valid,
+    input  stg_pkg::stg_rec_t                             rec,
+    // head of the record queue
+    output logic                                          head_valid,
+    output stg_pkg::stg_rec_t                             head,
+    output logic                                          head_primed,
+    output logic                                          queue_valid,
+    output stg_pkg::stg_time_t                            queue_sched,
+    input  logic                                          start,
+    input  logic                                          head_flush,
+    // frame words, one cycle after start
+    output logic                                          word_valid,
+    output logic               [     stg_pkg::WIRE_W-1:0] word
 );
 
   import stg_pkg::*;
@@ -44,13 +44,13 @@ module stg_stage_buf #(
   localparam int unsigned PREFETCH_W = $clog2(PREFETCH + 1);
 
   typedef struct packed {
-    logic [BANK_ADDR_W-1:0]  addr;
-    logic [LINE_DATA_W-1:0]  data;
+    logic [BANK_ADDR_W-1:0] addr;
+    logic [LINE_DATA_W-1:0] data;
   } bank_write_t;
 
   typedef struct packed {
-    logic [ADDR_W-1:0]       addr;
-    logic [LINE_DATA_W-1:0]  data;
+    logic [ADDR_W-1:0]      addr;
+    logic [LINE_DATA_W-1:0] data;
   } fetched_t;
 
   function automatic logic [ADDR_W:0] lines_of(logic [LEN_W-1:0] len);
@@ -62,87 +62,87 @@ module stg_stage_buf #(
   endfunction
 
   // space accounting
-  logic              out_of_reset;
-  logic [ADDR_W:0]   free_lines;
-  logic [ADDR_W-1:0] write_ptr;
-  logic              alloc_take;
+  logic                                   out_of_reset;
+  logic        [                ADDR_W:0] free_lines;
+  logic        [              ADDR_W-1:0] write_ptr;
+  logic                                   alloc_take;
 
   // banks
-  logic [BANKS-1:0]           wq_in_valid;
+  logic        [               BANKS-1:0] wq_in_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // read only by the assertions
-  logic [BANKS-1:0]           wq_in_ready;
+  logic        [               BANKS-1:0] wq_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [BANKS-1:0]           wq_out_valid;
-  bank_write_t                wq_in;
-  bank_write_t                wq_out[BANKS];
-  logic [BANKS-1:0]           bank_read;
-  logic [BANKS-1:0]           bank_en;
-  logic [BANK_ADDR_W-1:0]     bank_addr[BANKS];
-  logic [LINE_DATA_W-1:0]     bank_rdata[BANKS];
+  logic        [               BANKS-1:0] wq_out_valid;
+  bank_write_t                            wq_in;
+  bank_write_t                            wq_out       [BANKS];
+  logic        [               BANKS-1:0] bank_read;
+  logic        [               BANKS-1:0] bank_en;
+  logic        [         BANK_ADDR_W-1:0] bank_addr    [BANKS];
+  logic        [         LINE_DATA_W-1:0] bank_rdata   [BANKS];
 
   // read engine
-  logic [ADDR_W-1:0]  read_ptr;
-  logic [ADDR_W:0]    readable;
-  logic               read_want;
-  logic               read_go;
-  logic               fetch_valid;
-  logic               fetch_bank;
-  logic [ADDR_W-1:0]  fetch_addr;
-  fetched_t           fetched;
+  logic        [              ADDR_W-1:0] read_ptr;
+  logic        [                ADDR_W:0] readable;
+  logic                                   read_want;
+  logic                                   read_go;
+  logic                                   fetch_valid;
+  logic                                   fetch_bank;
+  logic        [              ADDR_W-1:0] fetch_addr;
+  fetched_t                               fetched;
 
   // prefetch, whose line tags, valid and ready are read only by the assertions
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                  pf_valid;
-  logic                  pf_ready;
-  fetched_t              pf_out;
+  logic                                   pf_valid;
+  logic                                   pf_ready;
+  fetched_t                               pf_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  pf_pop;
-  logic [PREFETCH_W-1:0] pf_count;
+  logic                                   pf_pop;
+  logic        [          PREFETCH_W-1:0] pf_count;
 
   // record queue
-  logic                     pq_valid;
-  logic                     pq_pop;
-  stg_rec_t                 pq_out;
+  logic                                   pq_valid;
+  logic                                   pq_pop;
+  stg_rec_t                               pq_out;
   /* verilator lint_off UNUSEDSIGNAL */
   // read only by the assertions
-  logic                     pq_ready;
-  logic [$clog2(PUSH_QUEUE+1)-1:0] pq_count;
+  logic                                   pq_ready;
+  logic        [$clog2(PUSH_QUEUE+1)-1:0] pq_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [REC_ADDR_W:0]      ram_count;
-  logic [REC_ADDR_W-1:0]    ram_wr;
-  logic [REC_ADDR_W-1:0]    ram_rd;
-  logic                     ram_read;
-  logic                     ram_write;
-  logic                     ram_read_q;
-  stg_rec_t                 ram_rdata;
-  logic                     bypass;
-  stg_time_t                last_sched;
-  logic [WORDS_W-1:0]       head_words;
-  logic [ADDR_W:0]          head_lines;
-  logic                     head_free;
+  logic        [            REC_ADDR_W:0] ram_count;
+  logic        [          REC_ADDR_W-1:0] ram_wr;
+  logic        [          REC_ADDR_W-1:0] ram_rd;
+  logic                                   ram_read;
+  logic                                   ram_write;
+  logic                                   ram_read_q;
+  stg_rec_t                               ram_rdata;
+  logic                                   bypass;
+  stg_time_t                              last_sched;
+  logic        [             WORDS_W-1:0] head_words;
+  logic        [                ADDR_W:0] head_lines;
+  logic                                   head_free;
 
   // streaming
-  logic                  active;
-  logic                  half;
-  logic [WORDS_W-1:0]    words_left;
-  logic [ADDR_W:0]       active_lines;
-  logic                  go;
-  logic [ADDR_W:0]       active_in_pf;
+  logic                                   active;
+  logic                                   half;
+  logic        [             WORDS_W-1:0] words_left;
+  logic        [                ADDR_W:0] active_lines;
+  logic                                   go;
+  logic        [                ADDR_W:0] active_in_pf;
 
   // lines of flushed frames still to be dropped or skipped
-  logic [ADDR_W:0]       drop_lines;
-  logic [ADDR_W:0]       ahead;
-  logic [ADDR_W+1:0]     stream_lines;
-  logic                  skip;
-  logic [ADDR_W:0]       skip_lines;
-  logic                  drop_pop;
-  logic                  frame_pop;
+  logic        [                ADDR_W:0] drop_lines;
+  logic        [                ADDR_W:0] ahead;
+  logic        [              ADDR_W+1:0] stream_lines;
+  logic                                   skip;
+  logic        [                ADDR_W:0] skip_lines;
+  logic                                   drop_pop;
+  logic                                   frame_pop;
 
   // allocation
   assign alloc_ready = out_of_reset && (free_lines >= alloc_lines);
   assign alloc_start = write_ptr;
-  assign alloc_take = alloc_valid && alloc_ready;
+  assign alloc_take  = alloc_valid && alloc_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,44 +168,43 @@ module stg_stage_buf #(
 
     /* verilator lint_off PINCONNECTEMPTY */
     stg_fifo #(
-      .T(bank_write_t),
-      .DEPTH(WRITE_QUEUE)
+        .T(bank_write_t),
+        .DEPTH(WRITE_QUEUE)
     ) u_write_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(wq_in_valid[b]),
-      .in_ready(wq_in_ready[b]),
-      .in_data(wq_in),
-      .out_valid(wq_out_valid[b]),
-      .out_ready(1'b1),
-      .out_data(wq_out[b]),
-      .count()
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (wq_in_valid[b]),
+        .in_ready (wq_in_ready[b]),
+        .in_data  (wq_in),
+        .out_valid(wq_out_valid[b]),
+        .out_ready(1'b1),
+        .out_data (wq_out[b]),
+        .count    ()
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
     // a queued write always wins the bank, so a read never sees a line older than its last write
     assign bank_read[b] = read_go && (read_ptr[0] == 1'(b));
-    assign bank_en[b] = wq_out_valid[b] || bank_read[b];
+    assign bank_en[b]   = wq_out_valid[b] || bank_read[b];
     assign bank_addr[b] = wq_out_valid[b] ? wq_out[b].addr : read_ptr[ADDR_W-1:1];
 
     stg_ram_sp #(
-      .WIDTH(LINE_DATA_W),
-      .DEPTH(BANK_DEPTH)
+        .WIDTH(LINE_DATA_W),
+        .DEPTH(BANK_DEPTH)
     ) u_bank (
-      .clk(clk),
-      .en(bank_en[b]),
-      .we(wq_out_valid[b]),
-      .addr(bank_addr[b]),
-      .wdata(wq_out[b].data),
-      .rdata(bank_rdata[b])
+        .clk  (clk),
+        .en   (bank_en[b]),
+        .we   (wq_out_valid[b]),
+        .addr (bank_addr[b]),
+        .wdata(wq_out[b].data),
+        .rdata(bank_rdata[b])
     );
   end
 
   // read engine
-  assign read_want = (readable != '0) &&
-      (32'(pf_count) + 32'(fetch_valid) < PREFETCH);
-  assign read_go = read_want && !wq_out_valid[read_ptr[0]] && !skip;
+  assign read_want = (readable != '0) && (32'(pf_count) + 32'(fetch_valid) < PREFETCH);
+  assign read_go   = read_want && !wq_out_valid[read_ptr[0]] && !skip;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,11 +214,12 @@ module stg_stage_buf #(
       fetch_bank <= 1'b0;
       fetch_addr <= '0;
     end else begin
-      readable <= readable + (rec_valid ? lines_of(rec.len) : '0) - (ADDR_W + 1)'(read_go) -
-          (skip ? skip_lines : '0);
+      readable <= readable + (rec_valid ? lines_of(
+          rec.len
+      ) : '0) - (ADDR_W + 1)'(read_go) - (skip ? skip_lines : '0);
       fetch_valid <= read_go;
       if (read_go) begin
-        read_ptr <= read_ptr + 1'b1;
+        read_ptr   <= read_ptr + 1'b1;
         fetch_bank <= read_ptr[0];
         fetch_addr <= read_ptr;
       end else if (skip) begin
@@ -232,36 +232,36 @@ module stg_stage_buf #(
   assign fetched.data = bank_rdata[fetch_bank];
 
   stg_fifo #(
-    .T(fetched_t),
-    .DEPTH(PREFETCH)
+      .T(fetched_t),
+      .DEPTH(PREFETCH)
   ) u_prefetch (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(1'b0),
-    .in_valid(fetch_valid),
-    .in_ready(pf_ready),
-    .in_data(fetched),
-    .out_valid(pf_valid),
-    .out_ready(pf_pop),
-    .out_data(pf_out),
-    .count(pf_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (fetch_valid),
+      .in_ready (pf_ready),
+      .in_data  (fetched),
+      .out_valid(pf_valid),
+      .out_ready(pf_pop),
+      .out_data (pf_out),
+      .count    (pf_count)
   );
 
   // record queue
   stg_fifo #(
-    .T(stg_rec_t),
-    .DEPTH(PUSH_QUEUE)
+      .T(stg_rec_t),
+      .DEPTH(PUSH_QUEUE)
   ) u_push_queue (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(1'b0),
-    .in_valid(rec_valid),
-    .in_ready(pq_ready),
-    .in_data(rec),
-    .out_valid(pq_valid),
-    .out_ready(pq_pop),
-    .out_data(pq_out),
-    .count(pq_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (rec_valid),
+      .in_ready (pq_ready),
+      .in_data  (rec),
+      .out_valid(pq_valid),
+      .out_ready(pq_pop),
+      .out_data (pq_out),
+      .count    (pq_count)
   );
 
   // The queue refills the head only once it is empty, which keeps the launch decision off the
@@ -274,15 +274,15 @@ module stg_stage_buf #(
   assign pq_pop = bypass || ram_write;
 
   stg_ram_sp #(
-    .WIDTH($bits(stg_rec_t)),
-    .DEPTH(REC_DEPTH)
+      .WIDTH($bits(stg_rec_t)),
+      .DEPTH(REC_DEPTH)
   ) u_records (
-    .clk(clk),
-    .en(ram_read || ram_write),
-    .we(ram_write),
-    .addr(ram_read ? ram_rd : ram_wr),
-    .wdata(pq_out),
-    .rdata(ram_rdata)
+      .clk  (clk),
+      .en   (ram_read || ram_write),
+      .we   (ram_write),
+      .addr (ram_read ? ram_rd : ram_wr),
+      .wdata(pq_out),
+      .rdata(ram_rdata)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -297,7 +297,7 @@ module stg_stage_buf #(
       head_lines <= '0;
       last_sched <= '0;
     end else begin
-      ram_count <= ram_count + (REC_ADDR_W + 1)'(ram_write) - (REC_ADDR_W + 1)'(ram_read);
+      ram_count  <= ram_count + (REC_ADDR_W + 1)'(ram_write) - (REC_ADDR_W + 1)'(ram_read);
       ram_read_q <= ram_read;
       if (ram_write) begin
         ram_wr <= ram_wr + 1'b1;
@@ -403,11 +403,11 @@ module stg_stage_buf #(
   logic [ADDR_W-1:0] expect_line;
   logic [ADDR_W-1:0] frame_line;
   logic [ADDR_W-1:0] rec_line;
-  logic [31:0]       pushed;
-  logic [31:0]       launched;
-  logic [31:0]       flushed;
-  logic [31:0]       held;
-  logic              line_flushed[LINES];
+  logic [      31:0] pushed;
+  logic [      31:0] launched;
+  logic [      31:0] flushed;
+  logic [      31:0] held;
+  logic              line_flushed      [LINES];
   logic              skipped_unflushed;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -435,7 +435,7 @@ module stg_stage_buf #(
       end
       if (rec_valid) begin
         rec_line <= rec.start + ADDR_W'(lines_of(rec.len));
-        pushed <= pushed + 1'b1;
+        pushed   <= pushed + 1'b1;
       end
     end
   end
@@ -456,13 +456,13 @@ module stg_stage_buf #(
       end
       if (head_flush) begin
         for (int i = 0; i < int'(head_lines); i++) begin
-          line_flushed[ADDR_W'(32'(head.start) + i)] <= 1'b1;
+          line_flushed[ADDR_W'(32'(head.start)+i)] <= 1'b1;
         end
       end
       if (skip) begin
         for (int i = 0; i < int'(skip_lines); i++) begin
-          line_flushed[ADDR_W'(32'(read_ptr) + i)] <= 1'b0;
-          if (!line_flushed[ADDR_W'(32'(read_ptr) + i)]) begin
+          line_flushed[ADDR_W'(32'(read_ptr)+i)] <= 1'b0;
+          if (!line_flushed[ADDR_W'(32'(read_ptr)+i)]) begin
             skipped_unflushed <= 1'b1;
           end
         end
@@ -500,8 +500,14 @@ module stg_stage_buf #(
 
   records_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) pushed == launched + flushed + held)
-  else $error("stg_stage_buf: %0d pushed, %0d launched, %0d flushed, %0d held", pushed, launched,
-              flushed, held);
+  else
+    $error(
+        "stg_stage_buf: %0d pushed, %0d launched, %0d flushed, %0d held",
+        pushed,
+        launched,
+        flushed,
+        held
+    );
 
   flush_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n) head_flush |-> head_valid && !start)

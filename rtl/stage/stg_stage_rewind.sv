@@ -1,16 +1,16 @@
 module stg_stage_rewind #(
-  parameter int unsigned DEPTH = 512
+    parameter int unsigned DEPTH = 512
 ) (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  // flush events in
-  input  logic                    push_valid,
-  input  stg_pkg::stg_flush_evt_t push,
-  output logic                    full,
-  // rewinds out
-  output logic                    out_valid,
-  output stg_pkg::stg_flush_evt_t out,
-  input  logic                    out_ready
+    input  logic                    clk,
+    input  logic                    rst_n,
+    // flush events in
+    input  logic                    push_valid,
+    input  stg_pkg::stg_flush_evt_t push,
+    output logic                    full,
+    // rewinds out
+    output logic                    out_valid,
+    output stg_pkg::stg_flush_evt_t out,
+    input  logic                    out_ready
 );
 
   import stg_pkg::*;
@@ -22,22 +22,22 @@ module stg_stage_rewind #(
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
-  logic [ADDR_W-1:0]   write_ptr;
-  logic [ADDR_W-1:0]   read_ptr;
-  logic [ADDR_W:0]     stored;
-  logic                read_go;
-  logic                read_q;
-  logic                read_bank_q;
-  logic [OUT_COUNT_W-1:0] out_count;
+  logic           [     ADDR_W-1:0] write_ptr;
+  logic           [     ADDR_W-1:0] read_ptr;
+  logic           [       ADDR_W:0] stored;
+  logic                             read_go;
+  logic                             read_q;
+  logic                             read_bank_q;
+  logic           [OUT_COUNT_W-1:0] out_count;
   /* verilator lint_off UNUSEDSIGNAL */
   // read only by the assertions
-  logic                out_in_ready;
+  logic                             out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [BANKS-1:0]       bank_write;
-  logic [BANKS-1:0]       bank_read;
-  logic [BANK_ADDR_W-1:0] bank_addr[BANKS];
-  stg_flush_evt_t         bank_rdata[BANKS];
+  logic           [      BANKS-1:0] bank_write;
+  logic           [      BANKS-1:0] bank_read;
+  logic           [BANK_ADDR_W-1:0] bank_addr    [BANKS];
+  stg_flush_evt_t                   bank_rdata   [BANKS];
 
   assign full = (32'(stored) >= DEPTH);
 
@@ -49,19 +49,19 @@ module stg_stage_rewind #(
   // banks by entry parity
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign bank_write[b] = push_valid && (write_ptr[0] == 1'(b));
-    assign bank_read[b] = read_go && (read_ptr[0] == 1'(b));
-    assign bank_addr[b] = bank_write[b] ? write_ptr[ADDR_W-1:1] : read_ptr[ADDR_W-1:1];
+    assign bank_read[b]  = read_go && (read_ptr[0] == 1'(b));
+    assign bank_addr[b]  = bank_write[b] ? write_ptr[ADDR_W-1:1] : read_ptr[ADDR_W-1:1];
 
     stg_ram_sp #(
-      .WIDTH($bits(stg_flush_evt_t)),
-      .DEPTH(BANK_DEPTH)
+        .WIDTH($bits(stg_flush_evt_t)),
+        .DEPTH(BANK_DEPTH)
     ) u_bank (
-      .clk(clk),
-      .en(bank_write[b] || bank_read[b]),
-      .we(bank_write[b]),
-      .addr(bank_addr[b]),
-      .wdata(push),
-      .rdata(bank_rdata[b])
+        .clk  (clk),
+        .en   (bank_write[b] || bank_read[b]),
+        .we   (bank_write[b]),
+        .addr (bank_addr[b]),
+        .wdata(push),
+        .rdata(bank_rdata[b])
     );
   end
 
@@ -87,19 +87,19 @@ module stg_stage_rewind #(
 
   // output stage
   stg_fifo #(
-    .T(stg_flush_evt_t),
-    .DEPTH(OUT_DEPTH)
+      .T(stg_flush_evt_t),
+      .DEPTH(OUT_DEPTH)
   ) u_out (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(1'b0),
-    .in_valid(read_q),
-    .in_ready(out_in_ready),
-    .in_data(bank_rdata[read_bank_q]),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data(out),
-    .count(out_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (read_q),
+      .in_ready (out_in_ready),
+      .in_data  (bank_rdata[read_bank_q]),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out),
+      .count    (out_count)
   );
 
 `ifndef SYNTHESIS
@@ -123,7 +123,9 @@ module stg_stage_rewind #(
 
   rewind_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out))
+    out_valid && !out_ready |=> out_valid && $stable(
+      out
+  ))
   else $error("stg_stage_rewind: rewind changed while stalled");
   /* verilator lint_on SYNCASYNCNET */
 `endif

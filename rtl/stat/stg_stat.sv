@@ -1,23 +1,23 @@
 module stg_stat #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter type req_t = stg_pkg::stg_reg_req_t,
-  parameter type rsp_t = stg_pkg::stg_reg_rsp_t
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter type req_t = stg_pkg::stg_reg_req_t,
+    parameter type rsp_t = stg_pkg::stg_reg_rsp_t
 ) (
-  input  logic                                     clk,
-  input  logic                                     rst_n,
-  // write data is not used: every write in these windows is a command or is refused
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  req_t                                     reg_req,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output rsp_t                                     reg_rsp,
-  input  logic                     [CFG.ports-1:0] launch_evt_valid,
-  input  stg_pkg::stg_launch_evt_t [CFG.ports-1:0] launch_evt,
-  input  logic                     [CFG.ports-1:0] flush_evt_valid,
-  input  stg_pkg::stg_flush_evt_t  [CFG.ports-1:0] flush_evt,
-  output logic                     [CFG.ports-1:0] flush_evt_ready,
-  input  logic                     [CFG.ports-1:0] skip_evt,
-  input  logic                     [CFG.ports-1:0] drop_evt,
-  output logic                                     ts_event
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    // write data is not used: every write in these windows is a command or is refused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  req_t                                     reg_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output rsp_t                                     reg_rsp,
+    input  logic                     [CFG.ports-1:0] launch_evt_valid,
+    input  stg_pkg::stg_launch_evt_t [CFG.ports-1:0] launch_evt,
+    input  logic                     [CFG.ports-1:0] flush_evt_valid,
+    input  stg_pkg::stg_flush_evt_t  [CFG.ports-1:0] flush_evt,
+    output logic                     [CFG.ports-1:0] flush_evt_ready,
+    input  logic                     [CFG.ports-1:0] skip_evt,
+    input  logic                     [CFG.ports-1:0] drop_evt,
+    output logic                                     ts_event
 );
 
   import stg_pkg::*;
@@ -193,41 +193,41 @@ module stg_stat #(
   // per-port event queues
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign launch_in[p] = '{
-        stream: launch_evt[p].stream,
-        len: launch_evt[p].len,
-        late: launch_evt[p].late
-      };
+            stream: launch_evt[p].stream,
+            len: launch_evt[p].len,
+            late: launch_evt[p].late
+        };
 
     stg_fifo #(
-      .T(launch_item_t),
-      .DEPTH(LAUNCH_DEPTH)
+        .T(launch_item_t),
+        .DEPTH(LAUNCH_DEPTH)
     ) u_launch_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(launch_evt_valid[p]),
-      .in_ready(launch_in_ready[p]),
-      .in_data(launch_in[p]),
-      .out_valid(launch_out_valid[p]),
-      .out_ready(launch_pop[p]),
-      .out_data(launch_out[p]),
-      .count(launch_count[p])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (launch_evt_valid[p]),
+        .in_ready (launch_in_ready[p]),
+        .in_data  (launch_in[p]),
+        .out_valid(launch_out_valid[p]),
+        .out_ready(launch_pop[p]),
+        .out_data (launch_out[p]),
+        .count    (launch_count[p])
     );
 
     stg_fifo #(
-      .T(logic [STREAM_W-1:0]),
-      .DEPTH(FLUSH_DEPTH)
+        .T(logic [STREAM_W-1:0]),
+        .DEPTH(FLUSH_DEPTH)
     ) u_flush_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(flush_accept[p]),
-      .in_ready(flush_in_ready[p]),
-      .in_data(flush_evt[p].stream),
-      .out_valid(flush_out_valid[p]),
-      .out_ready(flush_pop[p]),
-      .out_data(flush_out[p]),
-      .count(flush_count[p])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (flush_accept[p]),
+        .in_ready (flush_in_ready[p]),
+        .in_data  (flush_evt[p].stream),
+        .out_valid(flush_out_valid[p]),
+        .out_ready(flush_pop[p]),
+        .out_data (flush_out[p]),
+        .count    (flush_count[p])
     );
 
     assign flush_evt_ready[p] = out_of_reset && flush_in_ready[p];
@@ -235,26 +235,26 @@ module stg_stat #(
 
     assign ts_in_valid[p] = launch_evt_valid[p] && launch_evt[p].ts_flag;
     assign ts_in[p] = '{
-        stream: launch_evt[p].stream,
-        seq: launch_evt[p].seq,
-        launch: launch_evt[p].launch,
-        late: launch_evt[p].late
-      };
+            stream: launch_evt[p].stream,
+            seq: launch_evt[p].seq,
+            launch: launch_evt[p].launch,
+            late: launch_evt[p].late
+        };
 
     stg_fifo #(
-      .T(ts_item_t),
-      .DEPTH(TS_STAGE_DEPTH)
+        .T(ts_item_t),
+        .DEPTH(TS_STAGE_DEPTH)
     ) u_ts_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(ts_in_valid[p]),
-      .in_ready(ts_in_ready[p]),
-      .in_data(ts_in[p]),
-      .out_valid(ts_out_valid[p]),
-      .out_ready(ts_pop[p]),
-      .out_data(ts_out[p]),
-      .count(ts_stage_count[p])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (ts_in_valid[p]),
+        .in_ready (ts_in_ready[p]),
+        .in_data  (ts_in[p]),
+        .out_valid(ts_out_valid[p]),
+        .out_ready(ts_pop[p]),
+        .out_data (ts_out[p]),
+        .count    (ts_stage_count[p])
     );
   end
 
@@ -298,12 +298,15 @@ module stg_stat #(
       for (int p = 0; p < PORTS; p++) begin
         if (launch_seen[p]) begin
           port_count[p][C_FRAMES] <= count_add(port_count[p][C_FRAMES], SEGMENT_W'(1));
-          port_count[p][C_BYTES] <= count_add(port_count[p][C_BYTES],
-                                              SEGMENT_W'(launch_seen_item[p].len));
-          port_count[p][C_LATE] <= count_add(port_count[p][C_LATE],
-                                              SEGMENT_W'(launch_seen_item[p].late));
-          port_count[p][C_BE_FRAMES] <= count_add(port_count[p][C_BE_FRAMES],
-                                              SEGMENT_W'(launch_seen_be[p]));
+          port_count[p][C_BYTES] <= count_add(
+              port_count[p][C_BYTES], SEGMENT_W'(launch_seen_item[p].len)
+          );
+          port_count[p][C_LATE] <= count_add(
+              port_count[p][C_LATE], SEGMENT_W'(launch_seen_item[p].late)
+          );
+          port_count[p][C_BE_FRAMES] <= count_add(
+              port_count[p][C_BE_FRAMES], SEGMENT_W'(launch_seen_be[p])
+          );
         end
         if (flush_seen[p]) begin
           port_count[p][C_FLUSHED] <= count_add(port_count[p][C_FLUSHED], SEGMENT_W'(1));
@@ -323,8 +326,8 @@ module stg_stat #(
 
   // round-robin picks: the valid port at the least distance after the last one served
   function automatic logic [PORT_W:0] pick_after(logic [PORTS-1:0] valid, logic [PORT_W-1:0] last);
-    logic [PORT_W:0] result;
-    int unsigned best;
+    logic        [PORT_W:0] result;
+    int unsigned            best;
     result = '0;
     best   = PORTS;
     for (int p = 0; p < PORTS; p++) begin
@@ -350,7 +353,7 @@ module stg_stat #(
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       launch_match[p] = launch_out_valid[p] && (launch_out[p].stream[0] == active_bank);
-      flush_match[p]  = flush_out_valid[p] && (flush_out[p][0] == active_bank);
+      flush_match[p] = flush_out_valid[p] && (flush_out[p][0] == active_bank);
       flush_issue_stream[p] = flush_read_issue ? strm_read_stream : flush_out[p];
     end
   end
@@ -406,38 +409,38 @@ module stg_stat #(
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     stg_stat_strm #(
-      .CFG  (CFG),
-      .FLUSH(1'b0)
+        .CFG  (CFG),
+        .FLUSH(1'b0)
     ) u_launch (
-      .clk(clk),
-      .rst_n(rst_n),
-      .slot(active_bank == 1'(b)),
-      .issue_valid(launch_issue_valid),
-      .issue_read(launch_issue_read),
-      .issue_stream(launch_issue_stream),
-      .issue_len(launch_issue_len),
-      .issue_late(launch_issue_late),
-      .snapshot(snapshot),
-      .read_done(launch_read_done[b]),
-      .read_row(launch_read_row[b])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .slot        (active_bank == 1'(b)),
+        .issue_valid (launch_issue_valid),
+        .issue_read  (launch_issue_read),
+        .issue_stream(launch_issue_stream),
+        .issue_len   (launch_issue_len),
+        .issue_late  (launch_issue_late),
+        .snapshot    (snapshot),
+        .read_done   (launch_read_done[b]),
+        .read_row    (launch_read_row[b])
     );
 
     for (genvar p = 0; p < PORTS; p++) begin : g_flush
       stg_stat_strm #(
-        .CFG  (CFG),
-        .FLUSH(1'b1)
+          .CFG  (CFG),
+          .FLUSH(1'b1)
       ) u_flush (
-        .clk(clk),
-        .rst_n(rst_n),
-        .slot(active_bank == 1'(b)),
-        .issue_valid(flush_issue_valid[p]),
-        .issue_read(flush_issue_read),
-        .issue_stream(flush_issue_stream[p]),
-        .issue_len('0),
-        .issue_late(1'b0),
-        .snapshot(snapshot),
-        .read_done(flush_read_done[b][p]),
-        .read_row(flush_read_row[b][p])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .slot        (active_bank == 1'(b)),
+          .issue_valid (flush_issue_valid[p]),
+          .issue_read  (flush_issue_read),
+          .issue_stream(flush_issue_stream[p]),
+          .issue_len   ('0),
+          .issue_late  (1'b0),
+          .snapshot    (snapshot),
+          .read_done   (flush_read_done[b][p]),
+          .read_row    (flush_read_row[b][p])
       );
     end
   end
@@ -502,27 +505,27 @@ module stg_stat #(
   end
 
   stg_stat_ts #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_ts (
-    .clk(clk),
-    .rst_n(rst_n),
-    .push_valid(ts_push_valid),
-    .push_ready(ts_push_ready),
-    .push_port(ts_pick),
-    .push_stream(ts_out[ts_pick].stream),
-    .push_seq(ts_out[ts_pick].seq),
-    .push_launch(ts_out[ts_pick].launch),
-    .push_late(ts_out[ts_pick].late),
-    .overflow(ts_overflow),
-    .pop(ts_fifo_pop),
-    .settled(ts_settled),
-    .count(ts_count),
-    .head_valid(ts_head_valid),
-    .head_port(ts_head_port),
-    .head_stream(ts_head_stream),
-    .head_seq(ts_head_seq),
-    .head_launch(ts_head_launch),
-    .head_late(ts_head_late)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (ts_push_valid),
+      .push_ready (ts_push_ready),
+      .push_port  (ts_pick),
+      .push_stream(ts_out[ts_pick].stream),
+      .push_seq   (ts_out[ts_pick].seq),
+      .push_launch(ts_out[ts_pick].launch),
+      .push_late  (ts_out[ts_pick].late),
+      .overflow   (ts_overflow),
+      .pop        (ts_fifo_pop),
+      .settled    (ts_settled),
+      .count      (ts_count),
+      .head_valid (ts_head_valid),
+      .head_port  (ts_head_port),
+      .head_stream(ts_head_stream),
+      .head_seq   (ts_head_seq),
+      .head_launch(ts_head_launch),
+      .head_late  (ts_head_late)
   );
 
   assign ts_event = (ts_count != '0);
@@ -760,7 +763,9 @@ module stg_stat #(
 
     flush_held_while_refused :
     assert property (@(posedge clk) disable iff (!rst_n)
-      flush_evt_valid[p] && !flush_evt_ready[p] |=> flush_evt_valid[p] && $stable(flush_evt[p]))
+      flush_evt_valid[p] && !flush_evt_ready[p] |=> flush_evt_valid[p] && $stable(
+        flush_evt[p]
+    ))
     else $error("stg_stat: flush event of port %0d withdrawn before it was taken", p);
   end
 

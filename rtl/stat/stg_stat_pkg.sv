@@ -8,8 +8,8 @@ package stg_stat_pkg;
   // bits. Each upper segment is incremented beside the low add and picked by the carry.
   function automatic logic [COUNTER_W-1:0] count_add(logic [COUNTER_W-1:0] value,
                                                      logic [SEGMENT_W-1:0] amount);
-    logic [SEGMENT_W:0] low;
-    logic carry;
+    logic [  SEGMENT_W:0] low;
+    logic                 carry;
     logic [COUNTER_W-1:0] result;
     low = {1'b0, value[SEGMENT_W-1:0]} + {1'b0, amount};
     result[SEGMENT_W-1:0] = low[SEGMENT_W-1:0];

@@ -1,24 +1,24 @@
 module stg_stat_strm #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter bit FLUSH = 1'b0,
-  localparam int unsigned COUNTER_W = 64,
-  localparam int unsigned COUNTERS = FLUSH ? 1 : 3,
-  localparam int unsigned ROW_W = COUNTERS * COUNTER_W
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter bit FLUSH = 1'b0,
+    localparam int unsigned COUNTER_W = 64,
+    localparam int unsigned COUNTERS = FLUSH ? 1 : 3,
+    localparam int unsigned ROW_W = COUNTERS * COUNTER_W
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                         slot,
-  input logic                         issue_valid,
-  input logic                         issue_read,
-  input logic [stg_pkg::STREAM_W-1:0] issue_stream,
-  input logic [   stg_pkg::LEN_W-1:0] issue_len,
-  input logic                         issue_late,
+    input logic                         slot,
+    input logic                         issue_valid,
+    input logic                         issue_read,
+    input logic [stg_pkg::STREAM_W-1:0] issue_stream,
+    input logic [   stg_pkg::LEN_W-1:0] issue_len,
+    input logic                         issue_late,
 
-  input logic snapshot,
+    input logic snapshot,
 
-  output logic             read_done,
-  output logic [ROW_W-1:0] read_row
+    output logic             read_done,
+    output logic [ROW_W-1:0] read_row
 );
 
   import stg_pkg::*;
@@ -44,34 +44,34 @@ module stg_stat_strm #(
     logic                use_copy;
   } op_t;
 
-  logic issue;
-  logic [ROWS-1:0] copied;
-  logic [ROWS-1:0] written;
+  logic                  issue;
+  logic [      ROWS-1:0] copied;
+  logic [      ROWS-1:0] written;
   logic [ROW_ADDR_W-1:0] issue_row;
-  logic copied_now;
+  logic                  copied_now;
 
-  op_t read_op;
-  op_t compute_op;
+  op_t                   read_op;
+  op_t                   compute_op;
 
-  row_t live_rdata;
-  row_t copy_rdata;
-  row_t old_row;
-  row_t new_row;
-  row_t copy_row;
-  logic bypass;
-  logic bypass_next;
+  row_t                  live_rdata;
+  row_t                  copy_rdata;
+  row_t                  old_row;
+  row_t                  new_row;
+  row_t                  copy_row;
+  logic                  bypass;
+  logic                  bypass_next;
 
-  logic write_pending;
-  logic [STREAM_W-1:0] write_stream;
-  logic write_copy;
-  row_t write_new;
-  row_t write_old;
+  logic                  write_pending;
+  logic [  STREAM_W-1:0] write_stream;
+  logic                  write_copy;
+  row_t                  write_new;
+  row_t                  write_old;
 
-  logic live_en;
-  logic live_we;
+  logic                  live_en;
+  logic                  live_we;
   logic [ROW_ADDR_W-1:0] live_addr;
-  logic copy_en;
-  logic copy_we;
+  logic                  copy_en;
+  logic                  copy_we;
   logic [ROW_ADDR_W-1:0] copy_addr;
 
   assign issue = issue_valid && slot;
@@ -107,7 +107,7 @@ module stg_stat_strm #(
       compute_op <= '0;
       bypass <= 1'b0;
     end else begin
-      bypass <= bypass_next;
+      bypass  <= bypass_next;
       read_op <= '0;
       if (issue) begin
         read_op.valid <= 1'b1;
@@ -179,27 +179,27 @@ module stg_stat_strm #(
   end
 
   stg_ram_sp #(
-    .WIDTH(ROW_W),
-    .DEPTH(ROWS)
+      .WIDTH(ROW_W),
+      .DEPTH(ROWS)
   ) u_live (
-    .clk(clk),
-    .en(live_en),
-    .we(live_we),
-    .addr(live_addr),
-    .wdata(write_new),
-    .rdata(live_rdata)
+      .clk  (clk),
+      .en   (live_en),
+      .we   (live_we),
+      .addr (live_addr),
+      .wdata(write_new),
+      .rdata(live_rdata)
   );
 
   stg_ram_sp #(
-    .WIDTH(ROW_W),
-    .DEPTH(ROWS)
+      .WIDTH(ROW_W),
+      .DEPTH(ROWS)
   ) u_copy (
-    .clk(clk),
-    .en(copy_en),
-    .we(copy_we),
-    .addr(copy_addr),
-    .wdata(write_old),
-    .rdata(copy_rdata)
+      .clk  (clk),
+      .en   (copy_en),
+      .we   (copy_we),
+      .addr (copy_addr),
+      .wdata(write_old),
+      .rdata(copy_rdata)
   );
 
 `ifndef SYNTHESIS

@@ -1,29 +1,29 @@
 module stg_stat_ts #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  localparam int unsigned ADDR_W = $clog2(CFG.ts_depth),
-  localparam int unsigned COUNT_W = $clog2(CFG.ts_depth + 1)
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    localparam int unsigned ADDR_W = $clog2(CFG.ts_depth),
+    localparam int unsigned COUNT_W = $clog2(CFG.ts_depth + 1)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                                       push_valid,
-  output logic                                       push_ready,
-  input  logic               [  stg_pkg::PORT_W-1:0] push_port,
-  input  logic               [stg_pkg::STREAM_W-1:0] push_stream,
-  input  logic               [   stg_pkg::SEQ_W-1:0] push_seq,
-  input  stg_pkg::stg_time_t                         push_launch,
-  input  logic                                       push_late,
-  output logic                                       overflow,
+    input  logic                                       push_valid,
+    output logic                                       push_ready,
+    input  logic               [  stg_pkg::PORT_W-1:0] push_port,
+    input  logic               [stg_pkg::STREAM_W-1:0] push_stream,
+    input  logic               [   stg_pkg::SEQ_W-1:0] push_seq,
+    input  stg_pkg::stg_time_t                         push_launch,
+    input  logic                                       push_late,
+    output logic                                       overflow,
 
-  input  logic                                       pop,
-  output logic                                       settled,
-  output logic               [          COUNT_W-1:0] count,
-  output logic                                       head_valid,
-  output logic               [  stg_pkg::PORT_W-1:0] head_port,
-  output logic               [stg_pkg::STREAM_W-1:0] head_stream,
-  output logic               [   stg_pkg::SEQ_W-1:0] head_seq,
-  output stg_pkg::stg_time_t                         head_launch,
-  output logic                                       head_late
+    input  logic                                       pop,
+    output logic                                       settled,
+    output logic               [          COUNT_W-1:0] count,
+    output logic                                       head_valid,
+    output logic               [  stg_pkg::PORT_W-1:0] head_port,
+    output logic               [stg_pkg::STREAM_W-1:0] head_stream,
+    output logic               [   stg_pkg::SEQ_W-1:0] head_seq,
+    output stg_pkg::stg_time_t                         head_launch,
+    output logic                                       head_late
 );
 
   import stg_pkg::*;
@@ -38,17 +38,17 @@ module stg_stat_ts #(
 
   localparam int unsigned ROW_W = $bits(entry_t);
 
-  entry_t head;
-  entry_t push_entry;
-  entry_t ram_rdata;
-  logic [ADDR_W-1:0] wr_ptr;
-  logic [ADDR_W-1:0] rd_ptr;
-  logic [COUNT_W-1:0] stored;
-  logic fetching;
-  logic fetch;
-  logic full;
-  logic write;
-  logic head_leaving;
+  entry_t               head;
+  entry_t               push_entry;
+  entry_t               ram_rdata;
+  logic   [ ADDR_W-1:0] wr_ptr;
+  logic   [ ADDR_W-1:0] rd_ptr;
+  logic   [COUNT_W-1:0] stored;
+  logic                 fetching;
+  logic                 fetch;
+  logic                 full;
+  logic                 write;
+  logic                 head_leaving;
 
   assign head_leaving = pop && head_valid;
   assign fetch = (!head_valid || head_leaving) && !fetching && (stored != '0);
@@ -86,23 +86,23 @@ module stg_stat_ts #(
   end
 
   assign push_entry = '{
-      port: push_port,
-      stream: push_stream,
-      seq: push_seq,
-      launch: push_launch,
-      late: push_late
-    };
+          port: push_port,
+          stream: push_stream,
+          seq: push_seq,
+          launch: push_launch,
+          late: push_late
+      };
 
   stg_ram_sp #(
-    .WIDTH(ROW_W),
-    .DEPTH(CFG.ts_depth)
+      .WIDTH(ROW_W),
+      .DEPTH(CFG.ts_depth)
   ) u_ram (
-    .clk(clk),
-    .en(fetch || write),
-    .we(write),
-    .addr(write ? wr_ptr : rd_ptr),
-    .wdata(push_entry),
-    .rdata(ram_rdata)
+      .clk  (clk),
+      .en   (fetch || write),
+      .we   (write),
+      .addr (write ? wr_ptr : rd_ptr),
+      .wdata(push_entry),
+      .rdata(ram_rdata)
   );
 
   assign head_port = head.port;

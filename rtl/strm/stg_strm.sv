@@ -2,110 +2,110 @@ module stg_strm
   import stg_pkg::*;
   import stg_strm_pkg::*;
 #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter type req_t = stg_pkg::stg_reg_req_t,
-  parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
-  parameter int unsigned TT_JOB_DEPTH = 6,
-  parameter int unsigned BE_JOB_DEPTH = 4
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter type req_t = stg_pkg::stg_reg_req_t,
+    parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
+    parameter int unsigned TT_JOB_DEPTH = 6,
+    parameter int unsigned BE_JOB_DEPTH = 4
 ) (
-  input  logic      clk,
-  input  logic      rst_n,
-  input  req_t      reg_req,
-  output rsp_t      reg_rsp,
-  input  stg_time_t tl,
-  input  stg_step_t step,
+    input  logic      clk,
+    input  logic      rst_n,
+    input  req_t      reg_req,
+    output rsp_t      reg_rsp,
+    input  stg_time_t tl,
+    input  stg_step_t step,
 
-  // stream commit
-  input  stg_commit_t strm_commit,
-  output logic        strm_commit_done,
-  input  logic        strm_pending,
+    // stream commit
+    input  stg_commit_t strm_commit,
+    output logic        strm_commit_done,
+    input  logic        strm_pending,
 
-  // requests
-  input  logic         [CFG.ports-1:0] tt_req_valid,
-  input  stg_tt_req_t  [CFG.ports-1:0] tt_req,
-  output logic         [CFG.ports-1:0] tt_req_ready,
-  input  logic         [CFG.ports-1:0] be_req_valid,
-  input  stg_be_req_t  [CFG.ports-1:0] be_req,
-  output logic         [CFG.ports-1:0] be_req_ready,
-  output logic         [CFG.ports-1:0] be_done_valid,
-  output stg_be_done_t [CFG.ports-1:0] be_done,
+    // requests
+    input  logic         [CFG.ports-1:0] tt_req_valid,
+    input  stg_tt_req_t  [CFG.ports-1:0] tt_req,
+    output logic         [CFG.ports-1:0] tt_req_ready,
+    input  logic         [CFG.ports-1:0] be_req_valid,
+    input  stg_be_req_t  [CFG.ports-1:0] be_req,
+    output logic         [CFG.ports-1:0] be_req_ready,
+    output logic         [CFG.ports-1:0] be_done_valid,
+    output stg_be_done_t [CFG.ports-1:0] be_done,
 
-  // jobs
-  output logic      [CFG.ports-1:0] tt_job_valid,
-  output stg_job_t  [CFG.ports-1:0] tt_job,
-  input  logic      [CFG.ports-1:0] tt_job_ready,
-  output logic      [CFG.ports-1:0] be_job_valid,
-  output stg_job_t  [CFG.ports-1:0] be_job,
-  input  logic      [CFG.ports-1:0] be_job_ready,
-  output stg_next_t [CFG.ports-1:0] strm_next,
+    // jobs
+    output logic      [CFG.ports-1:0] tt_job_valid,
+    output stg_job_t  [CFG.ports-1:0] tt_job,
+    input  logic      [CFG.ports-1:0] tt_job_ready,
+    output logic      [CFG.ports-1:0] be_job_valid,
+    output stg_job_t  [CFG.ports-1:0] be_job,
+    input  logic      [CFG.ports-1:0] be_job_ready,
+    output stg_next_t [CFG.ports-1:0] strm_next,
 
-  // templates
-  output logic [CFG.templates-1:0] tmpl_version,
-  input  logic [    CFG.ports-1:0] tmpl_release_valid,
-  input  logic [    CFG.ports-1:0] tmpl_release_gen,
+    // templates
+    output logic [CFG.templates-1:0] tmpl_version,
+    input  logic [    CFG.ports-1:0] tmpl_release_valid,
+    input  logic [    CFG.ports-1:0] tmpl_release_gen,
 
-  output logic [CFG.ports-1:0] drop_evt,
+    output logic [CFG.ports-1:0] drop_evt,
 
-  // sequence rewind after a flush
-  input  logic           [CFG.ports-1:0] rewind_valid,
-  input  stg_flush_evt_t [CFG.ports-1:0] rewind,
-  output logic           [CFG.ports-1:0] rewind_ready,
+    // sequence rewind after a flush
+    input  logic           [CFG.ports-1:0] rewind_valid,
+    input  stg_flush_evt_t [CFG.ports-1:0] rewind,
+    output logic           [CFG.ports-1:0] rewind_ready,
 
-  // old time-triggered work held, per port
-  output logic [CFG.ports-1:0] strm_old_tt,
-  input  logic [CFG.ports-1:0] step_busy
+    // old time-triggered work held, per port
+    output logic [CFG.ports-1:0] strm_old_tt,
+    input  logic [CFG.ports-1:0] step_busy
 );
 
   localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams);
   localparam int unsigned TMPL_IDX_W = $clog2(CFG.templates);
   localparam int unsigned LIST_ADDR_W = TMPL_IDX_W + 1 + LIST_IDX_W;
 
-  logic [CFG.streams-1:0] stream_version;
-  logic [CFG.streams-1:0] stream_mark;
-  logic [CFG.templates-1:0] tmpl_mark;
-  logic commit_active;
-  stg_time_t commit_time;
-  logic gen;
-  logic commit_phase;
-  logic pre_change_busy;
-  logic gen_take_valid;
-  logic gen_take;
-  logic gen_drop_valid;
-  logic gen_drop;
+  logic             [  CFG.streams-1:0]             stream_version;
+  logic             [  CFG.streams-1:0]             stream_mark;
+  logic             [CFG.templates-1:0]             tmpl_mark;
+  logic                                             commit_active;
+  stg_time_t                                        commit_time;
+  logic                                             gen;
+  logic                                             commit_phase;
+  logic                                             pre_change_busy;
+  logic                                             gen_take_valid;
+  logic                                             gen_take;
+  logic                                             gen_drop_valid;
+  logic                                             gen_drop;
 
-  logic desc_host_valid;
-  logic desc_host_write;
-  logic [STREAM_IDX_W:0] desc_host_addr;
-  strm_desc_t desc_host_wdata;
-  logic desc_host_grant;
-  strm_desc_t desc_host_rdata;
-  logic moddef_host_valid;
-  logic moddef_host_write;
-  logic [TMPL_IDX_W:0] moddef_host_addr;
-  strm_moddef_row_t moddef_host_wdata;
-  logic moddef_host_grant;
-  strm_moddef_row_t moddef_host_rdata;
-  logic list_host_valid;
-  logic list_host_write;
-  logic [MOD_IDX_W-1:0] list_host_bank;
-  logic [LIST_ADDR_W-1:0] list_host_addr;
-  logic [31:0] list_host_wdata;
-  logic list_host_grant;
-  logic [31:0] list_host_rdata;
+  logic                                             desc_host_valid;
+  logic                                             desc_host_write;
+  logic             [   STREAM_IDX_W:0]             desc_host_addr;
+  strm_desc_t                                       desc_host_wdata;
+  logic                                             desc_host_grant;
+  strm_desc_t                                       desc_host_rdata;
+  logic                                             moddef_host_valid;
+  logic                                             moddef_host_write;
+  logic             [     TMPL_IDX_W:0]             moddef_host_addr;
+  strm_moddef_row_t                                 moddef_host_wdata;
+  logic                                             moddef_host_grant;
+  strm_moddef_row_t                                 moddef_host_rdata;
+  logic                                             list_host_valid;
+  logic                                             list_host_write;
+  logic             [    MOD_IDX_W-1:0]             list_host_bank;
+  logic             [  LIST_ADDR_W-1:0]             list_host_addr;
+  logic             [             31:0]             list_host_wdata;
+  logic                                             list_host_grant;
+  logic             [             31:0]             list_host_rdata;
 
-  logic work_valid;
-  strm_work_t work;
-  logic work_ready;
-  logic [CFG.ports-1:0] tt_job_push;
-  logic [CFG.ports-1:0] be_job_made;
-  logic [CFG.ports-1:0][LEN_W-1:0] be_job_len;
-  logic [CFG.ports-1:0][SLOT_W-1:0] be_job_slot;
-  stg_next_t [CFG.ports-1:0] req_next;
+  logic                                             work_valid;
+  strm_work_t                                       work;
+  logic                                             work_ready;
+  logic             [    CFG.ports-1:0]             tt_job_push;
+  logic             [    CFG.ports-1:0]             be_job_made;
+  logic             [    CFG.ports-1:0][ LEN_W-1:0] be_job_len;
+  logic             [    CFG.ports-1:0][SLOT_W-1:0] be_job_slot;
+  stg_next_t        [    CFG.ports-1:0]             req_next;
 
   // step epoch; a tt request or job of another epoch is old and will be flushed
-  logic [EPOCH_W-1:0] epoch_cur;
-  logic [CFG.ports-1:0] old_tt;
-  logic rewind_pending;
+  logic             [      EPOCH_W-1:0]             epoch_cur;
+  logic             [    CFG.ports-1:0]             old_tt;
+  logic                                             rewind_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,151 +116,151 @@ module stg_strm
   end
 
   stg_strm_regs #(
-    .CFG  (CFG),
-    .req_t(req_t),
-    .rsp_t(rsp_t)
+      .CFG  (CFG),
+      .req_t(req_t),
+      .rsp_t(rsp_t)
   ) u_regs (
-    .clk(clk),
-    .rst_n(rst_n),
-    .reg_req(reg_req),
-    .reg_rsp(reg_rsp),
-    .tl(tl),
-    .strm_commit(strm_commit),
-    .strm_commit_done(strm_commit_done),
-    .strm_pending(strm_pending),
-    .tt_req_valid(tt_req_valid),
-    .tt_req(tt_req),
-    .pre_change_busy(pre_change_busy),
-    .gen_take_valid(gen_take_valid),
-    .gen_take(gen_take),
-    .gen_drop_valid(gen_drop_valid),
-    .gen_drop(gen_drop),
-    .tmpl_release_valid(tmpl_release_valid),
-    .tmpl_release_gen(tmpl_release_gen),
-    .stream_version(stream_version),
-    .stream_mark(stream_mark),
-    .tmpl_version(tmpl_version),
-    .tmpl_mark(tmpl_mark),
-    .commit_active(commit_active),
-    .commit_time(commit_time),
-    .gen(gen),
-    .desc_host_valid(desc_host_valid),
-    .desc_host_write(desc_host_write),
-    .desc_host_addr(desc_host_addr),
-    .desc_host_wdata(desc_host_wdata),
-    .desc_host_grant(desc_host_grant),
-    .desc_host_rdata(desc_host_rdata),
-    .moddef_host_valid(moddef_host_valid),
-    .moddef_host_write(moddef_host_write),
-    .moddef_host_addr(moddef_host_addr),
-    .moddef_host_wdata(moddef_host_wdata),
-    .moddef_host_grant(moddef_host_grant),
-    .moddef_host_rdata(moddef_host_rdata),
-    .list_host_valid(list_host_valid),
-    .list_host_write(list_host_write),
-    .list_host_bank(list_host_bank),
-    .list_host_addr(list_host_addr),
-    .list_host_wdata(list_host_wdata),
-    .list_host_grant(list_host_grant),
-    .list_host_rdata(list_host_rdata)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_req           (reg_req),
+      .reg_rsp           (reg_rsp),
+      .tl                (tl),
+      .strm_commit       (strm_commit),
+      .strm_commit_done  (strm_commit_done),
+      .strm_pending      (strm_pending),
+      .tt_req_valid      (tt_req_valid),
+      .tt_req            (tt_req),
+      .pre_change_busy   (pre_change_busy),
+      .gen_take_valid    (gen_take_valid),
+      .gen_take          (gen_take),
+      .gen_drop_valid    (gen_drop_valid),
+      .gen_drop          (gen_drop),
+      .tmpl_release_valid(tmpl_release_valid),
+      .tmpl_release_gen  (tmpl_release_gen),
+      .stream_version    (stream_version),
+      .stream_mark       (stream_mark),
+      .tmpl_version      (tmpl_version),
+      .tmpl_mark         (tmpl_mark),
+      .commit_active     (commit_active),
+      .commit_time       (commit_time),
+      .gen               (gen),
+      .desc_host_valid   (desc_host_valid),
+      .desc_host_write   (desc_host_write),
+      .desc_host_addr    (desc_host_addr),
+      .desc_host_wdata   (desc_host_wdata),
+      .desc_host_grant   (desc_host_grant),
+      .desc_host_rdata   (desc_host_rdata),
+      .moddef_host_valid (moddef_host_valid),
+      .moddef_host_write (moddef_host_write),
+      .moddef_host_addr  (moddef_host_addr),
+      .moddef_host_wdata (moddef_host_wdata),
+      .moddef_host_grant (moddef_host_grant),
+      .moddef_host_rdata (moddef_host_rdata),
+      .list_host_valid   (list_host_valid),
+      .list_host_write   (list_host_write),
+      .list_host_bank    (list_host_bank),
+      .list_host_addr    (list_host_addr),
+      .list_host_wdata   (list_host_wdata),
+      .list_host_grant   (list_host_grant),
+      .list_host_rdata   (list_host_rdata)
   );
 
   stg_strm_req #(
-    .CFG(CFG),
-    .TT_JOB_DEPTH(TT_JOB_DEPTH),
-    .BE_JOB_DEPTH(BE_JOB_DEPTH)
+      .CFG(CFG),
+      .TT_JOB_DEPTH(TT_JOB_DEPTH),
+      .BE_JOB_DEPTH(BE_JOB_DEPTH)
   ) u_req (
-    .clk(clk),
-    .rst_n(rst_n),
-    .tl(tl),
-    .tt_req_valid(tt_req_valid),
-    .tt_req(tt_req),
-    .tt_req_ready(tt_req_ready),
-    .be_req_valid(be_req_valid),
-    .be_req(be_req),
-    .be_req_ready(be_req_ready),
-    .be_done_valid(be_done_valid),
-    .be_done(be_done),
-    .drop_evt(drop_evt),
-    .stream_version(stream_version),
-    .stream_mark(stream_mark),
-    .tmpl_version(tmpl_version),
-    .tmpl_mark(tmpl_mark),
-    .commit_active(commit_active),
-    .commit_time(commit_time),
-    .gen(gen),
-    .commit_phase(commit_phase),
-    .gen_take_valid(gen_take_valid),
-    .gen_take(gen_take),
-    .gen_drop_valid(gen_drop_valid),
-    .gen_drop(gen_drop),
-    .pre_change_busy(pre_change_busy),
-    .desc_host_valid(desc_host_valid),
-    .desc_host_write(desc_host_write),
-    .desc_host_addr(desc_host_addr),
-    .desc_host_wdata(desc_host_wdata),
-    .desc_host_grant(desc_host_grant),
-    .desc_host_rdata(desc_host_rdata),
-    .work_valid(work_valid),
-    .work(work),
-    .work_ready(work_ready),
-    .tt_job_push(tt_job_push),
-    .tt_job_pop(tt_job_valid & tt_job_ready),
-    .be_job_pop(be_job_valid & be_job_ready),
-    .be_job_made(be_job_made),
-    .be_job_len(be_job_len),
-    .be_job_slot(be_job_slot),
-    .req_next(req_next),
-    .epoch_cur(epoch_cur),
-    .step_valid(step.valid),
-    .rewind_pending(rewind_pending),
-    .sequence_busy(|step_busy),
-    .old_tt(old_tt)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tl             (tl),
+      .tt_req_valid   (tt_req_valid),
+      .tt_req         (tt_req),
+      .tt_req_ready   (tt_req_ready),
+      .be_req_valid   (be_req_valid),
+      .be_req         (be_req),
+      .be_req_ready   (be_req_ready),
+      .be_done_valid  (be_done_valid),
+      .be_done        (be_done),
+      .drop_evt       (drop_evt),
+      .stream_version (stream_version),
+      .stream_mark    (stream_mark),
+      .tmpl_version   (tmpl_version),
+      .tmpl_mark      (tmpl_mark),
+      .commit_active  (commit_active),
+      .commit_time    (commit_time),
+      .gen            (gen),
+      .commit_phase   (commit_phase),
+      .gen_take_valid (gen_take_valid),
+      .gen_take       (gen_take),
+      .gen_drop_valid (gen_drop_valid),
+      .gen_drop       (gen_drop),
+      .pre_change_busy(pre_change_busy),
+      .desc_host_valid(desc_host_valid),
+      .desc_host_write(desc_host_write),
+      .desc_host_addr (desc_host_addr),
+      .desc_host_wdata(desc_host_wdata),
+      .desc_host_grant(desc_host_grant),
+      .desc_host_rdata(desc_host_rdata),
+      .work_valid     (work_valid),
+      .work           (work),
+      .work_ready     (work_ready),
+      .tt_job_push    (tt_job_push),
+      .tt_job_pop     (tt_job_valid & tt_job_ready),
+      .be_job_pop     (be_job_valid & be_job_ready),
+      .be_job_made    (be_job_made),
+      .be_job_len     (be_job_len),
+      .be_job_slot    (be_job_slot),
+      .req_next       (req_next),
+      .epoch_cur      (epoch_cur),
+      .step_valid     (step.valid),
+      .rewind_pending (rewind_pending),
+      .sequence_busy  (|step_busy),
+      .old_tt         (old_tt)
   );
 
   stg_strm_job #(
-    .CFG(CFG),
-    .TT_JOB_DEPTH(TT_JOB_DEPTH),
-    .BE_JOB_DEPTH(BE_JOB_DEPTH)
+      .CFG(CFG),
+      .TT_JOB_DEPTH(TT_JOB_DEPTH),
+      .BE_JOB_DEPTH(BE_JOB_DEPTH)
   ) u_job (
-    .clk(clk),
-    .rst_n(rst_n),
-    .work_valid(work_valid),
-    .work(work),
-    .work_ready(work_ready),
-    .rewind_valid(rewind_valid),
-    .rewind(rewind),
-    .rewind_ready(rewind_ready),
-    .epoch_cur(epoch_cur),
-    .step_valid(step.valid),
-    .old_held(|old_tt),
-    .rewind_pending(rewind_pending),
-    .commit_start(strm_commit.valid && !commit_active),
-    .commit_phase(commit_phase),
-    .stream_mark(stream_mark),
-    .moddef_host_valid(moddef_host_valid),
-    .moddef_host_write(moddef_host_write),
-    .moddef_host_addr(moddef_host_addr),
-    .moddef_host_wdata(moddef_host_wdata),
-    .moddef_host_grant(moddef_host_grant),
-    .moddef_host_rdata(moddef_host_rdata),
-    .list_host_valid(list_host_valid),
-    .list_host_write(list_host_write),
-    .list_host_bank(list_host_bank),
-    .list_host_addr(list_host_addr),
-    .list_host_wdata(list_host_wdata),
-    .list_host_grant(list_host_grant),
-    .list_host_rdata(list_host_rdata),
-    .tt_job_valid(tt_job_valid),
-    .tt_job(tt_job),
-    .tt_job_ready(tt_job_ready),
-    .be_job_valid(be_job_valid),
-    .be_job(be_job),
-    .be_job_ready(be_job_ready),
-    .tt_job_push(tt_job_push),
-    .be_job_made(be_job_made),
-    .be_job_len(be_job_len),
-    .be_job_slot(be_job_slot)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .work_valid       (work_valid),
+      .work             (work),
+      .work_ready       (work_ready),
+      .rewind_valid     (rewind_valid),
+      .rewind           (rewind),
+      .rewind_ready     (rewind_ready),
+      .epoch_cur        (epoch_cur),
+      .step_valid       (step.valid),
+      .old_held         (|old_tt),
+      .rewind_pending   (rewind_pending),
+      .commit_start     (strm_commit.valid && !commit_active),
+      .commit_phase     (commit_phase),
+      .stream_mark      (stream_mark),
+      .moddef_host_valid(moddef_host_valid),
+      .moddef_host_write(moddef_host_write),
+      .moddef_host_addr (moddef_host_addr),
+      .moddef_host_wdata(moddef_host_wdata),
+      .moddef_host_grant(moddef_host_grant),
+      .moddef_host_rdata(moddef_host_rdata),
+      .list_host_valid  (list_host_valid),
+      .list_host_write  (list_host_write),
+      .list_host_bank   (list_host_bank),
+      .list_host_addr   (list_host_addr),
+      .list_host_wdata  (list_host_wdata),
+      .list_host_grant  (list_host_grant),
+      .list_host_rdata  (list_host_rdata),
+      .tt_job_valid     (tt_job_valid),
+      .tt_job           (tt_job),
+      .tt_job_ready     (tt_job_ready),
+      .be_job_valid     (be_job_valid),
+      .be_job           (be_job),
+      .be_job_ready     (be_job_ready),
+      .tt_job_push      (tt_job_push),
+      .be_job_made      (be_job_made),
+      .be_job_len       (be_job_len),
+      .be_job_slot      (be_job_slot)
   );
 
   assign strm_old_tt = old_tt;
@@ -283,9 +283,9 @@ module stg_strm
 
 `ifndef SYNTHESIS
   // requests taken against dropped requests and jobs made, per port
-  int unsigned taken[CFG.ports];
-  int unsigned dropped[CFG.ports];
-  int unsigned made[CFG.ports];
+  int unsigned taken    [CFG.ports];
+  int unsigned dropped  [CFG.ports];
+  int unsigned made     [CFG.ports];
   int unsigned inflight;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -307,7 +307,7 @@ module stg_strm
 
   // rewinds taken in the last three cycles, whose rows are not yet written
   logic [2:0] rewind_taken;
-  logic rewinds_open;
+  logic       rewinds_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,17 +333,17 @@ module stg_strm
       (taken[p] - dropped[p] - made[p] <= TT_JOB_DEPTH + BE_JOB_DEPTH))
     else
       $error(
-        "stg_strm: port %0d took %0d requests, dropped %0d, made %0d jobs",
-        p,
-        taken[p],
-        dropped[p],
-        made[p]
+          "stg_strm: port %0d took %0d requests, dropped %0d, made %0d jobs",
+          p,
+          taken[p],
+          dropped[p],
+          made[p]
       );
 
     tt_job_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       tt_job_valid[p] && !tt_job_ready[p] |=> tt_job_valid[p] && $stable(
-      tt_job[p]
+        tt_job[p]
     ))
     else $error("stg_strm: port %0d tt job changed while stalled", p);
 
@@ -366,7 +366,7 @@ module stg_strm
     be_job_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       be_job_valid[p] && !be_job_ready[p] |=> be_job_valid[p] && $stable(
-      be_job[p]
+        be_job[p]
     ))
     else $error("stg_strm: port %0d be job changed while stalled", p);
   end

@@ -2,67 +2,67 @@ module stg_strm_job
   import stg_pkg::*;
   import stg_strm_pkg::*;
 #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter int unsigned TT_JOB_DEPTH = 6,
-  parameter int unsigned BE_JOB_DEPTH = 4,
-  parameter int unsigned JUMP_BITS_PER_CYCLE = 3,
-  localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams),
-  localparam int unsigned TMPL_IDX_W = $clog2(CFG.templates),
-  localparam int unsigned LIST_ADDR_W = TMPL_IDX_W + 1 + LIST_IDX_W,
-  localparam int unsigned PORT_SEL_W = (CFG.ports > 1) ? $clog2(CFG.ports) : 1
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter int unsigned TT_JOB_DEPTH = 6,
+    parameter int unsigned BE_JOB_DEPTH = 4,
+    parameter int unsigned JUMP_BITS_PER_CYCLE = 3,
+    localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams),
+    localparam int unsigned TMPL_IDX_W = $clog2(CFG.templates),
+    localparam int unsigned LIST_ADDR_W = TMPL_IDX_W + 1 + LIST_IDX_W,
+    localparam int unsigned PORT_SEL_W = (CFG.ports > 1) ? $clog2(CFG.ports) : 1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // work from the request stage
-  input  logic       work_valid,
-  input  strm_work_t work,
-  output logic       work_ready,
+    // work from the request stage
+    input  logic       work_valid,
+    input  strm_work_t work,
+    output logic       work_ready,
 
-  // sequence rewind after a flush
-  input  logic           [CFG.ports-1:0] rewind_valid,
-  input  stg_flush_evt_t [CFG.ports-1:0] rewind,
-  output logic           [CFG.ports-1:0] rewind_ready,
+    // sequence rewind after a flush
+    input  logic           [CFG.ports-1:0] rewind_valid,
+    input  stg_flush_evt_t [CFG.ports-1:0] rewind,
+    output logic           [CFG.ports-1:0] rewind_ready,
 
-  // time step
-  input  logic [EPOCH_W-1:0] epoch_cur,
-  input  logic               step_valid,
-  input  logic               old_held,
-  output logic               rewind_pending,
+    // time step
+    input  logic [EPOCH_W-1:0] epoch_cur,
+    input  logic               step_valid,
+    input  logic               old_held,
+    output logic               rewind_pending,
 
-  // commit start, marks the streams whose next new-copy job starts from the seed
-  input  logic                   commit_start,
-  output logic                   commit_phase,
-  input  logic [CFG.streams-1:0] stream_mark,
+    // commit start, marks the streams whose next new-copy job starts from the seed
+    input  logic                   commit_start,
+    output logic                   commit_phase,
+    input  logic [CFG.streams-1:0] stream_mark,
 
-  // modifier definition memory
-  input  logic                            moddef_host_valid,
-  input  logic                            moddef_host_write,
-  input  logic             [TMPL_IDX_W:0] moddef_host_addr,
-  input  strm_moddef_row_t                moddef_host_wdata,
-  output logic                            moddef_host_grant,
-  output strm_moddef_row_t                moddef_host_rdata,
+    // modifier definition memory
+    input  logic                            moddef_host_valid,
+    input  logic                            moddef_host_write,
+    input  logic             [TMPL_IDX_W:0] moddef_host_addr,
+    input  strm_moddef_row_t                moddef_host_wdata,
+    output logic                            moddef_host_grant,
+    output strm_moddef_row_t                moddef_host_rdata,
 
-  // list banks
-  input  logic                   list_host_valid,
-  input  logic                   list_host_write,
-  input  logic [  MOD_IDX_W-1:0] list_host_bank,
-  input  logic [LIST_ADDR_W-1:0] list_host_addr,
-  input  logic [           31:0] list_host_wdata,
-  output logic                   list_host_grant,
-  output logic [           31:0] list_host_rdata,
+    // list banks
+    input  logic                   list_host_valid,
+    input  logic                   list_host_write,
+    input  logic [  MOD_IDX_W-1:0] list_host_bank,
+    input  logic [LIST_ADDR_W-1:0] list_host_addr,
+    input  logic [           31:0] list_host_wdata,
+    output logic                   list_host_grant,
+    output logic [           31:0] list_host_rdata,
 
-  // jobs
-  output logic     [CFG.ports-1:0]             tt_job_valid,
-  output stg_job_t [CFG.ports-1:0]             tt_job,
-  input  logic     [CFG.ports-1:0]             tt_job_ready,
-  output logic     [CFG.ports-1:0]             be_job_valid,
-  output stg_job_t [CFG.ports-1:0]             be_job,
-  input  logic     [CFG.ports-1:0]             be_job_ready,
-  output logic     [CFG.ports-1:0]             tt_job_push,
-  output logic     [CFG.ports-1:0]             be_job_made,
-  output logic     [CFG.ports-1:0][ LEN_W-1:0] be_job_len,
-  output logic     [CFG.ports-1:0][SLOT_W-1:0] be_job_slot
+    // jobs
+    output logic     [CFG.ports-1:0]             tt_job_valid,
+    output stg_job_t [CFG.ports-1:0]             tt_job,
+    input  logic     [CFG.ports-1:0]             tt_job_ready,
+    output logic     [CFG.ports-1:0]             be_job_valid,
+    output stg_job_t [CFG.ports-1:0]             be_job,
+    input  logic     [CFG.ports-1:0]             be_job_ready,
+    output logic     [CFG.ports-1:0]             tt_job_push,
+    output logic     [CFG.ports-1:0]             be_job_made,
+    output logic     [CFG.ports-1:0][ LEN_W-1:0] be_job_len,
+    output logic     [CFG.ports-1:0][SLOT_W-1:0] be_job_slot
 );
 
   localparam int unsigned JUMP_CYCLES = (PRBS_W + JUMP_BITS_PER_CYCLE - 1) / JUMP_BITS_PER_CYCLE;
@@ -74,20 +74,20 @@ module stg_strm_job
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase <= 1'b0;
+      phase   <= 1'b0;
       running <= 1'b0;
     end else begin
-      phase <= !phase;
+      phase   <= !phase;
       running <= 1'b1;
     end
   end
 
   // stage 0: issue
-  logic take_rewind;
-  logic take_work;
+  logic                  take_rewind;
+  logic                  take_work;
   logic [PORT_SEL_W-1:0] rewind_port;
   logic [PORT_SEL_W-1:0] rewind_last;
-  logic [STREAM_W-1:0] s0_stream;
+  logic [  STREAM_W-1:0] s0_stream;
 
   // rewinds round robin across ports, so one port's long rewind keeps no other waiting
   always_comb begin
@@ -136,7 +136,7 @@ module stg_strm_job
     end else begin
       moddef_ready <= moddef_read;
       if (take_rewind) begin
-        work_turn <= 1'b1;
+        work_turn   <= 1'b1;
         rewind_last <= rewind_port;
       end else if (take_work) begin
         work_turn <= 1'b0;
@@ -144,10 +144,10 @@ module stg_strm_job
     end
   end
 
-  assign take_work = running && !phase && work_open && moddef_ready;
+  assign take_work   = running && !phase && work_open && moddef_ready;
   assign take_rewind = running && !phase && (|rewind_valid) && !take_work;
-  assign work_ready = take_work;
-  assign s0_stream = take_rewind ? rewind[rewind_port].stream : work.stream;
+  assign work_ready  = take_work;
+  assign s0_stream   = take_rewind ? rewind[rewind_port].stream : work.stream;
 
   always_comb begin
     rewind_ready = '0;
@@ -155,97 +155,97 @@ module stg_strm_job
   end
 
   // pipeline registers
-  logic s1_valid;
-  logic s1_rewind;
-  strm_work_t s1_work;
-  stg_seq_state_t s1_rewind_state;
-  logic s2_valid;
-  logic s2_rewind;
-  strm_work_t s2_work;
-  stg_seq_state_t s2_rewind_state;
-  stg_seq_state_t s2_seq;
-  strm_build_t s2_build;
-  logic s2_seed;
-  logic s2_len_restart;
-  logic [MODS-1:0] s2_mod_restart;
-  logic [MODS-1:0][32:0] s2_inc_limit;
-  logic [MODS-1:0][31:0] s2_addend;
-  logic [MODS-1:0] s2_addend_carry;
-  logic [MODS-1:0] s2_op_inc;
-  logic [MODS-1:0] s2_op_dec;
-  logic [MODS-1:0] s2_op_rand;
-  logic [MODS-1:0] s2_op_list;
-  logic [MODS-1:0][32:0] s2_dec_limit;
-  strm_moddef_row_t s1_moddef;
-  strm_moddef_row_t s2_moddef;
-  logic s3_valid;
-  logic s3_rewind;
-  strm_work_t s3_work;
-  stg_seq_state_t s3_next_seq;
-  strm_build_t s3_next_build;
+  logic                              s1_valid;
+  logic                              s1_rewind;
+  strm_work_t                        s1_work;
+  stg_seq_state_t                    s1_rewind_state;
+  logic                              s2_valid;
+  logic                              s2_rewind;
+  strm_work_t                        s2_work;
+  stg_seq_state_t                    s2_rewind_state;
+  stg_seq_state_t                    s2_seq;
+  strm_build_t                       s2_build;
+  logic                              s2_seed;
+  logic                              s2_len_restart;
+  logic             [MODS-1:0]       s2_mod_restart;
+  logic             [MODS-1:0][32:0] s2_inc_limit;
+  logic             [MODS-1:0][31:0] s2_addend;
+  logic             [MODS-1:0]       s2_addend_carry;
+  logic             [MODS-1:0]       s2_op_inc;
+  logic             [MODS-1:0]       s2_op_dec;
+  logic             [MODS-1:0]       s2_op_rand;
+  logic             [MODS-1:0]       s2_op_list;
+  logic             [MODS-1:0][32:0] s2_dec_limit;
+  strm_moddef_row_t                  s1_moddef;
+  strm_moddef_row_t                  s2_moddef;
+  logic                              s3_valid;
+  logic                              s3_rewind;
+  strm_work_t                        s3_work;
+  stg_seq_state_t                    s3_next_seq;
+  strm_build_t                       s3_next_build;
 
   // a rewind counts as pending from its offer until its row is written in stage 3
   assign rewind_pending = (|rewind_valid) || (s1_valid && s1_rewind) || (s2_valid && s2_rewind) ||
                           (s3_valid && s3_rewind);
 
   // memories
-  stg_seq_state_t seq_rdata;
-  strm_build_t build_rdata;
-  strm_moddef_row_t moddef_rdata;
-  logic [PRBS_W-1:0] prbs_rdata;
+  stg_seq_state_t                seq_rdata;
+  strm_build_t                   build_rdata;
+  strm_moddef_row_t              moddef_rdata;
+  logic             [PRBS_W-1:0] prbs_rdata;
 
   stg_ram_sp #(
-    .WIDTH($bits(stg_seq_state_t)),
-    .DEPTH(CFG.streams)
+      .WIDTH($bits(stg_seq_state_t)),
+      .DEPTH(CFG.streams)
   ) u_seq_ram (
-    .clk(clk),
-    .en(take_work || take_rewind || s3_valid),
-    .we(s3_valid),
-    .addr(s3_valid ? s3_work.stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0]),
-    .wdata(s3_next_seq),
-    .rdata(seq_rdata)
+      .clk  (clk),
+      .en   (take_work || take_rewind || s3_valid),
+      .we   (s3_valid),
+      .addr (s3_valid ? s3_work.stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0]),
+      .wdata(s3_next_seq),
+      .rdata(seq_rdata)
   );
 
   stg_ram_sp #(
-    .WIDTH($bits(strm_build_t)),
-    .DEPTH(CFG.streams)
+      .WIDTH($bits(strm_build_t)),
+      .DEPTH(CFG.streams)
   ) u_build_ram (
-    .clk(clk),
-    .en(take_work || (s3_valid && !s3_rewind)),
-    .we(s3_valid),
-    .addr(s3_valid ? s3_work.stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0]),
-    .wdata(s3_next_build),
-    .rdata(build_rdata)
+      .clk  (clk),
+      .en   (take_work || (s3_valid && !s3_rewind)),
+      .we   (s3_valid),
+      .addr (s3_valid ? s3_work.stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0]),
+      .wdata(s3_next_build),
+      .rdata(build_rdata)
   );
 
   assign moddef_host_grant = moddef_host_valid && !phase;
   assign moddef_host_rdata = moddef_rdata;
 
   stg_ram_sp #(
-    .WIDTH($bits(strm_moddef_row_t)),
-    .DEPTH(2 * CFG.templates)
+      .WIDTH($bits(strm_moddef_row_t)),
+      .DEPTH(2 * CFG.templates)
   ) u_moddef_ram (
-    .clk(clk),
-    .en(moddef_read || moddef_host_grant),
-    .we(moddef_host_grant && moddef_host_write),
-    .addr(moddef_read ? {work.tmpl[TMPL_IDX_W-1:0], work.tmpl_copy} : moddef_host_addr),
-    .wdata(moddef_host_wdata),
-    .rdata(moddef_rdata)
+      .clk  (clk),
+      .en   (moddef_read || moddef_host_grant),
+      .we   (moddef_host_grant && moddef_host_write),
+      .addr (moddef_read ? {work.tmpl[TMPL_IDX_W-1:0], work.tmpl_copy} : moddef_host_addr),
+      .wdata(moddef_host_wdata),
+      .rdata(moddef_rdata)
   );
 
   // stage 1: bypass and per-stream flags
-  logic [CFG.streams-1:0] seq_valid;
-  logic [CFG.streams-1:0] build_valid;
-  logic [CFG.streams-1:0] fresh;
+  logic [ CFG.streams-1:0] seq_valid;
+  logic [ CFG.streams-1:0] build_valid;
+  logic [ CFG.streams-1:0] fresh;
   logic [STREAM_IDX_W-1:0] s1_index;
-  logic s1_bypass;
+  logic                    s1_bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
+      s1_valid  <= 1'b0;
       s1_rewind <= 1'b0;
     end else begin
-      s1_valid <= take_rewind || take_work;
+      s1_valid  <= take_rewind || take_work;
       s1_rewind <= take_rewind;
     end
   end
@@ -268,9 +268,9 @@ module stg_strm_job
   assign s1_new_copy = s1_work.new_copy && (s1_work.commit_phase == commit_phase);
 
   // state values that restart from the seed are found here, a stage ahead of their use
-  logic s1_fresh_copy;
-  logic s1_seed;
-  logic s1_take_bypass;
+  logic        s1_fresh_copy;
+  logic        s1_seed;
+  logic        s1_take_bypass;
   strm_build_t s1_build;
 
   function automatic logic outside(logic [31:0] value, logic [31:0] low, logic [31:0] high);
@@ -350,16 +350,16 @@ module stg_strm_job
     end
     if (s1_fresh_copy) begin
       s1_seq.inj_phase = '0;
-      s1_seq.inj_done = '0;
+      s1_seq.inj_done  = '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
+      s2_valid  <= 1'b0;
       s2_rewind <= 1'b0;
     end else begin
-      s2_valid <= s1_valid;
+      s2_valid  <= s1_valid;
       s2_rewind <= s1_rewind;
     end
   end
@@ -371,15 +371,15 @@ module stg_strm_job
       s2_moddef <= s1_moddef;
       s2_seed <= s1_seed;
       s2_len_restart <= s1_seed || outside(
-        s1_build.len_state, 32'(s1_work.len_min), 32'(s1_work.len_max)
+          s1_build.len_state, 32'(s1_work.len_min), 32'(s1_work.len_max)
       );
       for (int k = 0; k < MODS; k++) begin
         s2_mod_restart[k] <= s1_seed || mod_outside(
-          s1_build.mod_state[k],
-          s1_moddef[k].op,
-          s1_moddef[k].last,
-          s1_moddef[k].min,
-          s1_moddef[k].max
+            s1_build.mod_state[k],
+            s1_moddef[k].op,
+            s1_moddef[k].last,
+            s1_moddef[k].min,
+            s1_moddef[k].max
         );
         s2_inc_limit[k] <= s1_inc_limit[k];
         s2_op_inc[k] <= (s1_moddef[k].op == MOD_INC);
@@ -390,84 +390,84 @@ module stg_strm_job
         s2_op_list[k] <= (s1_moddef[k].op == MOD_LIST);
         s2_dec_limit[k] <= s1_dec_limit[k];
       end
-      s2_seq <= s1_seq;
+      s2_seq   <= s1_seq;
       s2_build <= s1_build;
     end
   end
 
   // stage 2: sequence, injection, length and modifier state
-  stg_seq_state_t next_seq;
-  strm_build_t next_build;
-  logic [SEQ_W-1:0] frame_seq;
-  strm_override_e len_override;
-  logic bad_fcs;
-  logic [LEN_W-1:0] len_base;
-  logic len_random;
-  logic [31:0] len_x;
-  logic [32:0] len_range;
-  logic [MODS-1:0][31:0] mod_value;
-  logic [MODS-1:0][LIST_IDX_W-1:0] mod_index;
-  logic [MODS-1:0][31:0] mod_x;
-  logic [MODS-1:0][32:0] mod_range;
+  stg_seq_state_t                             next_seq;
+  strm_build_t                                next_build;
+  logic           [SEQ_W-1:0]                 frame_seq;
+  strm_override_e                             len_override;
+  logic                                       bad_fcs;
+  logic           [LEN_W-1:0]                 len_base;
+  logic                                       len_random;
+  logic           [     31:0]                 len_x;
+  logic           [     32:0]                 len_range;
+  logic           [ MODS-1:0][          31:0] mod_value;
+  logic           [ MODS-1:0][LIST_IDX_W-1:0] mod_index;
+  logic           [ MODS-1:0][          31:0] mod_x;
+  logic           [ MODS-1:0][          32:0] mod_range;
 
   stg_strm_next u_next (
-    .clk(clk),
-    .rst_n(rst_n),
-    .check(s2_valid && !s2_rewind),
-    .work(s2_work),
-    .rewind(s2_rewind),
-    .rewind_state(s2_rewind_state),
-    .seq(s2_seq),
-    .build(s2_build),
-    .moddef(s2_moddef),
-    .seed(s2_seed),
-    .len_restart(s2_len_restart),
-    .mod_restart(s2_mod_restart),
-    .inc_limit(s2_inc_limit),
-    .dec_limit(s2_dec_limit),
-    .addend(s2_addend),
-    .addend_carry(s2_addend_carry),
-    .op_inc(s2_op_inc),
-    .op_dec(s2_op_dec),
-    .op_rand(s2_op_rand),
-    .op_list(s2_op_list),
-    .next_seq(next_seq),
-    .next_build(next_build),
-    .frame_seq(frame_seq),
-    .len_override(len_override),
-    .bad_fcs(bad_fcs),
-    .len_base(len_base),
-    .len_random(len_random),
-    .len_x(len_x),
-    .len_range(len_range),
-    .mod_value(mod_value),
-    .mod_index(mod_index),
-    .mod_x(mod_x),
-    .mod_range(mod_range)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .check       (s2_valid && !s2_rewind),
+      .work        (s2_work),
+      .rewind      (s2_rewind),
+      .rewind_state(s2_rewind_state),
+      .seq         (s2_seq),
+      .build       (s2_build),
+      .moddef      (s2_moddef),
+      .seed        (s2_seed),
+      .len_restart (s2_len_restart),
+      .mod_restart (s2_mod_restart),
+      .inc_limit   (s2_inc_limit),
+      .dec_limit   (s2_dec_limit),
+      .addend      (s2_addend),
+      .addend_carry(s2_addend_carry),
+      .op_inc      (s2_op_inc),
+      .op_dec      (s2_op_dec),
+      .op_rand     (s2_op_rand),
+      .op_list     (s2_op_list),
+      .next_seq    (next_seq),
+      .next_build  (next_build),
+      .frame_seq   (frame_seq),
+      .len_override(len_override),
+      .bad_fcs     (bad_fcs),
+      .len_base    (len_base),
+      .len_random  (len_random),
+      .len_x       (len_x),
+      .len_range   (len_range),
+      .mod_value   (mod_value),
+      .mod_index   (mod_index),
+      .mod_x       (mod_x),
+      .mod_range   (mod_range)
   );
 
   // stage 3 registers
-  logic s3_seed;
-  logic [SEQ_W-1:0] s3_frame_seq;
-  stg_seq_state_t s3_seq_state;
-  strm_override_e s3_override;
-  logic s3_bad_fcs;
-  logic [LEN_W-1:0] s3_len_base;
-  logic s3_len_random;
-  logic [31:0] s3_len_x;
-  logic [32:0] s3_len_range;
-  logic [MODS-1:0][2:0] s3_op;
-  logic [MODS-1:0][31:0] s3_mod_value;
-  logic [MODS-1:0][31:0] s3_mod_x;
-  logic [MODS-1:0][31:0] s3_mod_min;
-  logic [MODS-1:0][32:0] s3_mod_range;
+  logic                             s3_seed;
+  logic           [SEQ_W-1:0]       s3_frame_seq;
+  stg_seq_state_t                   s3_seq_state;
+  strm_override_e                   s3_override;
+  logic                             s3_bad_fcs;
+  logic           [LEN_W-1:0]       s3_len_base;
+  logic                             s3_len_random;
+  logic           [     31:0]       s3_len_x;
+  logic           [     32:0]       s3_len_range;
+  logic           [ MODS-1:0][ 2:0] s3_op;
+  logic           [ MODS-1:0][31:0] s3_mod_value;
+  logic           [ MODS-1:0][31:0] s3_mod_x;
+  logic           [ MODS-1:0][31:0] s3_mod_min;
+  logic           [ MODS-1:0][32:0] s3_mod_range;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid <= 1'b0;
+      s3_valid  <= 1'b0;
       s3_rewind <= 1'b0;
     end else begin
-      s3_valid <= s2_valid;
+      s3_valid  <= s2_valid;
       s3_rewind <= s2_rewind;
     end
   end
@@ -497,19 +497,19 @@ module stg_strm_job
   end
 
   // stage 3: list reads and random draws
-  logic s3_job;
+  logic                  s3_job;
   logic [MODS-1:0][31:0] list_rdata;
   logic [MODS-1:0][31:0] rand_value;
-  logic [31:0] len_rand_value;
+  logic [    31:0]       len_rand_value;
 
   assign s3_job = s3_valid && !s3_rewind;
   assign list_host_rdata = list_rdata[list_host_bank];
 
   // list accesses are set up a cycle ahead, so the wide banks are driven by flops alone
-  logic [MODS-1:0] list_en;
-  logic [MODS-1:0] list_we;
+  logic [MODS-1:0]                  list_en;
+  logic [MODS-1:0]                  list_we;
   logic [MODS-1:0][LIST_ADDR_W-1:0] list_addr;
-  logic [31:0] list_wdata;
+  logic [    31:0]                  list_wdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -540,25 +540,25 @@ module stg_strm_job
 
   for (genvar k = 0; k < MODS; k++) begin : g_mod
     stg_ram_sp #(
-      .WIDTH(32),
-      .DEPTH(2 * CFG.templates * LIST_LEN)
+        .WIDTH(32),
+        .DEPTH(2 * CFG.templates * LIST_LEN)
     ) u_list_ram (
-      .clk(clk),
-      .en(list_en[k]),
-      .we(list_we[k]),
-      .addr(list_addr[k]),
-      .wdata(list_wdata),
-      .rdata(list_rdata[k])
+        .clk  (clk),
+        .en   (list_en[k]),
+        .we   (list_we[k]),
+        .addr (list_addr[k]),
+        .wdata(list_wdata),
+        .rdata(list_rdata[k])
     );
 
     stg_strm_rand u_rand (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(s3_job && s3_op[k] == MOD_RAND),
-      .x(s3_mod_x[k]),
-      .min(s3_mod_min[k]),
-      .range(s3_mod_range[k]),
-      .value(rand_value[k])
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(s3_job && s3_op[k] == MOD_RAND),
+        .x       (s3_mod_x[k]),
+        .min     (s3_mod_min[k]),
+        .range   (s3_mod_range[k]),
+        .value   (rand_value[k])
     );
   end
 
@@ -568,13 +568,13 @@ module stg_strm_job
   assign unused_len_bits = ^len_rand_value[31:LEN_W];
 
   stg_strm_rand u_len_rand (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(s3_job && s3_len_random),
-    .x(s3_len_x),
-    .min(32'(s3_work.len_min)),
-    .range(s3_len_range),
-    .value(len_rand_value)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(s3_job && s3_len_random),
+      .x       (s3_len_x),
+      .min     (32'(s3_work.len_min)),
+      .range   (s3_len_range),
+      .value   (len_rand_value)
   );
 
   // stages 4 to 6: wait for list values and draws
@@ -591,10 +591,10 @@ module stg_strm_job
     logic [MODS-1:0][31:0] mod_value;
   } held_t;
 
-  logic [2:0] held_valid;
-  held_t [2:0] held;
-  logic [MODS-1:0][31:0] s5_list_value;
-  held_t s3_held;
+  logic  [     2:0]       held_valid;
+  held_t [     2:0]       held;
+  logic  [MODS-1:0][31:0] s5_list_value;
+  held_t                  s3_held;
 
   always_comb begin
     s3_held.work = s3_work;
@@ -623,10 +623,10 @@ module stg_strm_job
   end
 
   // stage 6: assemble the job and read the prbs offset
-  logic s6_valid;
-  held_t s6;
-  stg_job_t s6_job;
-  logic [MODS-1:0][31:0] s6_list_value;
+  logic                      s6_valid;
+  held_t                     s6;
+  stg_job_t                  s6_job;
+  logic     [MODS-1:0][31:0] s6_list_value;
 
   assign s6_valid = held_valid[2];
   assign s6 = held[2];
@@ -675,60 +675,60 @@ module stg_strm_job
   // the register itself. Back-to-back jobs of one stream then chain only an adder, and the jump
   // to the start state runs after it. It is read two cycles behind the other state, once the
   // length is known.
-  logic s7_valid;
-  logic s7_seed;
-  logic s8_valid;
-  logic [PRBS_W-1:0] s8_offset;
-  logic [1:0] s8_order;
-  logic s8_prbs;
-  logic [PRBS_W-1:0] s8_steps;
+  logic                s7_valid;
+  logic                s7_seed;
+  logic                s8_valid;
+  logic [  PRBS_W-1:0] s8_offset;
+  logic [         1:0] s8_order;
+  logic                s8_prbs;
+  logic [  PRBS_W-1:0] s8_steps;
   logic [STREAM_W-1:0] s8_stream;
-  logic s9_valid;
+  logic                s9_valid;
   logic [STREAM_W-1:0] s9_stream;
-  logic [PRBS_W-1:0] s9_offset;
+  logic [  PRBS_W-1:0] s9_offset;
 
   stg_ram_sp #(
-    .WIDTH(PRBS_W),
-    .DEPTH(CFG.streams)
+      .WIDTH(PRBS_W),
+      .DEPTH(CFG.streams)
   ) u_prbs_ram (
-    .clk(clk),
-    .en(s6_valid || s9_valid),
-    .we(s9_valid),
-    .addr(s9_valid ? s9_stream[STREAM_IDX_W-1:0] : s6.work.stream[STREAM_IDX_W-1:0]),
-    .wdata(s9_offset),
-    .rdata(prbs_rdata)
+      .clk  (clk),
+      .en   (s6_valid || s9_valid),
+      .we   (s9_valid),
+      .addr (s9_valid ? s9_stream[STREAM_IDX_W-1:0] : s6.work.stream[STREAM_IDX_W-1:0]),
+      .wdata(s9_offset),
+      .rdata(prbs_rdata)
   );
 
   // job line from stage 7 to the jump output
-  logic [LINE_STAGES:0] line_valid;
-  stg_job_t [LINE_STAGES:0] line_job;
-  logic [LINE_STAGES:0][PORT_W-1:0] line_port;
+  logic     [LINE_STAGES:0]             line_valid;
+  stg_job_t [LINE_STAGES:0]             line_job;
+  logic     [LINE_STAGES:0][PORT_W-1:0] line_port;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid <= '0;
-      s7_valid <= 1'b0;
-      s8_valid <= 1'b0;
-      s9_valid <= 1'b0;
+      s7_valid   <= 1'b0;
+      s8_valid   <= 1'b0;
+      s9_valid   <= 1'b0;
     end else begin
       line_valid <= {line_valid[LINE_STAGES-1:0], s6_valid};
-      s7_valid <= s6_valid;
-      s8_valid <= s7_valid;
-      s9_valid <= s8_valid && s8_prbs;
+      s7_valid   <= s6_valid;
+      s8_valid   <= s7_valid;
+      s9_valid   <= s8_valid && s8_prbs;
     end
   end
 
   always_ff @(posedge clk) begin
-    line_job <= {line_job[LINE_STAGES-1:0], s6_job};
+    line_job  <= {line_job[LINE_STAGES-1:0], s6_job};
     line_port <= {line_port[LINE_STAGES-1:0], s6.work.port};
-    s7_seed <= s6.seed;
+    s7_seed   <= s6.seed;
   end
 
   // stage 7: offset bypass and steps of this frame
-  logic [STREAM_W-1:0] s7_stream;
-  stg_pay_mode_e s7_pay_mode;
-  logic s7_prbs;
-  logic [LEN_W-1:0] s7_payload_bytes;
+  logic          [STREAM_W-1:0] s7_stream;
+  stg_pay_mode_e                s7_pay_mode;
+  logic                         s7_prbs;
+  logic          [   LEN_W-1:0] s7_payload_bytes;
 
   assign s7_stream = line_job[0].stream;
   assign s7_pay_mode = line_job[0].pay_mode;
@@ -737,10 +737,10 @@ module stg_strm_job
   assign s7_payload_bytes = line_job[0].len - LEN_W'(4);
 
   always_ff @(posedge clk) begin
-    s8_order <= s7_pay_mode[1:0];
-    s8_prbs <= s7_prbs;
+    s8_order  <= s7_pay_mode[1:0];
+    s8_prbs   <= s7_prbs;
     s8_stream <= s7_stream;
-    s8_steps <= steps_mod({s7_payload_bytes, 3'b000}, s7_pay_mode[1:0]);
+    s8_steps  <= steps_mod({s7_payload_bytes, 3'b000}, s7_pay_mode[1:0]);
     if (s7_seed) begin
       s8_offset <= '0;
     end else if (s9_valid && s9_stream == s7_stream) begin
@@ -751,7 +751,7 @@ module stg_strm_job
   end
 
   // stage 8: saved offset and jump to the start state
-  logic jump_valid;
+  logic              jump_valid;
   logic [PRBS_W-1:0] jump_state;
 
   always_ff @(posedge clk) begin
@@ -760,24 +760,24 @@ module stg_strm_job
   end
 
   stg_strm_jump #(
-    .BITS_PER_CYCLE(JUMP_BITS_PER_CYCLE)
+      .BITS_PER_CYCLE(JUMP_BITS_PER_CYCLE)
   ) u_jump (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(s8_valid && s8_prbs),
-    .order(s8_order),
-    .offset(s8_offset),
-    .out_valid(jump_valid),
-    .state(jump_state)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s8_valid && s8_prbs),
+      .order    (s8_order),
+      .offset   (s8_offset),
+      .out_valid(jump_valid),
+      .state    (jump_state)
   );
 
   // job out
-  logic out_valid;
-  stg_job_t out_job;
-  logic [PORT_W-1:0] out_port;
+  logic                  out_valid;
+  stg_job_t              out_job;
+  logic     [PORT_W-1:0] out_port;
 
   assign out_valid = line_valid[LINE_STAGES];
-  assign out_port = line_port[LINE_STAGES];
+  assign out_port  = line_port[LINE_STAGES];
 
   always_comb begin
     out_job = line_job[LINE_STAGES];
@@ -787,14 +787,14 @@ module stg_strm_job
   end
 
   for (genvar p = 0; p < CFG.ports; p++) begin : g_port
-    logic tt_push;
-    logic be_push;
-    logic tt_in_ready;
-    logic be_in_ready;
+    logic                                tt_push;
+    logic                                be_push;
+    logic                                tt_in_ready;
+    logic                                be_in_ready;
     logic [$clog2(TT_JOB_DEPTH + 1)-1:0] tt_count;
     logic [$clog2(BE_JOB_DEPTH + 1)-1:0] be_count;
 
-    logic unused_counts;
+    logic                                unused_counts;
 
     assign unused_counts = ^{tt_count, be_count, tt_in_ready, be_in_ready};
     assign tt_push = out_valid && (out_port == p) && !out_job.be;
@@ -805,35 +805,35 @@ module stg_strm_job
     assign be_job_slot[p] = out_job.slot;
 
     stg_fifo #(
-      .T(stg_job_t),
-      .DEPTH(TT_JOB_DEPTH)
+        .T(stg_job_t),
+        .DEPTH(TT_JOB_DEPTH)
     ) u_tt_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(tt_push),
-      .in_ready(tt_in_ready),
-      .in_data(out_job),
-      .out_valid(tt_job_valid[p]),
-      .out_ready(tt_job_ready[p]),
-      .out_data(tt_job[p]),
-      .count(tt_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (tt_push),
+        .in_ready (tt_in_ready),
+        .in_data  (out_job),
+        .out_valid(tt_job_valid[p]),
+        .out_ready(tt_job_ready[p]),
+        .out_data (tt_job[p]),
+        .count    (tt_count)
     );
 
     stg_fifo #(
-      .T(stg_job_t),
-      .DEPTH(BE_JOB_DEPTH)
+        .T(stg_job_t),
+        .DEPTH(BE_JOB_DEPTH)
     ) u_be_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(be_push),
-      .in_ready(be_in_ready),
-      .in_data(out_job),
-      .out_valid(be_job_valid[p]),
-      .out_ready(be_job_ready[p]),
-      .out_data(be_job[p]),
-      .count(be_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (be_push),
+        .in_ready (be_in_ready),
+        .in_data  (out_job),
+        .out_valid(be_job_valid[p]),
+        .out_ready(be_job_ready[p]),
+        .out_data (be_job[p]),
+        .count    (be_count)
     );
 
 `ifndef SYNTHESIS
@@ -853,7 +853,7 @@ module stg_strm_job
     rewind_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       rewind_valid[p] && !rewind_ready[p] |=> rewind_valid[p] && $stable(
-      rewind[p]
+        rewind[p]
     ))
     else $error("stg_strm_job: port %0d rewind changed before it was taken", p);
 `endif

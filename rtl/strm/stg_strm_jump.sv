@@ -2,22 +2,22 @@ module stg_strm_jump
   import stg_pkg::*;
   import stg_prbs_jump_table::*;
 #(
-  parameter int unsigned BITS_PER_CYCLE = 3,
-  localparam int unsigned CYCLES = (JUMP_BITS + BITS_PER_CYCLE - 1) / BITS_PER_CYCLE
+    parameter int unsigned BITS_PER_CYCLE = 3,
+    localparam int unsigned CYCLES = (JUMP_BITS + BITS_PER_CYCLE - 1) / BITS_PER_CYCLE
 ) (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic              in_valid,
-  input  logic [       1:0] order,
-  input  logic [PRBS_W-1:0] offset,
-  output logic              out_valid,
-  output logic [PRBS_W-1:0] state
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              in_valid,
+    input  logic [       1:0] order,
+    input  logic [PRBS_W-1:0] offset,
+    output logic              out_valid,
+    output logic [PRBS_W-1:0] state
 );
 
-  logic [CYCLES:0] valid_q;
-  logic [CYCLES-1:0][1:0] order_q;
+  logic [  CYCLES:0]             valid_q;
+  logic [CYCLES-1:0][       1:0] order_q;
   logic [CYCLES-1:0][PRBS_W-1:0] offset_q;
-  logic [CYCLES:0][PRBS_W-1:0] state_q;
+  logic [  CYCLES:0][PRBS_W-1:0] state_q;
 
   function automatic logic [PRBS_W-1:0] seed(logic [1:0] order_index);
     case (order_index)
@@ -28,10 +28,10 @@ module stg_strm_jump
     endcase
   endfunction
 
-  assign valid_q[0] = in_valid;
-  assign order_q[0] = order;
+  assign valid_q[0]  = in_valid;
+  assign order_q[0]  = order;
   assign offset_q[0] = offset;
-  assign state_q[0] = seed(order);
+  assign state_q[0]  = seed(order);
 
   for (genvar c = 0; c < CYCLES; c++) begin : g_cycle
     logic [BITS_PER_CYCLE:0][PRBS_W-1:0] chain;
@@ -62,7 +62,7 @@ module stg_strm_jump
 
     if (c + 1 < CYCLES) begin : g_carry
       always_ff @(posedge clk) begin
-        order_q[c+1] <= order_q[c];
+        order_q[c+1]  <= order_q[c];
         offset_q[c+1] <= offset_q[c];
       end
     end
@@ -83,7 +83,7 @@ module stg_strm_jump
   // every jump matrix is invertible, so a seeded register never reaches zero
   state_not_zero :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> (state != '0) && !$isunknown(
-    state
+      state
   ))
   else $error("stg_strm_jump: zero or unknown state");
 

@@ -2,39 +2,39 @@ module stg_strm_next
   import stg_pkg::*;
   import stg_strm_pkg::*;
 (
-  input  logic                                         clk,
-  input  logic                                         rst_n,
-  input  logic                                         check,
-  input  strm_work_t                                   work,
-  input  logic                                         rewind,
-  input  stg_seq_state_t                               rewind_state,
-  input  stg_seq_state_t                               seq,
-  input  strm_build_t                                  build,
-  input  strm_moddef_row_t                             moddef,
-  input  logic                                         seed,
-  input  logic                                         len_restart,
-  input  logic             [ MODS-1:0]                 mod_restart,
-  input  logic             [ MODS-1:0][          32:0] inc_limit,
-  input  logic             [ MODS-1:0][          32:0] dec_limit,
-  input  logic             [ MODS-1:0][          31:0] addend,
-  input  logic             [ MODS-1:0]                 addend_carry,
-  input  logic             [ MODS-1:0]                 op_inc,
-  input  logic             [ MODS-1:0]                 op_dec,
-  input  logic             [ MODS-1:0]                 op_rand,
-  input  logic             [ MODS-1:0]                 op_list,
-  output stg_seq_state_t                               next_seq,
-  output strm_build_t                                  next_build,
-  output logic             [SEQ_W-1:0]                 frame_seq,
-  output strm_override_e                               len_override,
-  output logic                                         bad_fcs,
-  output logic             [LEN_W-1:0]                 len_base,
-  output logic                                         len_random,
-  output logic             [     31:0]                 len_x,
-  output logic             [     32:0]                 len_range,
-  output logic             [ MODS-1:0][          31:0] mod_value,
-  output logic             [ MODS-1:0][LIST_IDX_W-1:0] mod_index,
-  output logic             [ MODS-1:0][          31:0] mod_x,
-  output logic             [ MODS-1:0][          32:0] mod_range
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         check,
+    input  strm_work_t                                   work,
+    input  logic                                         rewind,
+    input  stg_seq_state_t                               rewind_state,
+    input  stg_seq_state_t                               seq,
+    input  strm_build_t                                  build,
+    input  strm_moddef_row_t                             moddef,
+    input  logic                                         seed,
+    input  logic                                         len_restart,
+    input  logic             [ MODS-1:0]                 mod_restart,
+    input  logic             [ MODS-1:0][          32:0] inc_limit,
+    input  logic             [ MODS-1:0][          32:0] dec_limit,
+    input  logic             [ MODS-1:0][          31:0] addend,
+    input  logic             [ MODS-1:0]                 addend_carry,
+    input  logic             [ MODS-1:0]                 op_inc,
+    input  logic             [ MODS-1:0]                 op_dec,
+    input  logic             [ MODS-1:0]                 op_rand,
+    input  logic             [ MODS-1:0]                 op_list,
+    output stg_seq_state_t                               next_seq,
+    output strm_build_t                                  next_build,
+    output logic             [SEQ_W-1:0]                 frame_seq,
+    output strm_override_e                               len_override,
+    output logic                                         bad_fcs,
+    output logic             [LEN_W-1:0]                 len_base,
+    output logic                                         len_random,
+    output logic             [     31:0]                 len_x,
+    output logic             [     32:0]                 len_range,
+    output logic             [ MODS-1:0][          31:0] mod_value,
+    output logic             [ MODS-1:0][LIST_IDX_W-1:0] mod_index,
+    output logic             [ MODS-1:0][          31:0] mod_x,
+    output logic             [ MODS-1:0][          32:0] mod_range
 );
 
   // next value after a restart, from min + step or max - step
@@ -68,15 +68,15 @@ module stg_strm_next
 
 
   logic [SEQ_W-1:0] rewind_distance;
-  logic rewind_older;
+  logic             rewind_older;
 
   assign rewind_distance = seq.seq - rewind_state.seq;
   assign rewind_older = (rewind_distance != '0) && !rewind_distance[SEQ_W-1];
 
   always_comb begin
     logic [15:0] phase_next;
-    logic hit;
-    logic kind_ok;
+    logic        hit;
+    logic        kind_ok;
 
     phase_next = seq.inj_phase + 1'b1;
     hit = (phase_next >= work.inj_n);
@@ -147,10 +147,10 @@ module stg_strm_next
 
   always_comb begin
     for (int k = 0; k < MODS; k++) begin
-      logic [31:0] current;
-      logic [31:0] value;
-      logic [31:0] low;
-      logic [31:0] high;
+      logic [          31:0] current;
+      logic [          31:0] value;
+      logic [          31:0] low;
+      logic [          31:0] high;
       logic [LIST_IDX_W-1:0] last;
 
       low = moddef[k].min;
@@ -205,7 +205,7 @@ module stg_strm_next
   for (genvar k = 0; k < MODS; k++) begin : g_check
     one_operation :
     assert property (@(posedge clk) disable iff (!rst_n) check |-> $onehot0(
-      {op_inc[k], op_dec[k], op_rand[k], op_list[k]}
+        {op_inc[k], op_dec[k], op_rand[k], op_list[k]}
     ))
     else $error("stg_strm_next: slot %0d has several operations", k);
   end
@@ -218,8 +218,10 @@ module stg_strm_next
   rewind_keeps_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
     rewind |-> (rewound_distance == '0) || rewound_distance[SEQ_W-1])
-  else $error("stg_strm_next: rewind row %0d over %0d gave %0d", rewind_state.seq, seq.seq,
-              next_seq.seq);
+  else
+    $error(
+        "stg_strm_next: rewind row %0d over %0d gave %0d", rewind_state.seq, seq.seq, next_seq.seq
+    );
 
   sequence_steps :
   assert property (@(posedge clk) disable iff (!rst_n)

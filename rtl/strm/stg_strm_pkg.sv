@@ -116,9 +116,9 @@ package stg_strm_pkg;
   // a + b, plus one when it carries out, with both sums formed side by side
   function automatic logic [PRBS_W-1:0] add_mod(logic [PRBS_W-1:0] a, logic [PRBS_W-1:0] b,
                                                 logic [1:0] order);
-    logic [PRBS_W:0] sum;
+    logic [  PRBS_W:0] sum;
     logic [PRBS_W-1:0] sum_plus;
-    logic carry;
+    logic              carry;
     sum = {1'b0, a} + {1'b0, b};
     sum_plus = a + b + 1'b1;
     case (order)
@@ -192,10 +192,10 @@ package stg_strm_pkg;
     result = desc;
     case (32'(word) << 2)
       D_CTRL: begin
-        result.en = value[D_CTRL_EN];
-        result.be = value[D_CTRL_BE];
+        result.en   = value[D_CTRL_EN];
+        result.be   = value[D_CTRL_BE];
         result.port = value[D_CTRL_PORT_LSB+:PORT_W];
-        result.ts = value[D_CTRL_TS];
+        result.ts   = value[D_CTRL_TS];
         result.tmpl = value[D_CTRL_TMPL_LSB+:TMPL_W];
       end
       D_LEN_MODE: result.len_mode = value[1:0];
@@ -240,12 +240,12 @@ package stg_strm_pkg;
   endfunction
 
   function automatic strm_moddef_t moddef_write_word(
-    strm_moddef_t slot, logic [MODDEF_WORD_W-1:0] word, logic [31:0] value);
+      strm_moddef_t slot, logic [MODDEF_WORD_W-1:0] word, logic [31:0] value);
     strm_moddef_t result;
     result = slot;
     case (32'(word) << 2)
       F_OP: begin
-        result.op = value[2:0];
+        result.op   = value[2:0];
         result.last = value[F_OP_LIST_LSB+:LIST_IDX_W];
       end
       F_STEP:  result.step = value;

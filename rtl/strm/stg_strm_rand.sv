@@ -1,11 +1,11 @@
 module stg_strm_rand (
-  input  logic        clk,
-  input  logic        rst_n,
-  input  logic        in_valid,
-  input  logic [31:0] x,
-  input  logic [31:0] min,
-  input  logic [32:0] range,
-  output logic [31:0] value
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        in_valid,
+    input  logic [31:0] x,
+    input  logic [31:0] min,
+    input  logic [32:0] range,
+    output logic [31:0] value
 );
 
   localparam int unsigned BYTE_W = 8;
@@ -16,9 +16,9 @@ module stg_strm_rand (
 
   // Byte by byte partial products keep the first stage short, because x leaves its register
   // with a high fan-out. A range of 2^32 draws x itself.
-  logic [31:0] min_1;
-  logic [31:0] x_1;
-  logic full_1;
+  logic [       31:0]                                min_1;
+  logic [       31:0]                                x_1;
+  logic                                              full_1;
   logic [X_BYTES-1:0][RANGE_BYTES-1:0][2*BYTE_W-1:0] partial;
 
   always_ff @(posedge clk) begin
@@ -33,17 +33,17 @@ module stg_strm_rand (
   end
 
   // upper word of the product, kept as a sum of high halves and the carry of the low halves
-  logic [31:0] min_2;
-  logic [31:0] high_sum;
-  logic [CARRY_W-1:0] low_carry;
-  logic [TERMS-1:0][63:0] term;
-  logic [32+CARRY_W-1:0] low_total;
-  logic [31:0] high_total;
-  logic unused_check_inputs;
-  logic unused_low_bits;
+  logic [          31:0]       min_2;
+  logic [          31:0]       high_sum;
+  logic [   CARRY_W-1:0]       low_carry;
+  logic [     TERMS-1:0][63:0] term;
+  logic [32+CARRY_W-1:0]       low_total;
+  logic [          31:0]       high_total;
+  logic                        unused_check_inputs;
+  logic                        unused_low_bits;
 
   always_comb begin
-    low_total = '0;
+    low_total  = '0;
     high_total = '0;
     for (int j = 0; j < X_BYTES; j++) begin
       for (int h = 0; h < RANGE_BYTES; h++) begin
@@ -51,7 +51,7 @@ module stg_strm_rand (
       end
     end
     for (int t = 0; t < TERMS; t++) begin
-      low_total = low_total + (32 + CARRY_W)'(term[t][31:0]);
+      low_total  = low_total + (32 + CARRY_W)'(term[t][31:0]);
       high_total = high_total + term[t][63:32];
     end
   end

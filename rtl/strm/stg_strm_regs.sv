@@ -3,66 +3,66 @@ module stg_strm_regs
   import stg_regmap_pkg::*;
   import stg_strm_pkg::*;
 #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter type req_t = stg_pkg::stg_reg_req_t,
-  parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
-  localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams),
-  localparam int unsigned TMPL_IDX_W = $clog2(CFG.templates),
-  localparam int unsigned LIST_ADDR_W = TMPL_IDX_W + 1 + LIST_IDX_W
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter type req_t = stg_pkg::stg_reg_req_t,
+    parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
+    localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams),
+    localparam int unsigned TMPL_IDX_W = $clog2(CFG.templates),
+    localparam int unsigned LIST_ADDR_W = TMPL_IDX_W + 1 + LIST_IDX_W
 ) (
-  input  logic      clk,
-  input  logic      rst_n,
-  input  req_t      reg_req,
-  output rsp_t      reg_rsp,
-  input  stg_time_t tl,
+    input  logic      clk,
+    input  logic      rst_n,
+    input  req_t      reg_req,
+    output rsp_t      reg_rsp,
+    input  stg_time_t tl,
 
-  // commit
-  input  stg_commit_t                 strm_commit,
-  output logic                        strm_commit_done,
-  input  logic                        strm_pending,
-  input  logic        [CFG.ports-1:0] tt_req_valid,
-  input  stg_tt_req_t [CFG.ports-1:0] tt_req,
-  input  logic                        pre_change_busy,
-  input  logic                        gen_take_valid,
-  input  logic                        gen_take,
-  input  logic                        gen_drop_valid,
-  input  logic                        gen_drop,
-  input  logic        [CFG.ports-1:0] tmpl_release_valid,
-  input  logic        [CFG.ports-1:0] tmpl_release_gen,
+    // commit
+    input  stg_commit_t                 strm_commit,
+    output logic                        strm_commit_done,
+    input  logic                        strm_pending,
+    input  logic        [CFG.ports-1:0] tt_req_valid,
+    input  stg_tt_req_t [CFG.ports-1:0] tt_req,
+    input  logic                        pre_change_busy,
+    input  logic                        gen_take_valid,
+    input  logic                        gen_take,
+    input  logic                        gen_drop_valid,
+    input  logic                        gen_drop,
+    input  logic        [CFG.ports-1:0] tmpl_release_valid,
+    input  logic        [CFG.ports-1:0] tmpl_release_gen,
 
-  // version bits and marks
-  output logic      [  CFG.streams-1:0] stream_version,
-  output logic      [  CFG.streams-1:0] stream_mark,
-  output logic      [CFG.templates-1:0] tmpl_version,
-  output logic      [CFG.templates-1:0] tmpl_mark,
-  output logic                          commit_active,
-  output stg_time_t                     commit_time,
-  output logic                          gen,
+    // version bits and marks
+    output logic      [  CFG.streams-1:0] stream_version,
+    output logic      [  CFG.streams-1:0] stream_mark,
+    output logic      [CFG.templates-1:0] tmpl_version,
+    output logic      [CFG.templates-1:0] tmpl_mark,
+    output logic                          commit_active,
+    output stg_time_t                     commit_time,
+    output logic                          gen,
 
-  // descriptor memory
-  output logic                        desc_host_valid,
-  output logic                        desc_host_write,
-  output logic       [STREAM_IDX_W:0] desc_host_addr,
-  output strm_desc_t                  desc_host_wdata,
-  input  logic                        desc_host_grant,
-  input  strm_desc_t                  desc_host_rdata,
+    // descriptor memory
+    output logic                        desc_host_valid,
+    output logic                        desc_host_write,
+    output logic       [STREAM_IDX_W:0] desc_host_addr,
+    output strm_desc_t                  desc_host_wdata,
+    input  logic                        desc_host_grant,
+    input  strm_desc_t                  desc_host_rdata,
 
-  // modifier definition memory
-  output logic                            moddef_host_valid,
-  output logic                            moddef_host_write,
-  output logic             [TMPL_IDX_W:0] moddef_host_addr,
-  output strm_moddef_row_t                moddef_host_wdata,
-  input  logic                            moddef_host_grant,
-  input  strm_moddef_row_t                moddef_host_rdata,
+    // modifier definition memory
+    output logic                            moddef_host_valid,
+    output logic                            moddef_host_write,
+    output logic             [TMPL_IDX_W:0] moddef_host_addr,
+    output strm_moddef_row_t                moddef_host_wdata,
+    input  logic                            moddef_host_grant,
+    input  strm_moddef_row_t                moddef_host_rdata,
 
-  // list banks
-  output logic                   list_host_valid,
-  output logic                   list_host_write,
-  output logic [  MOD_IDX_W-1:0] list_host_bank,
-  output logic [LIST_ADDR_W-1:0] list_host_addr,
-  output logic [           31:0] list_host_wdata,
-  input  logic                   list_host_grant,
-  input  logic [           31:0] list_host_rdata
+    // list banks
+    output logic                   list_host_valid,
+    output logic                   list_host_write,
+    output logic [  MOD_IDX_W-1:0] list_host_bank,
+    output logic [LIST_ADDR_W-1:0] list_host_addr,
+    output logic [           31:0] list_host_wdata,
+    input  logic                   list_host_grant,
+    input  logic [           31:0] list_host_rdata
 );
 
   localparam int unsigned DESC_LSB = $clog2(DESC_STRIDE);
@@ -89,21 +89,21 @@ module stg_strm_regs
   } target_e;
 
   // decode
-  logic [REG_ADDR_W-1:0] addr;
-  logic in_ctrl;
-  logic in_desc;
-  logic in_moddef;
-  logic in_list;
-  logic [STREAM_W-1:0] desc_stream;
-  logic [DESC_WORD_W-1:0] desc_word;
-  logic [TMPL_W-1:0] moddef_tmpl;
-  logic [MOD_IDX_W-1:0] moddef_slot;
+  logic [   REG_ADDR_W-1:0] addr;
+  logic                     in_ctrl;
+  logic                     in_desc;
+  logic                     in_moddef;
+  logic                     in_list;
+  logic [     STREAM_W-1:0] desc_stream;
+  logic [  DESC_WORD_W-1:0] desc_word;
+  logic [       TMPL_W-1:0] moddef_tmpl;
+  logic [    MOD_IDX_W-1:0] moddef_slot;
   logic [MODDEF_WORD_W-1:0] moddef_word;
-  logic [TMPL_W-1:0] list_tmpl;
-  logic [MOD_IDX_W-1:0] list_slot;
-  logic [LIST_IDX_W-1:0] list_index;
+  logic [       TMPL_W-1:0] list_tmpl;
+  logic [    MOD_IDX_W-1:0] list_slot;
+  logic [   LIST_IDX_W-1:0] list_index;
   logic [CTRL_OFFSET_W-1:0] ctrl_offset;
-  logic locked;
+  logic                     locked;
 
   assign addr = reg_req.addr;
   assign in_ctrl = (addr & ~(WIN_STRM_CTRL_SIZE - 1'b1)) == WIN_STRM_CTRL_BASE;
@@ -125,46 +125,46 @@ module stg_strm_regs
   logic desc_value_refused;
   logic moddef_value_refused;
 
-  assign desc_value_refused = !desc_value_ok(desc_word, reg_req.wdata[INJ_W-1:0]);
+  assign desc_value_refused   = !desc_value_ok(desc_word, reg_req.wdata[INJ_W-1:0]);
   assign moddef_value_refused = !moddef_value_ok(moddef_word, reg_req.wdata[2:0]);
 
   // host access state
-  host_state_e host_state;
-  target_e target;
-  logic host_write;
-  logic [31:0] host_wdata;
-  logic [DESC_WORD_W-1:0] host_desc_word;
-  logic [MOD_IDX_W-1:0] host_slot;
-  logic [MODDEF_WORD_W-1:0] host_moddef_word;
-  logic [LIST_IDX_W-1:0] host_list_index;
-  logic [STREAM_IDX_W:0] host_desc_addr;
-  logic [TMPL_IDX_W:0] host_tmpl_addr;
-  logic rsp_error;
-  logic [31:0] rsp_rdata;
-  strm_desc_t desc_row;
-  strm_moddef_row_t moddef_row;
+  host_state_e                                           host_state;
+  target_e                                               target;
+  logic                                                  host_write;
+  logic             [             31:0]                  host_wdata;
+  logic             [  DESC_WORD_W-1:0]                  host_desc_word;
+  logic             [    MOD_IDX_W-1:0]                  host_slot;
+  logic             [MODDEF_WORD_W-1:0]                  host_moddef_word;
+  logic             [   LIST_IDX_W-1:0]                  host_list_index;
+  logic             [   STREAM_IDX_W:0]                  host_desc_addr;
+  logic             [     TMPL_IDX_W:0]                  host_tmpl_addr;
+  logic                                                  rsp_error;
+  logic             [             31:0]                  rsp_rdata;
+  strm_desc_t                                            desc_row;
+  strm_moddef_row_t                                      moddef_row;
 
   // marks
-  logic [MARK_COUNT_W-1:0] stream_mark_count;
-  logic [MARK_COUNT_W-1:0] tmpl_mark_count;
-  logic mark_stream_set;
-  logic mark_tmpl_set;
-  logic mark_clear;
-  logic [STREAM_IDX_W-1:0] mark_stream_index;
-  logic [TMPL_IDX_W-1:0] mark_tmpl_index;
+  logic             [ MARK_COUNT_W-1:0]                  stream_mark_count;
+  logic             [ MARK_COUNT_W-1:0]                  tmpl_mark_count;
+  logic                                                  mark_stream_set;
+  logic                                                  mark_tmpl_set;
+  logic                                                  mark_clear;
+  logic             [ STREAM_IDX_W-1:0]                  mark_stream_index;
+  logic             [   TMPL_IDX_W-1:0]                  mark_tmpl_index;
 
   // commit
-  stg_time_t commit_limit;
-  logic limit_known;
-  logic commit_ready;
-  logic commit_finish;
-  logic [CFG.ports-1:0] port_past;
-  logic [1:0][GEN_COUNT_W-1:0] gen_count;
-  logic [1:0][GEN_COUNT_W-1:0] gen_release;
+  stg_time_t                                             commit_limit;
+  logic                                                  limit_known;
+  logic                                                  commit_ready;
+  logic                                                  commit_finish;
+  logic             [    CFG.ports-1:0]                  port_past;
+  logic             [              1:0][GEN_COUNT_W-1:0] gen_count;
+  logic             [              1:0][GEN_COUNT_W-1:0] gen_release;
 
   // request decode, done in the cycle of the request
-  logic ctrl_error;
-  logic [31:0] ctrl_rdata;
+  logic                                                  ctrl_error;
+  logic             [             31:0]                  ctrl_rdata;
 
   always_comb begin
     ctrl_error = 1'b0;
@@ -231,15 +231,15 @@ module stg_strm_regs
             rsp_error <= 1'b0;
             rsp_rdata <= '0;
             if (in_ctrl) begin
-              rsp_error <= ctrl_error;
-              rsp_rdata <= ctrl_rdata;
+              rsp_error  <= ctrl_error;
+              rsp_rdata  <= ctrl_rdata;
               host_state <= H_REPLY;
             end else if (in_desc) begin
               target <= T_DESC;
               if (32'(desc_stream) >= CFG.streams || !desc_word_mapped(
-                  desc_word
-                ) || (reg_req.write && (locked || desc_value_refused))) begin
-                rsp_error <= 1'b1;
+                      desc_word
+                  ) || (reg_req.write && (locked || desc_value_refused))) begin
+                rsp_error  <= 1'b1;
                 host_state <= H_REPLY;
               end else begin
                 host_state <= H_READ;
@@ -251,7 +251,7 @@ module stg_strm_regs
               };
               if (32'(moddef_tmpl) >= CFG.templates ||
                   (reg_req.write && (locked || moddef_value_refused))) begin
-                rsp_error <= 1'b1;
+                rsp_error  <= 1'b1;
                 host_state <= H_REPLY;
               end else begin
                 host_state <= H_READ;
@@ -262,7 +262,7 @@ module stg_strm_regs
                 list_tmpl[TMPL_IDX_W-1:0], !tmpl_version[list_tmpl[TMPL_IDX_W-1:0]]
               };
               if (32'(list_tmpl) >= CFG.templates || (reg_req.write && locked)) begin
-                rsp_error <= 1'b1;
+                rsp_error  <= 1'b1;
                 host_state <= H_REPLY;
               end else begin
                 host_state <= reg_req.write ? H_WRITE : H_READ;
@@ -290,7 +290,7 @@ module stg_strm_regs
         H_WRITE: begin
           if ((target == T_DESC && desc_host_grant) || (target == T_MODDEF && moddef_host_grant) ||
               (target == T_LIST && list_host_grant)) begin
-            rsp_rdata <= '0;
+            rsp_rdata  <= '0;
             host_state <= H_REPLY;
           end
         end
@@ -308,7 +308,7 @@ module stg_strm_regs
       desc_row <= desc_write_word(desc_host_rdata, host_desc_word, host_wdata);
       moddef_row <= moddef_host_rdata;
       moddef_row[host_slot] <= moddef_write_word(
-        moddef_host_rdata[host_slot], host_moddef_word, host_wdata
+          moddef_host_rdata[host_slot], host_moddef_word, host_wdata
       );
     end
   end
@@ -343,9 +343,9 @@ module stg_strm_regs
   logic [CFG.ports-1:0] head_sec_above;
   logic [CFG.ports-1:0] head_sec_equal;
   logic [CFG.ports-1:0] head_ns_reached;
-  logic limit_sec_above;
-  logic limit_sec_equal;
-  logic limit_ns_reached;
+  logic                 limit_sec_above;
+  logic                 limit_sec_equal;
+  logic                 limit_ns_reached;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,8 +363,8 @@ module stg_strm_regs
         head_sec_equal[p] <= tt_req[p].sched.sec == commit_time.sec;
         head_ns_reached[p] <= tt_req[p].sched.ns >= commit_time.ns;
       end
-      limit_sec_above <= tl.sec > commit_limit.sec;
-      limit_sec_equal <= tl.sec == commit_limit.sec;
+      limit_sec_above  <= tl.sec > commit_limit.sec;
+      limit_sec_equal  <= tl.sec == commit_limit.sec;
       limit_ns_reached <= tl.ns >= commit_limit.ns;
     end
   end
@@ -390,11 +390,11 @@ module stg_strm_regs
   // the heads come in order, so a condition seen then still holds, and a request taken since
   // then stood at a head that the checks still show.
   logic [CFG.ports-1:0] port_past_q;
-  logic change_sec_above;
-  logic change_sec_equal;
-  logic change_ns_reached;
-  logic change_reached_q;
-  logic pre_change_busy_q;
+  logic                 change_sec_above;
+  logic                 change_sec_equal;
+  logic                 change_ns_reached;
+  logic                 change_reached_q;
+  logic                 pre_change_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -462,7 +462,7 @@ module stg_strm_regs
 
       if (strm_commit.valid && !commit_active) begin
         commit_active <= 1'b1;
-        commit_time <= strm_commit.change;
+        commit_time   <= strm_commit.change;
       end else if (commit_finish) begin
         commit_active <= 1'b0;
         stream_version <= stream_version ^ stream_mark;
@@ -478,10 +478,10 @@ module stg_strm_regs
   end
 
   // the limit follows the change time two cycles later, its compares two more
-  logic [NS_W:0] limit_ns;
+  logic [   NS_W:0] limit_ns;
   logic [SEC_W-1:0] limit_sec;
   logic [SEC_W-1:0] limit_sec_next;
-  logic [2:0] limit_age;
+  logic [      2:0] limit_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -495,10 +495,10 @@ module stg_strm_regs
       limit_sec <= commit_time.sec;
       limit_sec_next <= commit_time.sec + 1'b1;
       if (limit_ns >= {1'b0, NS_PER_SEC}) begin
-        commit_limit.ns <= NS_W'(limit_ns - {1'b0, NS_PER_SEC});
+        commit_limit.ns  <= NS_W'(limit_ns - {1'b0, NS_PER_SEC});
         commit_limit.sec <= limit_sec_next;
       end else begin
-        commit_limit.ns <= limit_ns[NS_W-1:0];
+        commit_limit.ns  <= limit_ns[NS_W-1:0];
         commit_limit.sec <= limit_sec;
       end
       if (strm_commit.valid && !commit_active) begin

@@ -2,71 +2,71 @@ module stg_strm_req
   import stg_pkg::*;
   import stg_strm_pkg::*;
 #(
-  parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-  parameter int unsigned TT_JOB_DEPTH = 6,
-  parameter int unsigned BE_JOB_DEPTH = 4,
-  parameter int unsigned WORK_DEPTH = 8,
-  parameter int unsigned HOST_WAIT = 8,
-  localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams),
-  localparam int unsigned TMPL_IDX_W = $clog2(CFG.templates),
-  localparam int unsigned PORT_SEL_W = (CFG.ports > 1) ? $clog2(CFG.ports) : 1
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter int unsigned TT_JOB_DEPTH = 6,
+    parameter int unsigned BE_JOB_DEPTH = 4,
+    parameter int unsigned WORK_DEPTH = 8,
+    parameter int unsigned HOST_WAIT = 8,
+    localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams),
+    localparam int unsigned TMPL_IDX_W = $clog2(CFG.templates),
+    localparam int unsigned PORT_SEL_W = (CFG.ports > 1) ? $clog2(CFG.ports) : 1
 ) (
-  input logic      clk,
-  input logic      rst_n,
-  input stg_time_t tl,
+    input logic      clk,
+    input logic      rst_n,
+    input stg_time_t tl,
 
-  // requests
-  input  logic         [CFG.ports-1:0] tt_req_valid,
-  input  stg_tt_req_t  [CFG.ports-1:0] tt_req,
-  output logic         [CFG.ports-1:0] tt_req_ready,
-  input  logic         [CFG.ports-1:0] be_req_valid,
-  input  stg_be_req_t  [CFG.ports-1:0] be_req,
-  output logic         [CFG.ports-1:0] be_req_ready,
-  output logic         [CFG.ports-1:0] be_done_valid,
-  output stg_be_done_t [CFG.ports-1:0] be_done,
-  output logic         [CFG.ports-1:0] drop_evt,
+    // requests
+    input  logic         [CFG.ports-1:0] tt_req_valid,
+    input  stg_tt_req_t  [CFG.ports-1:0] tt_req,
+    output logic         [CFG.ports-1:0] tt_req_ready,
+    input  logic         [CFG.ports-1:0] be_req_valid,
+    input  stg_be_req_t  [CFG.ports-1:0] be_req,
+    output logic         [CFG.ports-1:0] be_req_ready,
+    output logic         [CFG.ports-1:0] be_done_valid,
+    output stg_be_done_t [CFG.ports-1:0] be_done,
+    output logic         [CFG.ports-1:0] drop_evt,
 
-  // copy choice
-  input  logic      [  CFG.streams-1:0] stream_version,
-  input  logic      [  CFG.streams-1:0] stream_mark,
-  input  logic      [CFG.templates-1:0] tmpl_version,
-  input  logic      [CFG.templates-1:0] tmpl_mark,
-  input  logic                          commit_active,
-  input  stg_time_t                     commit_time,
-  input  logic                          gen,
-  input  logic                          commit_phase,
-  output logic                          gen_take_valid,
-  output logic                          gen_take,
-  output logic                          gen_drop_valid,
-  output logic                          gen_drop,
-  output logic                          pre_change_busy,
+    // copy choice
+    input  logic      [  CFG.streams-1:0] stream_version,
+    input  logic      [  CFG.streams-1:0] stream_mark,
+    input  logic      [CFG.templates-1:0] tmpl_version,
+    input  logic      [CFG.templates-1:0] tmpl_mark,
+    input  logic                          commit_active,
+    input  stg_time_t                     commit_time,
+    input  logic                          gen,
+    input  logic                          commit_phase,
+    output logic                          gen_take_valid,
+    output logic                          gen_take,
+    output logic                          gen_drop_valid,
+    output logic                          gen_drop,
+    output logic                          pre_change_busy,
 
-  // descriptor host access
-  input  logic                        desc_host_valid,
-  input  logic                        desc_host_write,
-  input  logic       [STREAM_IDX_W:0] desc_host_addr,
-  input  strm_desc_t                  desc_host_wdata,
-  output logic                        desc_host_grant,
-  output strm_desc_t                  desc_host_rdata,
+    // descriptor host access
+    input  logic                        desc_host_valid,
+    input  logic                        desc_host_write,
+    input  logic       [STREAM_IDX_W:0] desc_host_addr,
+    input  strm_desc_t                  desc_host_wdata,
+    output logic                        desc_host_grant,
+    output strm_desc_t                  desc_host_rdata,
 
-  // job stage
-  output logic                                   work_valid,
-  output strm_work_t                             work,
-  input  logic                                   work_ready,
-  input  logic       [CFG.ports-1:0]             tt_job_push,
-  input  logic       [CFG.ports-1:0]             tt_job_pop,
-  input  logic       [CFG.ports-1:0]             be_job_pop,
-  input  logic       [CFG.ports-1:0]             be_job_made,
-  input  logic       [CFG.ports-1:0][ LEN_W-1:0] be_job_len,
-  input  logic       [CFG.ports-1:0][SLOT_W-1:0] be_job_slot,
-  output stg_next_t  [CFG.ports-1:0]             req_next,
+    // job stage
+    output logic                                   work_valid,
+    output strm_work_t                             work,
+    input  logic                                   work_ready,
+    input  logic       [CFG.ports-1:0]             tt_job_push,
+    input  logic       [CFG.ports-1:0]             tt_job_pop,
+    input  logic       [CFG.ports-1:0]             be_job_pop,
+    input  logic       [CFG.ports-1:0]             be_job_made,
+    input  logic       [CFG.ports-1:0][ LEN_W-1:0] be_job_len,
+    input  logic       [CFG.ports-1:0][SLOT_W-1:0] be_job_slot,
+    output stg_next_t  [CFG.ports-1:0]             req_next,
 
-  // time step
-  input  logic       [  EPOCH_W-1:0]              epoch_cur,
-  input  logic                                    step_valid,
-  input  logic                                    rewind_pending,
-  input  logic                                    sequence_busy,
-  output logic       [CFG.ports-1:0]              old_tt
+    // time step
+    input  logic [  EPOCH_W-1:0] epoch_cur,
+    input  logic                 step_valid,
+    input  logic                 rewind_pending,
+    input  logic                 sequence_busy,
+    output logic [CFG.ports-1:0] old_tt
 );
 
   localparam int unsigned TT_CREDIT_W = $clog2(TT_JOB_DEPTH + 1);
@@ -94,27 +94,27 @@ module stg_strm_req
   } choice_t;
 
   // credits
-  logic [CFG.ports-1:0][TT_CREDIT_W-1:0] tt_credit;
-  logic [CFG.ports-1:0][BE_CREDIT_W-1:0] be_credit;
-  logic [WORK_CREDIT_W-1:0] work_credit;
+  logic [    CFG.ports-1:0][TT_CREDIT_W-1:0] tt_credit;
+  logic [    CFG.ports-1:0][BE_CREDIT_W-1:0] be_credit;
+  logic [WORK_CREDIT_W-1:0]                  work_credit;
 
   // arbitration
-  logic [CFG.ports-1:0] tt_ok;
-  logic [CFG.ports-1:0] be_ok;
-  logic [CFG.ports-1:0] port_ok;
-  logic [PORT_SEL_W-1:0] last_port;
-  logic [PORT_SEL_W-1:0] grant_port;
-  logic grant;
-  logic grant_be;
-  logic host_hold;
-  logic [WAIT_W-1:0] host_wait;
+  logic [    CFG.ports-1:0]                  tt_ok;
+  logic [    CFG.ports-1:0]                  be_ok;
+  logic [    CFG.ports-1:0]                  port_ok;
+  logic [   PORT_SEL_W-1:0]                  last_port;
+  logic [   PORT_SEL_W-1:0]                  grant_port;
+  logic                                      grant;
+  logic                                      grant_be;
+  logic                                      host_hold;
+  logic [       WAIT_W-1:0]                  host_wait;
 
   // Background requests and current tt requests wait in their slots and calendar queues while
   // any port runs its step sequence, has rewinds pending or holds old tt items. A commit may
   // have moved a stream to another port or made it background, so a flush of any port can be
   // for the stream taken, and a lane discard reaches the rewind queue a few cycles late.
-  logic [CFG.ports-1:0] tt_req_old;
-  logic rewind_hold;
+  logic [    CFG.ports-1:0]                  tt_req_old;
+  logic                                      rewind_hold;
 
   assign rewind_hold = rewind_pending || sequence_busy || (|old_tt);
 
@@ -143,7 +143,7 @@ module stg_strm_req
 
   always_comb begin
     logic [CFG.ports-1:0] above;
-    logic found;
+    logic                 found;
     for (int p = 0; p < CFG.ports; p++) begin
       above[p] = port_ok[p] && (p > 32'(last_port));
     end
@@ -175,15 +175,15 @@ module stg_strm_req
   assign be_req_ready = grant_onehot & ~tt_ok;
 
   // stage 1: copy choice
-  logic r1_valid;
-  take_t r1;
+  logic    r1_valid;
+  take_t   r1;
   choice_t r1_choice;
-  logic r1_version;
-  logic r1_mark;
+  logic    r1_version;
+  logic    r1_mark;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1_valid <= 1'b0;
+      r1_valid  <= 1'b0;
       last_port <= '0;
     end else begin
       r1_valid <= grant;
@@ -230,15 +230,14 @@ module stg_strm_req
   logic r1_sec_equal;
   logic r1_ns_reached;
 
-  assign r1_sec_above = r1.sched.sec > commit_time.sec;
-  assign r1_sec_equal = r1.sched.sec == commit_time.sec;
+  assign r1_sec_above  = r1.sched.sec > commit_time.sec;
+  assign r1_sec_equal  = r1.sched.sec == commit_time.sec;
   assign r1_ns_reached = r1.sched.ns >= commit_time.ns;
 
   always_comb begin
     r1_choice.take = r1;
     r1_choice.ref_time = r1.sched;
-    r1_choice.after_change = commit_active &&
-      (r1_sec_above || (r1_sec_equal && r1_ns_reached));
+    r1_choice.after_change = commit_active && (r1_sec_above || (r1_sec_equal && r1_ns_reached));
     r1_choice.copy = r1_version ^ (r1_mark && r1_choice.after_change);
     r1_choice.gen = gen ^ r1_choice.after_change;
     r1_choice.new_copy = r1_choice.copy == (r1_version ^ (r1_mark && commit_active));
@@ -247,12 +246,12 @@ module stg_strm_req
 
 
   // stage 2: descriptor read
-  logic r2_valid;
-  choice_t r2;
-  logic desc_en;
-  logic desc_we;
-  logic [STREAM_IDX_W:0] desc_addr;
-  strm_desc_t desc_rdata;
+  logic                        r2_valid;
+  choice_t                     r2;
+  logic                        desc_en;
+  logic                        desc_we;
+  logic       [STREAM_IDX_W:0] desc_addr;
+  strm_desc_t                  desc_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,15 +275,15 @@ module stg_strm_req
   assign desc_addr = r2_valid ? {r2.take.stream[STREAM_IDX_W-1:0], r2.copy} : desc_host_addr;
 
   stg_ram_sp #(
-    .WIDTH($bits(strm_desc_t)),
-    .DEPTH(2 * CFG.streams)
+      .WIDTH($bits(strm_desc_t)),
+      .DEPTH(2 * CFG.streams)
   ) u_desc_ram (
-    .clk(clk),
-    .en(desc_en),
-    .we(desc_we),
-    .addr(desc_addr),
-    .wdata(desc_host_wdata),
-    .rdata(desc_rdata)
+      .clk  (clk),
+      .en   (desc_en),
+      .we   (desc_we),
+      .addr (desc_addr),
+      .wdata(desc_host_wdata),
+      .rdata(desc_rdata)
   );
 
   assign desc_host_rdata = desc_rdata;
@@ -303,12 +302,12 @@ module stg_strm_req
   assign host_hold = (32'(host_wait) >= HOST_WAIT);
 
   // stage 3: checks
-  logic r3_valid;
-  choice_t r3;
-  logic r3_drop;
-  logic r3_before_start;
-  logic r3_after_stop;
-  logic r3_tmpl_copy;
+  logic       r3_valid;
+  choice_t    r3;
+  logic       r3_drop;
+  logic       r3_before_start;
+  logic       r3_after_stop;
+  logic       r3_tmpl_copy;
   strm_work_t r3_work;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -357,18 +356,18 @@ module stg_strm_req
   end
 
   // stage 4: drop or pass
-  logic r4_valid;
-  logic r4_drop;
+  logic       r4_valid;
+  logic       r4_drop;
   strm_work_t r4_work;
-  logic r4_pass;
+  logic       r4_pass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r4_valid <= 1'b0;
-      r4_drop <= 1'b0;
+      r4_drop  <= 1'b0;
     end else begin
       r4_valid <= r3_valid;
-      r4_drop <= r3_valid && r3_drop;
+      r4_drop  <= r3_valid && r3_drop;
     end
   end
 
@@ -389,23 +388,23 @@ module stg_strm_req
     end
   end
 
-  logic work_in_ready;
+  logic                              work_in_ready;
   logic [$clog2(WORK_DEPTH + 1)-1:0] work_count;
 
   stg_fifo #(
-    .T(strm_work_t),
-    .DEPTH(WORK_DEPTH)
+      .T(strm_work_t),
+      .DEPTH(WORK_DEPTH)
   ) u_work_fifo (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(1'b0),
-    .in_valid(r4_pass),
-    .in_ready(work_in_ready),
-    .in_data(r4_work),
-    .out_valid(work_valid),
-    .out_ready(work_ready),
-    .out_data(work),
-    .count(work_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (r4_pass),
+      .in_ready (work_in_ready),
+      .in_data  (r4_work),
+      .out_valid(work_valid),
+      .out_ready(work_ready),
+      .out_data (work),
+      .count    (work_count)
   );
 
   logic unused_work;
@@ -413,29 +412,29 @@ module stg_strm_req
   assign unused_work = ^{r3.copy, work_in_ready, work_count};
 
   // a made background job reports at once, so reports of dropped requests wait in a queue
-  logic [CFG.ports-1:0] be_drop_push;
-  logic [CFG.ports-1:0] be_drop_valid;
-  logic [CFG.ports-1:0] be_drop_pop;
-  logic [CFG.ports-1:0][SLOT_W-1:0] be_drop_slot;
+  logic      [CFG.ports-1:0]             be_drop_push;
+  logic      [CFG.ports-1:0]             be_drop_valid;
+  logic      [CFG.ports-1:0]             be_drop_pop;
+  logic      [CFG.ports-1:0][SLOT_W-1:0] be_drop_slot;
 
   // scheduled times of tt requests held here, oldest first
-  logic [CFG.ports-1:0] tt_take;
-  logic [CFG.ports-1:0] tt_leave;
-  logic [CFG.ports-1:0] tt_pass;
-  logic [CFG.ports-1:0] request_valid;
-  stg_time_t [CFG.ports-1:0] request_sched;
-  logic [CFG.ports-1:0] job_valid;
-  stg_time_t [CFG.ports-1:0] job_sched;
+  logic      [CFG.ports-1:0]             tt_take;
+  logic      [CFG.ports-1:0]             tt_leave;
+  logic      [CFG.ports-1:0]             tt_pass;
+  logic      [CFG.ports-1:0]             request_valid;
+  stg_time_t [CFG.ports-1:0]             request_sched;
+  logic      [CFG.ports-1:0]             job_valid;
+  stg_time_t [CFG.ports-1:0]             job_sched;
 
   for (genvar p = 0; p < CFG.ports; p++) begin : g_port
     logic [BE_CREDIT_W-1:0] drop_count;
     logic [TT_CREDIT_W-1:0] request_count;
     logic [TT_CREDIT_W-1:0] job_count;
-    logic drop_in_ready;
-    logic request_in_ready;
-    logic job_in_ready;
+    logic                   drop_in_ready;
+    logic                   request_in_ready;
+    logic                   job_in_ready;
 
-    logic unused_counts;
+    logic                   unused_counts;
 
     assign unused_counts = ^{drop_count, request_count, job_count, drop_in_ready, request_in_ready,
                              job_in_ready};
@@ -443,19 +442,19 @@ module stg_strm_req
     assign be_drop_pop[p] = be_drop_valid[p] && !be_job_made[p];
 
     stg_fifo #(
-      .T(logic [SLOT_W-1:0]),
-      .DEPTH(BE_JOB_DEPTH)
+        .T(logic [SLOT_W-1:0]),
+        .DEPTH(BE_JOB_DEPTH)
     ) u_be_drop_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(be_drop_push[p]),
-      .in_ready(drop_in_ready),
-      .in_data(r4_work.slot),
-      .out_valid(be_drop_valid[p]),
-      .out_ready(be_drop_pop[p]),
-      .out_data(be_drop_slot[p]),
-      .count(drop_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (be_drop_push[p]),
+        .in_ready (drop_in_ready),
+        .in_data  (r4_work.slot),
+        .out_valid(be_drop_valid[p]),
+        .out_ready(be_drop_pop[p]),
+        .out_data (be_drop_slot[p]),
+        .count    (drop_count)
     );
 
     always_comb begin
@@ -465,40 +464,40 @@ module stg_strm_req
       be_done[p].dropped = !be_job_made[p];
     end
 
-    assign tt_take[p] = tt_req_ready[p];
+    assign tt_take[p]  = tt_req_ready[p];
     assign tt_leave[p] = r4_valid && !r4_work.be && (r4_work.port == p);
-    assign tt_pass[p] = tt_leave[p] && !r4_drop;
+    assign tt_pass[p]  = tt_leave[p] && !r4_drop;
 
     stg_fifo #(
-      .T(stg_time_t),
-      .DEPTH(TT_JOB_DEPTH)
+        .T(stg_time_t),
+        .DEPTH(TT_JOB_DEPTH)
     ) u_request_sched (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(tt_take[p]),
-      .in_ready(request_in_ready),
-      .in_data(tt_req[p].sched),
-      .out_valid(request_valid[p]),
-      .out_ready(tt_leave[p]),
-      .out_data(request_sched[p]),
-      .count(request_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (tt_take[p]),
+        .in_ready (request_in_ready),
+        .in_data  (tt_req[p].sched),
+        .out_valid(request_valid[p]),
+        .out_ready(tt_leave[p]),
+        .out_data (request_sched[p]),
+        .count    (request_count)
     );
 
     stg_fifo #(
-      .T(stg_time_t),
-      .DEPTH(TT_JOB_DEPTH)
+        .T(stg_time_t),
+        .DEPTH(TT_JOB_DEPTH)
     ) u_job_sched (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(tt_pass[p]),
-      .in_ready(job_in_ready),
-      .in_data(r4_work.sched),
-      .out_valid(job_valid[p]),
-      .out_ready(tt_job_push[p]),
-      .out_data(job_sched[p]),
-      .count(job_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (tt_pass[p]),
+        .in_ready (job_in_ready),
+        .in_data  (r4_work.sched),
+        .out_valid(job_valid[p]),
+        .out_ready(tt_job_push[p]),
+        .out_data (job_sched[p]),
+        .count    (job_count)
     );
 
     always_comb begin
@@ -524,7 +523,7 @@ module stg_strm_req
     // old items exactly while it holds any after a step.
     logic [TT_CREDIT_W-1:0] held_count;
     logic [TT_CREDIT_W-1:0] held_next;
-    logic old_held;
+    logic                   old_held;
 
     assign held_count = TT_CREDIT_W'(TT_JOB_DEPTH) - tt_credit[p];
     assign held_next = held_count + TT_CREDIT_W'(tt_take[p]) -
@@ -571,7 +570,9 @@ module stg_strm_req
     tt_request_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       tt_req_valid[p] && !tt_req_ready[p] && !step_valid |=> step_valid || (tt_req_valid[p] &&
-      $stable(tt_req[p])))
+      $stable(
+        tt_req[p]
+    )))
     else $error("stg_strm_req: port %0d tt request changed before it was taken", p);
 
     current_waits_for_rewinds :
@@ -580,8 +581,7 @@ module stg_strm_req
     else $error("stg_strm_req: port %0d current tt request taken with rewinds pending", p);
 
     background_waits_for_rewinds :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      be_req_ready[p] |-> !rewind_hold)
+    assert property (@(posedge clk) disable iff (!rst_n) be_req_ready[p] |-> !rewind_hold)
     else $error("stg_strm_req: port %0d background request taken with rewinds pending", p);
 
     old_request_in_event_word :
@@ -596,7 +596,7 @@ module stg_strm_req
     be_request_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       be_req_valid[p] && !be_req_ready[p] |=> be_req_valid[p] && $stable(
-      be_req[p]
+        be_req[p]
     ))
     else $error("stg_strm_req: port %0d be request changed before it was taken", p);
 `endif

@@ -61,7 +61,7 @@ module tb;
     .be_head_len(be_head_len),
     .be_head_slot(be_head_slot),
     .mac_start_ok(mac_start_ok),
-    .step(bg_step),
+    .step_valid(bg_step.valid),
     .be_grant(be_grant)
   );
 
