@@ -37,6 +37,8 @@ pnr-synth: full-design
 	@echo "synthesis of $(PNR_TOP)"
 	@$(PNR_SYNTH_CMD) > $(PNR_OUT)/synth/synth.log 2>&1 || { tail -20 $(PNR_OUT)/synth/synth.log; exit 1; }
 	@grep -E 'FLOW-04[0-2]' $(PNR_OUT)/synth/synth.log
+	@if grep -E 'SDC-[0-9]+' $(PNR_OUT)/synth/synth.log; then \
+	  echo "synthesis passed over a constraint line"; exit 1; fi
 	@$(PNR_REF_CMD) > $(PNR_OUT)/synth/ref.log 2>&1 || { tail -20 $(PNR_OUT)/synth/ref.log; exit 1; }
 
 pnr-layout:
