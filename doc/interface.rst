@@ -1372,7 +1372,8 @@ state then becomes done,
 then holds the retired entries. From acceptance until done, writes to ``C_ADMIN_*`` and to the
 port's calendar bank answer ``SLVERR``. ``C_OPER_*`` show the calendar being emitted. They change
 when the lookahead reaches the first old entry at or after S, or as soon as S is known when the old
-calendar is idle.
+calendar is idle. While a step sequence of the port runs they do not change before emission
+restarts.
 
 Stream commit
 ~~~~~~~~~~~~~
@@ -1673,9 +1674,9 @@ being built, queued or not yet emitted by the calendar. With no such frame, any 
 fits. If t is below W(w), no background frame starts.
 
 A background frame is considered only after it has been at the head of its buffer for three core
-cycles. The rule is evaluated two words ahead of w with an allowance of 6 ns for those two words,
-so a frame that meets it with less than 1 ns to spare can be held back. A model therefore checks
-the start words of background frames against these rules and does not predict them.
+cycles. The frame's end is evaluated two words ahead of w with an allowance of 6 ns for those two
+words, so a frame that meets it with less than 1 ns to spare can be held back. A model therefore
+checks the start words of background frames against these rules and does not predict them.
 
 Background traffic
 ------------------
@@ -1727,9 +1728,10 @@ to the values its oldest flushed frame started from, so the next frame of the st
 number of that frame and the injection schedule runs as if the flushed frames had not been built.
 The length, modifier, random and PRBS state are not rewound, and the next frame continues from the
 last frame built. Background frames are not flushed and keep leaving under the guard band. While
-the rewinds of any port are being applied, which can go on after its sequence has ended, no
-background request and no time-triggered request of the new time line enters the request stage,
-so background building pauses and the requests wait in their calendars and slots.
+the step sequence of any port runs, and while the rewinds of any port are being applied, which
+can go on after the sequences have ended, no background request and no time-triggered request of
+the new time line enters the request stage. Background building pauses, and the requests wait in
+their calendars and slots.
 
 When the rewind of a port ends, at word time W_r, the engine restarts at A, which is W_r plus the
 lookahead. The calendar in force at A (the old one if a pending swap instant S is after A, the new
@@ -1769,7 +1771,8 @@ Interrupt
 ---------
 
 ``irq`` is high while any bit of ``G_IRQ_STATUS`` and ``G_IRQ_ENABLE`` are both set. It reaches the
-host domain through a synchronizer.
+host domain through a synchronizer, and follows a change of the status bits within one core
+cycle and three host cycles.
 
 .. list-table::
    :header-rows: 1
