@@ -184,12 +184,18 @@ has passed S, so a step before that point can restore the old calendar with the 
 pending. ``C_STATE`` shows these phases (0 idle, 1 anchoring, 2 armed, 3 swapped and waiting for
 done).
 
-At a step the engine empties its request FIFO, clears its pipeline, takes the new epoch and sets P
-to TL plus the lookahead in the word of the step. If the swap has happened but the commit is not
-done, the old bank and parameters are restored. When a pending S is at or before P, the new
-calendar starts at its first boundary at or after P, and otherwise the operational calendar
-re-anchors at its first boundary at or after P. The re-anchor starts at the step and not at the
-end of a stage rewind, because the rewind is not built yet.
+At a step the engine empties its request FIFO and pipeline, takes the new epoch and waits for
+``rewind_done`` from the staging unit of its port. In that word it takes the re-anchor point
+A = TL + lookahead. If the swap has happened but the commit is not done, the old bank and
+parameters are restored first. When a pending S is at or before A, the new calendar starts at its
+first boundary at or after A, and otherwise the operational calendar re-anchors at its first
+boundary at or after A. A step during the wait restarts it, and a ``rewind_done`` in the word of a
+step is ignored. Until A is known ``cal_next`` reports TL plus the lookahead, a lower bound of any
+frame the port can still send.
+
+The bank switch and ``C_STATE`` follow the walk, but ``C_OPER_*`` keep the old calendar until
+TL plus the lookahead passes the first old entry at or after S, as the interface specification
+states.
 
 Request stage
 ~~~~~~~~~~~~~
@@ -298,9 +304,14 @@ Guard band
 words, end before the next TT launch, using 41/16 ns per word as the bound on the increment. The
 next TT launch is the first present of the TT buffer head, the TT job in the lane, the TT job FIFO,
 the request stage, the calendar's request FIFO and its next unemitted entry, which are in scheduled
-order. The compare is registered and runs two cycles ahead of the word it grants, so 6 ns are
-added to the wire time for those two words. ``be_grant`` also needs the BE head present with the
-same length for three cycles.
+order. The frame end and the latest allowed TL are formed two cycles ahead of the word they
+grant, so 6 ns are added to the wire time for those two words. The bounds of the four sources are
+registered together and compared source by source, so a hand-over between two sources stays
+seamless and the bound used is one word old. Between steps the next TT frame only moves later, so
+the old bound is still a lower bound. No grant is given in the event word of a step or the word
+after it, and a forward step also moves TL past the allowed value. ``be_grant`` also needs the BE
+head present with the same length for three cycles. ``stg_stage`` registers its own bound as
+well, which keeps the record queue read off the grant path.
 
 Each slot may have two requests outstanding, which lets one slot keep up with 64-byte frames
 across the job latency. A free-running 64-cycle counter refills slot s when it equals s, and a
@@ -311,20 +322,40 @@ The gap is counted in whole idle words after the MAC's minimum gap.
 Time step
 ~~~~~~~~~
 
-Every request, job and record carries the step epoch. At a step each port stops TT launches, its
-calendar engine stops and empties its request FIFO, and the lane finishes a TT frame whose lines
-are reserved and discards a TT job with no reservation. Because job FIFO places are reserved at the
-request stage, the shared stages drain without waiting for any port. Once ``stg_strm`` holds no TT
-request or job of the old epoch for the port, the port rewinds newest first: TT jobs in the job
-FIFO, a discarded lane job, then the TT record queue from newest to oldest. Each raises a flush
-event and writes the sequence-memory row it started from back to ``stg_strm``, so the oldest frame
-of each stream is written last. These writes take priority over BE jobs in the sequence memory, and
-flush events queue in a FIFO that holds a full buffer's worth. When the rewind ends the engine
-re-anchors a full lookahead after TL, on the calendar in force at that point.
+Every request, job and record carries an 8-bit step epoch, and each unit keeps the epoch of the
+last step. An item of another epoch is old, and in the event word every time-triggered item is
+old. At a step each port stops TT launches, its calendar engine stops and empties its request FIFO,
+and old items drain towards the staging unit, where they are flushed. A request that has left the
+calendar queue becomes a job as usual, because it counts as a frame being built.
 
-Only the calendar side of this sequence is built. ``stg_stage`` carries the epoch but flushes and
-rewinds nothing, so ``stg_strm`` receives no rewind, and the engines re-anchor from the word of the
-step, as described under `Calendar engines`_.
+The lane discards an old TT job that has not asked for lines. It reports the job on ``lane_flush``
+with its stream, length and sequence row, and releases its template generation as if it had been
+built. A frame that asked for lines before the step is built to the end. The staging unit flushes
+old TT records from the head of the record queue, one every two cycles, and frees their lines at
+once. Lines already in the prefetch are popped unsent after the frame on the wire has taken its
+last line. Each flushed record and each lane discard becomes exactly one flush event, which goes to
+``stg_stat`` and into a rewind queue of 512 entries in the same cycle, and flushing waits while
+either is full. The rewind queue is two single-port banks by entry parity behind a four-entry
+output stage.
+
+Rewinds are applied in any order. The job stage reads the stream's sequence row in the rewind's
+issue slot and writes the rewind's row only when its sequence number lies before the stored one in
+modular order (the stored number minus the rewind's is 1 to 2^31 - 1), so the row of the oldest
+flushed frame remains whatever the order and across a restarted sequence. The bypass between
+back-to-back issues of one stream carries the row that was kept. Work and rewinds take turns in the
+job stage while old work is held, so old work reaches its lane within a few cycles.
+
+While any port runs its sequence, has rewinds offered or not yet written, or the stream unit still
+holds old TT work, the request stage takes no background request and no TT request of the new
+epoch from any port. A commit can move a stream to another port or make it background, so a flush
+of any port can be for the stream taken. Work taken just before the rewinds arrived waits for them
+in the job stage.
+
+The sequence of a port ends when neither ``stg_strm`` (``strm_old_tt``) nor the lane
+(``lane_old_tt``) holds an old TT item and no old record or flush event remains in the staging
+unit. ``rewind_done`` then pulses, never in an event word, and the engine re-anchors a lookahead
+after TL, on the calendar in force at that point. A step during a sequence restarts it with the
+items still old. ``stg_host`` raises ``IRQ_STEP_DONE`` when ``step_busy`` has fallen on every port.
 
 Statistics
 ----------
@@ -430,8 +461,10 @@ Budgets
        first to drain and is ready at cycle 852, against its word at about 1,155. No BE build
        can start during the wait.
    * - Step
-     - The rewind takes at most about 1,100 cycles over four ports. Emission then restarts a
-       full lookahead ahead, so no frame after a step is late. The rewind is not built yet.
+     - Four full TT buffers of 64-byte frames give 4 x 262 flushes. Flushing takes about 520
+       cycles a port, within the 2,000-cycle bound. The rewinds take two job-stage cycles each,
+       about 2,100 cycles for all four ports, and new requests wait for them, so frames of the
+       first 0.2 us after the re-anchor can leave late in that case.
    * - Staging
      - 16 KB per buffer holds the 12,500 bytes that 4 us of line rate needs.
    * - Guard band
