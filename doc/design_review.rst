@@ -4,7 +4,9 @@ Seim-TG design review
 The architecture was reviewed before design by working concrete cases through it: operations that
 meet on the same state, full queues, errors and resets in mid-operation, and a recomputation of its
 budgets. Each fault below was shown with a failing case and the architecture was changed. Faults R1
-to R12 come from the first review and R13 to R18 from a second review of the changed architecture.
+to R12 come from the first review, R13 to R18 from a second review of the changed architecture,
+and R19 to R25 from a review of the time-step sequence as it was planned for building, which
+replaced the newest-first rewind by plain writes with an order-free rewind.
 The fixes are described in the Seim-TG architecture document and the resulting rules in the Seim-TG
 interface specification.
 
@@ -49,28 +51,30 @@ interface specification.
      - high
      - A skip advances the counter by two, and the rewind restores the sequence number and
        injection counters together.
-     - ``strm`` unit test for the skip, the rewind not yet written
+     - ``strm`` unit test (skip and rewind of injected frames) and top-level ``reconfig``
    * - R6
      - A step rewinds a stream's number after the re-anchored calendar has already built later
        numbers, and a second step inside the rewind anchors in the wrong time line.
      - high
      - One step sequence per port with an epoch on every request, job and record, emission held
        until the rewind ends, and a later step restarting the sequence.
-     - not yet written, the step flush is not built
+     - ``stage`` and ``cal`` unit tests, top-level ``time_step``, ``step_restart`` and
+       ``step_back_multi_cycle``
    * - R7
      - A step arriving while a TT jumbo waits for space that only launches would free hangs the
        port.
      - high
      - At a step the lane discards a TT job with no reservation, and the rewind counts it as
        flushed.
-     - not yet written, the step flush is not built
+     - ``lane`` unit test and top-level ``overload_port_step``
    * - R8
      - The rewind's read-modify-write of wide state rows, competing with BE jobs, takes 3 to
        13 us, so frames after a step are late or repeat numbers.
      - medium
-     - Sequence number and injection counters in their own 64-bit memory, rewound by plain writes
-       with priority, flush events queued, emission restarted a full lookahead after the rewind.
-     - not yet written, the step flush is not built
+     - Sequence number and injection counters in their own 64-bit memory, flush events queued,
+       emission restarted a full lookahead after the rewind. The plain writes became the
+       order-free rewind of R19.
+     - ``strm`` unit test ``rewind_overload`` and top-level ``step_full_buffer``
    * - R9
      - 8,192 entries in a 100 us cycle with 40 % of streams active need 0.84 requests a cycle
        against 0.5 jobs a cycle, so every TT frame becomes late.
@@ -102,8 +106,8 @@ interface specification.
      - high
      - The request stage takes a request only after reserving a place in the port's job FIFO,
        returned if the request is dropped.
-     - ``strm`` unit test and top-level ``rev2_case1``. The step part of the case waits for the
-       step flush, which is not built.
+     - ``strm`` unit test and top-level ``rev2_case1``, and ``overload_port_step`` for the step
+       part
    * - R14
      - An oversize injection on a BE stream requested against credit for a 1,518-byte slot
        writes 600 lines into 124 free lines and overwrites staged frames.
@@ -131,8 +135,8 @@ interface specification.
      - high
      - The old calendar stays locked and the commit pending until TL passes S, and a step before
        that restores the old calendar with the swap pending.
-     - ``cal`` unit test and the ``formal/swap`` bounded proof for the restore. Top-level ``rev2_case5`` fails, because the step flush
-       is not built (see the known issues).
+     - ``cal`` unit test, the ``formal/swap`` proof for the restore, and top-level
+       ``rev2_case5``
    * - R18
      - Build state has no start value at first use or after a mode change, so a PRBS state can
        lock at zero and a list index can run past a shorter list.
@@ -140,3 +144,52 @@ interface specification.
      - A state-valid bit per stream, seeds and start values defined, a zero PRBS state, a value
        out of range or an index past the list restarting from the seed.
      - ``strm`` unit test and top-level ``rev2_case6``
+   * - R19
+     - A rewind and an old job of one stream meet on the sequence row in the job stage. The job
+       writes its next number over the rewound row, and one number is missing from the stream.
+     - high
+     - Each rewind takes a job-stage slot with read, compare and write, and the same-stream bypass
+       carries the kept row in both directions.
+     - ``strm`` unit test (job behind rewind, rewind behind job)
+   * - R20
+     - A commit moves a stream to another port or makes it background during a step sequence. The
+       new port builds a frame of it before the old port's rewind is applied, and a number
+       repeats.
+     - high
+     - The request stage takes no background request and no request of the new epoch from any
+       port while a sequence runs, a rewind is pending or old work is held.
+     - ``strm`` unit test (``step_moved_stream``, ``hold_across_ports``, ``hold_sequence_busy``)
+   * - R21
+     - A step in the word in which a sequence would end leaves the calendar waiting for a
+       ``rewind_done`` that never comes, and the port stops sending.
+     - high
+     - A sequence never ends in an event word, a restart wins over an end, and the calendar
+       ignores ``rewind_done`` in the word of a step.
+     - ``stage`` and ``cal`` unit tests, top-level ``step_restart``
+   * - R22
+     - A step that moves the time past S of an armed commit makes the commit done, and unlocks
+       the administrative bank, before the engine has switched to it.
+     - medium
+     - Such a commit is done when emission restarts, and the specification says so.
+     - ``cal`` unit test, top-level ``step_commits``
+   * - R23
+     - With four full TT buffers the rewinds take about 2,100 cycles, and holding one port's TT
+       work at the job stage blocks the single work FIFO for every port.
+     - medium
+     - Holds are taken at the request stage, and old work and rewinds take turns in the job
+       stage. Frames just after the re-anchor can still leave late in that case (see the budget).
+     - ``strm`` unit test ``rewind_overload`` and top-level ``step_full_buffer``
+   * - R24
+     - 1,088 flush events meeting in ``stg_stat`` are counted up to 1,400 cycles after the end of
+       the sequence, later than the 1 us the specification allows.
+     - medium
+     - ``stg_stat`` takes a flush event only when it can count it in time, and the sequence ends
+       only when every event has been handed over.
+     - ``stat`` and ``stage`` unit tests, top-level ``step_full_buffer``
+   * - R25
+     - A 4-bit epoch wraps after 16 steps while a reserved old frame is still being built, and
+       that frame is then sent with a time of the old time line.
+     - low
+     - An 8-bit epoch. 256 steps take longer than any old item can live within the 2,000-cycle
+       bound of a sequence.
+     - the ``sequence_bounded`` assertion of ``stg_stage`` in every test
