@@ -8,16 +8,15 @@ reference flow with the regular threshold cells. Memories over 4,096 bits are bu
 PDK's fakeram macros behind the RAM wrapper (``STG_ASAP7_MACROS``). Which program runs each step,
 and its version, is listed in ``tools/README.rst``.
 
-The layout figures below were measured on commit ccc9e0b, and the full-build figures on the
-commits named in their table. Each one names the make target that produced it.
+The release figures below were measured on commit d2fe0f1, whose RTL is the RTL of the release.
+Older figures name their commits. Each figure names the make target that produced it.
 
 Constraints
 -----------
 
 The constraints are in ``syn/constraints.sdc``, in picoseconds. Every port has a minimum and a
-maximum delay. The resets and ``pps_in`` reach only synchronizers, so their paths are cut. The two
-clocks are asynchronous to each other, and the only crossings are the register FIFOs of
-``stg_host``, the PPS input and the reset synchronizers.
+maximum delay. The resets and ``pps_in`` reach only synchronizers, so their paths from the ports
+are cut.
 
 .. list-table::
    :header-rows: 1
@@ -39,6 +38,59 @@ clocks are asynchronous to each other, and the only crossings are the register F
    * - ``rst_host_n`` (``clk_host``)
      - max 3,000, min 300
 
+Clock crossings
+~~~~~~~~~~~~~~~
+
+The two clocks are asynchronous to each other. Every path from one clock to the other has a
+maximum delay of 2,560 ps, one period of ``clk_core``, the faster clock. It is given with
+``-ignore_clock_latency``, so that once the clock tree is built it bounds the data path alone.
+This is the form that OpenROAD and the synthesis take, since neither reads ``-datapath_only``. The
+hold and removal checks between the two clocks are cut, because no common edge defines them.
+Nothing else between the clocks is cut.
+
+The bound keeps the bits of a Gray-coded pointer within one core period of each other at the
+synchronizer, so the receiving side sees at most one bit change in flight and takes either the old
+or the new pointer. The storage of a crossing FIFO is written at the edge that moves the write
+pointer, and its data reach the reading register within the same bound, while the pointer needs two
+more receiving edges in its synchronizer. The data have therefore settled before the read side
+sees the pointer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Direction
+     - Constraint
+   * - Request FIFO of ``stg_host``: write pointer into its synchronizer, storage into the core-side
+       registers, read pointer back
+     - both
+     - max 2,560 without clock latency, hold cut
+   * - Response FIFO of ``stg_host``: write pointer, storage into the AXI4-Lite response
+       registers, read pointer back
+     - both
+     - max 2,560 without clock latency, hold cut
+   * - Link status (``core_up``) into the host domain and its acknowledgement back
+     - both
+     - max 2,560 without clock latency, hold cut
+   * - Interrupt into its synchronizer
+     - core to host
+     - max 2,560 without clock latency, hold cut
+   * - Reset of one domain into the reset synchronizers of the other (host link, both FIFOs)
+     - both
+     - max 2,560 on the recovery check, removal cut
+   * - ``rst_core_n``, ``rst_host_n`` and ``pps_in`` at the ports
+     - port to synchronizer
+     - false path from the port
+
+Synthesis runs the constraint file as commands of its script, so a line that it cannot apply stops
+``make synth`` instead of being passed over with a warning. ``make synth`` lists the worst crossing
+paths of each direction in ``host_to_core.rpt`` and ``core_to_host.rpt``.
+
+``make pnr`` on commit d2fe0f1 laid out the reduced build with these constraints, and no step
+reported a constraint line it passed over. The worst crossing path at WC is the worst setup path
+of the layout (see Reduced build), well inside its bound. In the full build of ``make synth`` the
+worst crossing paths have +1,193 ps from ``clk_host`` to ``clk_core`` and +2,167 ps the other way.
+
 Full build
 ----------
 
@@ -46,48 +98,119 @@ Full build
 threshold) and writes its reports to ``build/synth/``. Synthesis gives two setup figures. The
 estimate of the layout counts the buffers, wires and clock tree that layout will add. The static
 timing report takes ideal clocks and wires by fan-out alone, before any buffer is placed, so it is
-the pessimistic one. The table gives both for the RTL of commit d08f2e3, and the earlier figures
-of commit ccc9e0b, before the calendar and stream paths were pipelined, beside them.
+the pessimistic one. The table gives both for the release RTL of commit d2fe0f1, for the RTL of
+commit d08f2e3 before the step sequence was built, and for commit ccc9e0b, before the calendar and
+stream paths were pipelined.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - d2fe0f1
      - d08f2e3
      - ccc9e0b
      - Target
    * - Cells
+     - 852,488
      - 653,111
      - 643,834
      - ``synth``
    * - Registers
+     - 210,209
      - 151,480
      - 149,791
      - ``synth``
    * - Area, all cells (um\ :sup:`2`)
+     - 1,098,963
      - 948,111
      - 946,639
      - ``synth``
    * - Worst setup slack at the slow corner, layout estimate (ps)
+     - +188
      - +97
      - +85
      - ``synth``
    * - Worst setup slack at the slow corner, ideal clocks and no buffers (ps)
+     - +52.5
      - -55.4
      - -107.2
      - ``synth``
    * - Total negative setup slack, ideal clocks and no buffers (ps)
+     - 0
      - -378
      - -2,381
      - ``synth``
+   * - Worst crossing path, ``clk_host`` to ``clk_core`` and back (ps, against 2,560)
+     - +1,193, +2,167
+     - not bounded
+     - not bounded
+     - ``synth``
 
-On commit d08f2e3 the worst paths before repair are in ``stg_stat`` (the per-port counter adds,
--55 ps, and the counter bank update, -30 ps), ``stg_mac`` (the data part of the CRC from the
-last-lane select, -44 ps) and ``stg_ptc`` (the seconds normalize of the step target, -36 ps). The
-per-unit list below was made on commit ccc9e0b and has not been made again.
+Of the 58,729 registers added since d08f2e3, about 46,000 are in ``stg_stat``: 13,164 in the
+per-port flush queues and 32,768 written and copied flags of the per-port flush counter banks. The
+rest hold the step sequence of the other units.
 
-The memories that are built from macros are listed below. The flush counters of ``stg_stat`` are
-absent because nothing writes them until the step flush is built, so synthesis removes them.
+The paths that missed the clock in the static report were fixed in the RTL. The last column gives
+the slack of the worst endpoint of the same path on commit d2fe0f1, where the report lists every
+endpoint within 300 ps of the clock in ``near.rpt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Change
+     - Before (ps)
+     - d2fe0f1 (ps)
+   * - ``stg_stat`` per-port counter add (``port_count``)
+     - 64-bit counters add in 16-bit segments, each upper segment incremented beside the low add
+       and picked by its carry
+     - -55.4
+     - above +300
+   * - ``stg_stat`` counter bank update (``write_new``)
+     - same-stream compare made a stage ahead, segmented add
+     - -29.6
+     - above +300
+   * - ``stg_mac`` data share of the CRC (``r1_data_crc``)
+     - data bytes and lane codes moved to the top of the word in the input stage, a stage ahead of
+       the CRC tree
+     - -43.6
+     - above +300
+   * - ``stg_ptc`` seconds normalize of the step target (``norm_sec``)
+     - seconds plus one and offset plus one added a stage ahead of the compares that pick them
+     - -36.5
+     - above +300
+   * - ``stg_ptc`` frequency adjustment multiply (``partial``)
+     - four partial products by quarters of the gain, summed over two stages
+     - -52.1
+     - above +300
+   * - ``stg_ptc`` clock accumulator (``acc``)
+     - the fraction sum kept a word ahead in a register, so its carry only picks one of the two
+       nanosecond sums
+     - -89.9
+     - above +300 (+60.2 into the fraction sum register)
+   * - ``stg_ptc`` lead add of the step target (``lead_ns``)
+     - the increment plus one kept in its own register, so the two nanosecond sums stay apart
+     - -41.1
+     - +52.5
+   * - ``stg_stage`` staging bound into the guard band and the background start
+     - the bound registered in ``stg_stage``
+     - -407.2
+     - above +300
+   * - ``stg_hdr`` lane bound into the guard band and the background start
+     - the bounds of all four sources registered together in ``stg_bg``
+     - -196.8
+     - above +300
+
+The "Before" figures come from the runs of ``make synth`` in which each path was the worst of its
+unit: d08f2e3 for the first four, and working trees of 2026-12-20 for the others. On d2fe0f1 the
+worst endpoints are the lead add of ``stg_ptc`` (+52.5 ps), its fraction sum register (+60.2 ps)
+and the word-to-word CRC loop of ``stg_mac`` (+144.9 ps).
+
+The memories that are built from macros are listed below for commit d08f2e3. The flush counters
+of ``stg_stat`` were absent then, because nothing wrote them, and synthesis removed them. Since
+the step sequence was built they are kept per port, so that each port's flush queue drains at one
+event every two cycles or faster whatever streams it names, and a read of ``SS_FLUSHED`` sums the
+four ports. They add 32 fakeram7_2048x39 macros (4 ports, 2 banks, live and snapshot).
 
 .. list-table::
    :header-rows: 1
@@ -135,49 +258,6 @@ absent because nothing writes them until the step flush is built, so synthesis r
      - fakeram7_256x32
      - 8
 
-Paths over the clock
-~~~~~~~~~~~~~~~~~~~~
-
-The netlist of ``make synth`` was timed again with the same libraries and constraints, with ideal
-clocks and no buffers, and every data endpoint with negative setup slack was listed. There are 83.
-They are listed below by unit with the worst path of each. Recovery checks on the unbuffered reset
-nets are left out, because their buffers are placed in layout. A path that misses the clock is
-fixed in the RTL of its unit, never by a longer clock.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Endpoints
-     - Worst slack (ps)
-     - Path and logic
-   * - ``stg_cal`` registers
-     - 12
-     - -496.9
-     - ``host_wdata`` feeds its own hold multiplexer and the write data pins of 32 calendar
-       macros from one small driver. It is fan-out that layout buffers, not logic depth.
-   * - ``stg_cal`` anchor
-     - 16
-     - -107.2
-     - ``u_anchor.state`` decode selects the operands of the partial sum into ``sum``.
-   * - ``stg_ptc``
-     - 51
-     - -62.6
-     - ``inc`` to ``acc``: the one-cycle clock accumulator add with its carry chain.
-   * - ``stg_cal`` lookahead limit
-     - 1
-     - -29.5
-     - ``limit_sum`` compared with 10\ :sup:`9`, the nanosecond subtract and the seconds carry into
-       ``limit``.
-   * - ``stg_stat`` stream counters
-     - 3
-     - -18.1
-     - ``write_stream`` same-stream bypass compare (193 loads) in front of the 64-bit counter
-       add into ``write_new``.
-
-The layout estimate of the same run places buffers on these nets and meets the clock by 85 ps. No
-layout of the full build was run.
-
 Reduced build
 -------------
 
@@ -197,7 +277,8 @@ missing.
 Results
 ~~~~~~~
 
-``make pnr`` runs the steps below in order, and fails if any of them fails.
+``make pnr`` runs the steps below in order, and fails if any of them fails. The figures are those
+of commit d2fe0f1.
 
 .. list-table::
    :header-rows: 1
@@ -206,37 +287,34 @@ Results
      - Value
      - Target
    * - Cells after synthesis
-     - 227,992, of them 55,432 registers
+     - 257,918, of them 63,417 registers
      - ``pnr-synth``
    * - Memory macros
-     - 242 (80 fakeram7_2048x39, 22 fakeram7_256x256, 140 fakeram7_256x32)
+     - 248 (80 fakeram7_2048x39, 22 fakeram7_256x256, 146 fakeram7_256x32)
      - ``pnr-synth``
    * - Setup slack by the synthesis estimate (ps)
-     - +89
+     - +11
      - ``pnr-synth``
-   * - Die area (um\ :sup:`2`)
-     - 764,523
-     - ``pnr-layout``
-   * - Standard cells after layout, without fillers
-     - 334,373 (40,668 um\ :sup:`2`)
+   * - Design area after layout, utilization
+     - 429,141 um\ :sup:`2`, 56 %
      - ``pnr-layout``
    * - Signal nets, unrouted nets
-     - 288,835, 0
+     - 325,075, 0
      - ``pnr-layout``
    * - Router DRC violations
      - 0
      - ``pnr-layout``
    * - Worst setup slack, WC and BC (ps)
-     - +296.89, +1,373.06
+     - +286.17, +1,299.47
      - ``pnr-layout``
    * - Worst hold slack, WC and BC (ps)
-     - +36.20, +11.55
+     - +36.32, +7.57
      - ``pnr-layout``
    * - Total negative slack, setup and hold, both corners (ps)
      - 0
      - ``pnr-layout``
    * - Ports without both a minimum and a maximum delay
-     - 0 of 209
+     - 0
      - ``pnr-layout``
    * - Routed netlist against synthesized netlist
      - equivalent, register by register
@@ -248,19 +326,15 @@ Results
      - passed
      - ``pnr-reset-check``
    * - Top-level test ``one_port_one_stream`` on the synthesized netlist
-     - passed, 14 TT frames
+     - passed
      - ``pnr-top-test``
 
-The worst setup path at WC runs from ``end_q`` to ``fits_q`` in the guard band of ``stg_bg``. The
-worst hold path at BC ends on the data pins of a staging buffer macro. Hold is repaired to 20 ps
-of slack (``HOLD_SLACK_MARGIN``). Without that margin the same netlist missed hold at BC by
-2.00 ps on two paths into the ``stg_stat`` snapshot copy macro, whose Liberty hold time is 50 ps.
-
-The run measured here was resumed from the placed design of the run without the margin. The
-margin acts only in the repairs from clock tree synthesis on, so the result is that of a full run.
-A full layout took 23 to 40 minutes with eight threads, depending on the load of the machine. Synthesis keeps every macro even where it finds
-the outputs unused (``--keep-macros`` in ``tools/pnr.mk``), so that the reference and the netlist
-hold the same 242 macros. The flush counters of ``stg_stat`` are such macros in this build.
+The worst setup path at WC is a crossing, from the storage of the request FIFO of ``stg_host`` to
+a commit register of the core side, with 1,317 ps against its bound of 2,560 ps. Hold is repaired
+to the margin of ``HOLD_SLACK_MARGIN`` and is met at both corners. ``make pnr`` took 33 minutes
+with eight threads on a machine that ran other jobs at the same time. Synthesis keeps every macro
+even where it finds the outputs unused (``--keep-macros`` in ``tools/pnr.mk``), so that the
+reference and the netlist hold the same macros.
 
 Equivalence
 ~~~~~~~~~~~
