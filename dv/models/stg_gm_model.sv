@@ -240,9 +240,12 @@ module stg_gm_model (
   task automatic pulse_pps_in(fixed_t at, output longint edge_word);
     while (timeline.time_of(word) < at) @(posedge clk);
     edge_word = word;
-    pps_in <= 1;
+    #1ps pps_in = 1;
     repeat (8) @(posedge clk);
-    pps_in <= 0;
+    #1ps pps_in = 0;
+
+    // low for one edge at least, so a pulse that follows at once is still seen
+    @(posedge clk);
   endtask
 
 endmodule

@@ -49,9 +49,11 @@
     rst_core_n = 0;
     rst_host_n = 0;
     repeat (20) @(posedge clk_host);
-    rst_host_n = 1;
+
+    // releases come 1 ps after the edge, so the reset synchronizers never sample them changing
+    #1ps rst_host_n = 1;
     @(posedge clk_core);
-    rst_core_n = 1;
+    #1ps rst_core_n = 1;
     repeat (10) @(posedge clk_host);
   endtask
 

@@ -491,7 +491,7 @@
 
     // host domain alone: traffic goes on, the slave answers once resynchronized
     @(posedge clk_host);
-    rst_host_n = 0;
+    #1ps rst_host_n = 0;
     irq_during_reset = 0;
     repeat (25) begin
       @(posedge clk_host);
@@ -499,7 +499,7 @@
       expect_true(s_axi_awready !== 1'b1 && s_axi_wready !== 1'b1 && s_axi_arready !== 1'b1,
                   "ready high during the host reset");
     end
-    rst_host_n = 1;
+    #1ps rst_host_n = 1;
 
     // a write presented in the first host cycle after the release is held until the slave is ready
     first_cycle_write(22'(WIN_GLOBAL_BASE + G_SCRATCH), 32'h1357_9BDF);
@@ -536,8 +536,8 @@
         repeat (2) @(posedge clk_host);
         rx_quiet = 1;
         @(posedge clk_core);
-        rst_core_n = 0;
-        #1;
+        #1ps rst_core_n = 0;
+        #1ps;
         for (int p = 0; p < PORTS; p++) begin
           expect_true(gmii_txc[p] === 8'hFF && gmii_txd[p] === {8{GMII_IDLE}},
                       $sformatf("port %0d not idle as the core reset is asserted", p));
@@ -551,7 +551,7 @@
                         $sformatf("port %0d not idle during the core reset", p));
           end
         end
-        rst_core_n = 1;
+        #1ps rst_core_n = 1;
       end
     join
 
@@ -708,6 +708,7 @@
       "step_commits": test_step_commits();
       "overload_port_step": test_overload_port_step();
       "step_full_buffer": test_step_full_buffer();
+      "step_injected": test_step_injected();
       default: begin
         failures++;
         $error("unknown test %s", name);

@@ -151,9 +151,20 @@ module afifo_harness #(
     realtime slow;
     slow = (wr_period > rd_period) ? wr_period : rd_period;
     #(slow * $urandom_range(100) / 10.0);
-    reset_pending();
-    if (write_side) wr_rst_n = 1'b0;
-    if (read_side) rd_rst_n = 1'b0;
+
+    // each side enters reset just after an edge of its own clock, so no edge samples it changing
+    if (write_side) begin
+      @(posedge wr_clk);
+      #1ps;
+      reset_pending();
+      wr_rst_n = 1'b0;
+    end
+    if (read_side) begin
+      @(posedge rd_clk);
+      #1ps;
+      reset_pending();
+      rd_rst_n = 1'b0;
+    end
     resets++;
     #(slow * $urandom_range(10, 3));
     // releases come from reset synchronizers, just after an edge of their own clock

@@ -122,9 +122,14 @@ module tb;
   initial begin
     errors = 0;
     checks = 0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     d_two = '0;
     d_three = 1'b0;
+    reset_in = 1'b1;
+
+    // both resets fall after time 0, since one held low from the start makes no edge
+    #1ps;
+    rst_n = 1'b0;
     reset_in = 1'b0;
     #1ps;
     reset_history();
@@ -135,8 +140,13 @@ module tb;
     rst_n = 1'b1;
     for (int cycle = 0; cycle < int'(CYCLES); cycle++) begin
       @(posedge clk);
-      history_two = '{d_two, history_two[0]};
-      history_three = '{d_three, history_three[0], history_three[1]};
+
+      // shift one element at a time, as Verilator builds a pattern that reads its own target in place
+      history_two[1] = history_two[0];
+      history_two[0] = d_two;
+      history_three[2] = history_three[1];
+      history_three[1] = history_three[0];
+      history_three[0] = d_three;
       #100ps;
       check_sync("after the edge");
 
