@@ -807,3 +807,63 @@
     end
     print_step_summary("step_full_buffer");
   endtask
+
+  // every other entry is a stream that injects a bad FCS into each frame, so the frames staged at a
+  // step carry injected errors; the other streams inject every few frames and up to a count, so a
+  // flush that fails to rewind the injection state shows in the frames sent after the restart
+  localparam int INJECT_ALWAYS = 0;
+
+  function automatic void injecting_port(int port, longint cycle_ns, int entries, longint first_ns);
+    stg_inj_e kind[4] = '{INJ_BAD_FCS, INJ_BAD_FCS, INJ_SKIP_SEQ, INJ_BAD_FCS};
+    int every[4] = '{1, 3, 2, 4};
+    int count[4] = '{0, 0, 0, 3};
+    stg_pay_mode_e pay[4] = '{PAY_PRBS7, PAY_PRBS15, PAY_PRBS23, PAY_PRBS31};
+    longint offset[$];
+    int stream[$];
+    int streams[$];
+    for (int i = 0; i < 4; i++) begin
+      stream_cfg_t s;
+      s = stream_default(port * 32 + i, port, (i % 2 == 0) ? 0 : 1, 90 + 24 * i + 8 * port);
+      s.pay_mode = pay[(i + port) % 4];
+      s.len_mode = LEN_INCR;
+      s.len_max = s.len_min + 41;
+      s.inj = kind[i];
+      s.inj_n = every[i];
+      s.inj_count = count[i];
+      write_stream_desc(s);
+      streams.push_back(s.stream);
+    end
+    spread_offsets(entries, cycle_ns, first_ns, offset);
+    for (int j = 0; j < entries; j++) stream.push_back(streams[(j % 2 == 0) ? INJECT_ALWAYS : 1 + (j / 2) % 3]);
+    write_calendar(port, to_fixed('{sec: 11, ns: 0}), cycle_ns, offset, stream);
+  endfunction
+
+  // a forward and a backward step with injected frames staged on two ports
+  task automatic test_step_injected();
+    fixed_t swap;
+    watchdog_words = 1_000_000;
+    sb.strict_on_time = 1;
+    boot();
+    step_templates();
+    for (int p = 0; p < 2; p++) injecting_port(p, 10_000, 16, 200);
+    start_traffic(2, swap);
+    run_until(swap + ns_fixed(25_000));
+    step_checked("step_injected_forward", 3_456_789);
+    run_until(now() + ns_fixed(20_000));
+    step_checked("step_injected_back", -23_456);
+    finish_ports("step_injected", 2, 20_000);
+
+    // the steps must have flushed frames of the stream that injects into every frame
+    for (int p = 0; p < 2; p++) begin
+      int stream;
+      stream = p * 32 + INJECT_ALWAYS;
+      $display("FIGURE step_injected port %0d stream %0d flushed %0d bad_fcs %0d skip %0d", p, stream,
+               model.flushed_count.exists(stream) ? model.flushed_count[stream] : 0, sb.seen_bad_fcs[p],
+               sb.seen_skip[p]);
+      expect_true(model.flushed_count.exists(stream) && model.flushed_count[stream] > 0,
+                  $sformatf("step_injected: no frame of stream %0d was flushed by the steps", stream));
+      expect_true(sb.seen_bad_fcs[p] > 0 && sb.seen_skip[p] > 0,
+                  $sformatf("step_injected: port %0d showed %0d bad FCS and %0d skipped numbers", p,
+                            sb.seen_bad_fcs[p], sb.seen_skip[p]));
+    end
+  endtask

@@ -1230,6 +1230,15 @@ module tb;
       run(2000);
     end
 
+    // port 1: the longest cycle, one second, with its base after the change time
+    now = to_linear(tl);
+    c = fixed_calendar(now + 128'(LOOKAHEAD) + 9_000, 1_000_000_000, '{0, 300, 2_000, 999_999_999}, 200);
+    program_calendar(1, c);
+    commit_after(1, c, 1_000);
+    wait_done(1);
+    check_oper(1, model[1].current);
+    run(3000);
+
     for (int p = 0; p < P; p++) report_port(p);
     $display("calendars committed %0d, register accesses %0d (%0d answered error), largest lateness %0d cycles",
              calendar_count, reg_accesses, reg_errors_seen, max_lateness);
