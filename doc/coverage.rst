@@ -1,20 +1,22 @@
 Seim-TG coverage
 ================
 
-Line and branch coverage of the RTL is measured with Verilator, which builds every unit
-testbench and the top-level testbench with coverage counters and runs them on their fixed seeds.
-``make coverage`` runs the whole measurement, and the figures on this page come from one such run
-of the repository as it stands. The rest of the flow uses another simulator, which counts no line
-or branch coverage, so the testbenches are also kept building in Verilator for this step.
+Line and branch coverage of the RTL and the cover points of the Seim-TG test plan are measured with
+Verilator. It builds every unit testbench and the top-level testbench with coverage counters and
+runs them on their fixed seeds. ``make coverage`` runs the whole measurement and is one step of
+``make ci``. The rest of the flow uses another simulator, which counts no line or branch coverage,
+so every testbench is kept running in both simulators.
 
 Measurement
 -----------
 
 Every testbench with a file list ``dv/unit/<name>/sim.f`` is built once and run on each seed of
 its ``seeds`` file, or on seeds 1 and 2 without one. The top-level testbench ``dv/top/sim.f`` is
-built once and runs every line of ``dv/top/tests.list``. A run counts when it exits with status 0
-and its last line is ``TEST PASSED``, and only the data of such runs is merged. A testbench that
-does not build, or a run that fails, fails ``make coverage``.
+built once and runs every line of ``dv/top/tests.list``. A run passes when it exits with status 0
+and its last line is ``TEST PASSED``, and only the data of passing runs is merged. A testbench that
+does not build, or a run that fails, fails ``make coverage``. A test listed in
+``dv/known_failing.txt`` is reported as a known failure instead, and its data is not merged. The
+capture check with tshark belongs to ``make test`` and is not repeated here.
 
 A line is one of Verilator's line points, a block of statements that runs as a unit. A branch is
 one arm of an ``if`` or of the conditional operator. A module that is built with several parameter
@@ -22,12 +24,12 @@ sets is counted once for each set, and the table adds them up per file. Packages
 continuous assignments only have no points.
 
 The target is 90 % of the lines and 90 % of the branches of the RTL as a whole, after the
-exclusions below, and every cover point of the Seim-TG test plan hit. The cover points are
-measured by cover properties and covergroups in ``dv/coverage/cover/``, which are bound into the
-units of each testbench that builds them. ``dv/coverage/plan_points`` maps every point of the test
-plan to its measurement, or says why it has none yet.
+exclusions below, and every cover point of the test plan hit. The cover points are cover
+properties and covergroups in ``dv/coverage/cover/``, bound into the units of each testbench that
+builds them (``top.sv`` into ``stg_top``). ``dv/coverage/plan_points`` maps every point of the
+test plan to the cover points that measure it, and a plan point is hit when all of them are.
 
-The run writes these files to ``build/coverage/``:
+The run writes these files to ``$(BUILD)/coverage/``:
 
 .. list-table::
    :header-rows: 1
@@ -40,13 +42,41 @@ The run writes these files to ``build/coverage/``:
    * - ``misses.txt``
      - Every RTL line and branch point that no run reached, as file, line and kind
    * - ``cover_points.txt``
-     - Every test plan cover point as hit, missed, not built or not measured, with its counts
+     - Every test plan point as hit, missed or not built, with the count of each cover point
    * - ``annotated/``
      - Annotated sources, with the count of every point
    * - ``report.txt``
      - Verilator's summary by instance and by module
    * - ``logs/``
      - One log per build and per run
+
+Sampling in the models
+----------------------
+
+The host and receiver models drive and sample through clocking blocks. Outputs change 1 ps after
+the clock edge, inputs are sampled in the time step before it, and the host takes a handshake from
+the sampled valid and ready together, as the slave sees them. Without this, most top-level tests
+stopped in Verilator with a bulk host write that never completed. The host model wrote a valid
+signal twice in one time step (low at the end of one access, high for the next), and Verilator
+keeps the first of two nonblocking writes made in one step by a suspended process, so the next
+access was lost. With clocking drives, an access started between two edges only begins after the
+next edge, which is why the handshake is read from both sampled signals.
+
+Resets and the ``pps_in`` pulse of the grandmaster model are driven 1 ps after a clock edge for the
+same reason. A reset released in the step of the edge raced the reset synchronizers of the design,
+and two pulses of ``pps_in`` back to back wrote it low and high in one step, so Verilator lost the
+second pulse. The model now holds ``pps_in`` low for one edge after each pulse. The unit
+testbenches of the synchronizers and of the asynchronous FIFO assert their resets 1 ps after an
+edge of the clock of the side they reset, and start a reset high so that it falls after time 0.
+
+Build
+-----
+
+The top-level test sequence becomes a single Verilator coroutine of several hundred thousand lines
+of C++, which the compiler did not finish optimizing in 15 minutes. Any generated file of more
+than 200,000 lines is therefore compiled without optimization, and the design and the rest of the
+testbench with Verilator's default optimization. The simulator runtime is the same in every
+testbench and is compiled once through ccache where it is installed.
 
 Exclusions
 ----------
@@ -70,50 +100,65 @@ lines without counters.
      - Constant functions that build the PRBS matrices for localparams. They are evaluated during
        elaboration only.
 
-Testbenches
------------
+Results
+-------
 
-Every unit testbench and the top-level testbench build in Verilator. Most top-level tests fail
-there, so the top level adds little to the figures.
+The figures below were measured by ``make coverage`` on eight jobs, on the working tree as it stood
+before the RTL was reformatted, so the line numbers in ``misses.txt`` are those of the earlier
+layout. The run took 22 minutes 43 seconds of wall time, on a machine shared with other work.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 76
+   :widths: 40 30 30
 
-   * - Testbench
-     - Result in Verilator
-   * - ``bg``, ``cal``, ``cal_anchor``, ``host``, ``lane``, ``lib_afifo``, ``lib_fifo``,
-       ``lib_ram``, ``lib_ram_macro``, ``mac``, ``ptc``, ``stage``, ``stat``, ``strm``
-     - Built and passed on every seed, and merged. ``strm`` has also failed in an earlier build
-       (see below).
-   * - ``lib_afifo_reset``
-     - Seed 1 fails: ``wr_ready high while the write side is in reset`` at 41,114 ns. The
-       harness samples ``wr_ready`` at the clock edge at which the write reset is asserted, so
-       the check depends on event order. Seed 2 passes and is merged.
-   * - ``lib_sync``
-     - Both seeds fail at time 0 with ``stg_sync 2 stages in reset: q 000, expected 101``.
-       Verilator starts ``rst_n`` at 0, so the reset assigned at time 0 makes no falling edge and
-       the asynchronous reset never fires. The synchronizers are still measured through the
-       other testbenches.
-   * - top level
-     - ``self_crc``, ``self_loopback``, ``self_loopback_fault`` and the two register scripts pass
-       and are merged. ``line_rate`` ran past the 600 s limit, and every other test stops with
-       ``host: bulk write stalled after 188 of 191`` from the AXI4-Lite host model.
-       ``one_port_one_stream`` seed 1 passes in the project simulator, so the stall is specific to
-       the Verilator build.
+   * - Figure
+     - Target
+     - Result
+   * - RTL lines
+     - 90 %
+     - 97.4 % (723 of 742)
+   * - RTL branches
+     - 90 %
+     - 98.8 % (1,027 of 1,040)
+   * - Test plan cover points
+     - 47 hit
+     - 47 hit
+   * - Top-level runs
+     - all pass
+     - 41 of 43 pass, none listed as known failing
+   * - Unit runs
+     - all pass
+     - 42 of 42 pass
 
-Verilator builds the top-level testbench without C++ optimization, because its test sequence
-becomes one function of about 400,000 lines that the compiler did not finish optimizing in 15
-minutes. The top-level runs are slower for it.
+``make coverage`` therefore fails, for the two top-level runs below. They pass in the other
+simulator with ``make mutant-test``.
 
-The ``strm`` testbench failed on seeds 3, 9 and 10 in one build with ``commit finished while
-requests before the change time were queued``. The same seeds passed in another build and in
-a build of the same testbench with one added ``$display``, which points to an ordering race.
-Verilator warns that ``tt_req_valid`` in that testbench is driven from blocks with different
-clocking.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
-Results
--------
+   * - Top-level run
+     - Failure in Verilator
+   * - ``reconfig`` seed 1, ``reconfig_nostep`` seed 1
+     - ``port 3 stream 96 seq 24 len 64 sched 11.000227524: byte 34 is 9c, expected 70 (26 bytes
+       differ)``, at 253.3 us of simulated time in both tests, before the first step of
+       ``reconfig``. The frame is the first of the stream after the start time
+       that a stream commit set to 11.000222685, and a later commit changed the stream's payload
+       mode from PRBS31 to incrementing. The other simulator draws other random changes from the
+       same seed, so its pass does not show a race. Both runs passed in Verilator with the resets
+       released in the time step of the edge, on the RTL as reformatted. The later release shifts
+       the design against the testbench and probably brings the traffic onto a case that the
+       design and the reference model judge differently, but the RTL also differed between the two
+       builds, and neither cause has been traced.
+
+The unit runs of ``stage``, ``lib_sync``, ``lib_afifo`` and ``lib_afifo_reset`` pass in both
+simulators. The top-level tests ``reset_core_mid``, ``reset_host_mid``, ``clock_slew``,
+``one_port_one_stream``, ``time_step``, ``step_forward``, ``inject``, ``step_full_buffer``,
+``step_commits``, ``stats``, ``four_port_many`` (three seeds), ``reconfig``, ``reconfig_nostep`` and
+``step_injected`` were also run in the other simulator with ``make mutant-test`` after the change to
+the reset drives, and pass. The other top-level tests were not rerun there.
+
+The figures per file are these.
 
 .. list-table::
    :header-rows: 1
@@ -126,8 +171,8 @@ Results
      - 100.0 (4/4)
      - 100.0 (8/8)
    * - ``rtl/bg/stg_bg_engine.sv``
-     - 100.0 (43/43)
-     - 100.0 (38/38)
+     - 100.0 (44/44)
+     - 100.0 (44/44)
    * - ``rtl/cal/stg_cal.sv``
      - 100.0 (4/4)
      - 50.0 (1/2)
@@ -135,8 +180,8 @@ Results
      - 91.7 (11/12)
      - 100.0 (20/20)
    * - ``rtl/cal/stg_cal_engine.sv``
-     - 97.7 (42/43)
-     - 100.0 (78/78)
+     - 100.0 (52/52)
+     - 98.8 (83/84)
    * - ``rtl/cal/stg_cal_regs.sv``
      - 100.0 (32/32)
      - 100.0 (42/42)
@@ -144,11 +189,11 @@ Results
      - 100.0 (21/21)
      - 100.0 (40/40)
    * - ``rtl/hdr/stg_hdr.sv``
-     - 100.0 (23/23)
-     - 97.9 (47/48)
+     - 100.0 (25/25)
+     - 98.0 (49/50)
    * - ``rtl/hdr/stg_hdr_lane.sv``
-     - 100.0 (26/26)
-     - 96.8 (60/62)
+     - 100.0 (34/34)
+     - 97.3 (72/74)
    * - ``rtl/host/stg_host.sv``
      - 100.0 (2/2)
      - 100.0 (2/2)
@@ -156,8 +201,20 @@ Results
      - 100.0 (12/12)
      - 100.0 (30/30)
    * - ``rtl/host/stg_host_core.sv``
-     - 96.9 (63/65)
-     - 100.0 (42/42)
+     - 98.5 (65/66)
+     - 100.0 (44/44)
+   * - ``rtl/lib/sim/fakeram7_128x64.sv``
+     - excluded
+     - excluded
+   * - ``rtl/lib/sim/fakeram7_2048x39.sv``
+     - excluded
+     - excluded
+   * - ``rtl/lib/sim/fakeram7_256x256.sv``
+     - excluded
+     - excluded
+   * - ``rtl/lib/sim/fakeram7_256x32.sv``
+     - excluded
+     - excluded
    * - ``rtl/lib/stg_afifo.sv``
      - 100.0 (6/6)
      - 100.0 (10/10)
@@ -183,81 +240,113 @@ Results
      - 94.1 (16/17)
      - 100.0 (12/12)
    * - ``rtl/ptc/stg_ptc.sv``
-     - 89.7 (70/78)
-     - 98.3 (57/58)
+     - 90.7 (78/86)
+     - 98.4 (61/62)
    * - ``rtl/stage/stg_stage.sv``
-     - 100.0 (3/3)
      - 100.0 (12/12)
+     - 100.0 (30/30)
    * - ``rtl/stage/stg_stage_buf.sv``
-     - 100.0 (16/16)
-     - 100.0 (36/36)
+     - 100.0 (23/23)
+     - 98.1 (51/52)
+   * - ``rtl/stage/stg_stage_rewind.sv``
+     - 100.0 (1/1)
+     - 100.0 (8/8)
    * - ``rtl/stat/stg_stat.sv``
-     - 96.0 (48/50)
-     - 88.6 (62/70)
+     - 98.0 (49/50)
+     - 96.5 (83/86)
    * - ``rtl/stat/stg_stat_strm.sv``
      - 100.0 (8/8)
-     - 100.0 (26/26)
+     - 100.0 (28/28)
    * - ``rtl/stat/stg_stat_ts.sv``
      - 100.0 (2/2)
      - 100.0 (12/12)
    * - ``rtl/strm/stg_strm.sv``
-     - 100.0 (7/7)
-     - 100.0 (4/4)
+     - 100.0 (10/10)
+     - 100.0 (10/10)
    * - ``rtl/strm/stg_strm_job.sv``
-     - 100.0 (46/46)
-     - 98.1 (53/54)
+     - 100.0 (49/49)
+     - 98.3 (59/60)
    * - ``rtl/strm/stg_strm_jump.sv``
      - 50.0 (4/8)
      - 100.0 (4/4)
    * - ``rtl/strm/stg_strm_next.sv``
-     - 100.0 (24/24)
+     - 100.0 (25/25)
      - 96.4 (27/28)
    * - ``rtl/strm/stg_strm_rand.sv``
      - 100.0 (11/11)
      - 100.0 (6/6)
    * - ``rtl/strm/stg_strm_regs.sv``
      - 100.0 (34/34)
-     - 96.8 (60/62)
+     - 100.0 (62/62)
    * - ``rtl/strm/stg_strm_req.sv``
-     - 100.0 (29/29)
-     - 100.0 (50/50)
+     - 100.0 (32/32)
+     - 100.0 (52/52)
    * - Total
-     - 96.8 (664/686)
-     - 98.1 (916/934)
+     - 97.4 (723/742)
+     - 98.8 (1027/1040)
 
 The files without points (``stg_top.sv``, the packages and the PRBS jump table) are left out of
-the table. The RTL meets the line and branch target. ``make coverage`` still fails, because of
-the failed runs above and the cover points that are not measured.
+the table.
 
 Uncovered code
 --------------
 
-``build/coverage/misses.txt`` lists every point. They fall into these groups:
+``$(BUILD)/coverage/misses.txt`` lists every point that no run reached. The 19 lines and 13
+branches fall in these files. The reasons have not been traced one by one in this measurement.
 
-* ``stg_ptc``: reads of ``P_CTRL`` and of the set and step time registers, the ``lead_ns``
-  wrap at 10^9 and the target word at 999,999,999 ns.
-* ``stg_stat``: the timestamp FIFO read path of the host state machine (``HOST_TS``, the held
-  write and offset), the high word of a port counter and a wait on ``ts_wait``.
-* ``stg_mac``: the body of ``patch_kind``. It is called with loop constants, so Verilator folds
-  it during the build and never counts it. It is a candidate for an exclusion.
-* ``stg_strm_jump``: the case arms of ``seed``. Every PRBS order runs through this unit, yet the
-  counts stay at zero, so Verilator most likely folds this function too. This needs a check before
-  it is excluded.
-* ``stg_strm``: an ``MOD_LIST`` case in the job stage, one limit compare in ``stg_strm_next``, a
-  host write branch and the nanosecond limit at 10^9 in the registers.
-* ``stg_hdr``: the host wait limit and two ``mem_rvalid`` else arms in the lane.
-* Default arms of full state decodes in ``stg_cal_anchor``, ``stg_host_core`` and ``stg_pay``,
-  and the register reset of ``oper_cycle`` in ``stg_cal_engine``.
-* ``stg_cal``: the carry arm of the seconds increment, which needs the low seconds bits to wrap.
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - File
+     - Lines missed
+     - Branches missed
+   * - ``rtl/ptc/stg_ptc.sv``
+     - 8
+     - 1
+   * - ``rtl/strm/stg_strm_jump.sv``
+     - 4
+     - 0
+   * - ``rtl/mac/stg_mac.sv``
+     - 3
+     - 1
+   * - ``rtl/stat/stg_stat.sv``
+     - 1
+     - 3
+   * - ``rtl/cal/stg_cal_anchor.sv``, ``rtl/host/stg_host_core.sv``, ``rtl/pay/stg_pay.sv``
+     - 1 each
+     - 0
+   * - ``rtl/hdr/stg_hdr_lane.sv``
+     - 0
+     - 2
+   * - ``rtl/cal/stg_cal.sv``, ``rtl/cal/stg_cal_engine.sv``, ``rtl/hdr/stg_hdr.sv``,
+       ``rtl/stage/stg_stage_buf.sv``, ``rtl/strm/stg_strm_job.sv``, ``rtl/strm/stg_strm_next.sv``
+     - 0
+     - 1 each
+
+The missed lines of ``stg_mac`` (``patch_kind``) and ``stg_strm_jump`` (``seed``) lie in functions
+that are called with constants, which Verilator may fold during the build so that they are never
+counted. They are candidates for an exclusion once that is confirmed.
 
 Cover points
 ------------
 
-28 of the 47 points listed for the test plan are hit and none is missed. The other 19 have no
-measurement yet, and ``cover_points.txt`` gives the reason for each. They are the swap instant and
-base time cases of commits, a commit done with an idle calendar, the calendar FIFO level, entry
-count and cycle time limits, the length modes, modifier operations and BE wait in the lane, a TT
-frame due while the wire is busy, all four step points and the flushed injection (the staging
-flush is not built), the snapshot and high-word cases of statistics, the injection count limit,
-and the interrupt event and clear in one cycle. The drop reasons are counted together, because
-``request_dropped`` does not tell them apart yet.
+Each test plan point is measured by the cover points that ``dv/coverage/plan_points`` names.
+Points that need state from two units are read at the unit that holds the decision, and the step
+points read the step sequence signals of the staging, lane, stream and calendar units. All 47 are
+hit. The 1 s cycle is committed by a directed case of the ``cal`` unit testbench, and the flushed
+injected frame by the top-level test ``step_injected``, which steps the clock forward and back
+while frames with a bad FCS, from a stream that injects into every frame, are staged.
+
+These points are measured with limits:
+
+* ``calendar_entries_all`` counts a full calendar of the build's size. It is hit only in the
+  ``cal`` unit testbench, whose calendars hold 64 entries. No top-level test runs a calendar of
+  8,192 entries.
+* ``injection_flushed_rewound`` recognizes an injected frame by its bad FCS flag, by its runt or
+  oversize length, or by a sequence number past the row that the flush rewinds to. A frame flushed
+  from the lane carries only its length, so there only runts and oversize frames are recognized.
+* ``request_dropped`` counts every drop together and does not tell the drop reasons apart.
+* The modifier wrap points are predicted in the job stage from the stored value and the modifier
+  definition, as the Seim-TG interface specification states the wrap, and not read from the
+  result.

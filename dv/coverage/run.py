@@ -8,6 +8,7 @@ import os
 import pathlib
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -17,9 +18,12 @@ PASS_LINE = "TEST PASSED"
 VERILATOR_MESSAGE = re.compile(r"^- (S i m u l a t i o n|Verilator:|\S+:\d+: Verilog \$finish)")
 COVER_DIR = pathlib.Path("dv/coverage/cover")
 POINT_FIELDS = re.compile("\x01([^\x02]+)\x02([^\x01']*)")
+HUGE_SOURCE_LINES = 200_000
 
 BUILD_OPTIONS = [
-    "--binary",
+    "--cc",
+    "--exe",
+    "--main",
     "--timing",
     "--assert",
     "--coverage-line",
@@ -43,8 +47,9 @@ class Bench:
 
 
 class Run:
-    def __init__(self, bench, label, seed, plusargs):
+    def __init__(self, bench, label, seed, plusargs, name=None):
         self.bench = bench
+        self.name = name or bench.name
         self.label = label
         self.seed = seed
         self.plusargs = plusargs
@@ -75,11 +80,11 @@ def listed_files(filelist):
 
 
 def cover_files(filelist):
-    """Bind the cover points of every unit whose file list the testbench reads."""
+    """Bind the cover points of every unit whose file list the testbench reads, and top.sv to stg_top."""
     listed = listed_files(filelist)
     covers = []
     for path in sorted(COVER_DIR.glob("*.sv")):
-        if f"rtl/{path.stem}/{path.stem}.f" in listed:
+        if f"rtl/{path.stem}/{path.stem}.f" in listed or (path.stem == "top" and "rtl/stg_top.sv" in listed):
             covers.append(str(path))
     return covers
 
@@ -137,10 +142,31 @@ def collect(args):
             label = f"top {name} seed {seed}"
             if plusargs:
                 label += " " + " ".join(plusargs)
-            runs.append(Run(bench, label, seed, [f"+test={name}"] + plusargs))
+            test = name
+            for word in plusargs:
+                if word.startswith("+script="):
+                    test = "script_" + pathlib.Path(word.split("=", 1)[1]).stem
+            runs.append(Run(bench, label, seed, [f"+test={name}"] + plusargs, test))
     elif top_filelist.exists() or top_list.exists():
         sys.exit("dv/top/sim.f and dv/top/tests.list must exist together")
+    if args.bench:
+        unknown = set(args.bench) - {bench.name for bench in benches}
+        if unknown:
+            sys.exit(f"no testbench named {', '.join(sorted(unknown))}")
+        benches = [bench for bench in benches if bench.name in args.bench]
+        runs = [item for item in runs if item.bench.name in args.bench]
     return benches, runs
+
+
+def read_known_failing(path):
+    known = {}
+    if path.exists():
+        for line in read_lines(path):
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"{path}: {name} has no reason")
+            known[name] = reason.strip()
+    return known
 
 
 def first_errors(log_text, count=6):
@@ -153,28 +179,49 @@ def first_errors(log_text, count=6):
 def build(bench, out, config, build_jobs, timeout):
     obj = out / "obj" / bench.name
     log = out / "logs" / f"{bench.name}.build.log"
-    command = (
-        ["verilator"]
-        + BUILD_OPTIONS
-        + ["--build-jobs", str(build_jobs), "-Mdir", str(obj), "-o", "Vtb"]
-        + ["-f", str(bench.filelist), str(config)]
-        + bench.covers
-    )
-    if bench.name == "top":
-        # the top-level test sequence becomes one C++ function of about 400,000 lines, which the
-        # compiler did not finish optimizing in 15 minutes, so this build is not optimized
-        command += ["-MAKEFLAGS", "OPT_FAST=-O0"]
     start = time.monotonic()
-    with open(log, "w") as handle:
+
+    def step(command, handle):
         handle.write("# " + shlex.join(command) + "\n")
         handle.flush()
         try:
-            status = subprocess.run(
+            return subprocess.run(
                 command, stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                timeout=timeout,
+                timeout=max(1.0, timeout - (time.monotonic() - start)),
             ).returncode
         except subprocess.TimeoutExpired:
-            status = None
+            return None
+
+    verilate = (
+        ["verilator"]
+        + BUILD_OPTIONS
+        + ["-Mdir", str(obj), "-o", "Vtb"]
+        + ["-f", str(bench.filelist), str(config)]
+        + bench.covers
+    )
+    make = ["make", "-C", str(obj), "-f", "Vtb.mk"]
+    if shutil.which("ccache"):
+        # every testbench compiles the same simulator runtime, so it is compiled once
+        make.append("OBJCACHE=ccache")
+    with open(log, "w") as handle:
+        status = step(verilate, handle)
+
+        # The top-level test sequence becomes one coroutine of several hundred thousand lines, which
+        # the compiler did not finish optimizing in 15 minutes. Such a file is compiled without
+        # optimization first, so that the design and the rest of the testbench are still optimized.
+        # The precompiled headers made for that file carry its options, so they are made again.
+        kept = []
+        if status == 0:
+            for source in sorted(obj.glob("*.cpp")):
+                with open(source, errors="replace") as text:
+                    huge = sum(1 for _ in text) > HUGE_SOURCE_LINES
+                if huge and status == 0:
+                    status = step(make + ["OPT_FAST=-O0", source.with_suffix(".o").name], handle)
+                    kept += ["-o", source.with_suffix(".o").name]
+            for header in obj.glob("*.gch"):
+                header.unlink()
+        if status == 0:
+            status = step(make + ["-j", str(build_jobs)] + kept + ["Vtb"], handle)
     bench.seconds = time.monotonic() - start
     if status is None:
         bench.error = f"build timed out after {timeout} s"
@@ -194,9 +241,12 @@ def run(item, out, timeout):
     item.log = out / "logs" / f"{name}.log"
     item.data = out / "data" / f"{name}.dat"
     binary = out / "obj" / item.bench.name / "Vtb"
+    # the top level writes its captures here; the capture check belongs to make test
+    captures = out / "captures"
     command = [
         str(binary),
         f"+seed={item.seed}",
+        f"+out={captures}",
         f"+verilator+seed+{item.seed}",
         f"+verilator+coverage+file+{item.data}",
     ] + item.plusargs
@@ -324,10 +374,14 @@ def main():
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions")
     parser.add_argument("--plan", default="dv/coverage/plan_points")
+    parser.add_argument("--known-failing", default="dv/known_failing.txt")
+    parser.add_argument("--bench", action="append", help="build and run this testbench only (top for the top level); "
+                        "a partial run measures no target")
     args = parser.parse_args()
+    started = time.monotonic()
 
     out = pathlib.Path(args.out)
-    for folder in ("logs", "data", "obj"):
+    for folder in ("logs", "data", "obj", "captures"):
         (out / folder).mkdir(parents=True, exist_ok=True)
     for stale in (out / "data").glob("*.dat"):
         stale.unlink()
@@ -336,7 +390,9 @@ def main():
     config = out / "exclusions.vlt"
     write_exclusion_config(exclusions, config)
     benches, runs = collect(args)
+    known = read_known_failing(pathlib.Path(args.known_failing))
     failures = []
+    expected = []
 
     # each testbench runs as soon as its own build is done; the top level starts first as the largest
     benches.sort(key=lambda bench: bench.name != "top")
@@ -361,9 +417,14 @@ def main():
                         run_futures.append(run_pool.submit(run, item, out, args.timeout))
         for future in concurrent.futures.as_completed(run_futures):
             item = future.result()
-            if item.error:
+            if item.error and item.name in known:
+                expected.append(item)
+                print(f"RUN XFAIL  {item.label}: {item.error}; known: {known[item.name]}", flush=True)
+            elif item.error:
                 failures.append(f"run {item.label} failed: {item.error}")
                 print(f"RUN FAIL   {item.label}: {item.error}, log {item.log}", flush=True)
+            elif item.name in known:
+                print(f"RUN XPASS  {item.label} ({item.seconds:.1f} s), listed as known failing", flush=True)
             else:
                 print(f"RUN        {item.label} ({item.seconds:.1f} s)", flush=True)
 
@@ -440,6 +501,8 @@ def main():
     print()
     print("\n".join(table))
     print(cover_text)
+    if expected:
+        print(f"{len(expected)} known failing runs (XFAIL) are not merged")
     print(f"annotated sources in {out}/annotated, summary in {out}/report.txt, "
           f"unreached RTL points in {out}/misses.txt")
     for pattern, lines, reason in exclusions:
@@ -449,6 +512,9 @@ def main():
         hit, total = totals[kind]
         if not total or 100.0 * hit / total < args.target:
             failures.append(f"RTL {kind} coverage {percent(hit, total)} % is below the target of {args.target} %")
+    if args.bench:
+        failures.append(f"only {', '.join(args.bench)} ran, so the figures above are partial")
+    print(f"wall time {time.monotonic() - started:.0f} s")
     if failures:
         print()
         print("\n".join(failures))

@@ -40,6 +40,10 @@ module stg_hdr_cover #(
   lane_payload_fixed :
   cover property (@(posedge clk) disable iff (!rst_n) mode_taken[PAY_FIXED]);
 
+  lane_be_job_waits_tt_passes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    |(be_job_valid & ~be_job_ready & tt_job_valid & tt_job_ready));
+
 endmodule
 
 bind stg_hdr stg_hdr_cover #(

@@ -75,9 +75,19 @@ module stg_host_core_cover #(
   input logic [CFG.ports-1:0]                 cal_refuse,
   input logic [CFG.ports-1:0][2:0]            cal_reason,
   input stg_pkg::stg_commit_t [CFG.ports-1:0] cal_commit,
-  input stg_pkg::stg_commit_t                 strm_commit
+  input stg_pkg::stg_commit_t                 strm_commit,
+  input logic [CFG.ports-1:0]                 cal_commit_done,
+  input logic                                 strm_commit_done,
+  input logic                                 ts_event,
+  input logic                                 step_done,
+  input logic                                 local_write,
+  input logic [11:0]                          offset,
+  input logic [stg_pkg::REG_DATA_W-1:0]       req_wdata
 );
   import stg_regmap_pkg::*;
+
+  logic [11:0] irq_events;
+  logic [11:0] irq_clears;
 
   logic [CFG.ports-1:0] cal_refused_time;
   logic [CFG.ports-1:0] cal_refused_busy;
@@ -97,6 +107,20 @@ module stg_host_core_cover #(
       cal_same_as_stream[p] = cal_commit[p].valid && strm_seen && (cal_commit[p].change == last_strm_change);
       stream_same_as_cal[p] = strm_commit.valid && cal_seen[p] && (strm_commit.change == last_cal_change[p]);
     end
+  end
+
+  // interrupt sources in the bit order of G_IRQ_STATUS
+  always_comb begin
+    irq_events = '0;
+    for (int p = 0; p < CFG.ports; p++) begin
+      irq_events[IRQ_CAL_DONE+p] = cal_commit_done[p];
+      irq_events[IRQ_CAL_REFUSED+p] = cal_commit_write[p] && cal_refuse[p];
+    end
+    irq_events[IRQ_STRM_DONE] = strm_commit_done;
+    irq_events[IRQ_STRM_REFUSED] = strm_commit_write && strm_refuse;
+    irq_events[IRQ_TS] = ts_event;
+    irq_events[IRQ_STEP_DONE] = step_done;
+    irq_clears = (local_write && offset == 12'(G_IRQ_STATUS)) ? req_wdata[11:0] : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -137,6 +161,9 @@ module stg_host_core_cover #(
   commit_calendar_and_stream_same_time :
   cover property (@(posedge clk) disable iff (!rst_n) |{cal_same_as_stream, stream_same_as_cal});
 
+  host_interrupt_event_and_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) |(irq_events & irq_clears));
+
 endmodule
 
 bind stg_host stg_host_cover u_cover (
@@ -167,5 +194,12 @@ bind stg_host_core stg_host_core_cover #(
   .cal_refuse(cal_refuse),
   .cal_reason(cal_reason),
   .cal_commit(cal_commit),
-  .strm_commit(strm_commit)
+  .strm_commit(strm_commit),
+  .cal_commit_done(cal_commit_done),
+  .strm_commit_done(strm_commit_done),
+  .ts_event(ts_event),
+  .step_done(step_done),
+  .local_write(local_write),
+  .offset(offset),
+  .req_wdata(req_wdata)
 );

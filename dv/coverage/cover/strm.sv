@@ -13,7 +13,9 @@ module stg_strm_cover #(
   input logic [CFG.ports-1:0]             be_job_valid,
   input stg_pkg::stg_job_t [CFG.ports-1:0] be_job,
   input logic [CFG.ports-1:0]             be_job_ready,
-  input logic [CFG.ports-1:0]             drop_evt
+  input logic [CFG.ports-1:0]             drop_evt,
+  input stg_pkg::stg_step_t               step,
+  input logic                             strm_pending
 );
 
   localparam int BUSY_RUN = 1000;
@@ -91,6 +93,9 @@ module stg_strm_cover #(
   injection_skip_sequence :
   cover property (@(posedge clk) disable iff (!rst_n) inject_skip);
 
+  step_with_stream_commit_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) step.valid && strm_pending);
+
 endmodule
 
 bind stg_strm stg_strm_cover #(
@@ -108,5 +113,104 @@ bind stg_strm stg_strm_cover #(
   .be_job_valid(be_job_valid),
   .be_job(be_job),
   .be_job_ready(be_job_ready),
-  .drop_evt(drop_evt)
+  .drop_evt(drop_evt),
+  .step(step),
+  .strm_pending(strm_pending)
+);
+
+module stg_strm_job_cover
+  import stg_pkg::*;
+  import stg_strm_pkg::*;
+(
+  input logic              clk,
+  input logic              rst_n,
+  input logic              work_valid,
+  input strm_work_t        work,
+  input logic              work_ready,
+  input logic              s2_valid,
+  input logic              s2_rewind,
+  input logic              s2_seed,
+  input logic [MODS-1:0]   s2_mod_restart,
+  input strm_moddef_row_t  s2_moddef,
+  input strm_build_t       s2_build,
+  input logic              s3_valid,
+  input logic              s3_rewind,
+  input strm_work_t        s3_work,
+  input stg_seq_state_t    s3_seq_state,
+  input stg_seq_state_t    s3_next_seq
+);
+
+  logic            work_taken;
+  logic [MODS-1:0] inc_wrap;
+  logic [MODS-1:0] dec_wrap;
+  logic [MODS-1:0] rand_drawn;
+  logic [MODS-1:0] list_wrap;
+  logic            count_reached;
+
+  assign work_taken = work_valid && work_ready;
+
+  // wraps predicted from the stored value and the definition, as the interface specification states them
+  always_comb begin
+    for (int k = 0; k < MODS; k++) begin
+      logic live;
+      logic ordered;
+      logic [32:0] value;
+      live = s2_valid && !s2_rewind && !s2_seed && !s2_mod_restart[k];
+      ordered = live && s2_moddef[k].min <= s2_moddef[k].max;
+      value = {1'b0, s2_build.mod_state[k]};
+      inc_wrap[k] = ordered && s2_moddef[k].op == MOD_INC && value + 33'(s2_moddef[k].step) > 33'(s2_moddef[k].max);
+      dec_wrap[k] = ordered && s2_moddef[k].op == MOD_DEC && value < 33'(s2_moddef[k].min) + 33'(s2_moddef[k].step);
+      rand_drawn[k] = ordered && s2_moddef[k].op == MOD_RAND && s2_moddef[k].min < s2_moddef[k].max;
+      list_wrap[k] = live && s2_moddef[k].op == MOD_LIST
+                     && s2_build.mod_state[k][LIST_IDX_W-1:0] == s2_moddef[k].last;
+    end
+  end
+
+  assign count_reached = s3_valid && !s3_rewind && s3_work.inj_kind != INJ_NONE && s3_work.inj_count != 0
+                         && s3_seq_state.inj_done != s3_next_seq.inj_done
+                         && s3_next_seq.inj_done == 16'(s3_work.inj_count);
+
+  lane_length_fixed :
+  cover property (@(posedge clk) disable iff (!rst_n) work_taken && work.len_mode == LEN_FIXED);
+
+  lane_length_incrementing :
+  cover property (@(posedge clk) disable iff (!rst_n) work_taken && work.len_mode == LEN_INCR);
+
+  lane_length_random :
+  cover property (@(posedge clk) disable iff (!rst_n) work_taken && work.len_mode == LEN_RAND);
+
+  lane_modifier_increment_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) |inc_wrap);
+
+  lane_modifier_decrement_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) |dec_wrap);
+
+  lane_modifier_random :
+  cover property (@(posedge clk) disable iff (!rst_n) |rand_drawn);
+
+  lane_modifier_list_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) |list_wrap);
+
+  injection_count_reached :
+  cover property (@(posedge clk) disable iff (!rst_n) count_reached);
+
+endmodule
+
+bind stg_strm_job stg_strm_job_cover u_cover (
+  .clk(clk),
+  .rst_n(rst_n),
+  .work_valid(work_valid),
+  .work(work),
+  .work_ready(work_ready),
+  .s2_valid(s2_valid),
+  .s2_rewind(s2_rewind),
+  .s2_seed(s2_seed),
+  .s2_mod_restart(s2_mod_restart),
+  .s2_moddef(s2_moddef),
+  .s2_build(s2_build),
+  .s3_valid(s3_valid),
+  .s3_rewind(s3_rewind),
+  .s3_work(s3_work),
+  .s3_seq_state(s3_seq_state),
+  .s3_next_seq(s3_next_seq)
 );
