@@ -15,25 +15,38 @@ MUTANT_TIMEOUT ?= 900
 VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
 SLANG_LINT := slang -Werror --quiet
 RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+RTL_FILES := $(sort $(shell find rtl -name '*.sv'))
+FORMAT := verible-verilog-format --flagfile=lint/verible.flags
 
 .PHONY: ci lint test elab mutants formal coverage synth pnr regs versions check-tools clean
-.PHONY: lint-lib lint-units lint-full lint-reduced elab-full elab-reduced
+.PHONY: lint-format format lint-lib lint-units lint-full lint-reduced elab-full elab-reduced
 .PHONY: full-design mutant-build mutant-test
 
 # Every step runs even after one fails, and the target fails if any did.
 ci:
 	@status=0; \
-	for step in check-tools lint test elab mutants; do \
+	for step in check-tools lint test elab coverage formal mutants; do \
 	  $(MAKE) --no-print-directory $$step || { echo "make $$step failed"; status=1; }; \
 	done; \
 	exit $$status
 
 lint:
 	@status=0; \
-	for step in lint-lib lint-units lint-full lint-reduced; do \
+	for step in lint-format lint-lib lint-units lint-full lint-reduced; do \
 	  $(MAKE) --no-print-directory $$step || { echo "make $$step failed"; status=1; }; \
 	done; \
 	exit $$status
+
+# every rtl file as the formatter with the committed settings writes it; make format rewrites them
+lint-format:
+	@status=0; \
+	for file in $(RTL_FILES); do \
+	  $(FORMAT) --verify $$file > /dev/null 2>&1 || { echo "$$file differs from its formatted form"; status=1; }; \
+	done; \
+	exit $$status
+
+format:
+	@$(FORMAT) --inplace $(RTL_FILES)
 
 # wrappers alone, in both memory builds
 lint-lib:
@@ -88,7 +101,8 @@ lint-reduced: full-design
 
 test:
 	@$(RUN_TESTS) --sim '$(SIM_CMD)' --seeds $(SEEDS) --out $(BUILD)/test \
-	  --check 'regs_header=python3 sw/gen_regs.py --check'
+	  --check 'regs_header=python3 sw/gen_regs.py --check' \
+	  --check 'prbs_jump_table=python3 rtl/strm/gen_prbs_jump.py --check rtl/strm/stg_prbs_jump_table.sv'
 
 # one test alone, for the mutant runs
 mutant-build:
@@ -123,7 +137,7 @@ mutants:
 	@if [ ! -f dv/mutants/table.csv ]; then \
 	  echo "mutants: dv/mutants/table.csv does not exist yet, so no mutant was run"; \
 	else \
-	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) bash dv/mutants/run.sh --active; \
+	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) JOBS=$(JOBS) MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh --active; \
 	fi
 
 synth: full-design
@@ -132,9 +146,9 @@ synth: full-design
 	  || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
 	@cat $(BUILD)/synth/results.rpt
 
-# line and branch coverage of the RTL from every testbench, outside the per-landing CI
+# line and branch coverage and the test plan's cover points, from every testbench in Verilator
 coverage:
-	@python3 dv/coverage/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seeds $(SEEDS)
+	@python3 dv/coverage/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seeds $(SEEDS) --out $(BUILD)/coverage
 
 # reduced build through layout, equivalence and netlist simulation, outside the per-landing CI
 pnr: full-design
@@ -144,22 +158,22 @@ pnr: full-design
 	done; \
 	exit $$status
 
-# proofs and their simulation twins, outside the per-landing CI
+# proofs, their covers and simulation twins, JOBS at a time
 formal:
-	@SIM_CMD='$(SIM_CMD)' bash formal/run.sh
+	@SIM_CMD='$(SIM_CMD)' FORMAL_JOBS=$(JOBS) bash formal/run.sh
 
 regs:
 	python3 sw/gen_regs.py
 
 check-tools:
 	@status=0; \
-	for tool in $(TOOL_COMMANDS) verilator slang python3 shuf; do \
+	for tool in $(TOOL_COMMANDS) verilator verilator_coverage slang verible-verilog-format yosys sby tshark python3 shuf; do \
 	  command -v $$tool >/dev/null || { echo "$$tool is not installed"; status=1; }; \
 	done; \
 	exit $$status
 
 versions:
-	@verilator --version; slang --version; $(TOOL_VERSIONS)
+	@verilator --version; slang --version; verible-verilog-format --version | head -2; $(TOOL_VERSIONS)
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants $(BUILD)/mutant $(BUILD)/coverage $(BUILD)/pnr
