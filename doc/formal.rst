@@ -85,11 +85,11 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
      - bmc, depth 15
      - pass
      - ``swap_bound``
-   * - Swap reach: the first request of a calendar (step 14), a swap between two running
-       calendars (not reached)
+   * - Swap reach: the first request of a calendar and a swap between two running calendars
+       (both at step 23, the only step checked)
      - ``stg_cal_engine`` (2 entries)
-     - cover, depth 15
-     - fail
+     - cover, depth 24
+     - pass
      - ``swap_reach``
 
 The simulation twins of the FIFOs, the guard band and the swap pass. The staging twin follows
@@ -204,7 +204,7 @@ Calendar swap
 
 The harness drives ``stg_cal_engine`` directly. The host model writes the administrative bank
 only while no commit is pending, never in the cycle of a commit, and commits with a change time
-at or past the lookahead limit, a cycle time from 1,000 to 2,047 ns, and entries sorted by offset
+at or past the lookahead limit, a cycle time from 1,000 to 8,191 ns, and entries sorted by offset
 with every offset below 4,096 ns. A reference walk, fed from the harness copy of both banks,
 predicts every request: it steps through the valid entries of the calendar in force, moves to the
 armed calendar at its swap instant S once the next old entry is at or after S, and is compared
@@ -216,11 +216,13 @@ with each request taken from the engine.
 
    * - Stand-in
      - Hidden from the proof
-   * - Anchor unit replaced by a model that returns the first boundary at or after the change
-       time four cycles after its start, for change times within eight cycles of the new base
+   * - Anchor unit replaced by a model that returns S as the specification defines it, the first
+       boundary at or after the change time, three cycles after its start, for change times
+       within eight cycles of the new base
      - The anchor's own arithmetic (the seconds difference, the multiply by 10^9, the remainder
-       loop and the normalization), its latency of about 100 cycles, change times many cycles
-       after the base, and a step's re-anchor waiting behind a commit for the one anchor unit.
+       loop and the normalization), its latency, which is three cycles for a base at or after
+       the change time and about 100 otherwise, change times many cycles after the base, and a
+       step's re-anchor waiting behind a commit for the one anchor unit.
        The anchor arithmetic is checked by the anchor unit test against an independent model,
        and the latency by the simulation twin, which uses the real anchor unit.
    * - Time base inside second zero with any increment up to 4,095 ns a word
@@ -231,7 +233,16 @@ with each request taken from the engine.
    * - A new commit only after the reference walk has reached the previous swap
      - A commit overtaking a pending swap, which the host interface refuses.
 
-The simulation twin uses the real anchor unit and runs 60,000 cycles with about 190 swaps.
+The cover task adds assumptions to those of the proof tasks, so each cover trace is also a trace
+of the proofs. It keeps reset released after the first cycle, the request stage ready and the
+banks unwritten, and fixes one stimulus: an increment of 700 ns a word, offsets 0 and 100 ns in
+both banks, and commits of two entries with a cycle time of 8,191 ns, the change time at the
+lookahead limit and the base at the change time. The cover checks step 23 only. With only reset,
+the request stage, the banks and the entry count held as above, the checks of steps 21, 22 and 23
+each ran for nine to ten minutes without finding a swap and were stopped. The steps below 23 were
+not checked with the full stimulus.
+
+The simulation twin uses the real anchor unit and runs 100,000 cycles with about 300 swaps.
 
 Mutant equivalence proofs
 -------------------------
@@ -276,12 +287,19 @@ after a flush and reaches the wire, which first happens at step 27. That case, a
 between two frames on the wire, are checked by the simulation twin only. Steps past 20 took from
 two to more than ten minutes each.
 
-Run by k-induction at depth 15, the swap harness fails ``request_in_order`` from a state that the
-bounded run from reset does not reach. The swap proofs at depth 15 reach the first request of a
-calendar but not a swap between two running calendars, so ``swap_reach`` fails. A cover run with
-Bitwuzla found no such swap up to step 17 and took nine minutes for step 17 alone. Yices and
-Boolector did not pass step 16 within three to ten minutes, and fixing the cycle time and the
-increment did not help. The swap between two calendars is checked by the simulation twin only. An
-engine changed to stop holding old entries at or after S passed the bounded proofs and failed the
-simulation twin. Time steps, second rollover and reset in mid-traffic are outside the staging and
-swap harnesses.
+Run by k-induction at depth 24, the swap harness fails ``request_in_order`` from a state that the
+bounded run from reset does not reach, so the swap proofs are bounded. The shortest swap between
+two running calendars that was found takes 23 steps from reset. Both commits pass through
+the anchor unit, the second commit waits until the first is done, and the first new request needs
+six cycles through the entry pipeline and the request queue. The first calendar is done only
+after the time base passes its swap instant, and the second change time lies a lookahead past the
+time base, so the old walk covers more than 4,000 ns before it reaches the second swap instant.
+With a longer cycle time the old walk gets there after the entries of a single cycle, which is why
+the harness allows cycle times up to 8,191 ns. The proof tasks stay at depth 15, below step 23, so no proof task
+holds a swap between two running calendars. Run at depth 23 on a loaded machine,
+``swap_expected`` and ``swap_order`` had not passed step 14 after four minutes, ``swap_new`` and
+``swap_old`` step 15 and 16 after six, and ``swap_bound`` step 20 after six, and the runs were
+stopped. The swap between two calendars is checked by the cover trace and the simulation twin
+only. An engine changed to stop holding old entries at or after S passed the bounded proofs and
+failed the simulation twin. Time steps, second rollover and reset in mid-traffic are outside the
+staging and swap harnesses.

@@ -12,9 +12,10 @@ module stg_cal_anchor
   output stg_time_t        result
 );
 
-  // stands in for the remainder loop: the first base + k * cycle at or after the point, for
-  // times inside second zero and k below BOUNDARIES, answered a fixed number of cycles after start
-  localparam int unsigned LATENCY = 4;
+  // Stands in for the remainder loop. The first base + k * cycle at or after the point, for times
+  // inside second zero and k below BOUNDARIES, is answered three cycles after start, which is the
+  // shortest answer of the real unit (a base at or after the point).
+  localparam int unsigned LATENCY = 3;
   localparam int unsigned BOUNDARIES = 8;
 
   logic [2:0] delay;

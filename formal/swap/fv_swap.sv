@@ -13,7 +13,7 @@ module fv_swap #(
   input logic                  commit_choice,
   input logic [23:0]           change_ns,
   input logic [21:0]           base_ns,
-  input logic [10:0]           cycle_choice,
+  input logic [12:0]           cycle_choice,
   input logic [COUNT_W-1:0]    count_choice,
   // host bank access
   input logic                  host_choice,
@@ -116,7 +116,7 @@ module fv_swap #(
   end
 
   // valid entries lead a sorted calendar, skipped ones follow
-  function automatic logic [COUNT_W-1:0] used_entries(logic slot, logic [10:0] cycle,
+  function automatic logic [COUNT_W-1:0] used_entries(logic slot, logic [12:0] cycle,
                                                       logic [COUNT_W-1:0] count);
     logic [COUNT_W-1:0] used;
     used = '0;
@@ -231,18 +231,41 @@ module fv_swap #(
     end
   end
 
+`ifdef REACH
+  // The cover task fixes one stimulus in which two commits and the swap between them fit in 24
+  // steps. It only adds assumptions, so every cover trace is also a trace of the proof tasks.
+  always_comb begin
+    assume (advance == 12'd700);
+    for (int i = 0; i < ENTRIES; i++) begin
+      assume (offset_copy[0][i] == 32'(100 * i));
+      assume (offset_copy[1][i] == 32'(100 * i));
+    end
+    if (started) begin
+      assume (rst_n);
+      assume (req_ready);
+      assume (!host_choice);
+    end
+    if (commit_valid) begin
+      assume (count_choice == COUNT_W'(ENTRIES));
+      assume (cycle_choice == 13'd8191);
+      assume (ns_t'(change_ns) == limit_ns);
+      assume (base_ns == 22'(change_ns));
+    end
+  end
+`endif
+
   // reference walk: the calendar in force, and the one armed with its swap instant
   logic               walk_running;
   logic               walk_slot;
   ns_t                walk_start;
   logic [INDEX_W-1:0] walk_index;
-  logic [10:0]        walk_cycle;
+  logic [12:0]        walk_cycle;
   logic [COUNT_W-1:0] walk_count;
   logic               walk_new;
   logic               armed_slot;
   ns_t                armed_swap;
   ns_t                armed_change;
-  logic [10:0]        armed_cycle;
+  logic [12:0]        armed_cycle;
   logic [COUNT_W-1:0] armed_count;
   ns_t                last_swap;
 
@@ -253,7 +276,7 @@ module fv_swap #(
   logic               view_slot;
   ns_t                view_start;
   logic [INDEX_W-1:0] view_index;
-  logic [10:0]        view_cycle;
+  logic [12:0]        view_cycle;
   logic [COUNT_W-1:0] view_count;
   logic [COUNT_W-1:0] view_used;
   logic               view_has;

@@ -1,7 +1,7 @@
 module tb;
 
   localparam int unsigned ENTRIES = 2;
-  localparam int unsigned CYCLES = 60_000;
+  localparam int unsigned CYCLES = 100_000;
   localparam int unsigned LOOKAHEAD_NS = 4000;
 
   logic        clk;
@@ -11,7 +11,7 @@ module tb;
   logic        commit_choice;
   logic [23:0] change_ns;
   logic [21:0] base_ns;
-  logic [10:0] cycle_choice;
+  logic [12:0] cycle_choice;
   logic [1:0]  count_choice;
   logic        host_choice;
   logic        host_write;
@@ -65,7 +65,7 @@ module tb;
     commit_choice = 1'b0;
     change_ns = '0;
     base_ns = '0;
-    cycle_choice = 11'd1000;
+    cycle_choice = 13'd1000;
     count_choice = '0;
     host_choice = 1'b0;
     host_write = 1'b0;
@@ -89,7 +89,7 @@ module tb;
       if (!u_harness.pending && !u_harness.armed) begin
         if (writes_left == 0 && $urandom_range(99) == 0) begin
           writes_left = 2 * ENTRIES;
-          cycle_choice = 11'($urandom_range(2047, 1000));
+          cycle_choice = 13'($urandom_range(($urandom_range(3) == 0) ? 8191 : 2047, 1000));
           next_offset = 32'($urandom_range(300));
         end else if (writes_left > 0) begin
           host_choice = 1'b1;
@@ -107,7 +107,7 @@ module tb;
             @(negedge clk);
             host_choice = 1'b0;
             change_ns = 24'(u_harness.limit_ns + 26'($urandom_range(3000)));
-            base_ns = 22'(change_ns - 24'($urandom_range(7 * int'(cycle_choice))));
+            base_ns = 22'(change_ns - 24'($urandom_range(7 * int'(cycle_choice)) % int'(change_ns)));
             count_choice = 2'($urandom_range(ENTRIES));
             commit_choice = 1'b1;
           end
