@@ -11,8 +11,13 @@ against independent implementations written from the same specification.
 Every test is self-checking. It calls ``$error`` on any mismatch, has a cycle watchdog, and prints
 ``TEST PASSED`` as its last line only when every check passed. Tests run on fixed seeds, from
 random initial state, with assertions on, and with backpressure, errors and resets under traffic
-where the test says so. The status columns say which tests have been written, and this plan
-records no results.
+where the test says so.
+
+``make test`` runs every unit test on the seeds of its folder and every line of
+``dv/top/tests.list``. The status columns below give the outcome of ``make test``. Every unit and
+top-level test passes, and ``dv/known_failing.txt`` lists none. ``make ci`` runs ``lint``,
+``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``, and each step runs even when an
+earlier one fails.
 
 Testbench
 ---------
@@ -41,7 +46,8 @@ run fails on any bad checksum that was not injected.
 Unit tests
 ----------
 
-Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the testbench.
+Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the testbench. A
+``seeds`` file in the folder names the seeds that ``make test`` runs.
 
 .. list-table::
    :header-rows: 1
@@ -56,73 +62,99 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - Accumulator against a 96-bit integer model over 10^7 words, second carry, ppb formula
        over the whole range, set and step at one word, event latch, rounded-up ``tl`` and
        ``tl_next``, pin time delay, PPS out edge word, PPS-in capture
-     - written
+     - passes
    * - ``stg_host``
      - ``host``
      - Pipelined accesses, write address and data in either order, in-order responses, every
-       ``SLVERR`` case, commit refusal reasons, interrupt set and clear, each reset alone with an
-       access in the first cycle after release
-     - written
+       ``SLVERR`` case, commit refusal reasons, interrupt set and clear, ``IRQ_STEP_DONE`` set
+       when the last busy port ends its step sequence and kept over a clear that meets it, each
+       reset alone with an access in the first cycle after release
+     - passes
    * - ``stg_cal``
      - ``cal``
      - Emission order and lookahead, one entry a cycle, stall on a full FIFO, skipped entries,
        swap instant for base times before and after C, no old entry at or after C before S is
-       known, lock until S, re-anchor after a step, restore of the old calendar
-     - written
+       known, lock until S, restore of the old calendar. After a step, no request until the
+       rewind ends and a re-anchor at TL plus the lookahead, with the rewind ending after one word
+       and 1,900 words late, a second step during the wait, ``rewind_done`` in a step word
+       ignored, commits and S passing during the wait, and a switch back
+     - passes
    * - ``stg_cal``
      - ``cal_anchor``
      - Anchor unit against a model of the first boundary base + k x cycle (k >= 0) at or after
        a point, on and beside boundaries, across second rollovers and with the base after the
        point
-     - written
+     - passes
    * - ``stg_strm``
      - ``strm``
      - Request checks and drops, job FIFO place reservation, one request a cycle and one job per
        two cycles, sequence numbers, injection schedule, length and modifier sequences, random
        draws, PRBS jump-ahead against a bit-serial model, copy choice against T, commit
        completion conditions, state-valid start values
-     - in progress
+     - passes
+   * - ``stg_strm``
+     - ``strm``
+     - Rewinds in random order, sequence numbers across 2^32, skip and bad-FCS injection rewound,
+       a job behind a rewind and a rewind behind a job of the same stream, no background or
+       new-epoch request taken while a sequence runs, a rewind is pending or old work is held
+       (``hold_across_ports``, ``hold_sequence_busy``, ``hold_work_in_flight``), a stream moved
+       to another port by a commit during a sequence (``step_moved_stream``), 4 x 264 rewinds
+       against old work (``rewind_overload``), reset in mid-sequence
+     - passes
    * - ``stg_bg``
      - ``bg``
      - Token bucket accounting, round robin, at most two requests outstanding per slot, random
-       gap draws, guard band decision against an exact model of the wire
-     - written
+       gap draws, guard band decision against an exact model of the wire, falling next-TT bounds
+       and time steps forward and back, one during the rewind of another
+     - passes
    * - lane
      - ``lane``
      - ``stg_hdr``, ``stg_pay`` and ``stg_csum`` together: frame bytes for every payload mode,
        modifier operation and length, field order, IPv4 and UDP checksums, checksum lines last,
-       TT first, BE waiting for space, no BE build while a TT job waits
-     - written
+       TT first, BE waiting for space, no BE build while a TT job waits. At a step, old TT jobs
+       without a reservation are discarded, a reserved old frame is built to its end, each job
+       releases its template generation once, and BE frames go on
+     - passes
    * - ``stg_stage``
      - ``stage``
      - Line reservation and free, record order, launch word and late flag, TT before BE, full
        buffers that wrap, reset with frames staged
-     - written
+     - passes
    * - ``stg_stage``
      - ``stage``
-     - Step flush and rewind order newest first, restart by a second step
-     - not yet written, the step flush is not built
+     - Step sequence, 12 a seed: a full buffer of 256 64-byte records and six jobs, a jumbo
+       buffer, a jumbo frame on the wire that completes, due frames behind a slow wire, lane
+       discards while records flush, a restart by a second step, a step in the cycle in which
+       the end shows, a full rewind queue, reset in mid-sequence. Flush events and rewinds are
+       checked against the model with the statistics end held off for up to 150 cycles and the
+       stream end for up to 800
+     - passes
    * - ``stg_mac``
      - ``mac``
      - Preamble and terminate placement, deficit idle count over all lengths mod 8, the gap
        after BE frames, signature patch and compensation word, CRC-32, bad FCS
-     - written
+     - passes
    * - ``stg_stat``
      - ``stat``
      - Counter updates with same-stream bypass, snapshot consistency with updates in the same
-       cycle, low-then-high reads, timestamp FIFO order, overflow count
-     - written
+       cycle, low-then-high reads, timestamp FIFO order, overflow count. Flush counting into
+       ``S_FLUSHED`` and ``SS_FLUSHED`` per port, a full buffer flushed on every port under
+       line-rate launches, bursts of 272 flushes a port with a snapshot in mid-burst, the last
+       count within 1 us (390 cycles) of the last event taken, refusal while the flush queue is
+       full, reset in mid-burst
+     - passes
    * - Library
      - ``lib_fifo``, ``lib_afifo``, ``lib_afifo_reset``, ``lib_ram``, ``lib_ram_macro``,
        ``lib_sync``
      - FIFO order and flush, crossing FIFO with both sides and with one side in reset, RAM
        wrapper in flops and tiled onto macros, data and reset synchronizers
-     - written
+     - passes
 
 Top-level tests
 ---------------
 
-The top-level tests are listed in ``dv/top/tests.list`` and run by ``make test``.
+The top-level tests are listed in ``dv/top/tests.list`` with their seeds and run by ``make test``.
+Every test runs on seed 1 unless the table names other seeds.
 
 .. list-table::
    :header-rows: 1
@@ -131,78 +163,138 @@ The top-level tests are listed in ``dv/top/tests.list`` and run by ``make test``
    * - Test
      - Purpose and pass criterion
      - Status
-   * - ``self_crc``, ``self_loopback``, ``self_loopback_fault``
-     - The testbench's own CRC, checksum and receiver code against known vectors and a loopback
-       transmitter of its own. The fault variant plants errors that the receiver and the capture
-       check must report.
+   * - ``self_crc``
+     - The testbench's own CRC and checksum code against known vectors.
+     - passes
+   * - ``self_loopback`` (seeds 1 and 7)
+     - The receiver and the capture check against a loopback transmitter of the testbench's own.
+     - passes
+   * - ``self_loopback_fault``
+     - The loopback transmitter plants a bad payload byte, FCS and compensation word and a hidden
+       late flag, and the receiver and the capture check must report each.
      - passes
    * - ``one_port_one_stream``
      - One port, an L2 and an IPv4/UDP stream with signature, through the calendar, builder,
        staging and MAC into the receiver. Every frame in its word with the exact stamp.
      - passes
-   * - ``four_port_many``
-     - Four ports, many streams and templates, every payload, length and modifier mode, three
-       seeds. All frames match the model.
+   * - ``four_port_many`` (seeds 1 to 3)
+     - Four ports, many streams and templates, every payload, length and modifier mode. All
+       frames match the model.
      - passes
    * - ``line_rate``
      - Target 1: all four ports at line rate with 64-byte frames from all 4,096 streams.
      - passes
-   * - ``tt_exact``
-     - Target 2: time-triggered frames under full background load in both pacing modes. The CI
-       line sends about 2,000 frames a port and the ``+long`` line 20,000.
-     - passes
-   * - ``reconfig_nostep``
-     - Target 3 without the time steps: 50 calendar and stream changes under traffic.
-     - fails, see the known issues
-   * - ``reconfig``
-     - Target 3 in full, with two time steps.
-     - fails, the step flush is not built
    * - ``be_fill``
      - Background fill between TT frames under the guard band, every TT frame on time.
      - passes
    * - ``cal_commit``
-     - Calendar swaps at a change time, refusal inside the lookahead window, pending and done
-       status.
-     - fails, see the known issues
-   * - ``clock_slew``
-     - Frequency adjustment under traffic.
-     - passes
-   * - ``time_step``
-     - A forward step with frames staged.
-     - fails, the step flush is not built
-   * - ``inject``
-     - Every injection kind, every Nth frame and a set count, across a stream commit.
-     - fails, see the known issues
-   * - ``stats``
-     - Per-port and per-stream counters, a snapshot under traffic, the timestamp FIFO with
-       overflow, and the interrupt.
+     - Calendar swaps at a change time, refusal inside the lookahead window and in the past, a
+       busy refusal while pending, pending and done status, and the operational registers showing
+       the old calendar until the lookahead reaches S.
      - passes
    * - ``reset_core_mid``, ``reset_host_mid``
      - Each domain's reset alone in mid-traffic, with an access in the first host cycle after
        release.
      - passes
-   * - ``script``
+   * - ``script`` (two scripts)
      - Register scripts from ``dv/tests/cases``: register access and refusals, and a stream
        change.
      - passes
+   * - ``clock_slew``
+     - Frequency adjustment both ways under traffic, then a PPS-in capture.
+     - passes
+   * - ``time_step``
+     - A forward step of 300 us on two ports with frames staged. The flushed count lies in its
+       range and equals the frames missing, each stream's ``SS_FLUSHED`` matches, no TT frame
+       leaves before the re-anchor, and sequence numbers run on.
+     - passes
+   * - ``tt_exact`` (seed 1, and seed 2 with ``+long``)
+     - Target 2: time-triggered frames under full background load in both pacing modes. The
+       seed 1 line sends about 2,000 frames a port and the ``+long`` line 20,000.
+     - passes
+   * - ``reconfig_nostep`` (seeds 1 and 2)
+     - Target 3 without the time steps: 50 calendar and stream changes under traffic.
+     - passes
+   * - ``reconfig``
+     - Target 3 in full: 50 changes under traffic with a forward step of 150 us and a backward
+       step of 120 us among them.
+     - passes
+   * - ``inject``
+     - Every injection kind, every Nth frame and a set count, across a stream commit.
+     - passes
+   * - ``stats``
+     - Per-port and per-stream counters, a snapshot under traffic, the timestamp FIFO with
+       overflow, and the interrupt.
+     - passes
    * - ``rev2_case1`` to ``rev2_case6``
-     - The six cases of the second architecture review (see the design review).
-     - cases 1 to 4 and 6 pass, case 5 fails because the step flush is not built
+     - The six cases R13 to R18 of the second review, one test each (see Review cases).
+     - passes
+   * - ``cycle_overrun``, ``change_in_lookahead``, ``delete_staged``, ``adjust_short_cycle``
+     - The corner cases of the requirements, one test each (see Corner cases).
+     - passes
+   * - ``step_back_multi_cycle``
+     - Four ports, a backward step of more than two cycles while a jumbo frame is on the wire and
+       the next waits for buffer space. The frame on the wire completes, the waiting one is
+       flushed, and the restart boundary follows the length of the rewind.
+     - passes
+   * - ``step_forward``
+     - A forward step of 1.23 ms on four ports under background load, then a step of 2.5 us,
+       inside the lookahead.
+     - passes
+   * - ``step_restart``
+     - Two steps 31 cycles apart. Every frame is flushed and counted once, and emission restarts
+       a lookahead after the second rewind.
+     - passes
+   * - ``step_set``
+     - A set under traffic behaves as a step, with flush, counters, ``IRQ_STEP_DONE``, epoch and
+       re-anchor.
+     - passes
+   * - ``step_commits``
+     - A backward step with a calendar commit pending, a calendar commit whose engine had
+       switched, and a stream commit pending. All three stay pending with S unchanged and the
+       old calendar back, and a forward step past all three then brings in the new copies.
+     - passes
+   * - ``overload_port_step``
+     - Port 0 overloaded with 9,216-byte frames, port 1 at 64-byte line rate, then a step of
+       50,048 ns. Every port finishes its sequence, and port 1 has no late frame before or after
+       the step.
+     - passes
+   * - ``step_full_buffer``
+     - 64-byte TT frames every 22 ns on all four ports (1.22 times line rate) keep each TT buffer
+       full, then a forward step of 112,168 ns and a backward step of 45,528 ns. At least 200
+       frames must be flushed on every port.
+     - passes
+   * - ``cut_fields``
+     - Frames cut inside the header, a modifier field, the IPv4 and UDP headers or the signature
+       (see Corner cases).
+     - passes
+   * - ``step_injected``
+     - A forward step of 3.46 ms and a backward step of 23.5 us on two ports whose streams inject
+       bad FCS and skipped numbers, one of them into every frame. Frames of that stream must be
+       flushed, and injected errors must still reach the receiver after the restarts.
+     - passes
    * - ``gate_level`` (``make pnr``)
      - The synthesized reduced netlist started from X leaves reset with every control output
        known, and runs ``one_port_one_stream``.
      - see the implementation document
 
+``overload_port_step`` steps by a multiple of 64 ns on purpose. A step that is not a multiple of
+64 ns moves the word grid against the fixed offsets of a schedule at full line rate, so some
+frames of port 1 leave one word late, flagged. A step of 50,011 ns gave 378 such frames.
+
 Targets
 -------
 
+The targets are those of the requirements, and each is measured by the test named beside it in
+``make test``.
+
 .. list-table::
    :header-rows: 1
-   :widths: 8 62 18 12
+   :widths: 8 46 34 12
 
    * - #
      - Target
-     - Measured
+     - Measured by ``make test``
      - Status
    * - 1
      - All four ports sustain 100 % line rate with 64-byte frames drawn from all 4,096 streams, at
@@ -210,19 +302,65 @@ Targets
      - 100.00 %, average gap 11.998 bytes, 0 late, every port (``line_rate``)
      - met
    * - 2
-     - Over at least 20,000 TT frames per port under full background load, every frame not
-       flagged late leaves in its scheduled word and carries that word's time.
+     - Over at least 20,000 time-triggered frames per port under full background load, every
+       frame not flagged late leaves in its scheduled word and carries that word's time exactly.
      - 20,113 frames a port, 0 late, 20,113 exact (``tt_exact`` with ``+long``)
      - met
    * - 3
-     - Across 50 reconfigurations and two time steps under traffic, no frame is lost,
-       duplicated or built from the wrong configuration, and sequence gaps appear only where
-       injected.
-     - see the known issues (``reconfig``, ``reconfig_nostep``)
-     - not met
+     - Across 50 reconfigurations and two time steps under traffic, no frame is lost, duplicated
+       or built from the wrong configuration, and sequence gaps appear only where injected.
+     - 50 reconfigurations and two time steps on four ports with no lost, duplicated or wrong
+       frame and no gap that was not injected (``reconfig``)
+     - met
+
+Step sequence bound
+-------------------
+
+A step sequence must end within 2,000 core cycles of its event word, as the interface
+specification states. ``irq`` follows its status bits within one core cycle and three host cycles,
+so each top-level step test allows 16 core cycles on top. It measures the sequence
+from the event word to ``IRQ_STEP_DONE`` at the pin and fails past 2,016 core cycles. The
+``sequence_bounded`` assertion of ``stg_stage`` checks the 2,000-cycle bound in every test.
+
+The lengths below were measured by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Sequence length, core cycles
+   * - ``time_step``
+     - 28
+   * - ``rev2_case5``
+     - 12
+   * - ``reconfig``
+     - 16 and 20
+   * - ``step_forward``
+     - 21 and 28
+   * - ``step_back_multi_cycle``
+     - 504
+   * - ``step_restart``
+     - 13 after the second event word, which came 31 cycles after the first
+   * - ``step_set``
+     - 16
+   * - ``step_commits``
+     - 32 and 16
+   * - ``overload_port_step``
+     - 837
+   * - ``step_full_buffer``
+     - 524 and 524
+   * - ``stage`` unit test, seeds 1 to 3
+     - 983 at most (a restart with the statistics end held off), 521 at most with both ends
+       ready
+
+The stage unit test counts to the end of the sequence, without the interrupt. ``step_injected``
+checks the same bound and was added after these lengths were measured.
 
 Corner cases
 ------------
+
+Each corner case of the requirements has a top-level test of its own.
 
 .. list-table::
    :header-rows: 1
@@ -232,33 +370,52 @@ Corner cases
      - Case and expected outcome
      - Status
    * - ``cycle_overrun``
-     - A frame runs past the cycle boundary into the next cycle's first entry, which leaves late
-       and flagged, and nothing is dropped.
-     - not yet written
+     - A 9,216-byte frame on port 0 and a 1,518-byte frame on port 1 run past the cycle boundary.
+       The next cycle's first entries leave as the wire frees, with the late bit set in the
+       signature and the timestamp entry and counted in ``S_LATE`` and ``SS_LATE``. Later entries
+       leave in their words, and nothing is dropped or reordered.
+     - passes
    * - ``change_in_lookahead``
-     - Calendar and stream commits with change times already past, inside the lookahead and one
-       nanosecond past it. The first two are refused with reason time and change nothing.
-     - not yet written
+     - Calendar and stream commits with change times in the past, 2 us inside the lookahead, and
+       1 ns inside the limit taken at the word in which the write starts, are refused for time
+       with their status, and the marks and calendar registers are unchanged. Change times at the
+       limit taken at the word in which the response returns, and 1 ns beyond it, are accepted
+       and swap exactly at the change time. The specification leaves the host-to-core latency
+       between the two limits open (about 22 to 26 words), so cases inside it are checked only
+       for consistency.
+     - passes
    * - ``step_back_multi_cycle``
      - A backward step of more than one cycle with frames staged. Staged TT frames are flushed
-       and counted, numbers rewound, and emission re-anchors a lookahead after the rewind with
-       no late frame.
-     - not yet written
+       and counted, numbers rewound, and emission re-anchors a lookahead after the rewind (see
+       Top-level tests).
+     - passes
    * - ``delete_staged``
-     - A stream deleted by a commit while its frames are staged. Frames scheduled before T leave,
-       later requests are dropped and counted.
-     - not yet written
+     - A stream commit clears ``EN`` with eight frames of the stream in the lookahead. Frames
+       scheduled before T leave from the old copy, later requests are dropped and counted in
+       ``S_DROPPED``, and after the stream is enabled again its sequence numbers run on without a
+       gap.
+     - passes
    * - ``adjust_short_cycle``
-     - A frequency adjustment makes the cycle shorter than its frames. Excess frames leave late
-       in order, none is dropped, and no flush happens.
-     - not yet written
+     - An adjustment of +500,000 ppb makes a cycle of ten 9,212-byte frames shorter than its
+       frames. Late frames leave as soon as the wire frees, flagged and counted, and none is
+       dropped or flushed. After a return to 0 ppb the schedule is on time again within five
+       cycles.
+     - passes
+
+Frame building has one more edge case, tested by ``cut_fields``. Descriptor lengths of 64 to 90
+bytes and runt injection cut the header, a modifier field, the IPv4 and UDP headers and the
+signature at every byte. The bytes sent must match the model, the checksums count cut bytes as
+zero, and only the signature bytes that are sent are patched. Frames with complete IPv4 and UDP
+headers pass tshark. The test uses TT streams only, because the scoreboard cannot recognize a BE
+frame whose signature is cut. It passes.
 
 Review cases
 ------------
 
 Each fault in the Seim-TG design review gets a directed test. R1 to R12 are covered by the tests
-named in the review table. The cases of the second review also get the directed top-level tests
-below.
+named in the review table. The cases of the second review have the directed top-level tests
+below, and the cases of the third review, which covers the time-step sequence as built, are
+covered by the unit and top-level tests named in the second table.
 
 .. list-table::
    :header-rows: 1
@@ -269,40 +426,87 @@ below.
      - Case and expected outcome
      - Status
    * - R13
-     - ``overload_port_step``
+     - ``rev2_case1``, ``overload_port_step``
      - Port 0 overloaded with 9,216-byte TT frames, port 1 at 64-byte line rate, then a step.
        Port 1 stays on time and the step completes on every port.
-     - not yet written
+     - passes
    * - R14
-     - ``be_oversize_full``
+     - ``rev2_case2``
      - Oversize injection on a BE stream with the BE buffer nearly full. No staged frame is
        overwritten, every BE frame carries its own bytes.
-     - not yet written
+     - passes
    * - R15
-     - ``commit_queued_pre_t``
+     - ``rev2_case3``
      - A late port holds a request scheduled before T when a commit changing its stream
        completes. The frame uses the old copy and the commit waits for it.
-     - not yet written
+     - passes
    * - R16
-     - ``be_build_tt_wait``
+     - ``rev2_case4``
      - Back-to-back 9,216-byte TT frames with a 9,216-byte BE job arriving while the second waits
        for space. The TT frame leaves in its word.
-     - not yet written
+     - passes
    * - R17
-     - ``step_after_swap``
+     - ``rev2_case5``
      - A backward step of 1 ms just after the lookahead crossed S. The old calendar runs until S
        in the new time line and the commit stays pending until then.
-     - not yet written
+     - passes
    * - R18
-     - ``build_state_start``
+     - ``rev2_case6``
      - First frames after reset, and a commit from PRBS-31 to PRBS-7 and from a 16-value list to
        a 4-value list. Payloads and fields match the start values in the specification.
-     - not yet written
+     - passes
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 46 12
+
+   * - #
+     - Test
+     - Case and expected outcome
+     - Status
+   * - R19
+     - ``strm`` unit test
+     - A rewind and an old job of one stream meet on the sequence row, in both orders. No number
+       is lost or repeated.
+     - passes
+   * - R20
+     - ``strm`` unit test (``step_moved_stream``, ``hold_across_ports``, ``hold_sequence_busy``)
+     - A commit moves a stream to another port or to the background during a sequence. No request
+       of the new epoch or background request is taken until the rewinds are applied.
+     - passes
+   * - R21
+     - ``stage`` and ``cal`` unit tests, ``step_restart``
+     - A step in the word in which a sequence would end. The restart wins, and the calendar
+       ignores ``rewind_done`` in a step word and restarts after the second rewind.
+     - passes
+   * - R22
+     - ``cal`` unit test, ``step_commits``
+     - A step moves the time past S of an armed commit. The commit is done only when emission
+       restarts.
+     - passes
+   * - R23
+     - ``strm`` unit test (``rewind_overload``), ``step_full_buffer``
+     - Four full TT buffers flushed at once. Old work and rewinds take turns and the sequence
+       stays within its bound.
+     - passes
+   * - R24
+     - ``stat`` and ``stage`` unit tests, ``step_full_buffer``
+     - Flush events from four ports meet in ``stg_stat``. Every event is counted within 1 us and
+       the sequence ends only after every event is handed over.
+     - passes
+   * - R25
+     - ``sequence_bounded`` assertion of ``stg_stage``, in every test
+     - A reserved old frame still being built after many steps. Every sequence ends within its
+       2,000-cycle bound, so no old item lives through the 256 steps that wrap the 8-bit epoch.
+     - holds
 
 Cover points
 ------------
 
-Top-level and unit tests together must hit each of these, measured by covergroups in the testbench.
+Top-level and unit tests together must hit each of these, measured by cover properties and
+covergroups in ``dv/coverage/cover/``. ``dv/coverage/plan_points`` names the cover points that
+measure each point of the plan. ``make coverage``, a step of ``make ci``, counts them and fails if
+any is missed.
 
 .. list-table::
    :header-rows: 1
@@ -337,15 +541,21 @@ Top-level and unit tests together must hit each of these, measured by covergroup
      - Write address before data and after, eight accesses outstanding, response backpressure,
        interrupt event and clear in one cycle, each reset with an access outstanding
 
+The last coverage run, made before the latest fixes, hit 45 of the 47 plan points. Some points are
+measured with limits (the drop reasons, for one, are counted together). The Seim-TG coverage
+document lists those limits, the points missed and the final figures of the run now being made.
+
 Formal properties
 -----------------
 
-SymbiYosys proves these at small sizes (one port, 16 streams, 32 entries), each also written as
-concurrent SVA that runs in simulation. A bounded proof states its depth.
+SymbiYosys proves these at small sizes, each also written as concurrent SVA that runs in
+simulation. A bounded proof states its depth. ``make formal``, a step of ``make ci``, runs every
+proof with its simulation twin and fails on any proof that fails, ends in an error or a time-out,
+or is left undecided, and on any cover that is not reached.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 64 12
+   :widths: 24 52 24
 
    * - Property
      - Statement
@@ -353,22 +563,75 @@ concurrent SVA that runs in simulation. A bounded proof states its depth.
    * - Swap boundary
      - No request with a scheduled time at or after S comes from the old bank, and none below S
        from the new bank.
-     - not yet written
+     - bounded, depth 15, passes
    * - Staging integrity
      - Every reserved line is written once and read once, and records leave in the order they
-       were pushed.
-     - not yet written
+       were pushed. With a flush in any cycle, pushed records equal those launched, flushed and
+       held, and no line of a flushed frame reaches the wire.
+     - bounded, depth 20, passes
    * - Guard band
      - A BE frame granted in word w ends with its gap before the word of the next TT frame.
-     - not yet written
+     - proved by k-induction
    * - Progress
      - A step sequence ends within its bound with any mix of full FIFOs.
-     - not yet written
+     - no proof, checked in simulation by ``sequence_bounded``
+
+The library FIFOs are also proved (order, no loss and no duplicate, by PDR), and the asynchronous
+FIFO is bounded to depth 24. The cover task that shows a swap between two running calendars is
+not reached at depth 15 and is being reworked. The Seim-TG formal properties document gives each
+harness, its stand-ins and what they hide, the cover steps, and the run times.
 
 Coverage and mutants
 --------------------
 
-Line and branch coverage of the RTL must reach 90 %, with every exclusion given a reason. Thirty
-one-line mutants, drawn once across the units, half in control logic, are each run against the test
-that should catch them. A survivor gets a new test or is proved equivalent. Neither has been run
-yet.
+Line and branch coverage of the RTL must reach 90 %, with every exclusion given a reason.
+``make coverage`` measures it with Verilator over every unit and top-level test. The last run,
+made before the latest fixes, gave the figures below. It failed on the two missed cover points
+and on six unit runs that fail in Verilator only. A new run is being made, and the Seim-TG
+coverage document holds its final figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure (``make coverage``)
+     - Target
+     - Last run
+   * - RTL lines
+     - 90 %
+     - 97.4 % (717 of 736)
+   * - RTL branches
+     - 90 %
+     - 98.7 % (1,021 of 1,034)
+   * - Plan cover points
+     - 47 hit
+     - 45 hit
+   * - Top-level runs in Verilator
+     - all pass
+     - 48 of 48 pass
+   * - Unit runs in Verilator
+     - all pass
+     - 30 of 36 pass
+
+Each mutant is a one-line RTL fault from ``dv/mutants/table.csv``, applied to a copy of the RTL
+and run against the test named in its row. The first 30 rows were drawn once across the units,
+half in control logic. Rows 31 to 40 were drawn later over the lines changed for the step
+sequence, and row 15 left the table because its line is gone. A survivor gets a new test or is
+proved equivalent, and at most two may be waived. ``make mutants``, a step of ``make ci``, gave
+these results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Result (``make mutants``)
+     - Rows
+   * - Killed
+     - 35 of 39, rows 31 to 40 all by unit tests
+   * - Proved equivalent
+     - 4 (rows 7, 8, 13 and 26)
+   * - Waived
+     - none
+
+The equivalence proofs are described in the Seim-TG formal properties document, and ``make
+mutants`` runs them again on every run.
