@@ -66,7 +66,6 @@ module stg_strm
   logic                                             commit_active;
   stg_time_t                                        commit_time;
   logic                                             gen;
-  logic                                             commit_phase;
   logic                                             pre_change_busy;
   logic                                             gen_take_valid;
   logic                                             gen_take;
@@ -189,7 +188,6 @@ module stg_strm
       .commit_active  (commit_active),
       .commit_time    (commit_time),
       .gen            (gen),
-      .commit_phase   (commit_phase),
       .gen_take_valid (gen_take_valid),
       .gen_take       (gen_take),
       .gen_drop_valid (gen_drop_valid),
@@ -236,7 +234,7 @@ module stg_strm
       .old_held         (|old_tt),
       .rewind_pending   (rewind_pending),
       .commit_start     (strm_commit.valid && !commit_active),
-      .commit_phase     (commit_phase),
+      .stream_version   (stream_version),
       .stream_mark      (stream_mark),
       .moddef_host_valid(moddef_host_valid),
       .moddef_host_write(moddef_host_write),

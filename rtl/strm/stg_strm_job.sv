@@ -30,10 +30,10 @@ module stg_strm_job
     input  logic               old_held,
     output logic               rewind_pending,
 
-    // commit start, marks the streams whose next new-copy job starts from the seed
-    input  logic                   commit_start,
-    output logic                   commit_phase,
-    input  logic [CFG.streams-1:0] stream_mark,
+    // commit start, marks the streams whose first job from the new copy starts from the seed
+    input logic                   commit_start,
+    input logic [CFG.streams-1:0] stream_version,
+    input logic [CFG.streams-1:0] stream_mark,
 
     // modifier definition memory
     input  logic                            moddef_host_valid,
@@ -234,11 +234,11 @@ module stg_strm_job
   );
 
   // stage 1: bypass and per-stream flags
-  logic [ CFG.streams-1:0] seq_valid;
-  logic [ CFG.streams-1:0] build_valid;
-  logic [ CFG.streams-1:0] fresh;
-  logic [STREAM_IDX_W-1:0] s1_index;
-  logic                    s1_bypass;
+  logic [             1:0][CFG.streams-1:0] fresh;
+  logic [ CFG.streams-1:0]                  seq_valid;
+  logic [ CFG.streams-1:0]                  build_valid;
+  logic [STREAM_IDX_W-1:0]                  s1_index;
+  logic                                     s1_bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,12 +260,6 @@ module stg_strm_job
     end
     s1_rewind_state <= rewind[rewind_port].seq_state;
   end
-
-  // The copy was chosen in the request stage. A choice made before the latest commit started
-  // cannot be the first use of that commit's new copy.
-  logic s1_new_copy;
-
-  assign s1_new_copy = s1_work.new_copy && (s1_work.commit_phase == commit_phase);
 
   // state values that restart from the seed are found here, a stage ahead of their use
   logic        s1_fresh_copy;
@@ -298,7 +292,7 @@ module stg_strm_job
     end
   end
 
-  assign s1_fresh_copy = s1_new_copy && fresh[s1_index];
+  assign s1_fresh_copy = fresh[s1_work.copy][s1_index];
   assign s1_seed = !build_valid[s1_index] || s1_fresh_copy;
   assign s1_take_bypass = s1_bypass && !s3_rewind;
   assign s1_build = s1_take_bypass ? s3_next_build : build_rdata;
@@ -313,24 +307,25 @@ module stg_strm_job
     end
   end
 
+  // Each descriptor copy keeps its own fresh bit, because the copy in force may still be unused
+  // when the next commit marks its stream again, as when every request since the last commit was
+  // dropped before the start time.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_valid <= '0;
       build_valid <= '0;
       fresh <= '0;
-      commit_phase <= 1'b0;
     end else begin
       if (commit_start) begin
-        fresh <= fresh | stream_mark;
-        commit_phase <= !commit_phase;
+        fresh[0] <= fresh[0] | (stream_mark & stream_version);
+        fresh[1] <= fresh[1] | (stream_mark & ~stream_version);
       end
       if (s1_valid) begin
         seq_valid[s1_index] <= 1'b1;
         if (!s1_rewind) begin
           build_valid[s1_index] <= 1'b1;
-          if (s1_new_copy) begin
-            fresh[s1_index] <= commit_start && stream_mark[s1_index];
-          end
+          fresh[s1_work.copy][s1_index] <= commit_start && stream_mark[s1_index] &&
+                                           (stream_version[s1_index] != s1_work.copy);
         end
       end
     end
@@ -678,6 +673,7 @@ module stg_strm_job
   logic                s7_valid;
   logic                s7_seed;
   logic                s8_valid;
+  logic                s8_seed;
   logic [  PRBS_W-1:0] s8_offset;
   logic [         1:0] s8_order;
   logic                s8_prbs;
@@ -714,7 +710,7 @@ module stg_strm_job
       line_valid <= {line_valid[LINE_STAGES-1:0], s6_valid};
       s7_valid   <= s6_valid;
       s8_valid   <= s7_valid;
-      s9_valid   <= s8_valid && s8_prbs;
+      s9_valid   <= s8_valid && (s8_prbs || s8_seed);
     end
   end
 
@@ -739,6 +735,7 @@ module stg_strm_job
   always_ff @(posedge clk) begin
     s8_order  <= s7_pay_mode[1:0];
     s8_prbs   <= s7_prbs;
+    s8_seed   <= s7_seed;
     s8_stream <= s7_stream;
     s8_steps  <= steps_mod({s7_payload_bytes, 3'b000}, s7_pay_mode[1:0]);
     if (s7_seed) begin
@@ -754,9 +751,10 @@ module stg_strm_job
   logic              jump_valid;
   logic [PRBS_W-1:0] jump_state;
 
+  // a seeded job of another payload mode still restarts the saved register
   always_ff @(posedge clk) begin
     s9_stream <= s8_stream;
-    s9_offset <= add_mod(s8_offset, s8_steps, s8_order);
+    s9_offset <= s8_prbs ? add_mod(s8_offset, s8_steps, s8_order) : '0;
   end
 
   stg_strm_jump #(

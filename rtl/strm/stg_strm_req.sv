@@ -34,7 +34,6 @@ module stg_strm_req
     input  logic                          commit_active,
     input  stg_time_t                     commit_time,
     input  logic                          gen,
-    input  logic                          commit_phase,
     output logic                          gen_take_valid,
     output logic                          gen_take,
     output logic                          gen_drop_valid,
@@ -89,8 +88,6 @@ module stg_strm_req
     logic      copy;
     logic      after_change;
     logic      gen;
-    logic      new_copy;
-    logic      commit_phase;
   } choice_t;
 
   // credits
@@ -240,10 +237,7 @@ module stg_strm_req
     r1_choice.after_change = commit_active && (r1_sec_above || (r1_sec_equal && r1_ns_reached));
     r1_choice.copy = r1_version ^ (r1_mark && r1_choice.after_change);
     r1_choice.gen = gen ^ r1_choice.after_change;
-    r1_choice.new_copy = r1_choice.copy == (r1_version ^ (r1_mark && commit_active));
-    r1_choice.commit_phase = commit_phase;
   end
-
 
   // stage 2: descriptor read
   logic                        r2_valid;
@@ -340,8 +334,7 @@ module stg_strm_req
     r3_work.epoch = r3.take.epoch;
     r3_work.slot = r3.take.slot;
     r3_work.gen = r3.gen;
-    r3_work.new_copy = r3.new_copy;
-    r3_work.commit_phase = r3.commit_phase;
+    r3_work.copy = r3.copy;
     r3_work.tmpl = desc_rdata.tmpl;
     r3_work.tmpl_copy = r3_tmpl_copy;
     r3_work.ts = desc_rdata.ts;
@@ -409,7 +402,7 @@ module stg_strm_req
 
   logic unused_work;
 
-  assign unused_work = ^{r3.copy, work_in_ready, work_count};
+  assign unused_work = ^{work_in_ready, work_count};
 
   // a made background job reports at once, so reports of dropped requests wait in a queue
   logic      [CFG.ports-1:0]             be_drop_push;

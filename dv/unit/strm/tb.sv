@@ -135,7 +135,8 @@ module tb;
   strm_desc_t m_desc[CFG.streams][2];
   bit m_version[CFG.streams];
   bit m_mark[CFG.streams];
-  bit m_fresh[CFG.streams];
+  bit m_fresh[CFG.streams][2];
+  bit m_prbs_initial[CFG.streams];
   bit m_build_valid[CFG.streams];
   bit m_seq_valid[CFG.streams];
   stg_seq_state_t m_seq[CFG.streams];
@@ -405,7 +406,6 @@ module tb;
     int s;
     bit after;
     bit copy;
-    bit new_copy;
     bit gen;
     bit restart;
     bit seed;
@@ -426,7 +426,6 @@ module tb;
     ref_time = be ? tl : sched;
     after = m_active && time_ge(ref_time, m_change);
     copy = m_version[s] ^ (m_mark[s] && after);
-    new_copy = (copy == (m_version[s] ^ (m_mark[s] && m_active)));
     gen = m_gen ^ after;
     d = m_desc[s][copy];
     taken_total++;
@@ -448,16 +447,15 @@ module tb;
     t = int'(d.tmpl);
     tcopy = m_tmpl_version[t] ^ (m_tmpl_mark[t] && after);
 
-    restart = new_copy && m_fresh[s];
+    // the first job built from a committed copy restarts, whichever commit is pending by then
+    restart = m_fresh[s][copy];
     seed = !m_build_valid[s] || restart;
     cover_seed += int'(seed);
     cover_new_copy += int'(m_mark[s] && after);
     cover_len_mode[d.len_mode]++;
     if (is_prbs(d.pay_mode)) cover_prbs[d.pay_mode[1:0]]++;
     m_build_valid[s] = 1'b1;
-    if (new_copy) begin
-      m_fresh[s] = 1'b0;
-    end
+    m_fresh[s][copy] = 1'b0;
 
     // Sequence and injection. A job that may be built among rewinds carries a row that depends on
     // their order, so its row is taken from the unit and the model row is set once they end.
@@ -561,16 +559,18 @@ module tb;
       endcase
     end
 
-    // payload register, saved after the frame's payload bits
+    // payload register, saved after the frame's payload bits; a seed restarts it in any mode
     if (is_prbs(d.pay_mode)) begin
       int n;
       n = prbs_order(d.pay_mode);
-      if (seed) begin
+      if (seed || m_prbs_initial[s]) begin
         m_prbs[s] = PRBS_W'((32'd1 << n) - 1);
       end
+      m_prbs_initial[s] = 1'b0;
       job.prbs = m_prbs[s];
       m_prbs[s] = prbs_run(m_prbs[s], n, prbs_tap(d.pay_mode), 8 * (length - 4));
     end else begin
+      if (seed) m_prbs_initial[s] = 1'b1;
       job.prbs = '0;
     end
 
@@ -736,7 +736,7 @@ module tb;
         m_active = 1'b1;
         m_change = strm_commit.change;
         for (int s = 0; s < CFG.streams; s++) begin
-          m_fresh[s] |= m_mark[s];
+          m_fresh[s][!m_version[s]] |= m_mark[s];
         end
       end
 
@@ -1700,7 +1700,8 @@ module tb;
     for (int s = 0; s < CFG.streams; s++) begin
       m_version[s] = 1'b0;
       m_mark[s] = 1'b0;
-      m_fresh[s] = 1'b0;
+      m_fresh[s] = '{1'b0, 1'b0};
+      m_prbs_initial[s] = 1'b0;
       m_build_valid[s] = 1'b0;
       m_seq_valid[s] = 1'b0;
     end
@@ -2235,6 +2236,148 @@ module tb;
     return text;
   endfunction
 
+  // A commit moves the start time of a stream past its change time, so its requests up to the
+  // start are dropped and its copy stays unused. The next commit of the stream changes the
+  // payload mode at a later change time. The first job from the unused copy, taken before or
+  // after that commit starts, restarts the build state, and so does the first job after it.
+  task automatic first_use_under_next_commit();
+    strm_desc_t d;
+    stg_time_t change;
+    stg_time_t start;
+    int s;
+    int seeds_before;
+    s = pick_stream(0, 1'b0);
+    valid_percent = 100;
+    set_ready(100);
+    for (int k = 0; k < 12; k++) begin
+      drain("before the first use");
+
+      // running state, away from the seed
+      d = m_desc[s][m_version[s]];
+      d.en = 1'b1;
+      d.start = '0;
+      d.stop = '0;
+      d.pay_mode = 3'd3;
+      d.len_mode = 2'd1;
+      d.len_max = LEN_W'(int'(d.len_min) + 40);
+      write_desc(s, d);
+      mark_stream(s);
+      tl_inc = 32'd1000;
+      commit(time_add_ns(tl, 32'd10));
+      tl_inc = 32'd3;
+      sched_next[0] = tl;
+      for (int i = 0; i < 3; i++) begin
+        tt_queue[0].push_back(tt_request(0, s, 50));
+      end
+      drain("state before the start moves");
+
+      // start time ahead of the change time
+      change = time_add_ns(tl, 32'd1000);
+      start = time_add_ns(change, 32'd2000);
+      d.start = start;
+      write_desc(s, d);
+      mark_stream(s);
+      sched_next[0] = change;
+      fork
+        commit(change);
+        begin
+          wait (m_active);
+          for (int i = 0; i < 3; i++) begin
+            tt_queue[0].push_back(tt_request(0, s, 400));
+          end
+        end
+      join
+      drain("requests before the start time");
+
+      // next commit of the stream, met by the first request from the unused copy
+      d.pay_mode = 3'd4;
+      write_desc(s, d);
+      mark_stream(s);
+      sched_next[0] = start;
+      change = time_add_ns(start, 32'd3000);
+      seeds_before = cover_seed;
+      if (k < 8) begin
+        tt_queue[0].push_back(tt_request(0, s, 50));
+        repeat (k) @(posedge clk);
+      end
+      fork
+        commit(change);
+        begin
+          if (k >= 8) begin
+            wait (m_active);
+            repeat (k - 8) @(posedge clk);
+            tt_queue[0].push_back(tt_request(0, s, 50));
+          end
+          tt_queue[0].push_back(tt_request(0, s, 50));
+          sched_next[0] = change;
+          tt_queue[0].push_back(tt_request(0, s, 50));
+          tt_queue[0].push_back(tt_request(0, s, 50));
+        end
+      join
+      drain("first use under the next commit");
+      if (cover_seed - seeds_before != 2) begin
+        fail($sformatf("first use under the next commit: %0d restarts, want 2",
+                       cover_seed - seeds_before));
+      end
+    end
+  endtask
+
+  // A commit moves a prbs stream to another port in incrementing byte mode. The first job from
+  // the new copy is built before a job of the old copy, which then starts its payload register
+  // from the initial state.
+  task automatic prbs_after_other_mode();
+    strm_desc_t d;
+    strm_desc_t moved;
+    stg_time_t change;
+    int s;
+    s = pick_stream(0, 1'b0);
+    valid_percent = 100;
+    set_ready(100);
+    drain("before the port move");
+    d = m_desc[s][m_version[s]];
+    d.en = 1'b1;
+    d.start = '0;
+    d.stop = '0;
+    d.pay_mode = 3'd3;
+    write_desc(s, d);
+    mark_stream(s);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+    sched_next[0] = tl;
+    for (int i = 0; i < 3; i++) begin
+      tt_queue[0].push_back(tt_request(0, s, 50));
+    end
+    drain("prbs state before the port move");
+
+    moved = d;
+    moved.port = PORT_W'(1);
+    moved.pay_mode = 3'd4;
+    write_desc(s, moved);
+    mark_stream(s);
+    change = time_add_ns(tl, 32'd3000);
+    fork
+      commit(change);
+      begin
+        wait (m_active);
+        sched_next[1] = change;
+        tt_queue[1].push_back(tt_request(1, s, 50));
+        while (tt_queue[1].size() > 0) @(posedge clk);
+        repeat (20) @(posedge clk);
+        sched_next[0] = tl;
+        tt_queue[0].push_back(tt_request(0, s, 50));
+        tt_queue[0].push_back(tt_request(0, s, 50));
+      end
+    join
+    drain("old copy after the new one");
+
+    write_desc(s, d);
+    mark_stream(s);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+  endtask
+
   // A skip stream with its injection count used up is committed again unchanged, so its
   // counters restart and the skips come back. A second skip stream, not marked in that commit,
   // keeps its phase across it.
@@ -2561,6 +2704,8 @@ module tb;
     commit_idle_at_second();
     rewind_check();
     injection_restart();
+    first_use_under_next_commit();
+    prbs_after_other_mode();
     step_setup();
     step_wrap();
     step_rewind(0, 8);
