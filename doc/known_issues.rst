@@ -39,8 +39,10 @@ Checks with limits
   formal properties document for the depths and the steps their covers reach), and the swap proof
   replaces the anchor unit by a stand-in that returns the right swap instant. Neither closed by
   induction: PDR on the staging harness ran 20 minutes without converging, and k-induction on the
-  swap harness fails at depth 15. Ordering between two frames in the stage and requests of a
-  second calendar after a swap are checked only in simulation. The bound of 2,000 core cycles on
+  swap harness fails at depth 15. The swap proof runs to depth 15, while its cover first reaches a
+  swap between two running calendars at step 23, so no proved trace holds such a swap. That case
+  is checked by the proof's simulation twin (about 300 swaps) and the ``cal`` unit test. Ordering
+  between two frames in the stage is checked only in simulation. The bound of 2,000 core cycles on
   a step sequence is checked by an assertion in simulation and has no proof.
 * The equivalence proof of the routed reduced build runs with the control rule off, because the
   block has two clocks, so glitches and clock-domain crossings are not checked by it.
