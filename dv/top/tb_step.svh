@@ -82,6 +82,26 @@
     $display("tb: step prepared in %0d core cycles", word - started);
   endtask
 
+  // past the last change time, start, stop and swap instant the entries of a port pass or drop alike in
+  // every cycle, so two more cycles decide whether a restart gives any frame at all
+  function automatic fixed_t restart_search_limit(int p, fixed_t from, longint cycle_max);
+    fixed_t settled;
+    settled = from;
+    foreach (model.desc_hist[stream]) begin
+      for (int i = 0; i < model.desc_hist[stream].size(); i++) begin
+        stg_desc d;
+        d = model.desc_hist[stream][i].desc;
+        if (model.desc_hist[stream][i].change > settled) settled = model.desc_hist[stream][i].change;
+        if (d.start() > settled) settled = d.start();
+        if (d.has_stop() && d.stop() > settled) settled = d.stop();
+      end
+    end
+    foreach (model.engine[p].history[i]) begin
+      if (model.engine[p].history[i].swap > settled) settled = model.engine[p].history[i].swap;
+    end
+    return settled + ns_fixed(2 * cycle_max) + NS_ONE;
+  endfunction
+
   // first time-triggered frame after the event names the restart point A: the first candidate in
   // [earliest, latest] whose first frame leaves in this frame's word, late ports allowing a later word
   task automatic step_restart_port(int p, stg_rx_record r, longint event_first, fixed_t old_time, fixed_t earliest,
@@ -239,6 +259,17 @@
       end
     end
     horizon = latest + ns_fixed(cycle_max + 3_000);
+
+    // a calendar whose base lies past A, or dropped requests, can put the first frame more than a cycle
+    // after A. A later restart point only removes entries from the front, so the latest one bounds the wait.
+    for (int p = 0; p < PORTS; p++) begin
+      int stream;
+      fixed_t sched;
+      fixed_t anchor;
+      fixed_t limit;
+      limit = restart_search_limit(p, latest, cycle_max);
+      if (model.restart_probe(p, latest, old_time, limit, stream, sched, anchor) && sched >= horizon) horizon = sched + NS_ONE;
+    end
     while (now() < horizon + ns_fixed(3_000)) @(posedge clk_core);
     for (int p = 0; p < PORTS; p++) begin
       bit restarted;
