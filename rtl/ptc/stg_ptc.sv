@@ -433,7 +433,15 @@ module stg_ptc #(
     end
   end
 
-  assign load = busy && (32'(apply_count) == LOAD_CYCLE);
+  // The load word is decided a cycle ahead, so the fraction sum and the other loads take their
+  // select from a register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load <= 1'b0;
+    end else begin
+      load <= busy && (32'(apply_count) == LOAD_CYCLE - 1);
+    end
+  end
 
   // Step target: snapshot plus LEAD increments, then the signed offset. Each seconds carry or
   // borrow is added a stage ahead of the compare that picks it, so that no carry chain follows a
@@ -627,6 +635,11 @@ module stg_ptc #(
   assert property (@(posedge clk) disable iff (!rst_n)
     inc_lead_ns_up == INC_LEAD_NS_W'(inc_lead[ACC_W:FRAC_W]) + 1'b1)
   else $error("stg_ptc: lead increment plus one does not match the lead increment");
+
+  load_decided_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load == (busy && (32'(apply_count) == LOAD_CYCLE)))
+  else $error("stg_ptc: load word decided a cycle ahead does not match the update engine");
 
   fraction_sum_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
