@@ -8,7 +8,7 @@ reference flow with the regular threshold cells. Memories over 4,096 bits are bu
 PDK's fakeram macros behind the RAM wrapper (``STG_ASAP7_MACROS``). Which program runs each step,
 and its version, is listed in ``tools/README.rst``.
 
-The release figures below were measured on commit d2fe0f1, whose RTL is the RTL of the release.
+The release figures below were measured on commit afde5b0, whose RTL is the RTL of the release.
 Older figures name their commits. Each figure names the make target that produced it.
 
 Constraints
@@ -98,7 +98,7 @@ Full build
 threshold) and writes its reports to ``build/synth/``. Synthesis gives two setup figures. The
 estimate of the layout counts the buffers, wires and clock tree that layout will add. The static
 timing report takes ideal clocks and wires by fan-out alone, before any buffer is placed, so it is
-the pessimistic one. The table gives both for the release RTL of commit d2fe0f1, for the RTL of
+the pessimistic one. The table gives both for the release RTL of commit afde5b0, for the RTL of
 commit d08f2e3 before the step sequence was built, and for commit ccc9e0b, before the calendar and
 stream paths were pipelined.
 
@@ -106,32 +106,32 @@ stream paths were pipelined.
    :header-rows: 1
 
    * - Figure
-     - d2fe0f1
+     - afde5b0
      - d08f2e3
      - ccc9e0b
      - Target
    * - Cells
-     - 852,488
+     - 881,503
      - 653,111
      - 643,834
      - ``synth``
    * - Registers
-     - 210,209
+     - 214,295
      - 151,480
      - 149,791
      - ``synth``
    * - Area, all cells (um\ :sup:`2`)
-     - 1,098,963
+     - 1,103,258
      - 948,111
      - 946,639
      - ``synth``
    * - Worst setup slack at the slow corner, layout estimate (ps)
-     - +188
+     - +138
      - +97
      - +85
      - ``synth``
    * - Worst setup slack at the slow corner, ideal clocks and no buffers (ps)
-     - +52.5
+     - +13.8
      - -55.4
      - -107.2
      - ``synth``
@@ -141,18 +141,18 @@ stream paths were pipelined.
      - -2,381
      - ``synth``
    * - Worst crossing path, ``clk_host`` to ``clk_core`` and back (ps, against 2,560)
-     - +1,193, +2,167
+     - +1,245, +2,183
      - not bounded
      - not bounded
      - ``synth``
 
-Of the 58,729 registers added since d08f2e3, about 46,000 are in ``stg_stat``: 13,164 in the
+Of the 62,815 registers added since d08f2e3, about 46,000 are in ``stg_stat``: 13,164 in the
 per-port flush queues and 32,768 written and copied flags of the per-port flush counter banks. The
 rest hold the step sequence of the other units.
 
 The paths that missed the clock in the static report were fixed in the RTL. The last column gives
-the slack of the worst endpoint of the same path on commit d2fe0f1, where the report lists every
-endpoint within 300 ps of the clock in ``near.rpt``.
+the slack of the worst endpoint of the same path on commit d2fe0f1, or on afde5b0 where marked,
+where the report lists every endpoint within 300 ps of the clock in ``near.rpt``.
 
 .. list-table::
    :header-rows: 1
@@ -188,6 +188,10 @@ endpoint within 300 ps of the clock in ``near.rpt``.
        nanosecond sums
      - -89.9
      - above +300 (+60.2 into the fraction sum register)
+   * - ``stg_ptc`` fraction sum register (``acc_frac_sum``)
+     - the load word of the update engine decided a cycle ahead in a register
+     - -177.5
+     - +143.5 (afde5b0)
    * - ``stg_ptc`` lead add of the step target (``lead_ns``)
      - the increment plus one kept in its own register, so the two nanosecond sums stay apart
      - -41.1
@@ -202,9 +206,11 @@ endpoint within 300 ps of the clock in ``near.rpt``.
      - above +300
 
 The "Before" figures come from the runs of ``make synth`` in which each path was the worst of its
-unit: d08f2e3 for the first four, and working trees of 2026-12-20 for the others. On d2fe0f1 the
-worst endpoints are the lead add of ``stg_ptc`` (+52.5 ps), its fraction sum register (+60.2 ps)
-and the word-to-word CRC loop of ``stg_mac`` (+144.9 ps).
+unit: d08f2e3 for the first four, d56f037 for the fraction sum register, and working trees of
+2026-12-20 for the others. Synthesis does not give the same slack to an unchanged path when other
+units change, so a path can move by about 200 ps between runs. On afde5b0 the worst endpoints are
+the background start of ``stg_stage`` from the guard band's frame end (+13.8 ps), the lead add of
+``stg_ptc`` (+47.0 ps) and the word-to-word CRC loop of ``stg_mac`` (+109.1 ps).
 
 The memories that are built from macros are listed below for commit d08f2e3. The flush counters
 of ``stg_stat`` were absent then, because nothing wrote them, and synthesis removed them. Since

@@ -22,6 +22,10 @@ Limitations
   within a few microseconds of a time step, can repeat one sequence number. A background frame
   built from the new copy before the step carries a number that the rewind of an older flushed
   time-triggered frame restores. This was found by reasoning and is not tested.
+* The PRBS state saved for a stream's next frame is a step count for the stream's PRBS order. When
+  a commit moves a stream to another port and changes its PRBS order, and a frame of the old copy
+  is built after the first frames of the new copy, that frame does not continue the register as
+  the specification describes. This was found by reasoning and is not tested.
 * Counters clear only at core reset, because no clear register is defined. Software works with
   differences between snapshots.
 * Calendar entries are not checked for order in hardware. An unsorted calendar fails an assertion
@@ -54,5 +58,13 @@ Checks with limits
 * Four mutants are recorded as equivalent rather than killed. ``make mutants`` proves them again
   from the files in ``dv/mutants/equivalence/``. Rows 31 to 40, drawn over the step logic, were
   run once before the table was committed.
+* The reference model restarts a stream's build state whenever a frame uses another descriptor
+  copy than the frame before, where the specification restarts it only at the first frame built
+  from a newly committed copy. The two differ only for a frame of an old copy built after frames of
+  the new copy, which no test reaches.
 * ``cut_fields`` uses time-triggered streams only, because the scoreboard cannot match a
   background frame whose signature is cut.
+* ``.ci/run`` passed in 54 minutes on an eight-core machine that ran synthesis and layout at the
+  same time. It has not been timed on two cores, for which CI aims at 30 minutes. Measured alone
+  with two jobs, ``make coverage`` took 32.5 minutes, ``make formal`` 7.8 minutes (before the swap
+  cover was extended) and ``make mutants`` 10.9 minutes, so a two-core run will exceed that aim.

@@ -215,9 +215,10 @@ Every test runs on seed 1 unless the table names other seeds.
    * - ``reconfig_nostep`` (seeds 1 and 2)
      - Target 3 without the time steps: 50 calendar and stream changes under traffic.
      - passes
-   * - ``reconfig``
+   * - ``reconfig`` (seeds 1 and 4)
      - Target 3 in full: 50 changes under traffic with a forward step of 150 us and a backward
-       step of 120 us among them.
+       step of 120 us among them. On seed 4 a calendar in force at the re-anchor point has its
+       base after that point, so emission restarts at the base.
      - passes
    * - ``inject``
      - Every injection kind, every Nth frame and a set count, across a stream commit.
@@ -322,7 +323,7 @@ so each top-level step test allows 16 core cycles on top. It measures the sequen
 from the event word to ``IRQ_STEP_DONE`` at the pin and fails past 2,016 core cycles. The
 ``sequence_bounded`` assertion of ``stg_stage`` checks the 2,000-cycle bound in every test.
 
-The lengths below were measured by ``make test``.
+The lengths below were measured by ``make test`` on commit d56f037 (``reconfig`` on its seed 1).
 
 .. list-table::
    :header-rows: 1
@@ -335,7 +336,7 @@ The lengths below were measured by ``make test``.
    * - ``rev2_case5``
      - 12
    * - ``reconfig``
-     - 16 and 20
+     - 28 and 32
    * - ``step_forward``
      - 21 and 28
    * - ``step_back_multi_cycle``
@@ -345,17 +346,18 @@ The lengths below were measured by ``make test``.
    * - ``step_set``
      - 16
    * - ``step_commits``
-     - 32 and 16
+     - 16 and 32
+   * - ``step_injected``
+     - 20 and 32
    * - ``overload_port_step``
      - 837
    * - ``step_full_buffer``
-     - 524 and 524
+     - 528 and 528
    * - ``stage`` unit test, seeds 1 to 3
      - 983 at most (a restart with the statistics end held off), 521 at most with both ends
        ready
 
-The stage unit test counts to the end of the sequence, without the interrupt. ``step_injected``
-checks the same bound and was added after these lengths were measured.
+The stage unit test counts to the end of the sequence, without the interrupt.
 
 Corner cases
 ------------

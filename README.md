@@ -85,21 +85,24 @@ simulation.
 
 ## Measured results
 
-Each figure was measured by the make target named beside it, on the release RTL.
+Each figure was measured by the make target named beside it. The test, coverage, formal and
+mutant figures were measured on commit d56f037, and the synthesis and layout figures on the commit
+that doc/implementation.rst names. The release differs from d56f037 only in the clock unit, whose
+load word is now decided a cycle ahead, and an assertion checks it against the old decision in
+every test.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
 | Line rate, 64-byte frames from all 4,096 streams, 4 ports | 100 %, 12-byte average gap | 100.00 %, 11.998-byte average gap, 0 late, every port | `make test` (`line_rate`) |
 | TT frames in their scheduled word under full background load | 20,000 a port, all exact | 20,113 a port, 0 late, 20,113 exact, every port | `make test` (`tt_exact`, `+long` line) |
 | 50 reconfigurations and two time steps under traffic | no loss, duplicate or wrong configuration | 50 changes and 2 steps, 0 errors, sequence gaps only where injected | `make test` (`reconfig`) |
-| Step sequence, event word to IRQ_STEP_DONE | 2,000 core cycles | longest 837 cycles in the top-level tests (`overload_port_step`), 524 with four full TT buffers (`step_full_buffer`) | `make test` (step tests) |
-| Unit and top-level tests | all pass | PLACEHOLDER_TESTS | `make test` |
-| Line and branch coverage | 90 % | PLACEHOLDER_COV | `make coverage` |
+| Step sequence, event word to IRQ_STEP_DONE | 2,000 core cycles | longest 837 cycles in the top-level tests (`overload_port_step`), 528 with four full TT buffers (`step_full_buffer`) | `make test` (step tests) |
+| Unit and top-level tests | all pass | 86 test runs and 2 generator checks pass, none listed as known failing | `make test` |
+| Line and branch coverage | 90 % | 97.4 % of lines, 98.8 % of branches, 47 of 47 cover points hit | `make coverage` |
 | Formal proofs | proved | every property passes: FIFO order and guard band proved, crossing FIFO, staging integrity and swap boundary bounded (depths 24, 20, 15), covers reached | `make formal` |
 | Mutants | all killed, at most two waived | 39 rows, 35 killed, 4 proved equivalent, none waived | `make mutants` |
-| Full build, cells and registers | | 852,488 cells, 210,209 registers | `make synth` |
-| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +52.5 ps with ideal clocks before repair, +188 ps by the layout estimate | `make synth` |
+| Full build, cells and registers | | 881,503 cells, 214,295 registers | `make synth` |
+| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +13.8 ps with ideal clocks before repair, +138 ps by the layout estimate | `make synth` |
 | Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +286.17 ps (WC), +1,299.47 ps (BC); hold +36.32 ps (WC), +7.57 ps (BC) | `make pnr` |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one test passes | routed netlist equal to the synthesized netlist and to the RTL; every control output known after reset from X; `one_port_one_stream` passes on the netlist | `make pnr` |
 
-doc/implementation.rst names the commit of every synthesis and layout figure.
