@@ -103,9 +103,9 @@ lines without counters.
 Results
 -------
 
-The figures below were measured by ``make coverage`` on eight jobs, on the working tree as it stood
-before the RTL was reformatted, so the line numbers in ``misses.txt`` are those of the earlier
-layout. The run took 22 minutes 43 seconds of wall time, on a machine shared with other work.
+The figures below were measured by ``make coverage`` in ``.ci/run`` on commit d56f037, on eight
+jobs, while synthesis and layout ran on the same machine. The step took 25 minutes 11 seconds of
+wall time.
 
 .. list-table::
    :header-rows: 1
@@ -125,38 +125,15 @@ layout. The run took 22 minutes 43 seconds of wall time, on a machine shared wit
      - 47 hit
    * - Top-level runs
      - all pass
-     - 41 of 43 pass, none listed as known failing
+     - 43 of 43 pass
    * - Unit runs
      - all pass
      - 42 of 42 pass
 
-``make coverage`` therefore fails, for the two top-level runs below. They pass in the other
-simulator with ``make mutant-test``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Top-level run
-     - Failure in Verilator
-   * - ``reconfig`` seed 1, ``reconfig_nostep`` seed 1
-     - ``port 3 stream 96 seq 24 len 64 sched 11.000227524: byte 34 is 9c, expected 70 (26 bytes
-       differ)``, at 253.3 us of simulated time in both tests, before the first step of
-       ``reconfig``. The frame is the first of the stream after the start time
-       that a stream commit set to 11.000222685, and a later commit changed the stream's payload
-       mode from PRBS31 to incrementing. The other simulator draws other random changes from the
-       same seed, so its pass does not show a race. Both runs passed in Verilator with the resets
-       released in the time step of the edge, on the RTL as reformatted. The later release shifts
-       the design against the testbench and probably brings the traffic onto a case that the
-       design and the reference model judge differently, but the RTL also differed between the two
-       builds, and neither cause has been traced.
-
-The unit runs of ``stage``, ``lib_sync``, ``lib_afifo`` and ``lib_afifo_reset`` pass in both
-simulators. The top-level tests ``reset_core_mid``, ``reset_host_mid``, ``clock_slew``,
-``one_port_one_stream``, ``time_step``, ``step_forward``, ``inject``, ``step_full_buffer``,
-``step_commits``, ``stats``, ``four_port_many`` (three seeds), ``reconfig``, ``reconfig_nostep`` and
-``step_injected`` were also run in the other simulator with ``make mutant-test`` after the change to
-the reset drives, and pass. The other top-level tests were not rerun there.
+An earlier run failed ``reconfig`` and ``reconfig_nostep`` in Verilator on a frame whose build state
+was not restarted. The cause was in ``stg_strm``, which kept one fresh bit per stream instead of one
+per descriptor copy, and it is fixed. The second ``reconfig`` seed of ``dv/top/tests.list`` was added
+after this run. Measured alone with two jobs on an earlier commit, the step took 32.5 minutes.
 
 The figures per file are these.
 

@@ -21,7 +21,8 @@ line names the method: proved by k-induction or PDR, bounded with its depth, or 
 the covers were reached. The target fails if any proof fails, ends in an error or a time-out, is
 left undecided, or leaves a cover unreached, and if any twin fails. With ``JOBS=2``, ``make
 formal`` took 8 minutes on an eight-core machine lightly loaded by other jobs, and 18 minutes
-under a heavy load. The guard band proof took 5 minutes of the 8, and the staging proof at depth
+under a heavy load, before the swap cover was extended to step 23, which made two swap tasks
+several times slower. The guard band proof took 5 minutes of the 8, and the staging proof at depth
 20 took 3.
 
 Results
@@ -92,11 +93,10 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
      - pass
      - ``swap_reach``
 
-The simulation twins of the FIFOs, the guard band and the swap pass. The staging twin follows
-about 400 frames to the wire and 280 flushed frames without a fault in the harness checks, and
-fails on the buffer's own assertion ``only_flushed_lines_skipped``. The assertion's bookkeeping
-loses a flush mark when a flushed frame reuses the place of a line that is dropped from the
-prefetch in the same cycle, so the buffer skips that line correctly and the assertion reports it.
+The simulation twins pass. The staging twin follows about 400 frames to the wire and 280 flushed
+frames. It first failed on the buffer's own checker ``only_flushed_lines_skipped``, which lost a
+flush mark when a flushed frame reused the place of a line dropped from the prefetch in the same
+cycle. The checker was fixed, and the buffer itself had skipped that line correctly.
 
 Harnesses
 ---------

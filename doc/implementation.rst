@@ -372,6 +372,5 @@ and the AXI4-Lite port must accept nothing. After 2,000 core cycles the test rea
 ``G_SCRATCH``. Idle AXI4-Lite address and data lines carry random known values.
 
 The top-level test runs the top-level testbench on ``dv/netlist/stg_top.sv``, which stands in for
-``stg_top`` and holds the netlist. It needs the testbench to take the reduced configuration when
-``STG_TB_NETLIST`` is defined, which it does not yet do, so ``make pnr-top-test`` fails at
-elaboration. The pass above was measured with that change applied to a copy of the testbench.
+``stg_top`` and holds the netlist. With ``STG_TB_NETLIST`` defined the testbench takes the reduced
+configuration, and ``make pnr-top-test`` runs ``one_port_one_stream`` on it unchanged.

@@ -579,18 +579,17 @@ or is left undecided, and on any cover that is not reached.
      - no proof, checked in simulation by ``sequence_bounded``
 
 The library FIFOs are also proved (order, no loss and no duplicate, by PDR), and the asynchronous
-FIFO is bounded to depth 24. The cover task that shows a swap between two running calendars is
-not reached at depth 15 and is being reworked. The Seim-TG formal properties document gives each
+FIFO is bounded to depth 24. The cover task reaches a swap between two running calendars at step
+23, beyond the depth of the swap proof, as the known issues say. The Seim-TG formal properties
+document gives each
 harness, its stand-ins and what they hide, the cover steps, and the run times.
 
 Coverage and mutants
 --------------------
 
 Line and branch coverage of the RTL must reach 90 %, with every exclusion given a reason.
-``make coverage`` measures it with Verilator over every unit and top-level test. The last run,
-made before the latest fixes, gave the figures below. It failed on the two missed cover points
-and on six unit runs that fail in Verilator only. A new run is being made, and the Seim-TG
-coverage document holds its final figures.
+``make coverage`` measures it with Verilator over every unit and top-level test, and gave the
+figures below in ``.ci/run`` on commit d56f037. The Seim-TG coverage document gives them per file.
 
 .. list-table::
    :header-rows: 1
@@ -598,22 +597,22 @@ coverage document holds its final figures.
 
    * - Figure (``make coverage``)
      - Target
-     - Last run
+     - Result
    * - RTL lines
      - 90 %
-     - 97.4 % (717 of 736)
+     - 97.4 % (723 of 742)
    * - RTL branches
      - 90 %
-     - 98.7 % (1,021 of 1,034)
+     - 98.8 % (1,027 of 1,040)
    * - Plan cover points
      - 47 hit
-     - 45 hit
+     - 47 hit
    * - Top-level runs in Verilator
      - all pass
-     - 48 of 48 pass
+     - 43 of 43 pass
    * - Unit runs in Verilator
      - all pass
-     - 30 of 36 pass
+     - 42 of 42 pass
 
 Each mutant is a one-line RTL fault from ``dv/mutants/table.csv``, applied to a copy of the RTL
 and run against the test named in its row. The first 30 rows were drawn once across the units,
