@@ -86,9 +86,9 @@ Synthesis runs the constraint file as commands of its script, so a line that it 
 ``make synth`` instead of being passed over with a warning. ``make synth`` lists the worst crossing
 paths of each direction in ``host_to_core.rpt`` and ``core_to_host.rpt``.
 
-``make pnr`` on commit d2fe0f1 laid out the reduced build with these constraints, and no step
-reported a constraint line it passed over. The worst crossing path at WC is the worst setup path
-of the layout (see Reduced build), well inside its bound. In the full build of ``make synth`` the
+``make pnr`` on commit afde5b0 laid out the reduced build with these constraints, and no step
+reported a constraint line it passed over. The worst crossing path at WC is well inside its bound (see
+Reduced build). In the full build of ``make synth`` the
 worst crossing paths have +1,193 ps from ``clk_host`` to ``clk_core`` and +2,167 ps the other way.
 
 Full build
@@ -284,7 +284,7 @@ Results
 ~~~~~~~
 
 ``make pnr`` runs the steps below in order, and fails if any of them fails. The figures are those
-of commit d2fe0f1.
+of commit afde5b0.
 
 .. list-table::
    :header-rows: 1
@@ -293,28 +293,28 @@ of commit d2fe0f1.
      - Value
      - Target
    * - Cells after synthesis
-     - 257,918, of them 63,417 registers
+     - 264,855, of them 63,918 registers
      - ``pnr-synth``
    * - Memory macros
      - 248 (80 fakeram7_2048x39, 22 fakeram7_256x256, 146 fakeram7_256x32)
      - ``pnr-synth``
    * - Setup slack by the synthesis estimate (ps)
-     - +11
+     - +44
      - ``pnr-synth``
    * - Design area after layout, utilization
-     - 429,141 um\ :sup:`2`, 56 %
+     - 430,421 um\ :sup:`2`, 56 %
      - ``pnr-layout``
    * - Signal nets, unrouted nets
-     - 325,075, 0
+     - 330,720, 0
      - ``pnr-layout``
    * - Router DRC violations
      - 0
      - ``pnr-layout``
    * - Worst setup slack, WC and BC (ps)
-     - +286.17, +1,299.47
+     - +128.03, +1,232.76
      - ``pnr-layout``
    * - Worst hold slack, WC and BC (ps)
-     - +36.32, +7.57
+     - +34.09, +12.48
      - ``pnr-layout``
    * - Total negative slack, setup and hold, both corners (ps)
      - 0
@@ -335,10 +335,13 @@ of commit d2fe0f1.
      - passed
      - ``pnr-top-test``
 
-The worst setup path at WC is a crossing, from the storage of the request FIFO of ``stg_host`` to
-a commit register of the core side, with 1,317 ps against its bound of 2,560 ps. Hold is repaired
-to the margin of ``HOLD_SLACK_MARGIN`` and is met at both corners. ``make pnr`` took 33 minutes
-with eight threads on a machine that ran other jobs at the same time. Synthesis keeps every macro
+The worst crossing path at WC runs from the storage of the request FIFO of ``stg_host`` to a
+response register of the core side and arrives at 1,420 ps, against its bound of 2,560 ps. Hold is
+repaired to the margin of ``HOLD_SLACK_MARGIN`` and is met at both corners. ``make pnr`` took 20 to
+33 minutes with eight threads on a machine that ran other jobs at the same time. The commits
+d2fe0f1 and d56f037, which differ from afde5b0 in ``stg_strm`` and ``stg_ptc``, also passed
+``make pnr``, with setup slacks of +286.17 and +245.10 ps and hold slacks of +7.57 and +0.39 ps at
+the corners where each was smallest. Synthesis keeps every macro
 even where it finds the outputs unused (``--keep-macros`` in ``tools/pnr.mk``), so that the
 reference and the netlist hold the same macros.
 

@@ -103,6 +103,6 @@ every test.
 | Mutants | all killed, at most two waived | 39 rows, 35 killed, 4 proved equivalent, none waived | `make mutants` |
 | Full build, cells and registers | | 881,503 cells, 214,295 registers | `make synth` |
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +13.8 ps with ideal clocks before repair, +138 ps by the layout estimate | `make synth` |
-| Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +286.17 ps (WC), +1,299.47 ps (BC); hold +36.32 ps (WC), +7.57 ps (BC) | `make pnr` |
+| Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +128.03 ps (WC), +1,232.76 ps (BC); hold +34.09 ps (WC), +12.48 ps (BC) | `make pnr` |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one test passes | routed netlist equal to the synthesized netlist and to the RTL; every control output known after reset from X; `one_port_one_stream` passes on the netlist | `make pnr` |
 
