@@ -42,8 +42,7 @@ module stg_ptc #(
   localparam logic [31:0] PPS_WIDTH_NS = 32'd100_000_000;
   localparam logic [INC_W-1:0] INC_NOMINAL = {INC_NS_NOMINAL, INC_FRAC_NOMINAL};
   localparam int unsigned INC_LEAD_NS_W = ACC_W - FRAC_W + 1;
-  localparam logic [INC_LEAD_NS_W-1:0] INC_LEAD_NS_NOMINAL =
-      INC_LEAD_NS_W'(((ACC_W + 1)'(INC_NOMINAL) * (ACC_W + 1)'(LOAD_CYCLE + 1)) >> FRAC_W);
+  localparam logic [ACC_W:0] INC_LEAD_NOMINAL = (ACC_W + 1)'(INC_NOMINAL) * (ACC_W + 1)'(LEAD);
   localparam longint ADJ_DOWN = (-longint'(ADJ_PPB_MAX) * longint'(ADJ_GAIN)) >>> 32;
   localparam longint ADJ_UP = (longint'(ADJ_PPB_MAX) * longint'(ADJ_GAIN)) >>> 32;
   localparam logic [INC_W-1:0] INC_LOW = INC_NOMINAL + INC_W'(ADJ_DOWN);
@@ -67,6 +66,7 @@ module stg_ptc #(
   logic        [                NS_W:0] inc_wrap_ns;
   logic        [               ACC_W:0] inc_up;
   logic        [               ACC_W:0] inc_lead;
+  logic        [               ACC_W:0] inc_lead_next;
   logic        [     INC_LEAD_NS_W-1:0] inc_lead_ns_up;
   logic        [               ACC_W:0] inc_up_wrap;
 
@@ -245,13 +245,15 @@ module stg_ptc #(
   end
 
   // increment times the lead, steady while an update is applied
+  assign inc_lead_next = (ACC_W + 1)'(inc) * (ACC_W + 1)'(LEAD);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inc_lead <= (ACC_W + 1)'(INC_NOMINAL) * (ACC_W + 1)'(LEAD);
-      inc_lead_ns_up <= INC_LEAD_NS_NOMINAL + 1'b1;
+      inc_lead <= INC_LEAD_NOMINAL;
+      inc_lead_ns_up <= INC_LEAD_NS_W'(INC_LEAD_NOMINAL >> FRAC_W) + 1'b1;
     end else begin
-      inc_lead <= (ACC_W + 1)'(inc) * (ACC_W + 1)'(LEAD);
-      inc_lead_ns_up <= INC_LEAD_NS_W'(((ACC_W + 1)'(inc) * (ACC_W + 1)'(LEAD)) >> FRAC_W) + 1'b1;
+      inc_lead <= inc_lead_next;
+      inc_lead_ns_up <= INC_LEAD_NS_W'(inc_lead_next >> FRAC_W) + 1'b1;
     end
   end
 
