@@ -8,7 +8,9 @@ reference flow with the regular threshold cells. Memories over 4,096 bits are bu
 PDK's fakeram macros behind the RAM wrapper (``STG_ASAP7_MACROS``). Which program runs each step,
 and its version, is listed in ``tools/README.rst``.
 
-The release figures below were measured on commit afde5b0, whose RTL is the RTL of the release.
+The release figures below were measured on commit afde5b0. The release RTL differs from it only
+in ``stg_ptc``, where the product of the increment and the lead is written once for the two
+registers that take it, the same logic.
 Older figures name their commits. Each figure names the make target that produced it.
 
 Constraints
