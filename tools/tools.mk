@@ -1,5 +1,5 @@
 # simulator: {filelist} {seed} {plusargs} are filled in per test
-SIM_CMD = poppy sim --threads 1 --top tb -f {filelist} --seed {seed} {plusargs}
+SIM_CMD = poppy sim --threads 1 --stop-after-errors 20 --top tb -f {filelist} --seed {seed} {plusargs}
 SIM_BUILD_CMD = poppy sim --lint-only --top tb -f {filelist} {plusargs}
 
 # elaboration check: $(call ELAB_CMD,top,file list)
