@@ -1365,15 +1365,19 @@ cycle starting at S. Old entries at or after S are not emitted. Until S is known
 no old entry at or after C. Every frame scheduled before S is therefore built from the old calendar
 and every frame at or after S from the new one.
 
-The commit is done in the first word whose word time is after S, or, when that word falls while a
-step sequence of the port runs (see `Time step`_), in the word in which emission restarts. The
-state then becomes done,
+The commit is done in the first word whose word time is after S. A step stops the port's emission
+from its event word until the engine has anchored the calendar in force at A, which follows the end
+of the port's rewind (see `Time step`_). When the first word after S falls in that interval, the
+commit is done in the word in which emission restarts instead. The state then becomes done,
 ``IRQ_CAL_DONE`` of the port is raised, and the administrative registers and bank unlock. The bank
 then holds the retired entries. From acceptance until done, writes to ``C_ADMIN_*`` and to the
-port's calendar bank answer ``SLVERR``. ``C_OPER_*`` show the calendar being emitted. They change
-when the lookahead reaches the first old entry at or after S, or as soon as S is known when the old
-calendar is idle. While a step sequence of the port runs they do not change before emission
-restarts.
+port's calendar bank answer ``SLVERR``.
+
+``C_OPER_*`` show the calendar being emitted. They change when the lookahead reaches the first old
+entry at or after S, or as soon as S is known when the old calendar is idle. While emission is
+stopped by a step they change only in the event word, when a swapped calendar is switched back. A
+new calendar put in force at the restart shows in the word in which emission restarts, together
+with the done of its commit.
 
 Stream commit
 ~~~~~~~~~~~~~
@@ -1820,6 +1824,12 @@ Concurrent requests
      - ``SLVERR``, no change
    * - Commit requested while one of the same kind is pending
      - Refused as busy, the pending commit continues unchanged
+   * - Calendar or stream commit request that reaches the core in the cycle in which the pending
+       commit of the same kind completes
+     - The pending commit completes and the request is refused as busy. Both interrupt bits of
+       the kind are set (``IRQ_CAL_DONE`` and ``IRQ_CAL_REFUSED`` of the port, or
+       ``IRQ_STRM_DONE`` and ``IRQ_STRM_REFUSED``). The status reads refused with reason busy and
+       the pending bit clear, which no other order of events leaves.
    * - Change-time register written while a commit is pending
      - Accepted, and used only by the next commit request
    * - Calendar commit requested while the port's step sequence runs

@@ -186,6 +186,7 @@ module stg_cal_engine
   logic                                        reveal_wait;
   stg_time_t                                   reveal_sched;
   logic                                        reveal_reached;
+  logic                                        reveal_held;
 
   // re-anchor after a time step
   logic        [            1:0]               reanchor;
@@ -201,6 +202,8 @@ module stg_cal_engine
   logic                                        step_anchor_go;
   logic                                        step_switch;
   logic                                        step_skip_anchor;
+  logic                                        reanchor_done;
+  logic                                        walk_restarted;
 
   // walk state
   logic        [    INDEX_W-1:0]               index;
@@ -457,7 +460,7 @@ module stg_cal_engine
         end
 
         PHASE_LOCKED: begin
-          if (earlier(order(swap_time, tl)) && !step.valid) begin
+          if (earlier(order(swap_time, tl)) && walk_restarted) begin
             commit_done <= 1'b1;
             phase <= PHASE_IDLE;
           end
@@ -546,9 +549,11 @@ module stg_cal_engine
   // a rewind end in the word of a new step belongs to the sequence that step restarts
   assign rewind_end = rewind_done && (reanchor == REANCHOR_REWIND) && !step.valid;
 
-  logic reanchor_done;
   assign reanchor_done = (reanchor == REANCHOR_RUN) && anchor_done && (anchor_owner == OWNER_STEP)
                       && !step.valid;
+
+  // A swap made at a re-anchor is done when the walk restarts, not while the anchor unit runs.
+  assign walk_restarted = !step.valid && ((reanchor == REANCHOR_IDLE) || reanchor_done);
 
   // walk position
   always_ff @(posedge clk or negedge rst_n) begin
@@ -764,9 +769,13 @@ module stg_cal_engine
 
   // host view
   assign reveal_reached = reveal_wait && earlier(order(reveal_sched, limit_next));
-  assign oper_base = (reveal_wait && !reveal_reached) ? prev_base : run_base;
-  assign oper_cycle = (reveal_wait && !reveal_reached) ? prev_cycle : run_cycle;
-  assign oper_count = (reveal_wait && !reveal_reached) ? prev_count : run_count;
+
+  // the old calendar also stays in view from a swap at a re-anchor until the walk restarts
+  assign reveal_held = (reveal_wait && !reveal_reached)
+                    || (phase == PHASE_LOCKED && reanchor == REANCHOR_RUN);
+  assign oper_base = reveal_held ? prev_base : run_base;
+  assign oper_cycle = reveal_held ? prev_cycle : run_cycle;
+  assign oper_count = reveal_held ? prev_count : run_count;
 
   logic unused_inputs;
   assign unused_inputs = ^{anchor_busy, fifo_count};
@@ -780,6 +789,26 @@ module stg_cal_engine
       limit <= '0;
     end else begin
       limit <= limit_next;
+    end
+  end
+
+  // operational view of the last cycle, and whether that cycle waited for a re-anchor
+  logic                    view_held;
+  stg_time_t               view_base;
+  logic      [   NS_W-1:0] view_cycle;
+  logic      [COUNT_W-1:0] view_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_held  <= 1'b0;
+      view_base  <= '0;
+      view_cycle <= '0;
+      view_count <= '0;
+    end else begin
+      view_held  <= (reanchor != REANCHOR_IDLE) && !step.valid;
+      view_base  <= oper_base;
+      view_cycle <= oper_cycle;
+      view_count <= oper_count;
     end
   end
 
@@ -914,6 +943,16 @@ module stg_cal_engine
       reveal_sched, swap_time
   ))
   else $error("stg_cal_engine: operational registers held for an entry before the swap instant");
+
+  done_after_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> reanchor == REANCHOR_IDLE)
+  else $error("stg_cal_engine: commit done before the walk restarted");
+
+  oper_view_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    view_held && reanchor != REANCHOR_IDLE
+    |-> oper_base == view_base && oper_cycle == view_cycle && oper_count == view_count)
+  else $error("stg_cal_engine: operational view changed while the walk waits to restart");
 
   nothing_out_while_held :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !emit && !skip_take && !issue)

@@ -23,7 +23,6 @@ module tb;
   localparam longint LATE_CYCLES = 8;
   localparam longint ANCHOR_CYCLES = 120;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
-  localparam longint STEP_SETTLE = 2 * ANCHOR_CYCLES + 16;
 
   logic clk;
   logic rst_n;
@@ -102,7 +101,6 @@ module tb;
   int rewind_count[P];
   bit rewind_with_next_step;
   bit rewinding[P];
-  longint rewind_cycle[P];
   int rewinds_seen[P];
   int rewinds_ignored;
 
@@ -268,14 +266,40 @@ module tb;
   int max_lateness;
   int reveal_reads;
   int switches_at_anchor;
+  int done_at_restart;
+  int done_after_restart;
 
-  // scenario coverage: a swap applied when the walk restarts after a rewind
-  always @(posedge clk) begin
-    if (rst_n && (u_dut.g_port[0].u_engine.step_anchor_go && u_dut.g_port[0].u_engine.step_switch
-                  || u_dut.g_port[1].u_engine.step_anchor_go && u_dut.g_port[1].u_engine.step_switch)) begin
-      switches_at_anchor++;
-    end
+  // The word in which emission restarts is not seen at the ports, so it is taken from the
+  // re-anchor state of each engine.
+  logic [P-1:0] walk_held;
+  logic [P-1:0] switch_at_anchor;
+  bit held_before[P];
+  bit step_before[P];
+  bit switched_at_anchor[P];
+  calendar restart_view[P];
+  stg_time_t oper_base_before[P];
+  longint unsigned oper_cycle_before[P];
+  int oper_count_before[P];
+
+  for (genvar p = 0; p < P; p++) begin : g_probe
+    assign walk_held[p] = u_dut.g_port[p].u_engine.reanchor != 2'd0;
+    assign switch_at_anchor[p] = u_dut.g_port[p].u_engine.step_anchor_go
+                              && u_dut.g_port[p].u_engine.step_switch;
   end
+
+  task automatic check_restart_view(int p);
+    calendar c;
+    c = restart_view[p];
+    if (c == null) return;
+    if (int'(u_dut.oper_count[p]) != c.count
+        || (c.count != 0 && (to_linear(u_dut.oper_base[p]) != c.base
+                             || 64'(u_dut.oper_cycle[p]) != c.cycle))) begin
+      fail($sformatf("port %0d: C_OPER_* base %0d.%09d cycle %0d count %0d when emission restarts, expected base %0d.%09d cycle %0d count %0d",
+                     p, u_dut.oper_base[p].sec, u_dut.oper_base[p].ns, u_dut.oper_cycle[p],
+                     u_dut.oper_count[p], from_linear(c.base).sec, from_linear(c.base).ns, c.cycle,
+                     c.count));
+    end
+  endtask
 
   // one place that runs every check, once a cycle, after the outputs settle
   always @(negedge clk) begin
@@ -287,8 +311,40 @@ module tb;
     cycle++;
     now = to_linear(tl);
     for (int p = 0; p < P; p++) begin
+      bit done_due;
+      bit held_last;
       rewind_done[p] = 1'b0;
-      if (!rst_n) continue;
+      if (!rst_n) begin
+        held_before[p] = 1'b0;
+        step_before[p] = 1'b0;
+        continue;
+      end
+
+      // Done is due in the word after tl passes S. When that word falls in a step sequence it is
+      // due in the first word after the sequence, as the engine registers done like any output.
+      done_due = pending[p] && swap_passed_cycle[p] < cycle && !walk_held[p] && !step_before[p];
+      held_last = held_before[p];
+
+      // C_OPER_* hold through a step sequence, and show the calendar in force when it ends
+      if (held_last && !step_before[p]) begin
+        if (walk_held[p] || step.valid) begin
+          if (u_dut.oper_base[p] != oper_base_before[p] || 64'(u_dut.oper_cycle[p]) != oper_cycle_before[p]
+              || int'(u_dut.oper_count[p]) != oper_count_before[p]) begin
+            fail($sformatf("port %0d: C_OPER_* changed while the step sequence runs", p));
+          end
+        end else begin
+          check_restart_view(p);
+        end
+      end
+      held_before[p] = walk_held[p] || step.valid;
+      step_before[p] = step.valid;
+      oper_base_before[p] = u_dut.oper_base[p];
+      oper_cycle_before[p] = 64'(u_dut.oper_cycle[p]);
+      oper_count_before[p] = int'(u_dut.oper_count[p]);
+      if (switch_at_anchor[p]) begin
+        switches_at_anchor++;
+        switched_at_anchor[p] = 1'b1;
+      end
 
       // rewind end, counted from the event word of the latest step
       if (step.valid) begin
@@ -373,6 +429,7 @@ module tb;
       if (step.valid) begin
         expect_emit[p].delete();
         expect_skip[p].delete();
+        switched_at_anchor[p] = 1'b0;
         rewinding[p] = 1'b1;
         step_cycle[p] = cycle;
         swap_passed_cycle[p] = NEVER;
@@ -382,8 +439,8 @@ module tb;
         model[p].reanchor(now + 128'(LOOKAHEAD), pending[p]);
         chain[p] = random_ready[p] ? NEVER : cycle + 2 * ANCHOR_CYCLES + 16;
         rewinding[p] = 1'b0;
-        rewind_cycle[p] = cycle;
         rewinds_seen[p]++;
+        restart_view[p] = (model[p].pending == null) ? model[p].current : null;
       end
 
       // while the rewind runs, the bound is at most tl plus the lookahead
@@ -462,19 +519,22 @@ module tb;
       if (cal_commit_done[p]) begin
         if (!pending[p]) begin
           fail($sformatf("port %0d: commit done with no commit pending", p));
-        end else if (swap_passed_cycle[p] == NEVER
-                     || (cycle != swap_passed_cycle[p] + 1 && !rewinding[p]
-                         && cycle > rewind_cycle[p] + STEP_SETTLE)) begin
-          fail($sformatf("port %0d: commit done at cycle %0d, tl passed the swap instant at %0d", p,
-                         cycle, swap_passed_cycle[p]));
+        end else if (!done_due) begin
+          fail($sformatf("port %0d: commit done at cycle %0d, tl passed the swap instant at %0d, step sequence %0s",
+                         p, cycle, swap_passed_cycle[p], walk_held[p] ? "running" : "ended"));
+        end else if (held_last) begin
+          done_at_restart++;
+        end else if (switched_at_anchor[p]) begin
+          done_after_restart++;
         end
         pending[p] = 1'b0;
         cal_pending[p] = 1'b0;
         admin_bank[p] = 1 - admin_bank[p];
         swaps_done[p]++;
-      end else if (pending[p] && swap_passed_cycle[p] != NEVER && cycle > swap_passed_cycle[p] + 2
-                   && !rewinding[p] && cycle > rewind_cycle[p] + STEP_SETTLE) begin
-        fail($sformatf("port %0d: commit done missing", p));
+        switched_at_anchor[p] = 1'b0;
+      end else if (done_due) begin
+        fail($sformatf("port %0d: commit done missing, tl passed the swap instant at %0d", p,
+                       swap_passed_cycle[p]));
         swap_passed_cycle[p] = NEVER - 10;
       end
     end
@@ -807,6 +867,8 @@ module tb;
     max_lateness = 0;
     reveal_reads = 0;
     switches_at_anchor = 0;
+    done_at_restart = 0;
+    done_after_restart = 0;
     reg_outstanding = 1'b0;
     reg_issued = 0;
     reg_answered = 0;
@@ -831,8 +893,11 @@ module tb;
       steps_seen[p] = 0;
       rewind_count[p] = 0;
       rewinding[p] = 1'b0;
-      rewind_cycle[p] = -1000;
       rewinds_seen[p] = 0;
+      held_before[p] = 1'b0;
+      step_before[p] = 1'b0;
+      switched_at_anchor[p] = 1'b0;
+      restart_view[p] = null;
     end
     rewind_mode = REWIND_RANDOM;
     rewind_with_next_step = 1'b0;
@@ -1016,6 +1081,20 @@ module tb;
       wait_done(0);
       run(1_000);
     end
+
+    // a commit during a late rewind with S after the restart and before the re-anchor point
+    begin
+      longint unsigned offsets[$];
+      offsets = {};
+      for (int i = 0; i < 8; i++) offsets.push_back(64'(i * 125 + 60));
+      c = fixed_calendar(to_linear(tl) - 41_000, 1_000, offsets, 410);
+      program_calendar(1, c);
+      time_step(-2_500);
+      run(REWIND_LATE_WORDS - 800);
+      commit_after(1, c, 100);
+      wait_done(1);
+      run(1_000);
+    end
     rewind_mode = REWIND_RANDOM;
 
     // C_OPER_* change when the lookahead reaches the first old entry at or after S
@@ -1187,6 +1266,8 @@ module tb;
       commit_cycle[p] = -1000;
       commit_change[p] = '1;
       swap_passed_cycle[p] = NEVER;
+      switched_at_anchor[p] = 1'b0;
+      restart_view[p] = null;
     end
     set_ready(1, 1'b0);
     begin
@@ -1244,6 +1325,8 @@ module tb;
              calendar_count, reg_accesses, reg_errors_seen, max_lateness);
     $display("rewinds ended %0d and %0d, %0d ignored in the word of a step, %0d swaps at a re-anchor",
              rewinds_seen[0], rewinds_seen[1], rewinds_ignored, switches_at_anchor);
+    $display("commits done when emission restarts %0d, done later after a swap at a re-anchor %0d",
+             done_at_restart, done_after_restart);
     for (int p = 0; p < P; p++) begin
       if (emitted[p] < 500 || skipped[p] == 0 || steps_seen[p] < 7 || swaps_done[p] < 5 || stalled_cycles[p] == 0) begin
         fail($sformatf("port %0d: scenario too thin", p));
@@ -1252,6 +1335,8 @@ module tb;
     end
     if (rewinds_ignored == 0) fail("no rewind end met a step");
     if (switches_at_anchor < 2) fail($sformatf("%0d swaps applied at a re-anchor", switches_at_anchor));
+    if (done_at_restart < 2) fail($sformatf("%0d commits done when emission restarts", done_at_restart));
+    if (done_after_restart == 0) fail("no commit done after the restart that swapped it");
     if (reveal_reads != 6) fail($sformatf("reveal case: %0d of 6 reads answered", reveal_reads));
     if (errors == 0) begin
       $display("TEST PASSED");
