@@ -195,7 +195,9 @@ frame the port can still send.
 
 The bank switch and ``C_STATE`` follow the walk, but ``C_OPER_*`` keep the old calendar until
 TL plus the lookahead passes the first old entry at or after S, as the interface specification
-states.
+states. A swap made when the walk restarts after a step keeps the old calendar in view, and the
+commit pending, until the anchor unit has placed the walk, so both change in the word emission
+restarts.
 
 Request stage
 ~~~~~~~~~~~~~
