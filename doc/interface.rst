@@ -1391,7 +1391,11 @@ with nothing marked is accepted and completes like any other. Marks are kept aft
 From acceptance, a frame of a marked stream uses the stream's new descriptor, and a frame whose
 template is marked uses the new template (bytes, layout, modifier definitions and lists), when its
 scheduled time is at or after T for a time-triggered frame, or when W at the request stage is at or
-after T for a background frame. Other frames use the old copies.
+after T for a background frame. Other frames use the old copies. A background request of a marked
+stream is dropped and counted in ``S_DROPPED`` when W is below T and W plus the lookahead is at or
+after T, if the new descriptor is enabled and makes the stream time-triggered or moves it to another
+port. The stream's last frames of the old copy are then built before the first frame of the new
+copy.
 
 The commit is done when all of these hold:
 
@@ -1480,7 +1484,8 @@ The PRBS generators are Fibonacci registers for x^n + x^m + 1 with (n, m) = (7, 
 18) and (31, 28). Each step computes new = s[n-1] ^ s[m-1], shifts s = {s[n-2:0], new} and outputs
 new. Output bit k is the payload bit k. The initial state is all ones in the low n bits. A stream
 saves the state after 8 x (L-4) steps for its next frame, so the PRBS sequence runs on from frame
-to frame. A saved state whose low n bits are all zero is replaced by the initial state.
+to frame. The saved state belongs to the order of the frame that saved it, and a frame of another
+order starts from the initial state.
 
 Field modifiers
 ~~~~~~~~~~~~~~~

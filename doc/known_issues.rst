@@ -18,14 +18,15 @@ Limitations
   applied, because a commit may have moved a stream to another port or class. With four full TT
   buffers of 64-byte frames the rewinds take about 2,100 core cycles, so the first frames after
   the re-anchor can leave late, flagged and counted. ``step_full_buffer`` measured none late.
-* A stream that a stream commit turns from time-triggered into background, with its change time
-  within a few microseconds of a time step, can repeat one sequence number. A background frame
-  built from the new copy before the step carries a number that the rewind of an older flushed
-  time-triggered frame restores. This was found by reasoning and is not tested.
-* The PRBS state saved for a stream's next frame is a step count for the stream's PRBS order. When
-  a commit moves a stream to another port and changes its PRBS order, and a frame of the old copy
-  is built after the first frames of the new copy, that frame does not continue the register as
-  the specification describes. This was found by reasoning and is not tested.
+* Sequence numbers are given in build order, and the stream unit does not see when a staged frame
+  starts. A stream that a commit moves to the other class or to another port can therefore carry
+  its numbers out of order on the wire when a frame of the old copy leaves after a frame of the new
+  copy. This needs a time-triggered frame of the old copy that is still unsent at T because it is
+  late, a background frame of the old copy still staged a lookahead after its request, or a
+  time-triggered request of the old copy scheduled within a few cycles of T that waits in its
+  port's queue while the first request of the new copy is taken on another port. A step that
+  flushes such a late frame also rewinds the counter below numbers that frames of the new copy
+  already carry, so those numbers repeat. These cases were found by reasoning and are not tested.
 * Counters clear only at core reset, because no clear register is defined. Software works with
   differences between snapshots.
 * Calendar entries are not checked for order in hardware. An unsorted calendar fails an assertion

@@ -65,6 +65,7 @@ module stg_strm
   logic             [CFG.templates-1:0]             tmpl_mark;
   logic                                             commit_active;
   stg_time_t                                        commit_time;
+  stg_time_t                                        commit_lead;
   logic                                             gen;
   logic                                             pre_change_busy;
   logic                                             gen_take_valid;
@@ -142,6 +143,7 @@ module stg_strm
       .tmpl_mark         (tmpl_mark),
       .commit_active     (commit_active),
       .commit_time       (commit_time),
+      .commit_lead       (commit_lead),
       .gen               (gen),
       .desc_host_valid   (desc_host_valid),
       .desc_host_write   (desc_host_write),
@@ -187,6 +189,7 @@ module stg_strm
       .tmpl_mark      (tmpl_mark),
       .commit_active  (commit_active),
       .commit_time    (commit_time),
+      .commit_lead    (commit_lead),
       .gen            (gen),
       .gen_take_valid (gen_take_valid),
       .gen_take       (gen_take),

@@ -189,10 +189,10 @@ module stg_strm_job
                           (s3_valid && s3_rewind);
 
   // memories
-  stg_seq_state_t                seq_rdata;
-  strm_build_t                   build_rdata;
-  strm_moddef_row_t              moddef_rdata;
-  logic             [PRBS_W-1:0] prbs_rdata;
+  stg_seq_state_t   seq_rdata;
+  strm_build_t      build_rdata;
+  strm_moddef_row_t moddef_rdata;
+  strm_prbs_t       prbs_rdata;
 
   stg_ram_sp #(
       .WIDTH($bits(stg_seq_state_t)),
@@ -669,29 +669,30 @@ module stg_strm_job
   // The prbs memory holds the steps taken since the seed, modulo the register period, instead of
   // the register itself. Back-to-back jobs of one stream then chain only an adder, and the jump
   // to the start state runs after it. It is read two cycles behind the other state, once the
-  // length is known.
-  logic                s7_valid;
-  logic                s7_seed;
-  logic                s8_valid;
-  logic                s8_seed;
-  logic [  PRBS_W-1:0] s8_offset;
-  logic [         1:0] s8_order;
-  logic                s8_prbs;
-  logic [  PRBS_W-1:0] s8_steps;
-  logic [STREAM_W-1:0] s8_stream;
-  logic                s9_valid;
-  logic [STREAM_W-1:0] s9_stream;
-  logic [  PRBS_W-1:0] s9_offset;
+  // length is known. A step count means nothing to a register of another order, so a frame of
+  // another order than the one that saved the count starts from the seed.
+  logic                      s7_valid;
+  logic                      s7_seed;
+  logic                      s8_valid;
+  logic                      s8_seed;
+  logic       [  PRBS_W-1:0] s8_offset;
+  logic       [         1:0] s8_order;
+  logic                      s8_prbs;
+  logic       [  PRBS_W-1:0] s8_steps;
+  logic       [STREAM_W-1:0] s8_stream;
+  logic                      s9_valid;
+  logic       [STREAM_W-1:0] s9_stream;
+  strm_prbs_t                s9_saved;
 
   stg_ram_sp #(
-      .WIDTH(PRBS_W),
+      .WIDTH($bits(strm_prbs_t)),
       .DEPTH(CFG.streams)
   ) u_prbs_ram (
       .clk  (clk),
       .en   (s6_valid || s9_valid),
       .we   (s9_valid),
       .addr (s9_valid ? s9_stream[STREAM_IDX_W-1:0] : s6.work.stream[STREAM_IDX_W-1:0]),
-      .wdata(s9_offset),
+      .wdata(s9_saved),
       .rdata(prbs_rdata)
   );
 
@@ -732,18 +733,20 @@ module stg_strm_job
                    (s7_pay_mode == PAY_PRBS23) || (s7_pay_mode == PAY_PRBS31);
   assign s7_payload_bytes = line_job[0].len - LEN_W'(4);
 
+  strm_prbs_t s7_saved;
+
+  assign s7_saved = (s9_valid && s9_stream == s7_stream) ? s9_saved : prbs_rdata;
+
   always_ff @(posedge clk) begin
     s8_order  <= s7_pay_mode[1:0];
     s8_prbs   <= s7_prbs;
     s8_seed   <= s7_seed;
     s8_stream <= s7_stream;
     s8_steps  <= steps_mod({s7_payload_bytes, 3'b000}, s7_pay_mode[1:0]);
-    if (s7_seed) begin
+    if (s7_seed || (s7_saved.order != s7_pay_mode[1:0])) begin
       s8_offset <= '0;
-    end else if (s9_valid && s9_stream == s7_stream) begin
-      s8_offset <= s9_offset;
     end else begin
-      s8_offset <= prbs_rdata;
+      s8_offset <= s7_saved.offset;
     end
   end
 
@@ -754,7 +757,8 @@ module stg_strm_job
   // a seeded job of another payload mode still restarts the saved register
   always_ff @(posedge clk) begin
     s9_stream <= s8_stream;
-    s9_offset <= s8_prbs ? add_mod(s8_offset, s8_steps, s8_order) : '0;
+    s9_saved.order <= s8_order;
+    s9_saved.offset <= s8_prbs ? add_mod(s8_offset, s8_steps, s8_order) : '0;
   end
 
   stg_strm_jump #(

@@ -58,6 +58,12 @@ package stg_strm_pkg;
     logic [MODS-1:0][31:0] mod_state;
   } strm_build_t;
 
+  // prbs memory row, a step count and the register order it counts for
+  typedef struct packed {
+    logic [1:0]        order;
+    logic [PRBS_W-1:0] offset;
+  } strm_prbs_t;
+
   // request stage to job stage
   typedef struct packed {
     logic [PORT_W-1:0]   port;

@@ -37,6 +37,7 @@ module stg_strm_regs
     output logic      [CFG.templates-1:0] tmpl_mark,
     output logic                          commit_active,
     output stg_time_t                     commit_time,
+    output stg_time_t                     commit_lead,
     output logic                          gen,
 
     // descriptor memory
@@ -510,6 +511,16 @@ module stg_strm_regs
   end
 
   assign limit_known = (limit_age >= 3'd5);
+
+  // The change time less the lookahead is formed from the request itself, so the request stage
+  // has it in the first cycle of the commit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_lead <= '0;
+    end else if (strm_commit.valid && !commit_active) begin
+      commit_lead <= time_sub_ns(strm_commit.change, NS_W'(CFG.lookahead_ns));
+    end
+  end
 
   // jobs per generation, from copy choice to the lane release
   always_ff @(posedge clk or negedge rst_n) begin

@@ -33,6 +33,7 @@ module stg_strm_req
     input  logic      [CFG.templates-1:0] tmpl_mark,
     input  logic                          commit_active,
     input  stg_time_t                     commit_time,
+    input  stg_time_t                     commit_lead,
     input  logic                          gen,
     output logic                          gen_take_valid,
     output logic                          gen_take,
@@ -87,6 +88,7 @@ module stg_strm_req
     stg_time_t ref_time;
     logic      copy;
     logic      after_change;
+    logic      leaving;
     logic      gen;
   } choice_t;
 
@@ -226,26 +228,43 @@ module stg_strm_req
   logic r1_sec_above;
   logic r1_sec_equal;
   logic r1_ns_reached;
+  logic r1_lead_sec_above;
+  logic r1_lead_sec_equal;
+  logic r1_lead_ns_reached;
 
-  assign r1_sec_above  = r1.sched.sec > commit_time.sec;
-  assign r1_sec_equal  = r1.sched.sec == commit_time.sec;
+  assign r1_sec_above = r1.sched.sec > commit_time.sec;
+  assign r1_sec_equal = r1.sched.sec == commit_time.sec;
   assign r1_ns_reached = r1.sched.ns >= commit_time.ns;
+  assign r1_lead_sec_above = r1.sched.sec > commit_lead.sec;
+  assign r1_lead_sec_equal = r1.sched.sec == commit_lead.sec;
+  assign r1_lead_ns_reached = r1.sched.ns >= commit_lead.ns;
 
+  // A background request of a marked stream in the lookahead before the change time reads both
+  // copies, and is dropped when the new one takes the stream off this port's background class.
+  // Its last frames are then built before any frame of the new copy.
   always_comb begin
     r1_choice.take = r1;
     r1_choice.ref_time = r1.sched;
     r1_choice.after_change = commit_active && (r1_sec_above || (r1_sec_equal && r1_ns_reached));
+    r1_choice.leaving = commit_active && r1.be && r1_mark && !r1_choice.after_change &&
+                        (r1_lead_sec_above || (r1_lead_sec_equal && r1_lead_ns_reached));
     r1_choice.copy = r1_version ^ (r1_mark && r1_choice.after_change);
     r1_choice.gen = gen ^ r1_choice.after_change;
   end
 
-  // stage 2: descriptor read
-  logic                        r2_valid;
-  choice_t                     r2;
-  logic                        desc_en;
-  logic                        desc_we;
-  logic       [STREAM_IDX_W:0] desc_addr;
-  strm_desc_t                  desc_rdata;
+  // stage 2: descriptor read, one bank per copy
+  logic                          r2_valid;
+  choice_t                       r2;
+  logic                          host_copy;
+  logic       [             1:0] desc_en;
+  logic       [             1:0] desc_we;
+  logic       [STREAM_IDX_W-1:0] desc_addr;
+  strm_desc_t [             1:0] desc_bank_rdata;
+  logic                          read_copy;
+  strm_desc_t                    desc_rdata;
+  logic                          other_en;
+  logic                          other_be;
+  logic       [      PORT_W-1:0] other_port;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,22 +283,42 @@ module stg_strm_req
   assign gen_take_valid = r2_valid;
   assign gen_take = r2.gen;
   assign desc_host_grant = desc_host_valid && !r2_valid;
-  assign desc_en = r2_valid || desc_host_grant;
-  assign desc_we = !r2_valid && desc_host_write;
-  assign desc_addr = r2_valid ? {r2.take.stream[STREAM_IDX_W-1:0], r2.copy} : desc_host_addr;
+  assign host_copy = desc_host_addr[0];
+  assign desc_addr = r2_valid ? r2.take.stream[STREAM_IDX_W-1:0] : desc_host_addr[STREAM_IDX_W:1];
 
-  stg_ram_sp #(
-      .WIDTH($bits(strm_desc_t)),
-      .DEPTH(2 * CFG.streams)
-  ) u_desc_ram (
-      .clk  (clk),
-      .en   (desc_en),
-      .we   (desc_we),
-      .addr (desc_addr),
-      .wdata(desc_host_wdata),
-      .rdata(desc_rdata)
-  );
+  for (genvar c = 0; c < 2; c++) begin : g_desc_bank
+    assign desc_en[c] = r2_valid ? ((r2.copy == 1'(c)) || r2.leaving) :
+                                   (desc_host_grant && (host_copy == 1'(c)));
+    assign desc_we[c] = !r2_valid && desc_host_write && (host_copy == 1'(c));
 
+    stg_ram_sp #(
+        .WIDTH($bits(strm_desc_t)),
+        .DEPTH(CFG.streams)
+    ) u_desc_ram (
+        .clk  (clk),
+        .en   (desc_en[c]),
+        .we   (desc_we[c]),
+        .addr (desc_addr),
+        .wdata(desc_host_wdata),
+        .rdata(desc_bank_rdata[c])
+    );
+  end
+
+  // the copy read last, held for the host's data cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_copy <= 1'b0;
+    end else if (r2_valid) begin
+      read_copy <= r2.copy;
+    end else if (desc_host_grant) begin
+      read_copy <= host_copy;
+    end
+  end
+
+  assign desc_rdata = desc_bank_rdata[read_copy];
+  assign other_en = desc_bank_rdata[!read_copy].en;
+  assign other_be = desc_bank_rdata[!read_copy].be;
+  assign other_port = desc_bank_rdata[!read_copy].port;
   assign desc_host_rdata = desc_rdata;
 
   // a waiting host access holds the arbiter until a bubble reaches the descriptor read
@@ -301,6 +340,7 @@ module stg_strm_req
   logic       r3_drop;
   logic       r3_before_start;
   logic       r3_after_stop;
+  logic       r3_moving;
   logic       r3_tmpl_copy;
   strm_work_t r3_work;
 
@@ -321,8 +361,9 @@ module stg_strm_req
   always_comb begin
     r3_before_start = time_lt(r3.ref_time, desc_rdata.start);
     r3_after_stop = (desc_rdata.stop != '0) && time_ge(r3.ref_time, desc_rdata.stop);
+    r3_moving = r3.leaving && other_en && (!other_be || (other_port != r3.take.port));
     r3_drop = !desc_rdata.en || (desc_rdata.port != r3.take.port) ||
-              (desc_rdata.be != r3.take.be) || r3_before_start || r3_after_stop;
+              (desc_rdata.be != r3.take.be) || r3_before_start || r3_after_stop || r3_moving;
     r3_tmpl_copy = tmpl_version[desc_rdata.tmpl[TMPL_IDX_W-1:0]] ^
                    (tmpl_mark[desc_rdata.tmpl[TMPL_IDX_W-1:0]] && commit_active &&
                     r3.after_change);
@@ -647,6 +688,15 @@ module stg_strm_req
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(work_credit) + 32'(work_count) <= WORK_DEPTH)
   else $error("stg_strm_req: work credit %0d and count %0d above depth", work_credit, work_count);
+
+  one_copy_written :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(desc_we))
+  else $error("stg_strm_req: both descriptor copies written at once");
+
+  both_copies_for_background :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r2_valid && r2.leaving |-> r2.take.be && !r2.after_change && (&desc_en))
+  else $error("stg_strm_req: both copies read for a request that does not need them");
 
   host_access_served :
   assert property (@(posedge clk) disable iff (!rst_n)

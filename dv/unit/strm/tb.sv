@@ -137,6 +137,7 @@ module tb;
   bit m_mark[CFG.streams];
   bit m_fresh[CFG.streams][2];
   bit m_prbs_initial[CFG.streams];
+  int m_prbs_order[CFG.streams];
   bit m_build_valid[CFG.streams];
   bit m_seq_valid[CFG.streams];
   stg_seq_state_t m_seq[CFG.streams];
@@ -173,6 +174,7 @@ module tb;
   int cover_prbs[4];
   int cover_len_mode[4];
   int cover_new_copy;
+  int cover_leaving_drop;
   int cover_done_held;
 
   // time step: the epoch in force, tt items held per port, and the flushed frames' rows
@@ -433,6 +435,18 @@ module tb;
 
     drop = !d.en || (int'(d.port) != port) || (d.be != be) || time_lt(ref_time, d.start) ||
       ((d.stop != '0) && time_ge(ref_time, d.stop));
+
+    // in the lookahead before the change time, a background stream that the new copy moves off
+    // this port's background class is dropped
+    if (be && m_active && m_mark[s] && !after &&
+        time_ge(time_add_ns(tl, NS_W'(CFG.lookahead_ns)), m_change)) begin
+      strm_desc_t d_new;
+      d_new = m_desc[s][!m_version[s]];
+      if (d_new.en && (!d_new.be || int'(d_new.port) != port)) begin
+        drop = 1'b1;
+        cover_leaving_drop++;
+      end
+    end
     if (drop) begin
       exp_drops[port]++;
       if (be) begin
@@ -559,14 +573,16 @@ module tb;
       endcase
     end
 
-    // payload register, saved after the frame's payload bits; a seed restarts it in any mode
+    // Payload register, saved after the frame's payload bits. A seed restarts it in any mode, and
+    // a register saved by a frame of another order restarts too.
     if (is_prbs(d.pay_mode)) begin
       int n;
       n = prbs_order(d.pay_mode);
-      if (seed || m_prbs_initial[s]) begin
+      if (seed || m_prbs_initial[s] || m_prbs_order[s] != n) begin
         m_prbs[s] = PRBS_W'((32'd1 << n) - 1);
       end
       m_prbs_initial[s] = 1'b0;
+      m_prbs_order[s] = n;
       job.prbs = m_prbs[s];
       m_prbs[s] = prbs_run(m_prbs[s], n, prbs_tap(d.pay_mode), 8 * (length - 4));
     end else begin
@@ -857,6 +873,11 @@ module tb;
         end
         if (be_job_valid[p] && be_job_ready[p]) begin
           compare_job(p, 1'b1, be_job[p]);
+          for (int w = 0; w < 2; w++) begin
+            if (watching && int'(be_job[p].stream) == watch_stream[w]) begin
+              watched[w].push_back(be_job[p]);
+            end
+          end
           be_jobs_seen[p]++;
           jobs_total++;
           release_queue[p].push_back(int'(be_job[p].gen));
@@ -1867,6 +1888,13 @@ module tb;
       n = history.exists(s) ? history[s].size() : 0;
       cut = $urandom_range(base[s], n);
       expect_row[s] = (cut < n) ? history[s][cut] : m_seq[s];
+
+      // the first job from a newly committed copy restarts the injection counters, and its row
+      // is what a flush of it rewinds to
+      if (cut == n && m_fresh[s][m_version[s]]) begin
+        expect_row[s].inj_phase = 16'd0;
+        expect_row[s].inj_done = 16'd0;
+      end
       for (int i = cut; i < n; i++) begin
         rewind_queue[s % PORTS].push_back(
           '{stream: STREAM_W'(s), len: '0, seq_state: history[s][i]});
@@ -2378,6 +2406,241 @@ module tb;
     tl_inc = 32'd3;
   endtask
 
+  // A commit moves a prbs-7 stream to another port as prbs-15. Two jobs of the new copy are built
+  // before a job of the old copy, which starts from the prbs-7 initial state because the saved
+  // count was made for order 15. The next job of the new copy starts from the prbs-15 initial
+  // state for the same reason.
+  task automatic prbs_order_after_move();
+    strm_desc_t d;
+    strm_desc_t moved;
+    stg_time_t change;
+    int s;
+    int seeds_before;
+    s = pick_stream(0, 1'b0);
+    valid_percent = 100;
+    set_ready(100);
+    drain("before the order change");
+    d = m_desc[s][m_version[s]];
+    d.en = 1'b1;
+    d.start = '0;
+    d.stop = '0;
+    d.pay_mode = 3'd0;
+    d.len_mode = 2'd0;
+    d.len_min = 14'd100;
+    d.inj_kind = INJ_NONE;
+    write_desc(s, d);
+    mark_stream(s);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+    sched_next[0] = tl;
+    for (int i = 0; i < 3; i++) begin
+      tt_queue[0].push_back(tt_request(0, s, 50));
+    end
+    drain("prbs-7 state before the move");
+
+    moved = d;
+    moved.port = PORT_W'(1);
+    moved.pay_mode = 3'd1;
+    write_desc(s, moved);
+    mark_stream(s);
+    change = time_add_ns(tl, 32'd3000);
+    seeds_before = cover_seed;
+    watching = 1'b1;
+    watch_stream[0] = s;
+    watch_stream[1] = -1;
+    watched[0].delete();
+    fork
+      commit(change);
+      begin
+        wait (m_active);
+        sched_next[1] = change;
+        tt_queue[1].push_back(tt_request(1, s, 50));
+        tt_queue[1].push_back(tt_request(1, s, 50));
+        while (tt_queue[1].size() > 0) @(posedge clk);
+        repeat (60) @(posedge clk);
+        sched_next[0] = tl;
+        tt_queue[0].push_back(tt_request(0, s, 50));
+        while (tt_queue[0].size() > 0) @(posedge clk);
+        repeat (60) @(posedge clk);
+        tt_queue[1].push_back(tt_request(1, s, 50));
+      end
+    join
+    drain("old prbs-7 job after new prbs-15 jobs");
+    watching = 1'b0;
+    if (watched[0].size() != 4) begin
+      fail($sformatf("order change: %0d jobs of stream %0d, want 4", watched[0].size(), s));
+    end else begin
+      if (watched[0][2].prbs !== PRBS_W'(7'h7F)) begin
+        fail($sformatf("order change: old prbs-7 job starts from %h, want the initial state",
+                       watched[0][2].prbs));
+      end
+      if (watched[0][3].prbs !== PRBS_W'(15'h7FFF)) begin
+        fail($sformatf("order change: prbs-15 job after it starts from %h, want the initial state",
+                       watched[0][3].prbs));
+      end
+    end
+    if (cover_seed - seeds_before != 1) begin
+      fail($sformatf("order change: %0d restarts, want 1", cover_seed - seeds_before));
+    end
+
+    write_desc(s, d);
+    mark_stream(s);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+  endtask
+
+  // Numbers of the watched stream in the order of the jobs' reference times, which for a stream
+  // that changes class or port near the change time is the order of its frames on the wire. Time
+  // triggered jobs of an earlier epoch were flushed.
+  task automatic check_reference_order(string phase, int min_jobs);
+    stg_job_t jobs[$];
+    jobs = watched[0].find(j) with (j.be || j.epoch == m_epoch);
+    jobs.sort(j) with ({j.sched.sec, j.sched.ns});
+    if (jobs.size() < min_jobs) begin
+      fail($sformatf("%s: %0d jobs of stream %0d, want at least %0d", phase, jobs.size(),
+                     watch_stream[0], min_jobs));
+    end
+    for (int i = 1; i < jobs.size(); i++) begin
+      if (jobs[i].seq != jobs[i-1].seq + 32'd1) begin
+        fail($sformatf("%s: %s job at %0d.%09d carries %0d after %0d", phase,
+                       jobs[i].be ? "be" : "tt", jobs[i].sched.sec, jobs[i].sched.ns, jobs[i].seq,
+                       jobs[i-1].seq));
+        break;
+      end
+    end
+  endtask
+
+  // A background stream of port 2 is committed to the time-triggered class or to another port
+  // while its slot keeps asking. Requests of the new copy come from a lookahead before the change
+  // time, as a calendar sends them, or from the change time on for background on another port.
+  // The stream's numbers must rise by one in the order of the reference times, so background
+  // requests of the old copy in the lookahead before the change time are dropped. A change that
+  // keeps the stream in port 2's background class drops nothing. With a step, every time-triggered
+  // job of the new copy made by then is flushed, the counter is rewound to the first of them, and
+  // the calendar sends the requests again.
+  task automatic leave_background(int new_port, bit new_be, bit with_step = 1'b0);
+    strm_desc_t d;
+    strm_desc_t moved;
+    stg_time_t change;
+    stg_time_t sched;
+    int s;
+    int drops_before;
+    s = pick_stream(2, 1'b1);
+    valid_percent = 100;
+    set_ready(100);
+    drain("before the class change");
+    d = m_desc[s][m_version[s]];
+    d.en = 1'b1;
+    d.be = 1'b1;
+    d.port = PORT_W'(2);
+    d.start = '0;
+    d.stop = '0;
+    d.len_mode = 2'd0;
+    d.len_min = 14'd64;
+    d.inj_kind = INJ_NONE;
+    write_desc(s, d);
+    mark_stream(s);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+
+    moved = d;
+    moved.port = PORT_W'(new_port);
+    moved.be = new_be;
+    moved.pay_mode = 3'd4;
+    write_desc(s, moved);
+    mark_stream(s);
+    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 900));
+    drops_before = cover_leaving_drop;
+    watching = 1'b1;
+    watch_stream[0] = s;
+    watch_stream[1] = -1;
+    watched[0].delete();
+    fork
+      commit(change);
+      begin
+        // the slot of port 2 asks from before the lookahead until past the change time
+        while (time_lt(tl, time_add_ns(change, 32'd400))) begin
+          if (be_queue[2].size() < 2) be_queue[2].push_back(be_request(s));
+          @(posedge clk);
+        end
+      end
+      begin
+        wait (m_active);
+        if (new_be) begin
+          while (time_lt(tl, time_sub_ns(change, 32'd200))) @(posedge clk);
+          while (time_lt(tl, time_add_ns(change, 32'd400))) begin
+            if (be_queue[new_port].size() < 2) be_queue[new_port].push_back(be_request(s));
+            @(posedge clk);
+          end
+        end else begin
+          // as the calendar does, a request leaves once the lookahead passes its time
+          sched = change;
+          for (int i = 0; i < 8; i++) begin
+            while (time_lt(time_add_ns(tl, 32'(CFG.lookahead_ns)), sched)) @(posedge clk);
+            tt_queue[new_port].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch});
+            sched = time_add_ns(sched, 32'd60);
+          end
+          if (with_step) leave_background_step(s, new_port, change);
+        end
+      end
+    join
+    drain("background class change", 40_000);
+    watching = 1'b0;
+    check_reference_order($sformatf("background to %s on port %0d", new_be ? "be" : "tt",
+                                    new_port), 8);
+    if ((cover_leaving_drop == drops_before) != (new_be && new_port == 2)) begin
+      fail($sformatf("background to %s on port %0d: %0d requests dropped before the change time",
+                     new_be ? "be" : "tt", new_port, cover_leaving_drop - drops_before));
+    end
+
+    write_desc(s, d);
+    mark_stream(s);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+  endtask
+
+  // Flush every time-triggered job of the stream made so far, as a step does, and send the
+  // requests again once the rewinds are written.
+  task automatic leave_background_step(int s, int port, stg_time_t change);
+    stg_flush_evt_t flushed[$];
+    stg_seq_state_t oldest;
+    stg_time_t sched;
+    while (tt_queue[port].size() > 0 || tt_req_valid[port] || exp_tt[port].size() > 0) begin
+      @(posedge clk);
+    end
+    step_busy[port] <= 1'b1;
+    step_event();
+    for (int i = 0; i < watched[0].size(); i++) begin
+      if (!watched[0][i].be) begin
+        flushed.push_back('{stream: STREAM_W'(s), len: watched[0][i].len,
+                            seq_state: watched[0][i].seq_state});
+      end
+    end
+    if (flushed.size() == 0) begin
+      fail("background to tt with a step: no job of the new copy before the step");
+      return;
+    end
+    oldest = flushed[0].seq_state;
+    m_seq[s] = oldest;
+    flushed.shuffle();
+    foreach (flushed[i]) rewind_queue[port].push_back(flushed[i]);
+    while (rewind_queue[port].size() > 0 || rewind_valid[port]) @(posedge clk);
+    repeat (REWIND_WRITE_CYCLES + 2) @(posedge clk);
+    step_busy[port] <= 1'b0;
+    if (!time_lt(tl, change)) begin
+      fail("background to tt with a step: the step came after the change time");
+    end
+    sched = change;
+    for (int i = 0; i < 8; i++) begin
+      tt_queue[port].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch});
+      sched = time_add_ns(sched, 32'd60);
+    end
+  endtask
+
   // A skip stream with its injection count used up is committed again unchanged, so its
   // counters restart and the skips come back. A second skip stream, not marked in that commit,
   // keeps its phase across it.
@@ -2706,6 +2969,12 @@ module tb;
     injection_restart();
     first_use_under_next_commit();
     prbs_after_other_mode();
+    prbs_order_after_move();
+    leave_background(2, 1'b0);
+    leave_background(3, 1'b0);
+    leave_background(1, 1'b1);
+    leave_background(2, 1'b1);
+    leave_background(2, 1'b0, 1'b1);
     step_setup();
     step_wrap();
     step_rewind(0, 8);
@@ -2735,7 +3004,7 @@ module tb;
     $display("covered: held work %0d, old items %0d, held requests %0d", cover_work_hold,
              cover_old_next, cover_request_hold);
     if (cover_state_bypass == 0 || cover_prbs_bypass == 0 || cover_seed == 0 ||
-        cover_new_copy == 0 || cover_long == 0 || cover_done_held == 0 ||
+        cover_new_copy == 0 || cover_long == 0 || cover_done_held == 0 || cover_leaving_drop == 0 ||
         cover_job_behind_rewind == 0 || cover_rewind_behind_job == 0 ||
         cover_rewind_written == 0 || cover_work_hold == 0 || cover_old_next == 0 ||
         cover_request_hold == 0) begin
