@@ -213,6 +213,12 @@ drops a request whose stream is disabled, on another port, of the other class, o
 and stop times. A dropped request costs one descriptor read and raises ``drop_evt``. For a
 background request it answers ``stg_bg`` with ``be_done`` marked dropped.
 
+The two descriptor copies sit in two memories, so that a background request of a marked stream
+within the lookahead before T can read both. It is dropped when the new copy is enabled and makes
+the stream time-triggered or moves it to another port, so the stream's last old-copy frames are
+built before the new copy's first time-triggered frames. The host's descriptor window reaches
+either memory through the copy bit of its address.
+
 Job stage
 ~~~~~~~~~
 
@@ -231,8 +237,11 @@ A stream whose build-state-valid bit is clear starts from the initial values: PR
 at its minimum, increment, random and list modifiers at their minimum or index 0, decrement
 modifiers at their maximum, random sources at their seeds. The bit is cleared by reset and, for a
 marked stream, by the first job built from its new descriptor copy, which also zeroes the injection
-counters in the row it reports as its start value. A PRBS state whose used bits are all zero, a
-modifier value outside its range and a list index past its list restart from the initial value.
+counters in the row it reports as its start value. A modifier value outside its range and a list
+index past its list restart from the initial value.
+
+The PRBS memory holds, per stream, the steps taken since the seed modulo the register period,
+together with the register order they count for. A job of another order starts from the seed.
 
 For a background job the stage reports ``be_done`` with the actual frame length to the slot's token
 bucket.
