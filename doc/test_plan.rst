@@ -68,7 +68,11 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - Pipelined accesses, write address and data in either order, in-order responses, every
        ``SLVERR`` case, commit refusal reasons, interrupt set and clear, ``IRQ_STEP_DONE`` set
        when the last busy port ends its step sequence and kept over a clear that meets it, each
-       reset alone with an access in the first cycle after release
+       reset alone with an access in the first cycle after release. A calendar commit request on
+       every port and a stream commit request reach the core from three cycles before to three
+       cycles after the completion of the pending commit of their kind (``commit_meets_done``).
+       In the cycle of the completion the request is refused as busy with the pending bit clear,
+       both interrupt bits of the kind are set and the next request is accepted
      - passes
    * - ``stg_cal``
      - ``cal``

@@ -418,9 +418,11 @@ module tb;
     end
   end
 
-  // register targets with random latency; target 1 holds the large windows
+  // register targets with random latency; target 1 holds the large windows. While hold_bus is
+  // set, a target keeps its response until the flag falls and then answers on the next edge.
   int bus_requests = 0;
   logic [31:0] target_memory[logic [21:0]];
+  bit hold_bus = 0;
 
   for (genvar t = 0; t < NUM_TARGETS; t++) begin : g_target
     int countdown;
@@ -444,8 +446,11 @@ module tb;
           held = reg_req;
           busy = held.addr != SILENT_ADDR;
           countdown = $urandom_range(0, 7) == 0 ? $urandom_range(20, 120) : $urandom_range(0, 12);
+          if (hold_bus) begin
+            countdown = 0;
+          end
         end else if (busy) begin
-          if (countdown == 0) begin
+          if (countdown == 0 && !hold_bus) begin
             busy = 0;
             reg_rsp_in[t].valid <= 1'b1;
             if (held.addr == TARGET_ERROR_ADDR) begin
@@ -456,7 +461,7 @@ module tb;
               reg_rsp_in[t].rdata <= target_memory.exists(held.addr) ? target_memory[held.addr]
                   : fresh_value(held.addr);
             end
-          end else begin
+          end else if (countdown != 0) begin
             countdown--;
           end
         end
@@ -1017,6 +1022,200 @@ module tb;
     time_run = 1;
   endtask
 
+  // commit request against the completion of the pending commit of its kind
+  longint core_cycle = 0;
+  bit [2:0] orders_met[P+1];
+  int order_count[longint];
+
+  always @(posedge clk) begin
+    core_cycle <= core_cycle + 1;
+  end
+
+  task automatic commit_meets_done(bit stream, int port, int delay, stg_time_t change);
+    logic [21:0] commit_addr;
+    logic [21:0] status_addr;
+    logic [21:0] held_addr;
+    logic [11:0] done_bit;
+    logic [11:0] refused_bit;
+    logic [31:0] status_expected;
+    logic [11:0] irq_expected;
+    int read_id;
+    int write_id;
+    int pulses_before;
+    int pulses;
+    int waited;
+    longint request_cycle;
+    longint done_cycle;
+    longint order;
+    bit pending_after_request;
+    bit pending_expected;
+    bit pending_now;
+    string what;
+
+    if (stream) begin
+      commit_addr = 22'(G_STRM_COMMIT);
+      status_addr = 22'(G_STRM_STATUS);
+      done_bit = 12'(1 << IRQ_STRM_DONE);
+      refused_bit = 12'(1 << IRQ_STRM_REFUSED);
+      strm_commit_case(change, CS_PENDING, CR_NONE, 1, "stream commit to be met");
+    end else begin
+      commit_addr = 22'(G_CAL_COMMIT_BASE + port * G_CAL_COMMIT_STRIDE + G_CAL_COMMIT);
+      status_addr = 22'(G_CAL_COMMIT_BASE + port * G_CAL_COMMIT_STRIDE + G_CAL_STATUS);
+      done_bit = 12'(1 << (IRQ_CAL_DONE + port));
+      refused_bit = 12'(1 << (IRQ_CAL_REFUSED + port));
+      cal_commit_case(port, change, CS_PENDING, CR_NONE, 1, "calendar commit to be met");
+    end
+    write_ok(22'(G_IRQ_STATUS), 32'hFFF);
+    pulses_before = stream ? strm_commits_seen : cal_commits_seen[port];
+
+    // Park the engine on a held register read and queue the commit request behind it. The request
+    // then waits at the core, and the release of the read fixes the cycle in which it is taken.
+    held_addr = WIN_PTC_BASE + 22'h10;
+    hold_bus = 1;
+    read_id = start(0, held_addr, 0, 4'hF);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(reg_req.valid && reg_req.addr == held_addr) && waited < 10_000);
+    write_id = start(1, commit_addr, 1, 4'hF);
+    tr[write_id].directed = 1;
+    while (!(u_dut.u_core.req_valid && u_dut.u_core.req_write
+             && 22'(u_dut.u_core.req_addr) == commit_addr) && waited < 10_000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 10_000) begin
+      $error("commit request never waited at the core");
+      errors++;
+    end
+
+    // release, and raise the completion delay cycles later
+    request_cycle = -1;
+    done_cycle = -1;
+    pending_after_request = 0;
+    hold_bus = 0;
+    for (int cycle = 0; cycle < delay + 12; cycle++) begin
+      if (stream) begin
+        strm_commit_done = (cycle == delay);
+      end else begin
+        cal_commit_done[port] = (cycle == delay);
+      end
+      if (cycle == delay) begin
+        done_cycle = core_cycle + 1;
+      end
+      if (request_cycle >= 0 && core_cycle == request_cycle) begin
+        pending_after_request = stream ? strm_pending : cal_pending[port];
+      end
+      if (u_dut.u_core.local_write && 22'(u_dut.u_core.offset) == commit_addr) begin
+        request_cycle = core_cycle + 1;
+      end
+      @(negedge clk);
+    end
+    strm_commit_done = 1'b0;
+    cal_commit_done = '0;
+    while (!tr[write_id].done || !tr[read_id].done) host_cycles(1);
+    if (tr[write_id].resp != OKAY) begin
+      $error("commit request answered %0d", tr[write_id].resp);
+      errors++;
+    end
+    if (request_cycle < 0) begin
+      $error("commit request never reached the core");
+      errors++;
+      return;
+    end
+
+    // outcome by the order of the request and the completion
+    order = done_cycle - request_cycle;
+    what = $sformatf("%s commit, completion at offset %0d from the request",
+                     stream ? "stream" : $sformatf("port %0d calendar", port), order);
+    if (order == 0) begin
+      status_expected = status_word(CS_REFUSED, CR_BUSY, 0);
+      irq_expected = done_bit | refused_bit;
+      pending_expected = 0;
+    end else if (order > 0) begin
+      status_expected = status_word(CS_DONE, CR_NONE, 0);
+      irq_expected = done_bit | refused_bit;
+      pending_expected = 1;
+    end else begin
+      status_expected = status_word(CS_PENDING, CR_NONE, 1);
+      irq_expected = done_bit;
+      pending_expected = 1;
+    end
+    if (order >= -1 && order <= 1) begin
+      orders_met[stream ? P : port][order+1] = 1'b1;
+    end
+    order_count[order]++;
+
+    read_check(status_addr, status_expected, what);
+    irq_expect(irq_expected, 1, what);
+    if (pending_after_request != pending_expected) begin
+      $error("%s: pending %0d just after the request", what, pending_after_request);
+      errors++;
+    end
+    pending_now = stream ? strm_pending : cal_pending[port];
+    if (pending_now != (order < 0)) begin
+      $error("%s: pending %0d at the end", what, pending_now);
+      errors++;
+    end
+    if ((cal_pending & ~(P'(!stream) << port)) != '0 || (!stream && strm_pending)) begin
+      $error("%s: other commits pending, calendar %b, stream %0d", what, cal_pending,
+             strm_pending);
+      errors++;
+    end
+    pulses = (stream ? strm_commits_seen : cal_commits_seen[port]) - pulses_before;
+    if (pulses != (order < 0)) begin
+      $error("%s: %0d commit pulses", what, pulses);
+      errors++;
+    end else if (order < 0 && (stream ? strm_commit_last : cal_commit_last[port]) != change) begin
+      $error("%s: commit pulse with the wrong time", what);
+      errors++;
+    end
+
+    // a refused request leaves the kind free for the next one
+    if (order >= 0) begin
+      if (stream) begin
+        strm_commit_case(change, CS_PENDING, CR_NONE, 1, {what, ", next request"});
+      end else begin
+        cal_commit_case(port, change, CS_PENDING, CR_NONE, 1, {what, ", next request"});
+      end
+    end
+    if (stream) begin
+      pulse_strm_done();
+    end else begin
+      pulse_cal_done(port);
+    end
+    read_check(status_addr, status_word(CS_DONE, CR_NONE, 0), {what, ", done"});
+  endtask
+
+  task automatic commit_meets_done_tests();
+    stg_time_t now;
+    stg_time_t change;
+
+    now = '{sec: 48'h0000_0002_0000, ns: 500_000_000};
+    hold_time(now);
+    change = time_add_ns(now, CFG.lookahead_ns + 1_000);
+    cal_admin_ok = '1;
+    write_ok(22'(G_IRQ_ENABLE), 32'hFFF);
+    for (int kind = 0; kind <= P; kind++) begin
+      orders_met[kind] = '0;
+      for (int delay = 0; delay <= 6; delay++) begin
+        commit_meets_done(kind == P, kind, delay, change);
+      end
+      if (orders_met[kind] != 3'b111) begin
+        $error("%s: request met the completion in orders %b of -1, 0 and +1 cycles",
+               kind == P ? "stream" : $sformatf("port %0d calendar", kind), orders_met[kind]);
+        errors++;
+      end
+    end
+    write_ok(22'(G_IRQ_STATUS), 32'hFFF);
+    time_run = 1;
+    foreach (order_count[order]) begin
+      $display("commit request met by its completion at offset %0d: %0d cases", order,
+               order_count[order]);
+    end
+  endtask
+
   initial begin
     longint bus_start;
     // resets fall after time zero so a random start state still sees the edge
@@ -1078,6 +1277,7 @@ module tb;
     backpressure = 3;
 
     commit_tests();
+    commit_meets_done_tests();
     step_irq_tests();
 
     // each reset alone, in mid-traffic
