@@ -1492,8 +1492,9 @@ Field modifiers
 
 A modifier k is written when ``L_MOD_POS[k].EN`` is set. Its value v is written as its low width
 bytes, most significant first, at the byte offset of ``L_MOD_POS[k]``. With ``F_OP`` none the value
-is zero, so a slot that is not used must have ``EN`` clear. Each stream keeps a value or list index
-per modifier.
+is zero, so a slot that is not used must have ``EN`` clear. Each stream keeps one 32-bit word per
+modifier. It holds the value that the next frame carries for increment and decrement, the next
+index for list, and the state x of the random source for random.
 
 .. list-table::
    :header-rows: 1
@@ -1515,9 +1516,11 @@ per modifier.
 
 For increment and decrement modifiers a stored value outside [``F_MIN``, ``F_MAX``], and for list
 modifiers an index past the last index, restarts from the initial value, which can happen when a
-template commit changes the definition of a running stream. When ``F_MIN`` exceeds ``F_MAX``,
-increment and random modifiers carry ``F_MIN`` in each frame and decrement modifiers carry
-``F_MAX``.
+template commit changes the definition of a running stream. A template commit that changes the
+operation of a modifier leaves its word as it is, and the new operation takes the word as its own
+state under these rules. A random state of zero, which xorshift never leaves, is replaced by the
+modifier's initial state before the draw. When ``F_MIN`` exceeds ``F_MAX``, increment and random
+modifiers carry ``F_MIN`` in each frame and decrement modifiers carry ``F_MAX``.
 
 Build state
 ~~~~~~~~~~~

@@ -186,7 +186,8 @@ module stg_strm_next
           end
         end
         op_rand[k]: begin
-          mod_x[k] = xorshift32(seed ? rand_seed(work.stream, 4'(k)) : current);
+          // a zero state would stay zero, which a slot that changed its operation can leave
+          mod_x[k] = xorshift32((seed || current == '0) ? rand_seed(work.stream, 4'(k)) : current);
           next_build.mod_state[k] = mod_x[k];
         end
         op_list[k]: begin

@@ -557,7 +557,7 @@ module tb;
           m_mod_state[s][k] = (wide[32] || wide[31:0] < f.min) ? f.max : wide[31:0];
         end
         MOD_RAND: begin
-          v = model_xorshift(seed ? (RAND_SEED ^ 32'({stream, 4'(k)})) : v);
+          v = model_xorshift((seed || v == 0) ? (RAND_SEED ^ 32'({stream, 4'(k)})) : v);
           m_mod_state[s][k] = v;
           job.field[k] = draw(v, f.min, f.max);
         end
