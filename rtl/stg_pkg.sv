@@ -240,7 +240,6 @@ package stg_pkg;
     logic                  bad_fcs;
     logic                  ts_flag;
     logic [SLOT_W-1:0]     slot;
-    logic                  gen;
   } stg_job_t;
 
   // lane to staging: space, lines and records

@@ -104,7 +104,8 @@ module stg_top
   logic            [        PORTS-1:0]                  be_job_ready;
   logic            [CFG.templates-1:0]                  tmpl_version;
   logic            [        PORTS-1:0]                  tmpl_release_valid;
-  logic            [        PORTS-1:0]                  tmpl_release_gen;
+  logic            [        PORTS-1:0][     TMPL_W-1:0] tmpl_release_index;
+  logic            [        PORTS-1:0]                  tmpl_release_copy;
 
   // guard band inputs
   stg_next_t       [        PORTS-1:0]                  cal_next;
@@ -327,7 +328,8 @@ module stg_top
       .strm_next         (strm_next),
       .tmpl_version      (tmpl_version),
       .tmpl_release_valid(tmpl_release_valid),
-      .tmpl_release_gen  (tmpl_release_gen),
+      .tmpl_release_index(tmpl_release_index),
+      .tmpl_release_copy (tmpl_release_copy),
       .drop_evt          (drop_evt),
       .rewind_valid      (rewind_valid),
       .rewind            (rewind),
@@ -355,7 +357,8 @@ module stg_top
       .be_job_ready      (be_job_ready),
       .lane_next         (lane_next),
       .tmpl_release_valid(tmpl_release_valid),
-      .tmpl_release_gen  (tmpl_release_gen),
+      .tmpl_release_index(tmpl_release_index),
+      .tmpl_release_copy (tmpl_release_copy),
       .alloc_valid       (alloc_valid),
       .alloc             (alloc),
       .alloc_ready       (alloc_ready),

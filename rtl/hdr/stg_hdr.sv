@@ -22,9 +22,10 @@ module stg_hdr
     input  stg_job_t [CFG.ports-1:0] be_job,
     output logic     [CFG.ports-1:0] be_job_ready,
 
-    output stg_next_t [CFG.ports-1:0] lane_next,
-    output logic      [CFG.ports-1:0] tmpl_release_valid,
-    output logic      [CFG.ports-1:0] tmpl_release_gen,
+    output stg_next_t [CFG.ports-1:0]             lane_next,
+    output logic      [CFG.ports-1:0]             tmpl_release_valid,
+    output logic      [CFG.ports-1:0][TMPL_W-1:0] tmpl_release_index,
+    output logic      [CFG.ports-1:0]             tmpl_release_copy,
 
     output logic       [CFG.ports-1:0]             alloc_valid,
     output stg_alloc_t [CFG.ports-1:0]             alloc,
@@ -169,7 +170,8 @@ module stg_hdr
         .be_job_ready      (be_job_ready[p]),
         .lane_next         (lane_next[p]),
         .tmpl_release_valid(tmpl_release_valid[p]),
-        .tmpl_release_gen  (tmpl_release_gen[p]),
+        .tmpl_release_index(tmpl_release_index[p]),
+        .tmpl_release_copy (tmpl_release_copy[p]),
         .alloc_valid       (alloc_valid[p]),
         .alloc             (alloc[p]),
         .alloc_ready       (alloc_ready[p]),

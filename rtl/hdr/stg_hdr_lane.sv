@@ -17,9 +17,10 @@ module stg_hdr_lane
     input  stg_job_t be_job,
     output logic     be_job_ready,
 
-    output stg_next_t lane_next,
-    output logic      tmpl_release_valid,
-    output logic      tmpl_release_gen,
+    output stg_next_t              lane_next,
+    output logic                   tmpl_release_valid,
+    output logic      [TMPL_W-1:0] tmpl_release_index,
+    output logic                   tmpl_release_copy,
 
     output logic                    alloc_valid,
     output stg_alloc_t              alloc,
@@ -114,7 +115,8 @@ module stg_hdr_lane
   logic                                        discard_fire;
   logic                                        release_now;
   logic                                        release_wait;
-  logic                                        release_wait_gen;
+  logic           [     TMPL_W-1:0]            release_wait_index;
+  logic                                        release_wait_copy;
 
   // prep slot
   logic                                        p_valid;
@@ -328,9 +330,11 @@ module stg_hdr_lane
   end
 
   always_ff @(posedge clk) begin
-    tmpl_release_gen <= release_now ? p_job.gen : release_wait_gen;
+    tmpl_release_index <= release_now ? p_job.tmpl : release_wait_index;
+    tmpl_release_copy  <= release_now ? p_job.tmpl_copy : release_wait_copy;
     if (discard_fire) begin
-      release_wait_gen <= tt_cand.gen;
+      release_wait_index <= tt_cand.tmpl;
+      release_wait_copy  <= tt_cand.tmpl_copy;
     end
     if (grant) begin
       p_job   <= alloc.be ? be_cand : tt_cand;

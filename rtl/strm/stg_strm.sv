@@ -40,9 +40,10 @@ module stg_strm
     output stg_next_t [CFG.ports-1:0] strm_next,
 
     // templates
-    output logic [CFG.templates-1:0] tmpl_version,
-    input  logic [    CFG.ports-1:0] tmpl_release_valid,
-    input  logic [    CFG.ports-1:0] tmpl_release_gen,
+    output logic [CFG.templates-1:0]             tmpl_version,
+    input  logic [    CFG.ports-1:0]             tmpl_release_valid,
+    input  logic [    CFG.ports-1:0][TMPL_W-1:0] tmpl_release_index,
+    input  logic [    CFG.ports-1:0]             tmpl_release_copy,
 
     output logic [CFG.ports-1:0] drop_evt,
 
@@ -66,12 +67,10 @@ module stg_strm
   logic                                             commit_active;
   stg_time_t                                        commit_time;
   stg_time_t                                        commit_lead;
-  logic                                             gen;
   logic                                             pre_change_busy;
-  logic                                             gen_take_valid;
-  logic                                             gen_take;
-  logic                                             gen_drop_valid;
-  logic                                             gen_drop;
+  logic                                             tmpl_take_valid;
+  logic             [       TMPL_W-1:0]             tmpl_take_index;
+  logic                                             tmpl_take_copy;
 
   logic                                             desc_host_valid;
   logic                                             desc_host_write;
@@ -116,9 +115,11 @@ module stg_strm
   end
 
   stg_strm_regs #(
-      .CFG  (CFG),
-      .req_t(req_t),
-      .rsp_t(rsp_t)
+      .CFG         (CFG),
+      .req_t       (req_t),
+      .rsp_t       (rsp_t),
+      .TT_JOB_DEPTH(TT_JOB_DEPTH),
+      .BE_JOB_DEPTH(BE_JOB_DEPTH)
   ) u_regs (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -131,12 +132,12 @@ module stg_strm
       .tt_req_valid      (tt_req_valid),
       .tt_req            (tt_req),
       .pre_change_busy   (pre_change_busy),
-      .gen_take_valid    (gen_take_valid),
-      .gen_take          (gen_take),
-      .gen_drop_valid    (gen_drop_valid),
-      .gen_drop          (gen_drop),
+      .tmpl_take_valid   (tmpl_take_valid),
+      .tmpl_take_index   (tmpl_take_index),
+      .tmpl_take_copy    (tmpl_take_copy),
       .tmpl_release_valid(tmpl_release_valid),
-      .tmpl_release_gen  (tmpl_release_gen),
+      .tmpl_release_index(tmpl_release_index),
+      .tmpl_release_copy (tmpl_release_copy),
       .stream_version    (stream_version),
       .stream_mark       (stream_mark),
       .tmpl_version      (tmpl_version),
@@ -144,7 +145,6 @@ module stg_strm
       .commit_active     (commit_active),
       .commit_time       (commit_time),
       .commit_lead       (commit_lead),
-      .gen               (gen),
       .desc_host_valid   (desc_host_valid),
       .desc_host_write   (desc_host_write),
       .desc_host_addr    (desc_host_addr),
@@ -190,11 +190,9 @@ module stg_strm
       .commit_active  (commit_active),
       .commit_time    (commit_time),
       .commit_lead    (commit_lead),
-      .gen            (gen),
-      .gen_take_valid (gen_take_valid),
-      .gen_take       (gen_take),
-      .gen_drop_valid (gen_drop_valid),
-      .gen_drop       (gen_drop),
+      .tmpl_take_valid(tmpl_take_valid),
+      .tmpl_take_index(tmpl_take_index),
+      .tmpl_take_copy (tmpl_take_copy),
       .pre_change_busy(pre_change_busy),
       .desc_host_valid(desc_host_valid),
       .desc_host_write(desc_host_write),

@@ -663,7 +663,6 @@ module stg_strm_job
     s6_job.bad_fcs = s6.bad_fcs;
     s6_job.ts_flag = s6.work.ts;
     s6_job.slot = s6.work.slot;
-    s6_job.gen = s6.work.gen;
   end
 
   // The prbs memory holds the steps taken since the seed, modulo the register period, instead of

@@ -72,7 +72,6 @@ package stg_strm_pkg;
     stg_time_t           sched;
     logic [EPOCH_W-1:0]  epoch;
     logic [SLOT_W-1:0]   slot;
-    logic                gen;
     logic                copy;
     logic [TMPL_W-1:0]   tmpl;
     logic                tmpl_copy;

@@ -6,6 +6,8 @@ module stg_strm_regs
     parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
     parameter type req_t = stg_pkg::stg_reg_req_t,
     parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
+    parameter int unsigned TT_JOB_DEPTH = 6,
+    parameter int unsigned BE_JOB_DEPTH = 4,
     localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams),
     localparam int unsigned TMPL_IDX_W = $clog2(CFG.templates),
     localparam int unsigned LIST_ADDR_W = TMPL_IDX_W + 1 + LIST_IDX_W
@@ -17,18 +19,18 @@ module stg_strm_regs
     input  stg_time_t tl,
 
     // commit
-    input  stg_commit_t                 strm_commit,
-    output logic                        strm_commit_done,
-    input  logic                        strm_pending,
-    input  logic        [CFG.ports-1:0] tt_req_valid,
-    input  stg_tt_req_t [CFG.ports-1:0] tt_req,
-    input  logic                        pre_change_busy,
-    input  logic                        gen_take_valid,
-    input  logic                        gen_take,
-    input  logic                        gen_drop_valid,
-    input  logic                        gen_drop,
-    input  logic        [CFG.ports-1:0] tmpl_release_valid,
-    input  logic        [CFG.ports-1:0] tmpl_release_gen,
+    input  stg_commit_t                             strm_commit,
+    output logic                                    strm_commit_done,
+    input  logic                                    strm_pending,
+    input  logic        [CFG.ports-1:0]             tt_req_valid,
+    input  stg_tt_req_t [CFG.ports-1:0]             tt_req,
+    input  logic                                    pre_change_busy,
+    input  logic                                    tmpl_take_valid,
+    input  logic        [   TMPL_W-1:0]             tmpl_take_index,
+    input  logic                                    tmpl_take_copy,
+    input  logic        [CFG.ports-1:0]             tmpl_release_valid,
+    input  logic        [CFG.ports-1:0][TMPL_W-1:0] tmpl_release_index,
+    input  logic        [CFG.ports-1:0]             tmpl_release_copy,
 
     // version bits and marks
     output logic      [  CFG.streams-1:0] stream_version,
@@ -38,7 +40,6 @@ module stg_strm_regs
     output logic                          commit_active,
     output stg_time_t                     commit_time,
     output stg_time_t                     commit_lead,
-    output logic                          gen,
 
     // descriptor memory
     output logic                        desc_host_valid,
@@ -73,7 +74,17 @@ module stg_strm_regs
   localparam int unsigned LIST_SLOT_LSB = $clog2(LIST_SLOT_STRIDE);
   localparam int unsigned CTRL_OFFSET_W = $clog2(WIN_STRM_CTRL_SIZE);
   localparam int unsigned MARK_COUNT_W = 16;
-  localparam int unsigned GEN_COUNT_W = 12;
+
+  // A lane holds at most five jobs between taking one and releasing its template.
+  localparam int unsigned LANE_JOBS = 5;
+  localparam int unsigned JOBS_MAX = CFG.ports * (TT_JOB_DEPTH + BE_JOB_DEPTH + LANE_JOBS);
+  localparam int unsigned JOB_COUNT_W = $clog2(JOBS_MAX + 1);
+  localparam int unsigned BUSY_GROUP = 16;
+  localparam int unsigned BUSY_GROUPS = (CFG.templates + BUSY_GROUP - 1) / BUSY_GROUP;
+  localparam int unsigned TAKE_LAG = 2;
+  localparam int unsigned REDUCE_DEPTH = 2;
+  localparam int unsigned SETTLE = TAKE_LAG + REDUCE_DEPTH;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
 
   typedef enum logic [2:0] {
     H_IDLE,
@@ -130,42 +141,43 @@ module stg_strm_regs
   assign moddef_value_refused = !moddef_value_ok(moddef_word, reg_req.wdata[2:0]);
 
   // host access state
-  host_state_e                                           host_state;
-  target_e                                               target;
-  logic                                                  host_write;
-  logic             [             31:0]                  host_wdata;
-  logic             [  DESC_WORD_W-1:0]                  host_desc_word;
-  logic             [    MOD_IDX_W-1:0]                  host_slot;
-  logic             [MODDEF_WORD_W-1:0]                  host_moddef_word;
-  logic             [   LIST_IDX_W-1:0]                  host_list_index;
-  logic             [   STREAM_IDX_W:0]                  host_desc_addr;
-  logic             [     TMPL_IDX_W:0]                  host_tmpl_addr;
-  logic                                                  rsp_error;
-  logic             [             31:0]                  rsp_rdata;
-  strm_desc_t                                            desc_row;
-  strm_moddef_row_t                                      moddef_row;
+  host_state_e                          host_state;
+  target_e                              target;
+  logic                                 host_write;
+  logic             [             31:0] host_wdata;
+  logic             [  DESC_WORD_W-1:0] host_desc_word;
+  logic             [    MOD_IDX_W-1:0] host_slot;
+  logic             [MODDEF_WORD_W-1:0] host_moddef_word;
+  logic             [   LIST_IDX_W-1:0] host_list_index;
+  logic             [   STREAM_IDX_W:0] host_desc_addr;
+  logic             [     TMPL_IDX_W:0] host_tmpl_addr;
+  logic                                 rsp_error;
+  logic             [             31:0] rsp_rdata;
+  strm_desc_t                           desc_row;
+  strm_moddef_row_t                     moddef_row;
 
   // marks
-  logic             [ MARK_COUNT_W-1:0]                  stream_mark_count;
-  logic             [ MARK_COUNT_W-1:0]                  tmpl_mark_count;
-  logic                                                  mark_stream_set;
-  logic                                                  mark_tmpl_set;
-  logic                                                  mark_clear;
-  logic             [ STREAM_IDX_W-1:0]                  mark_stream_index;
-  logic             [   TMPL_IDX_W-1:0]                  mark_tmpl_index;
+  logic             [ MARK_COUNT_W-1:0] stream_mark_count;
+  logic             [ MARK_COUNT_W-1:0] tmpl_mark_count;
+  logic                                 mark_stream_set;
+  logic                                 mark_tmpl_set;
+  logic                                 mark_clear;
+  logic             [ STREAM_IDX_W-1:0] mark_stream_index;
+  logic             [   TMPL_IDX_W-1:0] mark_tmpl_index;
 
   // commit
-  stg_time_t                                             commit_limit;
-  logic                                                  limit_known;
-  logic                                                  commit_ready;
-  logic                                                  commit_finish;
-  logic             [    CFG.ports-1:0]                  port_past;
-  logic             [              1:0][GEN_COUNT_W-1:0] gen_count;
-  logic             [              1:0][GEN_COUNT_W-1:0] gen_release;
+  stg_time_t                            commit_limit;
+  logic                                 limit_known;
+  logic                                 commit_ready;
+  logic                                 commit_finish;
+  logic             [    CFG.ports-1:0] port_past;
+  logic                                 change_quiet;
+  logic             [     SETTLE_W-1:0] settle;
+  logic                                 tmpl_busy;
 
   // request decode, done in the cycle of the request
-  logic                                                  ctrl_error;
-  logic             [             31:0]                  ctrl_rdata;
+  logic                                 ctrl_error;
+  logic             [             31:0] ctrl_rdata;
 
   always_comb begin
     ctrl_error = 1'b0;
@@ -378,15 +390,6 @@ module stg_strm_regs
     end
   end
 
-  always_comb begin
-    gen_release = '0;
-    for (int p = 0; p < CFG.ports; p++) begin
-      if (tmpl_release_valid[p]) begin
-        gen_release[tmpl_release_gen[p]] = gen_release[tmpl_release_gen[p]] + 1'b1;
-      end
-    end
-  end
-
   // The time, head and busy checks are taken from up to two cycles before. Time only grows and
   // the heads come in order, so a condition seen then still holds, and a request taken since
   // then stood at a head that the checks still show.
@@ -415,8 +418,25 @@ module stg_strm_regs
     end
   end
 
-  assign commit_ready = commit_active && !commit_finish && limit_known && change_reached_q &&
-                        (&port_past_q) && (gen_count[gen] == '0) && !pre_change_busy_q;
+  assign change_quiet = commit_active && limit_known && change_reached_q && (&port_past_q) &&
+                        !pre_change_busy_q;
+
+  // No copy that the commit replaces is taken once the checks above hold, except by a request
+  // granted before they saw the change time, which reaches the take up to TAKE_LAG cycles later.
+  // The counts are complete from then on and only fall, and the busy flag lags them by
+  // REDUCE_DEPTH cycles, so the checks must have held for SETTLE cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle <= '0;
+    end else if (!change_quiet) begin
+      settle <= '0;
+    end else if (settle != SETTLE_W'(SETTLE)) begin
+      settle <= settle + 1'b1;
+    end
+  end
+
+  assign commit_ready = change_quiet && !commit_finish && (settle == SETTLE_W'(SETTLE)) &&
+                        !tmpl_busy;
 
   // The flip follows a cycle after the check, away from the wide compares. Requests decided
   // in that cycle are after the change time, so they already use the new copies.
@@ -439,7 +459,6 @@ module stg_strm_regs
       tmpl_mark_count <= '0;
       commit_active <= 1'b0;
       commit_time <= '0;
-      gen <= 1'b0;
       strm_commit_done <= 1'b0;
     end else begin
       strm_commit_done <= 1'b0;
@@ -472,7 +491,6 @@ module stg_strm_regs
         tmpl_mark <= '0;
         stream_mark_count <= '0;
         tmpl_mark_count <= '0;
-        gen <= !gen;
         strm_commit_done <= 1'b1;
       end
     end
@@ -522,26 +540,106 @@ module stg_strm_regs
     end
   end
 
-  // jobs per generation, from copy choice to the lane release
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_count <= '0;
-    end else begin
-      for (int g = 0; g < 2; g++) begin
-        gen_count[g] <= gen_count[g] + GEN_COUNT_W'(gen_take_valid && gen_take == 1'(g)) -
-                        GEN_COUNT_W'(gen_drop_valid && gen_drop == 1'(g)) - gen_release[g];
+  // jobs per template copy, from the take to the lane release
+  logic [CFG.templates-1:0][              1:0][  JOB_COUNT_W-1:0] job_count;
+  logic [CFG.templates-1:0][              1:0][              2:0] job_released;
+  logic [              1:0][CFG.templates-1:0]                    take_hit;
+  logic [    CFG.ports-1:0][              1:0][CFG.templates-1:0] release_hit;
+
+  always_comb begin
+    take_hit = '0;
+    if (tmpl_take_valid) begin
+      take_hit[tmpl_take_copy][tmpl_take_index[TMPL_IDX_W-1:0]] = 1'b1;
+    end
+    release_hit = '0;
+    for (int p = 0; p < CFG.ports; p++) begin
+      if (tmpl_release_valid[p]) begin
+        release_hit[p][tmpl_release_copy[p]][tmpl_release_index[p][TMPL_IDX_W-1:0]] = 1'b1;
       end
     end
   end
 
-`ifndef SYNTHESIS
-  for (genvar g = 0; g < 2; g++) begin : g_gen_check
-    gen_count_not_negative :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (gen_count[g] + GEN_COUNT_W'(gen_take_valid && gen_take == 1'(g))) >=
-      (GEN_COUNT_W'(gen_drop_valid && gen_drop == 1'(g)) + gen_release[g]))
-    else $error("stg_strm_regs: generation %0d count would go negative", g);
+  always_comb begin
+    for (int t = 0; t < CFG.templates; t++) begin
+      for (int c = 0; c < 2; c++) begin
+        job_released[t][c] = '0;
+        for (int p = 0; p < CFG.ports; p++) begin
+          job_released[t][c] = job_released[t][c] + 3'(release_hit[p][c][t]);
+        end
+      end
+    end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_count <= '0;
+    end else begin
+      for (int t = 0; t < CFG.templates; t++) begin
+        for (int c = 0; c < 2; c++) begin
+          job_count[t][c] <= job_count[t][c] + JOB_COUNT_W'(take_hit[c][t]) -
+                             JOB_COUNT_W'(job_released[t][c]);
+        end
+      end
+    end
+  end
+
+  // marked templates with jobs on the copy they leave, in groups and then whole
+  logic [BUSY_GROUPS-1:0] group_busy;
+  logic [BUSY_GROUPS-1:0] group_busy_next;
+
+  always_comb begin
+    group_busy_next = '0;
+    for (int t = 0; t < CFG.templates; t++) begin
+      group_busy_next[t/BUSY_GROUP] |= tmpl_mark[t] && (job_count[t][tmpl_version[t]] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_busy <= '0;
+      tmpl_busy  <= 1'b1;
+    end else begin
+      group_busy <= group_busy_next;
+      tmpl_busy  <= |group_busy;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [TMPL_IDX_W-1:0] take_tmpl;
+
+  assign take_tmpl = tmpl_take_index[TMPL_IDX_W-1:0];
+
+  job_count_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tmpl_take_valid |-> 32'(job_count[take_tmpl][tmpl_take_copy]) + 1 <=
+                        JOBS_MAX + 32'(job_released[take_tmpl][tmpl_take_copy]))
+  else $error("stg_strm_regs: template %0d copy %0d job count overflow", take_tmpl, tmpl_take_copy);
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_release_check
+    logic [TMPL_IDX_W-1:0] release_tmpl;
+
+    assign release_tmpl = tmpl_release_index[p][TMPL_IDX_W-1:0];
+
+    release_after_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tmpl_release_valid[p] |->
+      32'(job_count[release_tmpl][tmpl_release_copy[p]]) +
+      32'(take_hit[tmpl_release_copy[p]][release_tmpl]) >=
+      32'(job_released[release_tmpl][tmpl_release_copy[p]]))
+    else
+      $error(
+          "stg_strm_regs: port %0d released template %0d copy %0d with no job",
+          p,
+          release_tmpl,
+          tmpl_release_copy[p]
+      );
+  end
+
+  replaced_copy_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tmpl_take_valid && (32'(settle) >= TAKE_LAG) |->
+    !(tmpl_mark[take_tmpl] && (tmpl_take_copy == tmpl_version[take_tmpl])))
+  else $error("stg_strm_regs: template %0d taken on its replaced copy after the change", take_tmpl);
 
   commit_while_active :
   assert property (@(posedge clk) disable iff (!rst_n) strm_commit.valid |-> !commit_active)

@@ -34,11 +34,9 @@ module stg_strm_req
     input  logic                          commit_active,
     input  stg_time_t                     commit_time,
     input  stg_time_t                     commit_lead,
-    input  logic                          gen,
-    output logic                          gen_take_valid,
-    output logic                          gen_take,
-    output logic                          gen_drop_valid,
-    output logic                          gen_drop,
+    output logic                          tmpl_take_valid,
+    output logic      [       TMPL_W-1:0] tmpl_take_index,
+    output logic                          tmpl_take_copy,
     output logic                          pre_change_busy,
 
     // descriptor host access
@@ -89,7 +87,6 @@ module stg_strm_req
     logic      copy;
     logic      after_change;
     logic      leaving;
-    logic      gen;
   } choice_t;
 
   // credits
@@ -249,7 +246,6 @@ module stg_strm_req
     r1_choice.leaving = commit_active && r1.be && r1_mark && !r1_choice.after_change &&
                         (r1_lead_sec_above || (r1_lead_sec_equal && r1_lead_ns_reached));
     r1_choice.copy = r1_version ^ (r1_mark && r1_choice.after_change);
-    r1_choice.gen = gen ^ r1_choice.after_change;
   end
 
   // stage 2: descriptor read, one bank per copy
@@ -280,8 +276,6 @@ module stg_strm_req
     end
   end
 
-  assign gen_take_valid = r2_valid;
-  assign gen_take = r2.gen;
   assign desc_host_grant = desc_host_valid && !r2_valid;
   assign host_copy = desc_host_addr[0];
   assign desc_addr = r2_valid ? r2.take.stream[STREAM_IDX_W-1:0] : desc_host_addr[STREAM_IDX_W:1];
@@ -374,7 +368,6 @@ module stg_strm_req
     r3_work.sched = r3.ref_time;
     r3_work.epoch = r3.take.epoch;
     r3_work.slot = r3.take.slot;
-    r3_work.gen = r3.gen;
     r3_work.copy = r3.copy;
     r3_work.tmpl = desc_rdata.tmpl;
     r3_work.tmpl_copy = r3_tmpl_copy;
@@ -412,8 +405,9 @@ module stg_strm_req
   end
 
   assign r4_pass = r4_valid && !r4_drop;
-  assign gen_drop_valid = r4_valid && r4_drop;
-  assign gen_drop = r4_work.gen;
+  assign tmpl_take_valid = r4_pass;
+  assign tmpl_take_index = r4_work.tmpl;
+  assign tmpl_take_copy = r4_work.tmpl_copy;
 
   always_comb begin
     drop_evt = '0;

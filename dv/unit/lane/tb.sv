@@ -40,7 +40,8 @@ module tb;
   logic          [    PORTS-1:0]                  be_job_ready;
   stg_next_t     [    PORTS-1:0]                  lane_next;
   logic          [    PORTS-1:0]                  tmpl_release_valid;
-  logic          [    PORTS-1:0]                  tmpl_release_gen;
+  logic          [    PORTS-1:0][   TMPL_W-1:0]  tmpl_release_index;
+  logic          [    PORTS-1:0]                  tmpl_release_copy;
   logic          [    PORTS-1:0]                  alloc_valid;
   stg_alloc_t    [    PORTS-1:0]                  alloc;
   logic          [    PORTS-1:0]                  alloc_ready;
@@ -106,7 +107,8 @@ module tb;
     .be_job_ready(be_job_ready),
     .lane_next(lane_next),
     .tmpl_release_valid(tmpl_release_valid),
-    .tmpl_release_gen(tmpl_release_gen),
+    .tmpl_release_index(tmpl_release_index),
+    .tmpl_release_copy(tmpl_release_copy),
     .alloc_valid(alloc_valid),
     .alloc(alloc),
     .alloc_ready(alloc_ready),
@@ -233,7 +235,7 @@ module tb;
   stg_job_t                                     src               [PORTS] [2] [        $];
   stg_job_t                                     taken             [PORTS] [2] [        $];
   flight_t                                      flight            [PORTS] [$];
-  int                                           release_due       [PORTS] [2];
+  int                                           release_due       [PORTS] [logic [TMPL_W:0]];
   stg_time_t                                    next_model        [PORTS] [$];
   logic      [      EPOCH_W-1:0]                next_epoch        [PORTS] [$];
   release_t                                     releases          [    $];
@@ -417,7 +419,7 @@ module tb;
                    "port %0d: reserved %0d lines for len %0d", p, alloc[p].lines, f.job.len));
             end
             flight[p].push_back(f);
-            release_due[p][f.job.gen]++;
+            release_due[p][{f.job.tmpl, f.job.tmpl_copy}]++;
             used[p][c] += f.lines;
             head[p][c] = (head[p][c] + f.lines) % BUF_LINES;
             granted_count[p][c]++;
@@ -458,7 +460,7 @@ module tb;
               fail($sformatf("port %0d: discard of stream %0h reports stream %0h len %0d", p,
                              job.stream, lane_flush[p].stream, lane_flush[p].len));
             end
-            release_due[p][job.gen]++;
+            release_due[p][{job.tmpl, job.tmpl_copy}]++;
             discarded_count[p]++;
             discard_cycle[p] = cycle;
             void'(next_model[p].pop_back());
@@ -468,11 +470,16 @@ module tb;
 
         // template release, once per job built or discarded
         if (tmpl_release_valid[p]) begin
-          if (release_due[p][tmpl_release_gen[p]] == 0) begin
-            fail($sformatf("port %0d: template release of generation %0d with no job", p,
-                           tmpl_release_gen[p]));
+          logic [TMPL_W:0] key;
+          key = {tmpl_release_index[p], tmpl_release_copy[p]};
+          if (!release_due[p].exists(key)) begin
+            fail($sformatf("port %0d: release of template %0d copy %0d with no job", p,
+                           tmpl_release_index[p], tmpl_release_copy[p]));
           end else begin
-            release_due[p][tmpl_release_gen[p]]--;
+            release_due[p][key]--;
+            if (release_due[p][key] == 0) begin
+              release_due[p].delete(key);
+            end
             released_count[p]++;
           end
         end
@@ -728,7 +735,6 @@ module tb;
     job.bad_fcs = 1'($urandom);
     job.ts_flag = 1'($urandom);
     job.slot = SLOT_W'($urandom);
-    job.gen = 1'($urandom);
     return job;
   endfunction
 
@@ -1232,7 +1238,7 @@ module tb;
         end
       end
       flight[p].delete();
-      release_due[p] = '{0, 0};
+      release_due[p].delete();
       next_model[p].delete();
       next_epoch[p].delete();
       released_count[p] = 0;
@@ -1338,7 +1344,7 @@ module tb;
       released_count[p] = 0;
       discarded_count[p] = 0;
       discard_cycle[p] = -100;
-      release_due[p] = '{0, 0};
+      release_due[p].delete();
       tt_valid_last[p] = 1'b0;
       for (int c = 0; c < 2; c++) begin
         for (int i = 0; i < BUF_LINES; i++) begin
@@ -1404,7 +1410,7 @@ module tb;
     if (udp_over_sig_seen == 0) fail("no udp checksum over a signature");
     if (frames_by_class[0] == 0 || frames_by_class[1] == 0) fail("a class never built");
     for (int p = 0; p < PORTS; p++) begin
-      if (release_due[p][0] != 0 || release_due[p][1] != 0) begin
+      if (release_due[p].size() != 0) begin
         fail($sformatf("port %0d: template never released", p));
       end
     end

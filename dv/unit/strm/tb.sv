@@ -10,6 +10,8 @@ module tb;
   localparam int unsigned USED_TEMPLATES = 8;
   localparam int unsigned TT_JOB_DEPTH = 6;
   localparam int unsigned BE_JOB_DEPTH = 4;
+  // jobs a lane holds before it releases their template
+  localparam int unsigned LANE_JOBS = 5;
   localparam int unsigned RATE_WINDOW = 1000;
   localparam int unsigned DISABLED_BASE = 80;
   localparam int unsigned LANE_STREAM = 64;
@@ -52,7 +54,8 @@ module tb;
   stg_next_t [PORTS-1:0] strm_next;
   logic [CFG.templates-1:0] tmpl_version;
   logic [PORTS-1:0] tmpl_release_valid;
-  logic [PORTS-1:0] tmpl_release_gen;
+  logic [PORTS-1:0][TMPL_W-1:0] tmpl_release_index;
+  logic [PORTS-1:0] tmpl_release_copy;
   logic [PORTS-1:0] drop_evt;
   logic [PORTS-1:0] rewind_valid;
   stg_flush_evt_t [PORTS-1:0] rewind;
@@ -95,7 +98,8 @@ module tb;
     .strm_next(strm_next),
     .tmpl_version(tmpl_version),
     .tmpl_release_valid(tmpl_release_valid),
-    .tmpl_release_gen(tmpl_release_gen),
+    .tmpl_release_index(tmpl_release_index),
+    .tmpl_release_copy(tmpl_release_copy),
     .drop_evt(drop_evt),
     .rewind_valid(rewind_valid),
     .rewind(rewind),
@@ -150,7 +154,6 @@ module tb;
   logic [31:0] m_list[CFG.templates][2][MODS][LIST_LEN];
   bit m_active;
   stg_time_t m_change;
-  bit m_gen;
 
   stg_job_t exp_tt[PORTS][$];
   bit exp_tt_loose[PORTS][$];
@@ -398,6 +401,11 @@ module tb;
     endcase
   endfunction
 
+  // a copy that the pending commit takes out of use
+  function automatic bit replaced_copy(logic [TMPL_W-1:0] tmpl, bit copy);
+    return m_tmpl_mark[tmpl] && (copy == m_tmpl_version[tmpl]);
+  endfunction
+
   function automatic bit is_prbs(logic [2:0] mode);
     return mode <= 3'd3;
   endfunction
@@ -408,7 +416,6 @@ module tb;
     int s;
     bit after;
     bit copy;
-    bit gen;
     bit restart;
     bit seed;
     bit drop;
@@ -428,7 +435,6 @@ module tb;
     ref_time = be ? tl : sched;
     after = m_active && time_ge(ref_time, m_change);
     copy = m_version[s] ^ (m_mark[s] && after);
-    gen = m_gen ^ after;
     d = m_desc[s][copy];
     taken_total++;
     taken_port[port]++;
@@ -601,7 +607,6 @@ module tb;
     job.pay_word = d.pay_word;
     job.ts_flag = d.ts;
     job.slot = be ? slot : '0;
-    job.gen = gen;
     if (be) begin
       exp_be[port].push_back(job);
       done.slot = slot;
@@ -651,11 +656,6 @@ module tb;
         where = {where, $sformatf(" field %h/%h", got.field, want.field)};
       if (got.seq_state !== want.seq_state) where = {where, " seq_state"};
       if (got.tmpl_copy !== want.tmpl_copy) where = {where, " tmpl_copy"};
-      if (got.gen !== want.gen)
-        where = {
-          where,
-          $sformatf(" gen %0d/%0d sched %0d.%09d", got.gen, want.gen, got.sched.sec, got.sched.ns)
-        };
       if (got.bad_fcs !== want.bad_fcs) where = {where, " bad_fcs"};
       if (got.sched !== want.sched) where = {where, " sched"};
       if (got.pay_word !== want.pay_word || got.pay_mode !== want.pay_mode)
@@ -672,7 +672,7 @@ module tb;
   int valid_percent;
   int tt_ready_percent[PORTS];
   int be_ready_percent[PORTS];
-  int release_queue[PORTS][$];
+  logic [TMPL_W:0] release_queue[PORTS][$];
   int release_delay[PORTS][$];
 
   always @(posedge clk) begin
@@ -682,7 +682,8 @@ module tb;
       tt_job_ready <= '0;
       be_job_ready <= '0;
       tmpl_release_valid <= '0;
-      tmpl_release_gen <= '0;
+      tmpl_release_index <= '0;
+      tmpl_release_copy <= '0;
       tl <= '{sec: 48'd5, ns: 32'd0};
     end else begin
       cycle++;
@@ -756,7 +757,7 @@ module tb;
         end
       end
 
-      // commit done flips the marked copies; nothing made from the old copies may be left
+      // commit done flips the marked copies; no job may still read a template copy it replaces
       if (strm_commit_done) begin
         if (!m_active) begin
           fail("commit done with no commit active");
@@ -774,20 +775,20 @@ module tb;
             end
           end
           for (int i = 0; i < exp_tt[p].size(); i++) begin
-            if (exp_tt[p][i].gen == m_gen) begin
-              fail($sformatf("commit done with an old port %0d tt job not yet made", p));
+            if (replaced_copy(exp_tt[p][i].tmpl, exp_tt[p][i].tmpl_copy)) begin
+              fail($sformatf("commit done with a port %0d tt job on a replaced template copy", p));
               break;
             end
           end
           for (int i = 0; i < exp_be[p].size(); i++) begin
-            if (exp_be[p][i].gen == m_gen) begin
-              fail($sformatf("commit done with an old port %0d be job not yet made", p));
+            if (replaced_copy(exp_be[p][i].tmpl, exp_be[p][i].tmpl_copy)) begin
+              fail($sformatf("commit done with a port %0d be job on a replaced template copy", p));
               break;
             end
           end
           for (int i = 0; i < release_queue[p].size(); i++) begin
-            if (release_queue[p][i] == int'(m_gen)) begin
-              fail($sformatf("commit done with an old port %0d job still in the lane", p));
+            if (replaced_copy(release_queue[p][i][TMPL_W:1], release_queue[p][i][0])) begin
+              fail($sformatf("commit done with a port %0d lane job on a replaced template copy", p));
               break;
             end
           end
@@ -800,7 +801,6 @@ module tb;
           m_tmpl_version[t] ^= m_tmpl_mark[t];
           m_tmpl_mark[t] = 1'b0;
         end
-        m_gen = !m_gen;
         m_active = 1'b0;
       end
 
@@ -868,7 +868,7 @@ module tb;
           end
           tt_jobs_seen[p]++;
           jobs_total++;
-          release_queue[p].push_back(int'(tt_job[p].gen));
+          release_queue[p].push_back({tt_job[p].tmpl, tt_job[p].tmpl_copy});
           release_delay[p].push_back(int'(cycle) + $urandom_range(30));
         end
         if (be_job_valid[p] && be_job_ready[p]) begin
@@ -880,17 +880,19 @@ module tb;
           end
           be_jobs_seen[p]++;
           jobs_total++;
-          release_queue[p].push_back(int'(be_job[p].gen));
+          release_queue[p].push_back({be_job[p].tmpl, be_job[p].tmpl_copy});
           release_delay[p].push_back(int'(cycle) + $urandom_range(30));
         end
-        tt_job_ready[p] <= ($urandom_range(99) < tt_ready_percent[p]);
-        be_job_ready[p] <= ($urandom_range(99) < be_ready_percent[p]);
+        tt_job_ready[p] <= ($urandom_range(99) < tt_ready_percent[p]) &&
+                           (release_queue[p].size() <= LANE_JOBS - 2);
+        be_job_ready[p] <= ($urandom_range(99) < be_ready_percent[p]) &&
+                           (release_queue[p].size() <= LANE_JOBS - 2);
 
         // template lines read, one release a cycle per lane
         tmpl_release_valid[p] <= 1'b0;
         if (release_queue[p].size() > 0 && release_delay[p][0] <= int'(cycle)) begin
           tmpl_release_valid[p] <= 1'b1;
-          tmpl_release_gen[p] <= 1'(release_queue[p].pop_front());
+          {tmpl_release_index[p], tmpl_release_copy[p]} <= release_queue[p].pop_front();
           void'(release_delay[p].pop_front());
         end
 
@@ -1594,6 +1596,50 @@ module tb;
     end
   endtask
 
+  // Background jobs of a stream that the commit leaves alone can wait at their lane for as long
+  // as the guard band holds them back, and the commit must not wait for them.
+  task automatic commit_past_held_background();
+    strm_desc_t d;
+    int s_be;
+    int s_tt;
+    valid_percent = 100;
+    set_ready(100);
+    drain("before held background");
+    be_ready_percent[3] = 0;
+    s_be = -1;
+    for (int s = 3; s < DISABLED_BASE && s_be < 0; s += PORTS) begin
+      if (m_desc[s][m_version[s]].en && m_desc[s][m_version[s]].be &&
+          m_desc[s][m_version[s]].port == PORT_W'(3) && m_desc[s][m_version[s]].start == '0 &&
+          m_desc[s][m_version[s]].stop == '0) begin
+        s_be = s;
+      end
+    end
+    do begin
+      s_tt = pick_stream(1, 1'b0);
+    end while (m_desc[s_tt][m_version[s_tt]].tmpl == m_desc[s_be][m_version[s_be]].tmpl);
+    for (int i = 0; i < BE_JOB_DEPTH + 2; i++) begin
+      be_queue[3].push_back(be_request(s_be));
+    end
+    repeat (200) @(posedge clk);
+    if (!be_job_valid[3]) begin
+      fail("held background: no job waiting at the lane");
+    end
+
+    d = m_desc[s_tt][m_version[s_tt]];
+    d.pay_word = ~d.pay_word;
+    write_desc(s_tt, d);
+    mark_stream(s_tt);
+    commit(time_add_ns(tl, 32'(CFG.lookahead_ns + 300)), 20_000);
+
+    // a commit held past the limit ends once the lane reads the jobs
+    be_ready_percent[3] = 100;
+    for (int i = 0; i < 20_000 && m_active; i++) begin
+      @(posedge clk);
+    end
+    strm_pending <= 1'b0;
+    drain("held background");
+  endtask
+
   // with no request at a port's head, the commit waits for the lookahead to pass the change time
   task automatic commit_idle(stg_time_t change);
     stg_time_t limit;
@@ -1730,7 +1776,6 @@ module tb;
       m_tmpl_version[t] = 1'b0;
       m_tmpl_mark[t] = 1'b0;
     end
-    m_gen = 1'b0;
     m_active = 1'b0;
     m_epoch = '0;
     m_loose = 1'b0;
@@ -2927,7 +2972,6 @@ module tb;
     tl_inc = 32'd3;
     valid_percent = 0;
     set_ready(0);
-    m_gen = 1'b0;
     m_active = 1'b0;
     watching = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
@@ -2963,6 +3007,7 @@ module tb;
     commit_with_queue();
     commit_with_background();
     commit_be_race();
+    commit_past_held_background();
     commit_idle(time_add_ns(tl, 32'd2000));
     commit_idle_at_second();
     rewind_check();
