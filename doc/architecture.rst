@@ -231,7 +231,7 @@ length, the eight field values and the PRBS start state, and computes the PRBS s
 next frame by jump-ahead over 8 x (length - 4) steps. The jump-ahead matrices are the one generated
 constant table in the RTL. The job carries port, stream, class, scheduled time, epoch, template
 number and copy, length, payload mode, PRBS state, payload word, field values, sequence number, the
-sequence-memory row it started from, injection action, flags, slot and its copy generation bit.
+sequence-memory row it started from, injection action, flags and slot.
 
 A stream whose build-state-valid bit is clear starts from the initial values: PRBS all ones, length
 at its minimum, increment, random and list modifiers at their minimum or index 0, decrement
@@ -251,11 +251,15 @@ Stream commit
 
 From acceptance of a stream commit with change time T, the request stage chooses the new copy for a
 marked stream or template when the TT scheduled time, or TL for a BE request, is at or after T.
-Each job carries a generation bit, and ``stg_strm`` counts jobs per generation from the job stage
-until the lane reports ``tmpl_release`` after reading the job's last template line. The commit
+``stg_strm`` counts jobs per template and template copy, from the request stage until the lane
+reports ``tmpl_release`` with the job's template and copy after reading its last template line.
+The counts are at most 60, the jobs that the job FIFOs and lanes of four ports can hold. The commit
 completes when every calendar has emitted past T, no TT request scheduled below T remains in a
-request FIFO, the request stage or the FIFO between the stages, TL is at or after T, and the count
-of the old generation is zero. The marked version bits then flip in one cycle and the marks clear.
+request FIFO, the request stage or the FIFO between the stages, TL is at or after T, these have held
+for four cycles, and no marked template has a job on the copy that the commit replaces. A job of an
+unmarked template therefore never holds a commit, even when a background job waits in its lane for
+as long as the guard band keeps its buffer full. The check of the 512 templates is reduced over two
+registered stages. The marked version bits then flip in one cycle and the marks clear.
 
 Lanes
 -----
@@ -340,7 +344,7 @@ and old items drain towards the staging unit, where they are flushed. A request 
 calendar queue becomes a job as usual, because it counts as a frame being built.
 
 The lane discards an old TT job that has not asked for lines. It reports the job on ``lane_flush``
-with its stream, length and sequence row, and releases its template generation as if it had been
+with its stream, length and sequence row, and releases its template copy as if it had been
 built. A frame that asked for lines before the step is built to the end. The staging unit flushes
 old TT records from the head of the record queue, one every two cycles, and frees their lines at
 once. Lines already in the prefetch are popped unsent after the frame on the wire has taken its

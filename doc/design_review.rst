@@ -36,9 +36,11 @@ interface specification.
      - A stream commit completes while a BE or late TT job still names the retired template copy,
        and an idle calendar keeps a commit pending for ever.
      - high
-     - Jobs are counted per copy generation until the lane has read their last template line,
-       and an idle or empty calendar counts as past T.
-     - ``strm`` unit test
+     - Jobs are counted per template copy until the lane has read their last template line, and
+       the commit waits only for jobs on a copy it replaces. An idle or empty calendar counts as
+       past T. A first count per generation also held commits behind background jobs of unmarked
+       templates that the guard band kept waiting, which ``random_mix`` found.
+     - ``strm`` unit test (``commit_past_held_background``), ``random_mix``
    * - R4
      - With a change time at TL plus the lookahead, old entries at and after S are emitted while
        the swap instant is still being computed.
