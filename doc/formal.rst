@@ -19,11 +19,8 @@ assumptions.
 writes every log to ``build/formal/``, and prints one line for each proof task and twin. A proof
 line names the method: proved by k-induction or PDR, bounded with its depth, or the steps at which
 the covers were reached. The target fails if any proof fails, ends in an error or a time-out, is
-left undecided, or leaves a cover unreached, and if any twin fails. With ``JOBS=2``, ``make
-formal`` took 8 minutes on an eight-core machine lightly loaded by other jobs, and 18 minutes
-under a heavy load, before the swap cover was extended to step 23, which made two swap tasks
-several times slower. The guard band proof took 5 minutes of the 8, and the staging proof at depth
-20 took 3.
+left undecided, or leaves a cover unreached, and if any twin fails. The time of each task is given
+under Results.
 
 Results
 -------
@@ -86,12 +83,60 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
      - bmc, depth 15
      - pass
      - ``swap_bound``
-   * - Swap reach: the first request of a calendar and a swap between two running calendars
-       (both at step 23, the only step checked)
+   * - All six swap properties above, under the fixed stimulus of the cover
+     - ``stg_cal_engine`` (2 entries)
+     - bmc, depth 24
+     - pass
+     - ``swap_pair``
+   * - Swap reach: the first request of a calendar (step 13) and a swap between two running
+       calendars (step 23), under the fixed stimulus
      - ``stg_cal_engine`` (2 entries)
      - cover, depth 24
      - pass
      - ``swap_reach``
+
+The times below were measured by ``make formal JOBS=2`` on six cores of an eight-core machine
+that other jobs shared, with a load average of 4 to 10. The target took 17 minutes and 33.5 minutes
+of processor time, which is over the 10 minutes that CI aims at. Each simulation twin took a
+second or less. ``swap_expected`` and ``swap_order`` take almost half of the processor time. In a
+run before the latest changes to the calendar engine and to the swap harness they took 92 and
+57 s. With the engine as it was before its latest change, step 13 of ``swap_expected`` alone took
+more than a minute, so the increase lies in the harness, but its cause has not been found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Task
+     - Time (s)
+   * - ``afifo``
+     - 8
+   * - ``fifo_depth1``
+     - 1
+   * - ``fifo_depth3``
+     - 1
+   * - ``fifo_depth4``
+     - 4
+   * - ``guard``
+     - 262
+   * - ``stage_integrity``
+     - 152
+   * - ``stage_reach``
+     - 147
+   * - ``swap_expected``
+     - 537
+   * - ``swap_order``
+     - 397
+   * - ``swap_old``
+     - 65
+   * - ``swap_new``
+     - 166
+   * - ``swap_bound``
+     - 30
+   * - ``swap_pair``
+     - 77
+   * - ``swap_reach``
+     - 110
 
 The simulation twins pass. The staging twin follows about 400 frames to the wire and 280 flushed
 frames. It first failed on the buffer's own checker ``only_flushed_lines_skipped``, which lost a
@@ -150,6 +195,17 @@ never looks at line data, so one followed nonzero line stands for every value, a
 its two halves to 1 and 2. The harness also counts records pushed, launched and flushed, and the
 difference must equal the records that the buffer holds in its push queue, record memory, read
 stage and head.
+
+The harness also states invariants of the buffer, written as the strengthening for a proof by
+induction. They relate the free count to the two pointers, and the readable lines and the lines in
+flight to the rest of the active frame, the lines still to drop and the frames of the queued
+records. The queued records form a chain of frames that ends where the lane reserves, the
+streaming counters agree with the egress model, and every place still to be streamed holds the
+line it was written with. The followed line is found by its distance from the prefetch head,
+because its place can already hold a line of a later frame. The invariants hold in the simulation
+twin. The proof tasks leave them out, because k-induction with them does not close (see Limits)
+and with them the bounded run on a loaded machine took 135 s to reach step 13, where the run
+without them takes 150 to 200 s for all 20 steps.
 
 .. list-table::
    :header-rows: 1
@@ -233,14 +289,16 @@ with each request taken from the engine.
    * - A new commit only after the reference walk has reached the previous swap
      - A commit overtaking a pending swap, which the host interface refuses.
 
-The cover task adds assumptions to those of the proof tasks, so each cover trace is also a trace
-of the proofs. It keeps reset released after the first cycle, the request stage ready and the
-banks unwritten, and fixes one stimulus: an increment of 700 ns a word, offsets 0 and 100 ns in
-both banks, and commits of two entries with a cycle time of 8,191 ns, the change time at the
-lookahead limit and the base at the change time. The cover checks step 23 only. With only reset,
-the request stage, the banks and the entry count held as above, the checks of steps 21, 22 and 23
-each ran for nine to ten minutes without finding a swap and were stopped. The steps below 23 were
-not checked with the full stimulus.
+The ``swap_pair`` and ``swap_reach`` tasks add assumptions to those of the five general tasks
+(``swap_expected`` to ``swap_bound``), so each of their traces is also a trace of the general
+proofs. They keep reset released after the first
+cycle, the request stage ready and the banks unwritten, and fix one stimulus: a start time of
+1,000 ns, an increment of 700 ns a word, offsets 0 and 100 ns in both banks, and commits of two
+entries with a cycle time of 8,191 ns, the change time at the lookahead limit and the base at the
+change time. The commit cycles and the stream numbers stay free. Under this stimulus the cover
+reaches the first request of a calendar at step 13 and a swap between two running calendars at
+step 23, and ``swap_pair`` checks all six properties to depth 24, so its traces hold that swap. The
+general tasks leave the stimulus free and run to depth 15.
 
 The simulation twin uses the real anchor unit and runs 100,000 cycles with about 300 swaps.
 
@@ -278,28 +336,44 @@ A mutant of the mutant table that no test can kill is recorded as equivalent onl
 Limits
 ------
 
-The staging and swap proofs are bounded. PDR ran on the staging harness for 20 minutes without
-converging, and k-induction needs the relation between the buffer's pointers, counts, record
-memory and line memory written out as strengthening assertions, which has not been done. At
-depth 20 the staging proof holds a frame from its reservation to its last word on the wire, and
-flushes whose lines are dropped from the prefetch or skipped, but not a frame that is launched
-after a flush and reaches the wire, which first happens at step 27. That case, and ordering
-between two frames on the wire, are checked by the simulation twin only. Steps past 20 took from
-two to more than ten minutes each.
+The staging proof is bounded. PDR ran on the staging harness for 20 minutes without converging.
+k-induction with the buffer invariants fails at depths 3 and 6 on a state in which the buffer is
+full, the lane holds five reserved lines and the active frame has five lines left with two in
+flight, so that the lane's writes hold back the reads of one bank until the prefetch runs empty.
+That state is not reachable, because the lane can reserve that much space only after the prefetch
+has filled, but the invariant that says so, a relation between the prefetch fill, the free count
+and the lane's unwritten lines, has not been written. At depth 10 the induction had not finished
+after 12 minutes and was stopped. The bound was not raised, because steps past 20 took from two to
+more than ten minutes each, which ``make formal`` has no room for. At depth 20 the staging proof
+holds a frame from its reservation to its last word on the wire, and flushes whose lines are
+dropped from the prefetch or skipped, but not a frame that is launched after a flush and reaches
+the wire, which first happens at step 27. That case, and ordering between two frames on the wire,
+are checked by the simulation twin only.
 
-Run by k-induction at depth 24, the swap harness fails ``request_in_order`` from a state that the
-bounded run from reset does not reach, so the swap proofs are bounded. The shortest swap between
-two running calendars that was found takes 23 steps from reset. Both commits pass through
-the anchor unit, the second commit waits until the first is done, and the first new request needs
-six cycles through the entry pipeline and the request queue. The first calendar is done only
-after the time base passes its swap instant, and the second change time lies a lookahead past the
-time base, so the old walk covers more than 4,000 ns before it reaches the second swap instant.
-With a longer cycle time the old walk gets there after the entries of a single cycle, which is why
-the harness allows cycle times up to 8,191 ns. The proof tasks stay at depth 15, below step 23, so no proof task
-holds a swap between two running calendars. Run at depth 23 on a loaded machine,
-``swap_expected`` and ``swap_order`` had not passed step 14 after four minutes, ``swap_new`` and
-``swap_old`` step 15 and 16 after six, and ``swap_bound`` step 20 after six, and the runs were
-stopped. The swap between two calendars is checked by the cover trace and the simulation twin
-only. An engine changed to stop holding old entries at or after S passed the bounded proofs and
-failed the simulation twin. Time steps, second rollover and reset in mid-traffic are outside the
-staging and swap harnesses.
+The general swap tasks are bounded at depth 15. Run by k-induction at depth 24, the swap harness
+fails ``request_in_order`` from a state that the bounded run from reset does not reach. Closing it
+needs invariants that tie each entry of the five pipeline stages and the four request queue
+places to a position of the reference walk, and these have not been written. PDR on a copy of the
+harness with narrower inputs (a lookahead of 1,000 ns and cycle times up to 2,047 ns) gave no
+answer in 10 minutes.
+
+The shortest swap between two running calendars that was found takes 23 steps from reset. Both
+commits pass through the anchor unit, the second commit waits until the first is done, and the
+first new request needs six cycles through the entry pipeline and the request queue. The first
+calendar is done only after the time base passes its swap instant, and the second change time lies
+a lookahead past the time base, so the old walk covers more than 4,000 ns before it reaches the
+second swap instant. With a longer cycle time the old walk gets there after the entries of a single
+cycle, which is why the harness allows cycle times up to 8,191 ns. With every stimulus free, the
+bounded check of all swap properties in one task did not finish step 13 in two minutes, and in the
+narrower copy with the start time and the increment fixed, step 13 still took a minute. Only under
+the fixed stimulus of ``swap_pair`` does depth 24 take about a minute, so a swap between two
+running calendars is proved for that stimulus only. Other swaps between two calendars are checked
+by the simulation twin. An engine changed to stop holding old entries at or after S passed the
+general tasks in an earlier run, and fails ``swap_pair`` on ``request_in_order`` as well as the
+simulation twin. Time steps, second rollover and reset in mid-traffic are outside the staging and
+swap harnesses.
+
+No proof bounds the step sequence of ``stg_stage``. Its bound of 2,000 core cycles is checked by
+an assertion in simulation only. A harness for it needs the whole ``stg_stage`` with its
+512-entry rewind queue, and bounds on how long the stream unit and the lanes hold their old flags,
+and it has not been written.

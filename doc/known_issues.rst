@@ -41,14 +41,17 @@ Checks with limits
 ------------------
 
 * The formal proofs of staging integrity and of the swap boundary are bounded (see the Seim-TG
-  formal properties document for the depths and the steps their covers reach), and the swap proof
-  replaces the anchor unit by a stand-in that returns the right swap instant. Neither closed by
-  induction: PDR on the staging harness ran 20 minutes without converging, and k-induction on the
-  swap harness fails at depth 15. The swap proof runs to depth 15, while its cover first reaches a
-  swap between two running calendars at step 23, so no proved trace holds such a swap. That case
-  is checked by the proof's simulation twin (about 300 swaps) and the ``cal`` unit test. Ordering
-  between two frames in the stage is checked only in simulation. The bound of 2,000 core cycles on
-  a step sequence is checked by an assertion in simulation and has no proof.
+  formal properties document for the depths, the times and the steps their covers reach), and the
+  swap proof replaces the anchor unit by a stand-in that returns the right swap instant. Neither
+  closed by induction. PDR on the staging harness ran 20 minutes without converging, and
+  k-induction with the buffer invariants fails on an unreachable state in which the lane's writes
+  starve the prefetch. k-induction on the swap harness fails on an unreachable state too. The
+  general swap tasks run to depth 15, and a swap between two running calendars, which first
+  happens at step 23, is proved to depth 24 only under one fixed stimulus (``swap_pair``). Other
+  swaps between two calendars are checked by the proof's simulation twin (about 300 swaps) and the
+  ``cal`` unit test. Ordering between two frames in the stage is checked only in simulation. The
+  bound of 2,000 core cycles on a step sequence is checked by an assertion in simulation and has
+  no proof.
 * The equivalence proof of the routed reduced build runs with the control rule off, because the
   block has two clocks, so glitches and clock-domain crossings are not checked by it.
 * Background random gaps and token-bucket pacing are checked at the top level against bounds, not

@@ -341,6 +341,250 @@ module fv_stage #(
     end
   end
 
+  // Invariants of the buffer, meant to strengthen a proof by induction. The lines from the
+  // prefetch head on are the rest of the active frame, then the lines still to drop, then the
+  // frames of the queued records, then the frame the lane is building.
+  localparam int unsigned QUEUE_SLOTS = 2;
+  localparam int unsigned PREFETCH_LINES = 4;
+
+  logic [ADDR_W-1:0]  stream_ptr;
+  logic [ADDR_W+2:0]  queued_lines;
+  logic [ADDR_W-1:0]  queue_end;
+  logic [ADDR_W:0]    lane_lines;
+  stg_rec_t           queued [QUEUE_SLOTS];
+  logic [2:0]         stored_slots;
+  logic               queue_chained;
+  logic               queue_lengths;
+  logic               tracked_queued;
+  logic               lines_in_place;
+  logic               fetch_in_place;
+
+  function automatic stg_rec_t queue_slot(int unsigned slot);
+    int unsigned position;
+    position = slot;
+    if (u_buf.head_valid) begin
+      if (position == 0) begin
+        return u_buf.head;
+      end
+      position--;
+    end
+    if (u_buf.ram_read_q) begin
+      if (position == 0) begin
+        return u_buf.ram_rdata;
+      end
+      position--;
+    end
+    if (position < 32'(u_buf.ram_count)) begin
+      return u_buf.u_records.g_flops.mem[1'(32'(u_buf.ram_rd) + position)];
+    end
+    position -= 32'(u_buf.ram_count);
+    return u_buf.u_push_queue.mem[1'(32'(u_buf.u_push_queue.rd_ptr) + position)];
+  endfunction
+
+  // the line a place holds now, with a queued bank write applied
+  function automatic logic [LINE_DATA_W-1:0] line_held(logic [ADDR_W-1:0] place);
+    logic [LINE_DATA_W-1:0] held_data;
+    if (place[0]) begin
+      held_data = u_buf.g_bank[1].u_bank.g_flops.mem[place[ADDR_W-1:1]];
+      if (u_buf.g_bank[1].u_write_queue.count != '0
+          && u_buf.g_bank[1].u_write_queue.mem[u_buf.g_bank[1].u_write_queue.rd_ptr].addr
+             == place[ADDR_W-1:1]) begin
+        held_data = u_buf.g_bank[1].u_write_queue.mem[u_buf.g_bank[1].u_write_queue.rd_ptr].data;
+      end
+    end else begin
+      held_data = u_buf.g_bank[0].u_bank.g_flops.mem[place[ADDR_W-1:1]];
+      if (u_buf.g_bank[0].u_write_queue.count != '0
+          && u_buf.g_bank[0].u_write_queue.mem[u_buf.g_bank[0].u_write_queue.rd_ptr].addr
+             == place[ADDR_W-1:1]) begin
+        held_data = u_buf.g_bank[0].u_write_queue.mem[u_buf.g_bank[0].u_write_queue.rd_ptr].data;
+      end
+    end
+    return held_data;
+  endfunction
+
+  // only the followed line carries data, found by its distance from the prefetch head, because
+  // its place can already hold a line of a later frame
+  int tracked_distance;
+
+  always_comb begin
+    tracked_distance = -1;
+    if (track == TRACK_HELD) begin
+      tracked_distance = int'(u_buf.active_lines) + int'(u_buf.drop_lines) + int'(track_offset);
+      if (ahead != '0) begin
+        tracked_distance += int'(frame_lines(queued[0].len));
+      end
+    end else if (track == TRACK_WIRE) begin
+      tracked_distance = int'(track_offset) + int'(u_buf.active_lines)
+                       - int'(frame_lines(track_rec.len));
+    end
+  end
+
+  assign stream_ptr = u_buf.read_ptr - ADDR_W'(u_buf.ahead);
+  assign stored_slots = 3'(stored);
+  assign lane_lines = (lane_state == LANE_WRITE || lane_state == LANE_PUSH) ? frame_lines(len) : '0;
+
+  always_comb begin
+    for (int slot = 0; slot < QUEUE_SLOTS; slot++) begin
+      queued[slot] = queue_slot(slot);
+    end
+  end
+
+  always_comb begin
+    logic [ADDR_W-1:0] next_start;
+    next_start = stream_ptr + ADDR_W'(u_buf.active_lines) + ADDR_W'(u_buf.drop_lines);
+    queue_chained = 1'b1;
+    queue_lengths = 1'b1;
+    queued_lines = '0;
+    for (int slot = 0; slot < QUEUE_SLOTS; slot++) begin
+      if (slot < int'(stored_slots)) begin
+        queue_chained &= (ADDR_W'(queued[slot].start) == next_start);
+        queue_lengths &= (32'(queued[slot].len) >= LEN_RUNT && 32'(queued[slot].len) <= 16 * LINES + 4);
+        next_start = next_start + ADDR_W'(frame_lines(queued[slot].len));
+        queued_lines = queued_lines + (ADDR_W + 3)'(frame_lines(queued[slot].len));
+      end
+    end
+    queue_end = next_start;
+  end
+
+  assign tracked_queued = (track != TRACK_HELD)
+                       || (ahead < COUNT_W'(QUEUE_SLOTS) && queued[ahead[0]] == track_rec);
+
+  // Every place of the active frame and of the queued frames holds its line, in the prefetch, in
+  // the fetch stage or in its bank, and so does every place the lane has written. A skip leaves a
+  // gap behind the lines in flight, so those are placed by their own tags.
+  logic [ADDR_W-1:0] active_ptr;
+
+  assign active_ptr = ADDR_W'(track_rec.start) + ADDR_W'(frame_lines(track_rec.len))
+                    - ADDR_W'(u_buf.active_lines);
+
+  always_comb begin
+    lines_in_place = 1'b1;
+    for (int distance = 0; distance < LINES + PREFETCH_LINES; distance++) begin
+      logic [ADDR_W-1:0]      place;
+      logic [LINE_DATA_W-1:0] data;
+      logic [LINE_DATA_W-1:0] expected;
+      logic                   active_place;
+      logic                   queued_place;
+      active_place = (distance < int'(u_buf.active_lines));
+      queued_place = (distance >= int'(u_buf.active_lines) + int'(u_buf.drop_lines))
+                  && (distance < int'(u_buf.active_lines) + int'(u_buf.drop_lines) + int'(queued_lines));
+      if (distance < int'(u_buf.pf_count)) begin
+        place = u_buf.u_prefetch.mem[2'(32'(u_buf.u_prefetch.rd_ptr) + distance)].addr;
+        data = u_buf.u_prefetch.mem[2'(32'(u_buf.u_prefetch.rd_ptr) + distance)].data;
+      end else if (u_buf.fetch_valid && distance == int'(u_buf.pf_count)) begin
+        place = u_buf.fetch_addr;
+        data = u_buf.bank_rdata[u_buf.fetch_bank];
+      end else begin
+        place = stream_ptr + ADDR_W'(distance);
+        data = line_held(place);
+      end
+      expected = (distance == tracked_distance) ? track_data : '0;
+      if (active_place) begin
+        lines_in_place &= (data == expected)
+                       && (track != TRACK_WIRE || place == active_ptr + ADDR_W'(distance));
+      end
+      if (queued_place) begin
+        lines_in_place &= (data == expected)
+                       && (place == stream_ptr + ADDR_W'(distance));
+      end
+    end
+    for (int i = 0; i < LINES; i++) begin
+      if (lane_lines != '0 && written[i]) begin
+        lines_in_place &= (line_held(base + ADDR_W'(i))
+                           == ((track == TRACK_BUILD && i == int'(track_offset)) ? track_data : '0));
+      end
+    end
+  end
+
+  always_comb begin
+    fetch_in_place = 1'b1;
+    if (u_buf.fetch_valid) begin
+      fetch_in_place = (u_buf.fetch_addr == u_buf.read_ptr - 1'b1)
+                       && (u_buf.fetch_bank == u_buf.fetch_addr[0]);
+    end
+  end
+
+  logic inv_space;
+  logic inv_queues;
+  logic inv_records;
+  logic inv_lane;
+  logic inv_streaming;
+  logic inv_tracked;
+  logic inv_lines;
+  logic inv_words;
+
+  always_comb begin
+    inv_space = (32'(u_buf.free_lines) <= LINES)
+             && (ADDR_W'(u_buf.write_ptr - u_buf.read_ptr) == ADDR_W'(LINES - 32'(u_buf.free_lines)))
+             && (32'(u_buf.readable) + 32'(lane_lines) == LINES - 32'(u_buf.free_lines))
+             && (32'(u_buf.readable) + 32'(u_buf.ahead)
+                 == 32'(u_buf.active_lines) + 32'(u_buf.drop_lines) + 32'(queued_lines))
+             && (u_buf.out_of_reset || (u_buf.free_lines == (ADDR_W + 1)'(LINES) && held == '0));
+    inv_queues = (32'(u_buf.ram_count) <= 2)
+              && (u_buf.ram_wr == u_buf.ram_rd + u_buf.ram_count[0])
+              && (32'(u_buf.u_push_queue.count) <= 2)
+              && (u_buf.u_push_queue.wr_ptr == u_buf.u_push_queue.rd_ptr + u_buf.u_push_queue.count[0])
+              && (32'(u_buf.pf_count) <= PREFETCH_LINES)
+              && (u_buf.u_prefetch.wr_ptr == u_buf.u_prefetch.rd_ptr + 2'(u_buf.pf_count))
+              && (32'(u_buf.pf_count) + 32'(u_buf.fetch_valid) <= PREFETCH_LINES)
+              && (u_buf.g_bank[0].u_write_queue.count <= 1)
+              && (u_buf.g_bank[1].u_write_queue.count <= 1)
+              && (u_buf.g_bank[0].u_write_queue.count == '0 || u_buf.g_bank[1].u_write_queue.count == '0)
+              && (u_buf.g_bank[0].u_write_queue.wr_ptr
+                  == u_buf.g_bank[0].u_write_queue.rd_ptr + 2'(u_buf.g_bank[0].u_write_queue.count))
+              && (u_buf.g_bank[1].u_write_queue.wr_ptr
+                  == u_buf.g_bank[1].u_write_queue.rd_ptr + 2'(u_buf.g_bank[1].u_write_queue.count))
+              && fetch_in_place;
+    inv_records = (32'(stored) <= QUEUE_SLOTS)
+               && queue_chained
+               && queue_lengths
+               && (!u_buf.head_valid || (u_buf.head_words == frame_words(u_buf.head.len)
+                                          && u_buf.head_lines == frame_lines(u_buf.head.len)))
+               && ((lane_lines != '0) ? (queue_end == base && u_buf.write_ptr == base + ADDR_W'(lane_lines))
+                                      : (queue_end == u_buf.write_ptr));
+    inv_lane = (lane_state == LANE_IDLE || (32'(len) >= LEN_RUNT && 32'(len) <= 16 * LINES + 4))
+            && (lane_lines == '0 || (written & ~frame_mask) == '0)
+            && (lane_state != LANE_PUSH || all_written);
+    inv_streaming = (u_buf.active
+                     ? (u_buf.words_left != '0
+                        && u_buf.pf_count != '0
+                        && 32'(u_buf.active_lines) == (32'(u_buf.words_left) + 1 + 32'(u_buf.half)) / 2
+                        && words_left == u_buf.words_left + 1'b1
+                        && u_buf.word_valid)
+                     : (u_buf.active_lines == '0 && !u_buf.half && u_buf.words_left == '0
+                        && words_left == WORDS_W'(u_buf.word_valid)));
+    inv_tracked = (track <= TRACK_FLUSHED)
+               && tracked_queued
+               && (track == TRACK_IDLE || (track_data[WIRE_W-1:0] != '0
+                                           && track_data[LINE_DATA_W-1:WIRE_W] != '0))
+               && (track != TRACK_BUILD || (lane_lines != '0 && written[track_offset]
+                                            && track_addr == base + track_offset
+                                            && 32'(track_offset) < 32'(frame_lines(len))))
+               && (track == TRACK_IDLE || track == TRACK_BUILD
+                   || (track_addr == ADDR_W'(track_rec.start) + track_offset
+                       && 32'(track_offset) < 32'(frame_lines(track_rec.len))
+                       && 32'(track_rec.len) >= LEN_RUNT && 32'(track_rec.len) <= 16 * LINES + 4))
+               && (track != TRACK_WIRE
+                   || (u_buf.word_valid
+                       && 32'(word_index) + 32'(u_buf.words_left) + 1 == 32'(frame_words(track_rec.len))
+                       && (!u_buf.active || u_buf.half == !word_index[0])));
+    inv_lines = lines_in_place;
+    inv_words = !u_buf.word_valid || track == TRACK_WIRE || u_buf.word == '0;
+  end
+
+  always_comb begin
+    if (rst_n && started) begin
+      space_counted : assert (inv_space);
+      queues_in_step : assert (inv_queues);
+      records_chained : assert (inv_records);
+      lane_consistent : assert (inv_lane);
+      streaming_counted : assert (inv_streaming);
+      tracked_in_place : assert (inv_tracked);
+      lines_held : assert (inv_lines);
+      words_zero : assert (inv_words);
+    end
+  end
+
   // reach of the bounded proof
   always_comb begin
     if (rst_n && started) begin
@@ -378,6 +622,11 @@ module fv_stage #(
 
   no_word_between_frames_sva :
   assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> words_left != '0);
+
+  buffer_invariants_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inv_space && inv_queues && inv_records && inv_lane && inv_streaming && inv_tracked
+    && inv_lines && inv_words);
 
   head_in_time_sva :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -232,9 +232,11 @@ module fv_swap #(
   end
 
 `ifdef REACH
-  // The cover task fixes one stimulus in which two commits and the swap between them fit in 24
-  // steps. It only adds assumptions, so every cover trace is also a trace of the proof tasks.
+  // The cover and pair tasks fix one stimulus in which two commits and the swap between them fit
+  // in 24 steps. It only adds assumptions, so every cover trace is also a trace of the proof tasks.
+  // The start time is fixed too, because with a free start each step past 13 took minutes.
   always_comb begin
+    assume (time_init == 20'd1000);
     assume (advance == 12'd700);
     for (int i = 0; i < ENTRIES; i++) begin
       assume (offset_copy[0][i] == 32'(100 * i));

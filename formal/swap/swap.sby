@@ -1,24 +1,25 @@
 [tasks]
-expected
-order
-old
-new
-bound
-reach
+expected general
+order general
+old general
+new general
+bound general
+pair fixed
+reach fixed
 
 [options]
 ~reach: mode bmc
-~reach: depth 15
+general: depth 15
+pair: depth 24
 reach: mode cover
 reach: depth 24
-reach: skip 23
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-~reach: read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv fv_cal_anchor.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
-reach: read_slang -DSYNTHESIS -DFORMAL -DREACH stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv fv_cal_anchor.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
+general: read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv fv_cal_anchor.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
+fixed: read_slang -DSYNTHESIS -DFORMAL -DREACH stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv fv_cal_anchor.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
 prep -top fv_swap
 expected: chformal -assert -remove c:request_in_order c:old_before_swap c:new_from_swap c:swap_instant c:request_in_time
 order: chformal -assert -remove c:request_expected c:old_before_swap c:new_from_swap c:swap_instant c:request_in_time
