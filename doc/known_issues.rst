@@ -62,10 +62,14 @@ Checks with limits
 * Four mutants are recorded as equivalent rather than killed. ``make mutants`` proves them again
   from the files in ``dv/mutants/equivalence/``. Rows 31 to 40, drawn over the step logic, were
   run once before the table was committed.
-* The reference model restarts a stream's build state whenever a frame uses another descriptor
-  copy than the frame before, where the specification restarts it only at the first frame built
-  from a newly committed copy. The two differ only for a frame of an old copy built after frames of
-  the new copy, which no test reaches.
+* The order in which frames of one stream are built on two ports, or in both classes, around a
+  stream commit is free, and the scoreboard takes it from the sequence numbers the frames carry. A
+  frame that carries a later number than the model expects makes the model build the stream's
+  pending time-triggered frames of the other ports first. A fault that builds frames in another
+  order but numbers them to match is therefore caught only by their contents. For a stream that
+  has moved to another port, the scoreboard checks that every sequence number is sent once, not
+  their order across the two ports, because old-copy frames can leave late after new-copy frames
+  of the other port.
 * ``cut_fields`` uses time-triggered streams only, because the scoreboard cannot match a
   background frame whose signature is cut.
 * ``.ci/run`` passed in 54 minutes on an eight-core machine that ran synthesis and layout at the

@@ -105,6 +105,15 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        to another port by a commit during a sequence (``step_moved_stream``), 4 x 264 rewinds
        against old work (``rewind_overload``), reset in mid-sequence
      - passes
+   * - ``stg_strm``
+     - ``strm``
+     - Background requests of a stream that a commit makes time-triggered or moves to another
+       port, dropped in the lookahead before T, with and without a step in that window, and none
+       dropped for a stream that stays background on its port (``leave_background``); a PRBS
+       stream moved to another port with another order, with an old-copy job built after the new
+       copy's (``prbs_order_after_move``); per stream, sequence numbers rise by one in the order
+       of scheduled time (TT) or request time (BE)
+     - passes
    * - ``stg_bg``
      - ``bg``
      - Token bucket accounting, round robin, at most two requests outstanding per slot, random
@@ -117,7 +126,7 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        modifier operation and length, field order, IPv4 and UDP checksums, checksum lines last,
        TT first, BE waiting for space, no BE build while a TT job waits. At a step, old TT jobs
        without a reservation are discarded, a reserved old frame is built to its end, each job
-       releases its template generation once, and BE frames go on
+       releases its template copy once, and BE frames go on
      - passes
    * - ``stg_stage``
      - ``stage``
@@ -278,6 +287,39 @@ Every test runs on seed 1 unless the table names other seeds.
        bad FCS and skipped numbers, one of them into every frame. Frames of that stream must be
        flushed, and injected errors must still reach the receiver after the restarts.
      - passes
+   * - ``class_change``
+     - Two ports, each with one stream that a stream commit turns from TT to BE and one turned
+       from BE to TT, both also named by a background slot. A filler frame makes the entries
+       behind it late. Six commits flip the classes with T on a cycle boundary, on an entry of the
+       TT stream, 1 ns after it, 1 ns before an entry of the other stream, on the filler and at the
+       last nanosecond of the cycle. Sequence numbers rise by one on the wire, and every changed
+       stream sends frames of its new class.
+     - passes
+   * - ``class_change_step``
+     - The streams of ``class_change`` with a jumbo filler on port 1, so entries behind it leave
+       about 3 us late. A forward step of 5 us from 2 us before T, then, with the classes changed
+       back, a backward step of 5 us from 1.5 us after T while old-copy TT frames are staged and
+       new background frames have been built. Sequence numbers rise by one with no repeat or gap.
+       The background frames built before the event keep their numbers, and the rewind then gives
+       the next frame the number of the oldest flushed frame, so their numbers are sent twice.
+     - fails
+   * - ``port_move_prbs``
+     - Two streams move from port 0 to port 1 and change PRBS-31 to PRBS-7 and PRBS-23 to PRBS-15.
+       Each cycle of port 0 opens with 4,000 entries of a disabled stream, so its calendar emits
+       the last old-copy entries after the first new-copy frames are built. Payload bytes are
+       compared with the model, the first new-copy frame with the new generator from its seed,
+       and every sequence number must be sent once.
+     - passes
+   * - ``random_mix`` (seeds 1 to 6)
+     - Constrained-random traffic on four ports from drawn calendars, streams, templates with
+       modifiers, injection and background slots in both pacing modes, then 30 to 38 drawn
+       actions: calendar and stream commits (some refused as too close or past), deletes and
+       re-enables, moves between ports and classes, frequency adjustments of both signs, a forward
+       step, a backward step longer than any cycle, two steps within one sequence and a set. Every
+       frame matches the model, each time event passes the step checks, and at rest the port and
+       stream counters match the scoreboard and the model. Seed 6 also lets template commits
+       change the operation of a modifier slot.
+     - fails
    * - ``gate_level`` (``make pnr``)
      - The synthesized reduced netlist started from X leaves reset with every control output
        known, and runs ``one_port_one_stream``.

@@ -138,6 +138,8 @@ package stg_dv_pkg;
     logic [15:0]     inj_done_before;
     fixed_t          chosen;
     stg_stream_state after;
+    stg_stream_state start_state;
+    bit              numbered_before_rewind;
 
     function string describe();
       return $sformatf("port %0d stream %0d seq %0d len %0d sched %s", port, stream, seq, len,
@@ -338,6 +340,7 @@ package stg_dv_pkg;
     int          len_next;
     logic [31:0] len_x;
     logic [31:0] prbs;
+    int          prbs_saved_order;
     logic [31:0] mod_value[MODS];
     int          mod_index[MODS];
     logic [31:0] mod_x[MODS];
@@ -352,6 +355,7 @@ package stg_dv_pkg;
       copy.len_next = len_next;
       copy.len_x = len_x;
       copy.prbs = prbs;
+      copy.prbs_saved_order = prbs_saved_order;
       copy.mod_value = mod_value;
       copy.mod_index = mod_index;
       copy.mod_x = mod_x;

@@ -26,6 +26,8 @@ package stg_ref_pkg;
     int              commit_count;
 
     fixed_t          be_floor[int];
+    stg_frame        prebuilt[string];
+    stg_stream_state before_rewind[int];
     bit              mark_stream[int];
     bit              mark_tmpl[int];
 
@@ -58,6 +60,8 @@ package stg_ref_pkg;
       desc_admin.delete();
       tmpl_admin.delete();
       be_floor.delete();
+      prebuilt.delete();
+      before_rewind.delete();
       for (int p = 0; p < MAX_PORTS; p++) begin
         engine[p].reset();
         cal_oper[p] = null;
@@ -188,6 +192,7 @@ package stg_ref_pkg;
     // the old line and are dropped
     function void settle(fixed_t done_before);
       be_floor.delete();
+      prebuilt.delete();
       foreach (desc_hist[stream]) begin
         for (int i = 0; i < desc_hist[stream].size(); i++) if (desc_hist[stream][i].change < done_before) desc_hist[stream][i].change = '0;
       end
@@ -215,6 +220,7 @@ package stg_ref_pkg;
       foreach (oldest[stream]) begin
         stg_stream_state st;
         st = stream_state(stream);
+        before_rewind[stream] = st.copy();
         st.seq = oldest[stream].seq_before;
         st.inj_phase = oldest[stream].inj_phase_before;
         st.inj_done = oldest[stream].inj_done_before;
@@ -375,8 +381,50 @@ package stg_ref_pkg;
           continue;
         end
         built[port]++;
+        if (prebuilt.exists(prebuilt_key(port, stream, sched))) begin
+          stg_frame f;
+          f = prebuilt[prebuilt_key(port, stream, sched)];
+          prebuilt.delete(prebuilt_key(port, stream, sched));
+          return f;
+        end
         return build(port, stream, d, version, sched, 0);
       end
+    endfunction
+
+    // The order in which frames of one stream on two ports, or in two classes, are built is free.
+    // The sequence number a frame carries shows how many were built before it, so the frames the
+    // hardware built first are built here ahead of their port's turn and kept until it comes.
+    static function string prebuilt_key(int port, int stream, fixed_t sched);
+      return $sformatf("%0d/%0d/%0h", port, stream, sched);
+    endfunction
+
+    function int build_ahead(int port, int stream, int count, int search);
+      stg_cal_engine probe;
+      stg_desc d;
+      int version;
+      int named;
+      fixed_t sched;
+      build_ahead = 0;
+      probe = engine[port].copy();
+      for (int i = 0; i < search && build_ahead < count; i++) begin
+        if (!probe.next(named, sched)) break;
+        if (named != stream || !desc_at(named, sched, d, version) || !tt_passes(d, port, sched)) continue;
+        if (prebuilt.exists(prebuilt_key(port, named, sched))) continue;
+        prebuilt[prebuilt_key(port, named, sched)] = build(port, named, d, version, sched, 0);
+        build_ahead++;
+      end
+    endfunction
+
+    // take back a time-triggered frame just built, and build it again later from the state then
+    function void unbuild(stg_frame f);
+      state[f.stream] = f.start_state.copy();
+    endfunction
+
+    function stg_frame build_again(stg_frame f);
+      stg_desc d;
+      int version;
+      void'(desc_at(f.stream, f.sched, d, version));
+      return build(f.port, f.stream, d, version, f.sched, f.be);
     endfunction
 
     // background frames: the copies are chosen at the request stage, which the receiver only
@@ -417,17 +465,39 @@ package stg_ref_pkg;
         key = $sformatf("%0d/%0d/%0d", version, d.tmpl(), tmpl_index(d.tmpl(), times[i]));
         if (built_keys.exists(key)) continue;
         built_keys[key] = "";
-        state[stream] = saved.copy();
-        f = build(d.port(), stream, d, version, times[i], 1);
-        f.chosen = times[i];
-        f.after = state[stream];
-        options.push_back(f);
+        for (int numbering = 0; numbering < (before_rewind.exists(stream) ? 2 : 1); numbering++) begin
+          state[stream] = saved.copy();
+          if (numbering == 1) begin
+            state[stream].seq = before_rewind[stream].seq;
+            state[stream].inj_phase = before_rewind[stream].inj_phase;
+            state[stream].inj_done = before_rewind[stream].inj_done;
+          end
+          f = build(d.port(), stream, d, version, times[i], 1);
+          f.chosen = times[i];
+          f.after = state[stream];
+          f.numbered_before_rewind = (numbering == 1);
+          options.push_back(f);
+        end
       end
       state[stream] = saved;
     endfunction
 
+    // A background frame built before a step's event word and sent after the rewind of its stream
+    // carries a number of the old run, while the rewound number waits for the next frame built.
     function void accept_be(stg_frame f);
-      state[f.stream] = f.after;
+      stg_stream_state rewound;
+      rewound = stream_state(f.stream);
+      state[f.stream] = f.after.copy();
+      if (f.numbered_before_rewind) begin
+        before_rewind[f.stream].seq = f.after.seq;
+        before_rewind[f.stream].inj_phase = f.after.inj_phase;
+        before_rewind[f.stream].inj_done = f.after.inj_done;
+        state[f.stream].seq = rewound.seq;
+        state[f.stream].inj_phase = rewound.inj_phase;
+        state[f.stream].inj_done = rewound.inj_done;
+      end else begin
+        before_rewind.delete(f.stream);
+      end
       if (!be_floor.exists(f.stream) || f.chosen > be_floor[f.stream]) be_floor[f.stream] = f.chosen;
     endfunction
 
@@ -448,20 +518,22 @@ package stg_ref_pkg;
         t = new();
       end
       st = stream_state(stream);
+      f.start_state = st.copy();
+      if (!be) before_rewind.delete(stream);
 
-      // build state restarts from the seed for a new descriptor copy of a marked stream
-      if (!st.valid || st.version != version) begin
+      // build state restarts at the first frame of a newly committed descriptor copy; a frame of an
+      // older copy built after it runs on from the state the newer frames left
+      if (!st.valid || version > st.version) begin
         st.valid = 1;
         st.version = version;
         st.len_next = d.len_min();
         st.len_x = 32'h2545_F491 ^ {16'h0, stream[11:0], 4'd8};
         st.prbs = 32'hFFFF_FFFF;
+        st.prbs_saved_order = 0;
         st.inj_phase = 0;
         st.inj_done = 0;
         for (int k = 0; k < MODS; k++) begin
-          st.mod_index[k] = 0;
-          st.mod_x[k] = 32'h2545_F491 ^ {16'h0, stream[11:0], 4'(k)};
-          st.mod_value[k] = mod_seed(t, k);
+          st.mod_value[k] = mod_seed(t, stream, k);
         end
       end
 
@@ -523,7 +595,8 @@ package stg_ref_pkg;
         logic [31:0] s;
         logic [31:0] mask;
         mask = (32'h1 << order) - 1;
-        s = st.prbs & mask;
+        // a state saved by a frame of another order is not used
+        s = (st.prbs_saved_order == order) ? st.prbs & mask : mask;
         if (s == 0) s = mask;
         for (int i = 0; i < len - 4; i++) begin
           byte unsigned value;
@@ -537,6 +610,7 @@ package stg_ref_pkg;
           f.data.push_back(value);
         end
         st.prbs = s;
+        st.prbs_saved_order = order;
       end else if (d.pay_mode() == PAY_INCR) begin
         for (int i = 0; i < len - 4; i++) f.data.push_back(8'(i));
       end else begin
@@ -552,7 +626,7 @@ package stg_ref_pkg;
         logic [31:0] pos;
         logic [31:0] value;
         pos = t.layout[(L_MOD_POS >> 2) + k];
-        if (pos[L_MOD_POS_EN] && mod_step(t, st, k, value)) begin
+        if (pos[L_MOD_POS_EN] && mod_step(t, st, stream, k, value)) begin
           put_be(f.data, int'(pos[6:0]), 64'(value), int'(pos[9:8]) + 1);
         end
       end
@@ -596,26 +670,30 @@ package stg_ref_pkg;
       return f;
     endfunction
 
-    function logic [31:0] mod_seed(stg_tmpl t, int k);
+    // one word per modifier holds the next value, the next list index or the random state, and a
+    // template commit that changes the operation hands the word over as it stands
+    function logic [31:0] mod_seed(stg_tmpl t, int stream, int k);
       case (stg_mod_op_e'(t.moddef[4*k][2:0]))
         MOD_DEC: return t.moddef[4*k+3];
+        MOD_RAND: return 32'h2545_F491 ^ {16'h0, stream[11:0], 4'(k)};
+        MOD_LIST: return '0;
         default: return t.moddef[4*k+2];
       endcase
     endfunction
 
-    // value of modifier k for this frame, and the state for the next
-    function bit mod_step(stg_tmpl t, stg_stream_state st, int k, output logic [31:0] value);
+    // value of modifier k for this frame, and the word for the next
+    function bit mod_step(stg_tmpl t, stg_stream_state st, int stream, int k, output logic [31:0] value);
       logic [31:0] op_word;
       logic [31:0] step;
       logic [31:0] min;
       logic [31:0] max;
       logic [32:0] next;
-      int last;
+      logic [31:0] last;
       op_word = t.moddef[4*k];
       step = t.moddef[4*k+1];
       min = t.moddef[4*k+2];
       max = t.moddef[4*k+3];
-      last = int'(op_word[F_OP_LIST_LSB+:4]);
+      last = 32'(op_word[F_OP_LIST_LSB+:4]);
       case (stg_mod_op_e'(op_word[2:0]))
         MOD_INC: begin
           if (min > max) begin
@@ -640,14 +718,15 @@ package stg_ref_pkg;
           return 1;
         end
         MOD_RAND: begin
-          st.mod_x[k] = xorshift32(st.mod_x[k]);
-          value = (min > max) ? min : draw_range(st.mod_x[k], min, max);
+          if (st.mod_value[k] == 0) st.mod_value[k] = mod_seed(t, stream, k);
+          st.mod_value[k] = xorshift32(st.mod_value[k]);
+          value = (min > max) ? min : draw_range(st.mod_value[k], min, max);
           return 1;
         end
         MOD_LIST: begin
-          if (st.mod_index[k] > last) st.mod_index[k] = 0;
-          value = t.list[LIST_LEN*k+st.mod_index[k]];
-          st.mod_index[k] = (st.mod_index[k] == last) ? 0 : st.mod_index[k] + 1;
+          if (st.mod_value[k] > last) st.mod_value[k] = 0;
+          value = t.list[LIST_LEN*k+int'(st.mod_value[k])];
+          st.mod_value[k] = (st.mod_value[k] == last) ? 0 : st.mod_value[k] + 1;
           return 1;
         end
         default: begin

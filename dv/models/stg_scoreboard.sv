@@ -30,6 +30,11 @@ package stg_sb_pkg;
     bit          late;
   } ts_entry_t;
 
+  // frames of one stream that another port or class may have built first, and the calendar
+  // entries searched for them
+  localparam int AHEAD_MAX = 8;
+  localparam int AHEAD_SEARCH = 20_000;
+
   class stg_scoreboard;
     stg_ref_model model;
     stg_timeline  timeline[MAX_PORTS];
@@ -61,6 +66,7 @@ package stg_sb_pkg;
     longint       stream_frames[int];
     longint       stream_bytes[int];
     longint       stream_late[int];
+    longint       stream_be_frames[int];
     ts_entry_t    ts_log[MAX_PORTS][$];
 
     // wire state per port while frames are checked in arrival order
@@ -90,6 +96,11 @@ package stg_sb_pkg;
     int           wire_unread[int];
     int           seq_checked;
 
+    // streams seen on more than one port, and the numbers they have yet to show
+    int           wire_port[int];
+    bit           wire_moved[int];
+    bit           wire_missing[int][logic [31:0]];
+
     function new(stg_ref_model model);
       this.model = model;
       for (int p = 0; p < MAX_PORTS; p++) begin
@@ -117,6 +128,9 @@ package stg_sb_pkg;
       end
       wire_seq.delete();
       wire_unread.delete();
+      wire_port.delete();
+      wire_moved.delete();
+      wire_missing.delete();
     endfunction
 
     function void set_slot(int port, int k, slot_cfg_t cfg);
@@ -222,6 +236,22 @@ package stg_sb_pkg;
       return -1;
     endfunction
 
+    function stg_frame match_option(const ref stg_frame options[$], const ref byte unsigned plain[$], input int size);
+      foreach (options[i]) begin
+        if (options[i].len == size && first_difference(plain, options[i].data) < 0) return options[i];
+      end
+      return null;
+    endfunction
+
+    // time-triggered frames of a stream still to come on the other ports, built first
+    function int build_ahead(int stream, int count, int skip_port);
+      build_ahead = 0;
+      for (int p = 0; p < model.ports && build_ahead < count; p++) begin
+        if (p != skip_port) build_ahead += model.build_ahead(p, stream, count - build_ahead, AHEAD_SEARCH);
+      end
+      if (trace) $display("trace: stream %0d: %0d of %0d frames built ahead", stream, build_ahead, count);
+    endfunction
+
     // one received frame: bytes include the fcs; start and term are absolute byte positions
     function void check_frame(int port, const ref byte unsigned raw[$], input longint start_word,
                               input longint term_byte);
@@ -288,10 +318,13 @@ package stg_sb_pkg;
         model.be_options(stream, arrival, options);
         plain = body;
         unpatch(plain, sig_off);
-        foreach (options[i]) begin
-          if (options[i].len == raw.size() && first_difference(plain, options[i].data) < 0) begin
-            exp = options[i];
-            break;
+        exp = match_option(options, plain, raw.size());
+        if (exp == null && options.size() != 0) begin
+          logic [31:0] ahead;
+          ahead = 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) - options[0].seq;
+          if (ahead >= 1 && ahead <= AHEAD_MAX && build_ahead(stream, int'(ahead), -1) != 0) begin
+            model.be_options(stream, arrival, options);
+            exp = match_option(options, plain, raw.size());
           end
         end
         if (exp == null && options.size() != 0) exp = options[0];
@@ -332,6 +365,14 @@ package stg_sb_pkg;
           if (flags[3:0] != SIG_MAGIC || flags[12:4] != 0 || stream != exp.stream) begin
             fail(port, $sformatf("%s: no signature at offset %0d (flags %04x stream %0d)", exp.describe(), sig_off,
                                  flags, stream));
+          end else begin
+            logic [31:0] ahead;
+            ahead = 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) - exp.seq;
+            if (ahead >= 1 && ahead <= AHEAD_MAX) begin
+              model.unbuild(exp);
+              void'(build_ahead(exp.stream, int'(ahead), port));
+              exp = model.build_again(exp);
+            end
           end
         end else if (exp != null && exp.sig_off >= 0 && exp.sig_off < count) begin
           cut_sig = 1;
@@ -419,6 +460,7 @@ package stg_sb_pkg;
         end
         stream_frames[exp.stream]++;
         stream_bytes[exp.stream] += raw.size();
+        if (be) stream_be_frames[exp.stream] = (stream_be_frames.exists(exp.stream) ? stream_be_frames[exp.stream] : 0) + 1;
 
         // launch word of a time-triggered frame
         if (!be) begin
@@ -492,12 +534,54 @@ package stg_sb_pkg;
         return;
       end
       seq_checked++;
+      if (wire_port.exists(exp.stream) && wire_port[exp.stream] != port) wire_moved[exp.stream] = 1;
+      wire_port[exp.stream] = port;
+      if (wire_moved.exists(exp.stream)) begin
+        moved_sequence(port, exp.stream, taken, carried);
+        return;
+      end
       if (carried - wire_seq[exp.stream] != 32'(wire_unread[exp.stream] + taken)) begin
         fail(port, $sformatf("stream %0d carries sequence %0d after %0d, a rise of %0d expected", exp.stream, carried,
                              wire_seq[exp.stream], wire_unread[exp.stream] + taken));
       end
       wire_seq[exp.stream] = carried;
       wire_unread[exp.stream] = 0;
+    endfunction
+
+    // A stream that has moved to another port can show its numbers out of order while frames of
+    // the old port leave late. Each number must still come once, and none may be left missing.
+    function void moved_sequence(int port, int stream, int taken, logic [31:0] carried);
+      logic [31:0] rise;
+      logic [31:0] lost[$];
+      if (taken == 2 && wire_missing[stream].exists(carried - 1)) wire_missing[stream].delete(carried - 1);
+      rise = carried - wire_seq[stream];
+      if (rise >= 1 && rise <= 64) begin
+        for (logic [31:0] k = wire_seq[stream] + 1; k != carried; k++) wire_missing[stream][k] = 1;
+        if (taken == 2) wire_missing[stream].delete(carried - 1);
+        wire_seq[stream] = carried;
+      end else if (wire_missing[stream].exists(carried)) begin
+        wire_missing[stream].delete(carried);
+      end else begin
+        fail(port, $sformatf("stream %0d carries sequence %0d, already sent or far from %0d", stream, carried,
+                             wire_seq[stream]));
+      end
+      wire_unread[stream] = 0;
+
+      // a number passed by more than the window is lost
+      foreach (wire_missing[stream][k]) if (wire_seq[stream] - k > 64) lost.push_back(k);
+      foreach (lost[i]) begin
+        fail(port, $sformatf("stream %0d never sent sequence %0d, now at %0d", stream, lost[i], wire_seq[stream]));
+        wire_missing[stream].delete(lost[i]);
+      end
+    endfunction
+
+    // numbers of moved streams never sent
+    function void check_sequence_end();
+      foreach (wire_missing[stream]) begin
+        foreach (wire_missing[stream][k]) begin
+          fail(wire_port[stream], $sformatf("stream %0d never sent sequence %0d", stream, k));
+        end
+      end
     endfunction
 
     // A signature cut by the end of the frame carries only its sent bytes of the egress patch, and its

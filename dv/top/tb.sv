@@ -195,6 +195,8 @@ module tb;
   `include "tb_review.svh"
   `include "tb_corner.svh"
   `include "tb_step.svh"
+  `include "tb_copies.svh"
+  `include "tb_random.svh"
 
   // watchdog in core words, lifted by the tests that need longer
   always @(posedge clk_core) begin

@@ -709,6 +709,10 @@
       "overload_port_step": test_overload_port_step();
       "step_full_buffer": test_step_full_buffer();
       "step_injected": test_step_injected();
+      "class_change": test_class_change();
+      "class_change_step": test_class_change_step();
+      "port_move_prbs": test_port_move_prbs();
+      "random_mix": test_random_mix();
       default: begin
         failures++;
         $error("unknown test %s", name);
