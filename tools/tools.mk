@@ -1,5 +1,6 @@
-# simulator: {filelist} {seed} {plusargs} are filled in per test
-SIM_CMD = poppy sim --threads 1 --stop-after-errors 20 --top tb -f {filelist} --seed {seed} {plusargs}
+# simulator: {filelist} {seed} {plusargs} are filled in per test, and every run of one testbench
+# reuses its compiled image from SIM_CACHE
+SIM_CMD = poppy sim --threads 1 --stop-after-errors 20 --cache $(SIM_CACHE) --top tb -f {filelist} --seed {seed} {plusargs}
 SIM_BUILD_CMD = poppy sim --lint-only --top tb -f {filelist} {plusargs}
 
 # elaboration check: $(call ELAB_CMD,top,file list)
