@@ -2,6 +2,7 @@ include tools/tools.mk
 include tools/pnr.mk
 
 BUILD := build
+SIM_CACHE = $(BUILD)/sim_cache
 UNITS := ptc host cal bg strm hdr pay csum stage mac stat
 PRESENT_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/$(unit).f),$(unit)))
 MISSING_UNITS := $(filter-out $(PRESENT_UNITS),$(UNITS))
@@ -30,12 +31,10 @@ ci:
 	done; \
 	exit $$status
 
+# the parts run JOBS at a time, and every part runs even after one fails
 lint:
-	@status=0; \
-	for step in lint-format lint-lib lint-units lint-full lint-reduced; do \
-	  $(MAKE) --no-print-directory $$step || { echo "make $$step failed"; status=1; }; \
-	done; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target \
+	  lint-format lint-lib lint-units lint-full lint-reduced
 
 # every rtl file as the formatter with the committed settings writes it; make format rewrites them
 lint-format:
@@ -64,20 +63,18 @@ lint-lib:
 	  --top stg_ram_sp -GWIDTH=42 -GDEPTH=8192 || status=1; \
 	exit $$status
 
-# each unit alone; a unit without its file list fails
+# each unit alone, JOBS at a time; a unit without its file list fails
 lint-units:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(addprefix lint-unit-,$(UNITS))
+
+lint-unit-%:
+	@if [ ! -f rtl/$*/$*.f ]; then echo "lint stg_$*: rtl/$*/$*.f missing"; exit 1; fi
+	@echo "lint stg_$*"
 	@status=0; \
-	for unit in $(UNITS); do \
-	  if [ ! -f rtl/$$unit/$$unit.f ]; then \
-	    echo "lint stg_$$unit: rtl/$$unit/$$unit.f missing"; status=1; continue; \
-	  fi; \
-	  echo "lint stg_$$unit"; \
-	  $(VERILATOR_LINT) lint/verilator_assert.vlt -f rtl/stg_common.f -f rtl/$$unit/$$unit.f \
-	    --top-module stg_$$unit || status=1; \
-	  $(VERILATOR_LINT) -DSYNTHESIS -f rtl/stg_common.f -f rtl/$$unit/$$unit.f \
-	    --top-module stg_$$unit || status=1; \
-	  $(SLANG_LINT) -f rtl/stg_common.f -f rtl/$$unit/$$unit.f --top stg_$$unit || status=1; \
-	done; \
+	$(VERILATOR_LINT) lint/verilator_assert.vlt -f rtl/stg_common.f -f rtl/$*/$*.f \
+	  --top-module stg_$* || status=1; \
+	$(VERILATOR_LINT) -DSYNTHESIS -f rtl/stg_common.f -f rtl/$*/$*.f --top-module stg_$* || status=1; \
+	$(SLANG_LINT) -f rtl/stg_common.f -f rtl/$*/$*.f --top stg_$* || status=1; \
 	exit $$status
 
 full-design:
@@ -137,7 +134,8 @@ mutants:
 	@if [ ! -f dv/mutants/table.csv ]; then \
 	  echo "mutants: dv/mutants/table.csv does not exist yet, so no mutant was run"; \
 	else \
-	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) JOBS=$(JOBS) MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh --active; \
+	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_OUT=$(BUILD)/mutants JOBS=$(JOBS) MUTANT_JOBS=$(JOBS) \
+	    bash dv/mutants/run.sh --active; \
 	fi
 
 synth: full-design
@@ -160,7 +158,7 @@ pnr: full-design
 
 # proofs, their covers and simulation twins, JOBS at a time
 formal:
-	@SIM_CMD='$(SIM_CMD)' FORMAL_JOBS=$(JOBS) bash formal/run.sh
+	@SIM_CMD='$(SIM_CMD)' FORMAL_JOBS=$(JOBS) FORMAL_OUT=$(BUILD)/formal bash formal/run.sh
 
 regs:
 	python3 sw/gen_regs.py

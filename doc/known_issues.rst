@@ -72,7 +72,10 @@ Checks with limits
   of the other port.
 * ``cut_fields`` uses time-triggered streams only, because the scoreboard cannot match a
   background frame whose signature is cut.
-* ``.ci/run`` passed in 54 minutes on an eight-core machine that ran synthesis and layout at the
-  same time. It has not been timed on two cores, for which CI aims at 30 minutes. Measured alone
-  with two jobs, ``make coverage`` took 32.5 minutes, ``make formal`` 7.8 minutes (before the swap
-  cover was extended) and ``make mutants`` 10.9 minutes, so a two-core run will exceed that aim.
+* ``make ci`` takes far longer than the 30 minutes at which CI aims. Timed step by step on two
+  cores with two jobs, ``make lint`` took 1 minute, ``make test`` 9.6 minutes, ``make elab``
+  3 seconds, ``make coverage`` 31 minutes, ``make formal`` 17.5 minutes and ``make mutants``
+  2.8 minutes, 62 minutes in all. Most of the coverage time goes to the top-level testbench,
+  whose test sequence the compiler takes about 9 minutes of one core to compile even without
+  optimization, and to its 44 runs, which take 21 minutes of one core. In ``make formal``, the
+  five swap boundary proofs at depth 15 take 18 minutes of one core and the guard band proof 6.

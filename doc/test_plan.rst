@@ -19,6 +19,28 @@ top-level test passes, and ``dv/known_failing.txt`` lists none. ``make ci`` runs
 ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``, and each step runs even when an
 earlier one fails.
 
+Each step was timed alone on two cores with ``JOBS=2``, on a machine whose other cores ran other
+work. CI aims at 30 minutes for all of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30
+
+   * - Make target
+     - Time on two cores
+   * - ``lint``
+     - 1 minute
+   * - ``test``
+     - 9.6 minutes
+   * - ``elab``
+     - 3 seconds
+   * - ``coverage``
+     - 31 minutes
+   * - ``formal``
+     - 17.5 minutes
+   * - ``mutants``
+     - 2.8 minutes
+
 Testbench
 ---------
 

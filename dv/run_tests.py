@@ -28,6 +28,8 @@ class Test:
         self.build_args = None
         self.post = None
         self.post_expect_fail = False
+        self.top = False
+        self.long = False
 
     @property
     def label(self):
@@ -94,6 +96,8 @@ def collect(args, out):
                 str(captures / f"{label}_{seed}_port{port}.pcap") for port in range(4)
             ]
             tests[-1].post_expect_fail = expect_bad
+            tests[-1].top = True
+            tests[-1].long = "+long" in plusargs
 
     for check in args.check:
         name, _, command = check.partition("=")
@@ -109,6 +113,10 @@ def collect(args, out):
                 test.command = sim_command(args.build_only, *test.build_args)
             test.needs_pass_line = False
             test.post = None
+
+    # top-level runs start first, the long ones before the rest, and the short unit runs fill
+    # the last gaps, so that no core waits behind one long run at the end
+    tests.sort(key=lambda test: (not test.long, not test.top))
 
     labels = [test.label for test in tests]
     for label in set(labels):

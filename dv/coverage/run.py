@@ -106,6 +106,11 @@ def read_exclusions(path):
 
 def write_exclusion_config(exclusions, path):
     text = ["`verilator_config"]
+
+    # testbench lines are never reported, and counting them slows the top-level runs
+    for folder in sorted(pathlib.Path("dv").iterdir()):
+        if folder.is_dir() and folder != COVER_DIR.parent:
+            text.append(f'coverage_off -file "*{folder}/*"')
     for pattern, lines, _ in exclusions:
         entry = f'coverage_off -file "*{pattern}"'
         if lines:
@@ -199,7 +204,7 @@ def build(bench, out, config, build_jobs, timeout):
         + ["-f", str(bench.filelist), str(config)]
         + bench.covers
     )
-    make = ["make", "-C", str(obj), "-f", "Vtb.mk"]
+    make = ["make", "-C", str(obj), "-f", "coverage.mk", "-j", str(build_jobs)]
     if shutil.which("ccache"):
         # every testbench compiles the same simulator runtime, so it is compiled once
         make.append("OBJCACHE=ccache")
@@ -208,20 +213,20 @@ def build(bench, out, config, build_jobs, timeout):
 
         # The top-level test sequence becomes one coroutine of several hundred thousand lines, which
         # the compiler did not finish optimizing in 15 minutes. Such a file is compiled without
-        # optimization first, so that the design and the rest of the testbench are still optimized.
-        # The precompiled headers made for that file carry its options, so they are made again.
-        kept = []
+        # optimization and without the precompiled header, whose options differ, and it is named
+        # first so that it starts at once and the other files are compiled beside it.
+        goals = []
+        rules = ["include Vtb.mk"]
         if status == 0:
             for source in sorted(obj.glob("*.cpp")):
                 with open(source, errors="replace") as text:
                     huge = sum(1 for _ in text) > HUGE_SOURCE_LINES
-                if huge and status == 0:
-                    status = step(make + ["OPT_FAST=-O0", source.with_suffix(".o").name], handle)
-                    kept += ["-o", source.with_suffix(".o").name]
-            for header in obj.glob("*.gch"):
-                header.unlink()
-        if status == 0:
-            status = step(make + ["-j", str(build_jobs)] + kept + ["Vtb"], handle)
+                if huge:
+                    target = source.with_suffix(".o").name
+                    goals.append(target)
+                    rules += [f"{target}: private OPT_FAST = -O0", f"{target}: private VK_PCH_I_FAST ="]
+            (obj / "coverage.mk").write_text("\n".join(rules) + "\n")
+            status = step(make + goals + ["Vtb"], handle)
     bench.seconds = time.monotonic() - start
     if status is None:
         bench.error = f"build timed out after {timeout} s"
@@ -394,14 +399,14 @@ def main():
     failures = []
     expected = []
 
-    # each testbench runs as soon as its own build is done; the top level starts first as the largest
+    # the top level is built first with every job and its long runs start first, as the longest chain
     benches.sort(key=lambda bench: bench.name != "top")
-    build_jobs = max(1, args.jobs // 2)
+    runs.sort(key=lambda item: "+long" not in item.plusargs)
     runnable = []
     run_futures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as build_pool:
-            futures = [build_pool.submit(build, bench, out, config, build_jobs, args.build_timeout)
+            futures = [build_pool.submit(build, bench, out, config, max(1, args.jobs), args.build_timeout)
                        for bench in benches]
             for future in concurrent.futures.as_completed(futures):
                 bench = future.result()

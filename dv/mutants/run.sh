@@ -6,6 +6,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 table=dv/mutants/table.csv
 limit=${MUTANT_TIMEOUT:-900}
+out=${MUTANT_OUT:-build/mutants}
 
 if [ ! -f "$table" ]; then
   echo "$table does not exist" >&2
@@ -43,80 +44,129 @@ fi
 jobs=${MUTANT_JOBS:-1}
 row_jobs=$(( ${JOBS:-1} / jobs ))
 [ "$row_jobs" -ge 1 ] || row_jobs=1
-export root table limit row_jobs
+export root table limit row_jobs out
 
 # each test must pass on the clean tree first, or its kills mean nothing
-mkdir -p build/mutants/results
-rm -f build/mutants/results/*
+mkdir -p "$out/results"
+rm -f "$out"/results/*
 run_baseline() {
   if make --no-print-directory mutant-test TEST="$1" TEST_TIMEOUT="$limit" JOBS="$row_jobs" \
-      BUILD="build/mutants/baseline_$1" \
-      >"build/mutants/baseline_$1.log" 2>&1; then
-    touch "build/mutants/results/baseline_$1"
+      BUILD="$out/baseline_$1" SIM_CACHE="$out/baseline_cache" \
+      >"$out/baseline_$1.log" 2>&1; then
+    touch "$out/results/baseline_$1"
   else
-    echo "baseline: $1 fails without any mutant, see build/mutants/baseline_$1.log"
+    echo "baseline: $1 fails without any mutant, see $out/baseline_$1.log"
   fi
 }
 export -f run_baseline
 awk -F '\t' '$5 != "-" && $6 != "waived" && $6 != "equivalent" {print $5}' <<<"$rows" | sort -u \
   | xargs -P "$jobs" -I{} bash -c 'run_baseline "$@"' run_baseline {}
+rm -rf "$out/baseline_cache"
 
-# one row: its outcome and line go to build/mutants/results/<id>
+# a log kept after its copy is gone, cut to its head and tail when large
+keep_log() {
+  local from=$1 to=$2 lines
+  [ -f "$from" ] || return 0
+  lines=$(wc -l < "$from")
+  if [ "$(stat -c %s "$from")" -le 262144 ]; then
+    cp "$from" "$to"
+  else
+    {
+      head -n 400 "$from"
+      echo "... $((lines - 600)) lines left out ..."
+      tail -n 200 "$from"
+    } | cut -c 1-2000 > "$to"
+  fi
+}
+
+# one row: its outcome and line go to $out/results/<id>, its logs to $out/logs/<id>
 run_row() {
   local id=$1 unit=$2 file=$3 line=$4 test=$5 active=$6 note=$7
-  local where="mutant $id ($unit, $file:$line)" copy=build/mutants/$id
-  local result=build/mutants/results/$id
+  local where="mutant $id ($unit)" at="at $file:$line" copy=$out/$id
+  local result=$out/results/$id logs=$out/logs/$id
+  local failed verdicts timeouts
+  rm -rf "$copy" "$logs"
+  mkdir -p "$logs"
   if [ "$active" = "waived" ]; then
-    printf 'waived\t%s: waived, %s\n' "$where" "$note" > "$result"
+    printf 'waived\t%s: waived, %s, %s\n' "$where" "$note" "$at" > "$result"
     return
   fi
-  if [ "$active" = "equivalent" ]; then
-    if bash dv/mutants/equivalence/prove.sh "$id" > "build/mutants/equivalence_$id.log" 2>&1; then
-      printf 'equivalent\t%s: proved equivalent again by dv/mutants/equivalence/mutant_%s\n' \
-        "$where" "$id" > "$result"
-    else
-      printf 'other\t%s: equivalence not proved, see build/mutants/equivalence_%s.log\n' \
-        "$where" "$id" > "$result"
-    fi
+  if [ "$test" = "-" ] && [ "$active" != "equivalent" ]; then
+    printf 'other\t%s: not killed (no result), no test named in the table, %s\n' "$where" "$at" \
+      > "$result"
     return
   fi
-  if [ "$test" = "-" ]; then
-    printf 'other\t%s: no test named in the table\n' "$where" > "$result"
-    return
-  fi
-  if [ ! -f "build/mutants/results/baseline_$test" ]; then
-    printf 'other\t%s: not run, %s fails without the mutant\n' "$where" "$test" > "$result"
+  if [ "$active" != "equivalent" ] && [ ! -f "$out/results/baseline_$test" ]; then
+    printf 'other\t%s: not killed (no result), %s fails without the mutant, %s\n' \
+      "$where" "$test" "$at" > "$result"
     return
   fi
 
-  rm -rf "$copy"
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+  # the proof writes into the copy, so rows never share its folders
+  if [ "$active" = "equivalent" ]; then
+    if bash "$copy/dv/mutants/equivalence/prove.sh" "$id" > "$logs/equivalence.log" 2>&1; then
+      printf 'equivalent\t%s: proved equivalent again by dv/mutants/equivalence/mutant_%s, %s\n' \
+        "$where" "$id" "$at" > "$result"
+    else
+      printf 'other\t%s: equivalence not proved, %s, log %s/equivalence.log\n' \
+        "$where" "$at" "$logs" > "$result"
+    fi
+    keep_log "$copy/build/mutants/equivalence/$id/proof.log" "$logs/proof.log"
+    rm -rf "$copy"
+    return
+  fi
+
   if ! python3 dv/mutants/apply.py "$table" "$id" "$copy" > /dev/null; then
-    printf 'other\t%s: stale, the line no longer reads as in the table\n' "$where" > "$result"
+    printf 'other\t%s: not killed (no result), the line no longer reads as in the table, %s\n' \
+      "$where" "$at" > "$result"
+    rm -rf "$copy"
     return
   fi
 
   if ! make -C "$copy" --no-print-directory mutant-build TEST="$test" JOBS="$row_jobs" \
-      >"$copy/build.log" 2>&1; then
-    printf 'other\t%s: build error, not a kill (%s/build.log)\n' "$where" "$copy" > "$result"
+      >"$logs/build.log" 2>&1; then
+    printf 'other\t%s: not killed (build error), the mutated copy does not compile, %s, log %s/build.log\n' \
+      "$where" "$at" "$logs" > "$result"
+    keep_log "$logs/build.log" "$logs/build.log.kept" && mv "$logs/build.log.kept" "$logs/build.log"
+    rm -rf "$copy"
     return
   fi
 
   # the testbench's own cycle watchdog fails the test and counts as a kill, the wall clock does not
   make -C "$copy" --no-print-directory mutant-test TEST="$test" TEST_TIMEOUT="$limit" \
-    JOBS="$row_jobs" >"$copy/test.log" 2>&1
-  if grep -q "timed out after" "$copy/test.log"; then
-    printf 'other\t%s: time-out, not a kill (%s/test.log)\n' "$where" "$copy" > "$result"
-  elif grep -q "^FAIL " "$copy/test.log"; then
-    printf 'killed\t%s: killed by %s\n' "$where" "$test" > "$result"
-  elif grep -q "^[1-9][0-9]* passed, 0 failed$" "$copy/test.log"; then
-    printf 'other\t%s: survived %s\n' "$where" "$test" > "$result"
+    JOBS="$row_jobs" >"$logs/test.log" 2>&1
+  for log in "$copy"/build/mutant/*.log; do
+    [ -f "$log" ] && keep_log "$log" "$logs/$(basename "$log")"
+  done
+  rm -rf "$copy"
+
+  # A failure counts only when the test gave a verdict. A simulator killed by a signal or the
+  # wall clock gave none, so such a row stays not killed.
+  failed=$(grep -c '^FAIL ' "$logs/test.log")
+  verdicts=$(grep -c -E '^FAIL .*: (exit status 1|last line is not TEST PASSED|capture check failed), log ' \
+    "$logs/test.log")
+  timeouts=$(grep -E '^FAIL .*: timed out after' "$logs/test.log" | sed 's/^FAIL *\(.*\): timed out after \([0-9]*\) s.*/\1/' \
+    | paste -sd ',' | sed 's/,/, /g')
+  if [ -n "$timeouts" ]; then
+    printf 'other\t%s: not killed (time-out), %s ran past %s s, %s, logs in %s\n' \
+      "$where" "$timeouts" "$limit" "$at" "$logs" > "$result"
+  elif [ "$failed" -gt 0 ] && [ "$failed" -eq "$verdicts" ]; then
+    printf 'killed\t%s: killed by %s, %s\n' "$where" "$test" "$at" > "$result"
+  elif [ "$failed" -gt 0 ]; then
+    printf 'other\t%s: not killed (no result), %s ended without a verdict, %s, logs in %s\n' \
+      "$where" "$test" "$at" "$logs" > "$result"
+  elif grep -q "^[1-9][0-9]* passed, 0 failed$" "$logs/test.log"; then
+    printf 'other\t%s: not killed (survived), %s passes with the mutant, %s\n' \
+      "$where" "$test" "$at" > "$result"
   else
-    printf 'other\t%s: no result from %s (%s/test.log)\n' "$where" "$test" "$copy" > "$result"
+    printf 'other\t%s: not killed (no result), %s printed no summary, %s, logs in %s\n' \
+      "$where" "$test" "$at" "$logs" > "$result"
   fi
 }
-export -f run_row
+export -f keep_log run_row
 
 tr '\t' '\n' <<<"$rows" | xargs -d '\n' -n 7 -P "$jobs" bash -c 'run_row "$@"' run_row
 
@@ -125,12 +175,12 @@ equivalent=0
 waived=0
 other=0
 while IFS=$'\t' read -r id _; do
-  if [ ! -f "build/mutants/results/$id" ]; then
-    echo "mutant $id: no result"
+  if [ ! -f "$out/results/$id" ]; then
+    echo "mutant $id: not killed (no result), the row wrote no outcome"
     other=$((other + 1))
     continue
   fi
-  IFS=$'\t' read -r outcome text < "build/mutants/results/$id"
+  IFS=$'\t' read -r outcome text < "$out/results/$id"
   echo "$text"
   case $outcome in
     killed) killed=$((killed + 1)) ;;
