@@ -1394,14 +1394,18 @@ scheduled time is at or after T for a time-triggered frame, or when W at the req
 after T for a background frame. Other frames use the old copies. A background request of a marked
 stream is dropped and counted in ``S_DROPPED`` when W is below T and W plus the lookahead is at or
 after T, if the new descriptor is enabled and makes the stream time-triggered or moves it to another
-port. The stream's last frames of the old copy are then built before the first frame of the new
-copy.
+port. When W is at or after T, a background request of a marked stream whose old descriptor is
+enabled and time-triggered on port p is dropped and counted in the same way while a time-triggered
+frame scheduled below T waits to start on port p. A request taken up to four words after that
+frame starts can still be dropped. The stream's last frames of the old copy are then
+built before the first frame of the new copy.
 
 The commit is done when all of these hold:
 
 * every port's calendar has emitted its entries scheduled below T, an idle calendar counting as
   past T;
 * no time-triggered request scheduled below T is left in a request queue or the request stage;
+* no time-triggered frame scheduled below T waits to start on any port;
 * W is at or after T;
 * no frame job made from a replaced copy remains unread by its lane.
 

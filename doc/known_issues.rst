@@ -18,15 +18,16 @@ Limitations
   applied, because a commit may have moved a stream to another port or class. With four full TT
   buffers of 64-byte frames the rewinds take about 2,100 core cycles, so the first frames after
   the re-anchor can leave late, flagged and counted. ``step_full_buffer`` measured none late.
-* Sequence numbers are given in build order, and the stream unit does not see when a staged frame
-  starts. A stream that a commit moves to the other class or to another port can therefore carry
-  its numbers out of order on the wire when a frame of the old copy leaves after a frame of the new
-  copy. This needs a time-triggered frame of the old copy that is still unsent at T because it is
-  late, a background frame of the old copy still staged a lookahead after its request, or a
-  time-triggered request of the old copy scheduled within a few cycles of T that waits in its
-  port's queue while the first request of the new copy is taken on another port. A step that
-  flushes such a late frame also rewinds the counter below numbers that frames of the new copy
-  already carry, so those numbers repeat. These cases were found by reasoning and are not tested.
+* Sequence numbers are given in build order. A stream that a commit moves from time-triggered on
+  one port to time-triggered on another can still carry its numbers out of order across the two
+  ports. Its new-copy frames are built in the lookahead before T, so an old-copy frame that turns
+  late afterwards, or an old-copy request scheduled within a few cycles of T that waits in its
+  port's queue, leaves after them. A step that flushes such a late frame rewinds the counter below
+  numbers that new-copy frames have already carried on the wire, so those numbers repeat. A
+  background frame of the old copy that is still staged when the first new-copy frame leaves is
+  sent out of order too, but it is never flushed. These cases were found by reasoning and are not
+  tested. For a move from time-triggered to background, the new copy's requests are dropped until
+  the old copy's frames below T have started or been flushed.
 * Counters clear only at core reset, because no clear register is defined. Software works with
   differences between snapshots.
 * Calendar entries are not checked for order in hardware. An unsorted calendar fails an assertion

@@ -39,6 +39,11 @@ module stg_strm
     input  logic      [CFG.ports-1:0] be_job_ready,
     output stg_next_t [CFG.ports-1:0] strm_next,
 
+    // guard band bounds of the next tt frame
+    input stg_next_t [CFG.ports-1:0] stage_next,
+    input stg_next_t [CFG.ports-1:0] lane_next,
+    input stg_next_t [CFG.ports-1:0] cal_next,
+
     // templates
     output logic [CFG.templates-1:0]             tmpl_version,
     input  logic [    CFG.ports-1:0]             tmpl_release_valid,
@@ -101,6 +106,9 @@ module stg_strm
   logic             [    CFG.ports-1:0][SLOT_W-1:0] be_job_slot;
   stg_next_t        [    CFG.ports-1:0]             req_next;
 
+  // ports with a tt frame below the change time not yet started
+  logic             [    CFG.ports-1:0]             tt_below_change;
+
   // step epoch; a tt request or job of another epoch is old and will be flushed
   logic             [      EPOCH_W-1:0]             epoch_cur;
   logic             [    CFG.ports-1:0]             old_tt;
@@ -138,6 +146,11 @@ module stg_strm
       .tmpl_release_valid(tmpl_release_valid),
       .tmpl_release_index(tmpl_release_index),
       .tmpl_release_copy (tmpl_release_copy),
+      .stage_next        (stage_next),
+      .lane_next         (lane_next),
+      .strm_next         (strm_next),
+      .cal_next          (cal_next),
+      .tt_below_change   (tt_below_change),
       .stream_version    (stream_version),
       .stream_mark       (stream_mark),
       .tmpl_version      (tmpl_version),
@@ -194,6 +207,7 @@ module stg_strm
       .tmpl_take_index(tmpl_take_index),
       .tmpl_take_copy (tmpl_take_copy),
       .pre_change_busy(pre_change_busy),
+      .tt_below_change(tt_below_change),
       .desc_host_valid(desc_host_valid),
       .desc_host_write(desc_host_write),
       .desc_host_addr (desc_host_addr),

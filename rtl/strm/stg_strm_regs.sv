@@ -31,6 +31,11 @@ module stg_strm_regs
     input  logic        [CFG.ports-1:0]             tmpl_release_valid,
     input  logic        [CFG.ports-1:0][TMPL_W-1:0] tmpl_release_index,
     input  logic        [CFG.ports-1:0]             tmpl_release_copy,
+    input  stg_next_t   [CFG.ports-1:0]             stage_next,
+    input  stg_next_t   [CFG.ports-1:0]             lane_next,
+    input  stg_next_t   [CFG.ports-1:0]             strm_next,
+    input  stg_next_t   [CFG.ports-1:0]             cal_next,
+    output logic        [CFG.ports-1:0]             tt_below_change,
 
     // version bits and marks
     output logic      [  CFG.streams-1:0] stream_version,
@@ -85,6 +90,7 @@ module stg_strm_regs
   localparam int unsigned REDUCE_DEPTH = 2;
   localparam int unsigned SETTLE = TAKE_LAG + REDUCE_DEPTH;
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+  localparam int unsigned SOURCES = 4;
 
   typedef enum logic [2:0] {
     H_IDLE,
@@ -419,7 +425,60 @@ module stg_strm_regs
   end
 
   assign change_quiet = commit_active && limit_known && change_reached_q && (&port_past_q) &&
-                        !pre_change_busy_q;
+                        !pre_change_busy_q && !(|tt_below_change);
+
+  // Time-triggered frames below the change time that have not started, per port. The first
+  // present source, in guard band order, is a lower bound of the next frame to start, so the
+  // flag clears for good once every such frame has started or been flushed, until a step.
+  stg_next_t [CFG.ports-1:0][SOURCES-1:0] tt_bound;
+  logic      [CFG.ports-1:0][SOURCES-1:0] bound_valid_q;
+  logic      [CFG.ports-1:0][SOURCES-1:0] bound_sec_below;
+  logic      [CFG.ports-1:0][SOURCES-1:0] bound_sec_equal;
+  logic      [CFG.ports-1:0][SOURCES-1:0] bound_ns_below;
+  logic      [CFG.ports-1:0]              bound_below;
+
+  always_comb begin
+    for (int p = 0; p < CFG.ports; p++) begin
+      tt_bound[p] = {cal_next[p], strm_next[p], lane_next[p], stage_next[p]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_valid_q   <= '0;
+      bound_sec_below <= '0;
+      bound_sec_equal <= '0;
+      bound_ns_below  <= '0;
+    end else begin
+      for (int p = 0; p < CFG.ports; p++) begin
+        for (int i = 0; i < SOURCES; i++) begin
+          bound_valid_q[p][i]   <= tt_bound[p][i].valid;
+          bound_sec_below[p][i] <= tt_bound[p][i].sched.sec < commit_time.sec;
+          bound_sec_equal[p][i] <= tt_bound[p][i].sched.sec == commit_time.sec;
+          bound_ns_below[p][i]  <= tt_bound[p][i].sched.ns < commit_time.ns;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < CFG.ports; p++) begin
+      bound_below[p] = 1'b0;
+      for (int i = SOURCES - 1; i >= 0; i--) begin
+        if (bound_valid_q[p][i]) begin
+          bound_below[p] = bound_sec_below[p][i] || (bound_sec_equal[p][i] && bound_ns_below[p][i]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tt_below_change <= '0;
+    end else begin
+      tt_below_change <= bound_below;
+    end
+  end
 
   // No copy that the commit replaces is taken once the checks above hold, except by a request
   // granted before they saw the change time, which reaches the take up to TAKE_LAG cycles later.

@@ -38,6 +38,7 @@ module stg_strm_req
     output logic      [       TMPL_W-1:0] tmpl_take_index,
     output logic                          tmpl_take_copy,
     output logic                          pre_change_busy,
+    input  logic      [    CFG.ports-1:0] tt_below_change,
 
     // descriptor host access
     input  logic                        desc_host_valid,
@@ -87,6 +88,7 @@ module stg_strm_req
     logic      copy;
     logic      after_change;
     logic      leaving;
+    logic      arriving;
   } choice_t;
 
   // credits
@@ -238,13 +240,16 @@ module stg_strm_req
 
   // A background request of a marked stream in the lookahead before the change time reads both
   // copies, and is dropped when the new one takes the stream off this port's background class.
-  // Its last frames are then built before any frame of the new copy.
+  // Its last frames are then built before any frame of the new copy. After the change time both
+  // copies are read again, and the request is dropped while the port of an old time-triggered
+  // copy still has a frame below the change time waiting to start, so it cannot overtake it.
   always_comb begin
     r1_choice.take = r1;
     r1_choice.ref_time = r1.sched;
     r1_choice.after_change = commit_active && (r1_sec_above || (r1_sec_equal && r1_ns_reached));
     r1_choice.leaving = commit_active && r1.be && r1_mark && !r1_choice.after_change &&
                         (r1_lead_sec_above || (r1_lead_sec_equal && r1_lead_ns_reached));
+    r1_choice.arriving = r1.be && r1_mark && r1_choice.after_change;
     r1_choice.copy = r1_version ^ (r1_mark && r1_choice.after_change);
   end
 
@@ -281,7 +286,7 @@ module stg_strm_req
   assign desc_addr = r2_valid ? r2.take.stream[STREAM_IDX_W-1:0] : desc_host_addr[STREAM_IDX_W:1];
 
   for (genvar c = 0; c < 2; c++) begin : g_desc_bank
-    assign desc_en[c] = r2_valid ? ((r2.copy == 1'(c)) || r2.leaving) :
+    assign desc_en[c] = r2_valid ? ((r2.copy == 1'(c)) || r2.leaving || r2.arriving) :
                                    (desc_host_grant && (host_copy == 1'(c)));
     assign desc_we[c] = !r2_valid && desc_host_write && (host_copy == 1'(c));
 
@@ -335,6 +340,7 @@ module stg_strm_req
   logic       r3_before_start;
   logic       r3_after_stop;
   logic       r3_moving;
+  logic       r3_overtaking;
   logic       r3_tmpl_copy;
   strm_work_t r3_work;
 
@@ -353,11 +359,16 @@ module stg_strm_req
   end
 
   always_comb begin
+    logic [2**PORT_W-1:0] port_waiting;
     r3_before_start = time_lt(r3.ref_time, desc_rdata.start);
     r3_after_stop = (desc_rdata.stop != '0) && time_ge(r3.ref_time, desc_rdata.stop);
+    port_waiting = '0;
+    port_waiting[CFG.ports-1:0] = tt_below_change;
     r3_moving = r3.leaving && other_en && (!other_be || (other_port != r3.take.port));
+    r3_overtaking = r3.arriving && other_en && !other_be && port_waiting[other_port];
     r3_drop = !desc_rdata.en || (desc_rdata.port != r3.take.port) ||
-              (desc_rdata.be != r3.take.be) || r3_before_start || r3_after_stop || r3_moving;
+              (desc_rdata.be != r3.take.be) || r3_before_start || r3_after_stop || r3_moving ||
+              r3_overtaking;
     r3_tmpl_copy = tmpl_version[desc_rdata.tmpl[TMPL_IDX_W-1:0]] ^
                    (tmpl_mark[desc_rdata.tmpl[TMPL_IDX_W-1:0]] && commit_active &&
                     r3.after_change);
@@ -691,6 +702,11 @@ module stg_strm_req
   assert property (@(posedge clk) disable iff (!rst_n)
     r2_valid && r2.leaving |-> r2.take.be && !r2.after_change && (&desc_en))
   else $error("stg_strm_req: both copies read for a request that does not need them");
+
+  both_copies_after_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r2_valid && r2.arriving |-> r2.take.be && r2.after_change && (&desc_en))
+  else $error("stg_strm_req: both copies not read for a background request after the change");
 
   host_access_served :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,6 +22,7 @@ module tb;
   localparam int unsigned SOLO_STREAM = STEP_STREAM_BASE + 4 * STEP_STREAMS + 3;
   localparam int unsigned HOLD_STREAM = SOLO_STREAM + 1;
   localparam int unsigned MOVE_STREAM = HOLD_STREAM + 1;
+  localparam int unsigned LEAVE_TT_STREAM = MOVE_STREAM + 1;
 
   // a rewind's row is written in the third cycle after the rewind is taken
   localparam int unsigned REWIND_WRITE_CYCLES = 3;
@@ -52,6 +53,9 @@ module tb;
   stg_job_t [PORTS-1:0] be_job;
   logic [PORTS-1:0] be_job_ready;
   stg_next_t [PORTS-1:0] strm_next;
+  stg_next_t [PORTS-1:0] stage_next;
+  stg_next_t [PORTS-1:0] lane_next;
+  stg_next_t [PORTS-1:0] cal_next;
   logic [CFG.templates-1:0] tmpl_version;
   logic [PORTS-1:0] tmpl_release_valid;
   logic [PORTS-1:0][TMPL_W-1:0] tmpl_release_index;
@@ -96,6 +100,9 @@ module tb;
     .be_job(be_job),
     .be_job_ready(be_job_ready),
     .strm_next(strm_next),
+    .stage_next(stage_next),
+    .lane_next(lane_next),
+    .cal_next(cal_next),
     .tmpl_version(tmpl_version),
     .tmpl_release_valid(tmpl_release_valid),
     .tmpl_release_index(tmpl_release_index),
@@ -179,6 +186,7 @@ module tb;
   int cover_new_copy;
   int cover_leaving_drop;
   int cover_done_held;
+  int cover_overtake_drop;
 
   // time step: the epoch in force, tt items held per port, and the flushed frames' rows
   logic [EPOCH_W-1:0] m_epoch;
@@ -406,6 +414,18 @@ module tb;
     return m_tmpl_mark[tmpl] && (copy == m_tmpl_version[tmpl]);
   endfunction
 
+  // A time-triggered frame below the change time waits to start on the port: the first present
+  // of the staged frame, the lane's job, the jobs and requests taken here and the calendar's next
+  // request is below the change time.
+  function automatic bit tt_waiting(int port);
+    stg_next_t first;
+    first = cal_next[port];
+    if (exp_tt[port].size() > 0) first = '{valid: 1'b1, sched: exp_tt[port][0].sched};
+    if (lane_next[port].valid) first = lane_next[port];
+    if (stage_next[port].valid) first = stage_next[port];
+    return first.valid && time_lt(first.sched, m_change);
+  endfunction
+
   function automatic bit is_prbs(logic [2:0] mode);
     return mode <= 3'd3;
   endfunction
@@ -451,6 +471,17 @@ module tb;
       if (d_new.en && (!d_new.be || int'(d_new.port) != port)) begin
         drop = 1'b1;
         cover_leaving_drop++;
+      end
+    end
+
+    // from the change time on, a background request of a stream whose old copy is time-triggered
+    // is dropped while that copy's port still has a frame below the change time waiting to start
+    if (be && m_active && m_mark[s] && after) begin
+      strm_desc_t d_old;
+      d_old = m_desc[s][m_version[s]];
+      if (d_old.en && !d_old.be && tt_waiting(int'(d_old.port))) begin
+        drop = 1'b1;
+        cover_overtake_drop++;
       end
     end
     if (drop) begin
@@ -2648,6 +2679,149 @@ module tb;
     tl_inc = 32'd3;
   endtask
 
+  // A time-triggered stream of port 1 is committed to background on port 1 or on another port
+  // while an old-copy frame below the change time still waits to start on port 1, as a late frame
+  // behind a jumbo frame does. The staged frame is shown on the stage bound of port 1 for the same
+  // port and on its lane bound for another port, with the calendar's next request past the change
+  // time behind it. Background requests of the new copy are dropped until the frame starts, and
+  // the commit is not done before then. A frame of port 0 waiting below the change time then holds
+  // the commit but drops nothing. The stream's numbers rise by one in build order.
+  task automatic leave_time_triggered(int new_port);
+    localparam int unsigned OLD_PORT = 1;
+    localparam int unsigned OTHER_PORT = 0;
+    localparam int unsigned REQUESTS = 6;
+    strm_desc_t d;
+    strm_desc_t moved;
+    stg_time_t change;
+    stg_time_t sched;
+    stg_next_t waiting;
+    string phase;
+    int s;
+    int drops_before;
+    int be_jobs;
+    int tt_jobs;
+    s = LEAVE_TT_STREAM;
+    phase = $sformatf("time-triggered to be on port %0d", new_port);
+    valid_percent = 100;
+    set_ready(100);
+    drain({"before ", phase});
+    d = random_desc(s);
+    d.en = 1'b1;
+    d.be = 1'b0;
+    d.port = PORT_W'(OLD_PORT);
+    d.start = '0;
+    d.stop = '0;
+    d.len_mode = 2'd0;
+    d.len_min = 14'd64;
+    d.inj_kind = INJ_NONE;
+    write_desc(s, d);
+    mark_stream(s);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+
+    moved = d;
+    moved.be = 1'b1;
+    moved.port = PORT_W'(new_port);
+    moved.pay_mode = 3'd4;
+    write_desc(s, moved);
+    mark_stream(s);
+    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 900));
+    watching = 1'b1;
+    watch_stream = '{s, -1};
+    watched[0].delete();
+    fork
+      commit(change, 60_000);
+      begin
+        wait (m_active);
+
+        // old-copy frames below the change time, the last of them left waiting to start
+        sched = time_sub_ns(change, 32'd600);
+        for (int i = 0; i < 4; i++) begin
+          tt_queue[OLD_PORT].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch});
+          sched = time_add_ns(sched, 32'd100);
+        end
+        while (tt_queue[OLD_PORT].size() > 0 || tt_req_valid[OLD_PORT] ||
+               exp_tt[OLD_PORT].size() > 0) begin
+          @(posedge clk);
+        end
+        waiting = '{valid: 1'b1, sched: sched};
+        if (new_port == OLD_PORT) stage_next[OLD_PORT] <= waiting;
+        else lane_next[OLD_PORT] <= waiting;
+        cal_next[OLD_PORT] <= '{valid: 1'b1, sched: time_add_ns(change, 32'(CFG.lookahead_ns))};
+
+        // new-copy requests once the time passes the change time
+        while (time_lt(tl, time_add_ns(change, 32'd30))) @(posedge clk);
+        drops_before = got_drops[new_port];
+        for (int i = 0; i < REQUESTS; i++) be_queue[new_port].push_back(be_request(s));
+        while (be_queue[new_port].size() > 0 || be_req_valid[new_port]) @(posedge clk);
+        repeat (10) @(posedge clk);
+        if (got_drops[new_port] - drops_before != REQUESTS) begin
+          fail($sformatf("%s: %0d of %0d requests dropped while an old frame waited", phase,
+                         got_drops[new_port] - drops_before, REQUESTS));
+        end
+
+        // every other condition of the commit holds well before this point
+        while (time_lt(tl, time_add_ns(change, 32'(CFG.lookahead_ns + 300)))) @(posedge clk);
+        if (!m_active) begin
+          fail($sformatf("%s: commit done while an old frame below the change time waited",
+                         phase));
+        end
+
+        // the old frame starts, and a frame of another port waits below the change time
+        stage_next[OTHER_PORT] <= '{valid: 1'b1, sched: time_sub_ns(change, 32'd50)};
+        stage_next[OLD_PORT] <= '0;
+        lane_next[OLD_PORT] <= '0;
+        repeat (8) @(posedge clk);
+        for (int i = 0; i < REQUESTS; i++) be_queue[new_port].push_back(be_request(s));
+        while (be_queue[new_port].size() > 0 || be_req_valid[new_port]) @(posedge clk);
+        repeat (40) @(posedge clk);
+        if (!m_active) begin
+          fail($sformatf("%s: commit done while a port 0 frame below the change time waited",
+                         phase));
+        end
+
+        // the last waiting frame starts, and the commit ends within a few cycles
+        stage_next[OTHER_PORT] <= '0;
+        repeat (40) @(posedge clk);
+        if (m_active) begin
+          fail($sformatf("%s: commit not done 40 cycles after the waiting frames started", phase));
+        end
+        cal_next[OLD_PORT] <= '0;
+        for (int i = 0; i < REQUESTS; i++) be_queue[new_port].push_back(be_request(s));
+      end
+    join
+    drain(phase, 40_000);
+    watching = 1'b0;
+
+    // build order
+    be_jobs = 0;
+    tt_jobs = 0;
+    foreach (watched[0][i]) begin
+      if (watched[0][i].be) be_jobs++;
+      else tt_jobs++;
+      if (i > 0 && watched[0][i].seq != watched[0][i-1].seq + 32'd1) begin
+        fail($sformatf("%s: %s job carries %0d after %0d", phase, watched[0][i].be ? "be" : "tt",
+                       watched[0][i].seq, watched[0][i-1].seq));
+        break;
+      end
+      if (i > 0 && watched[0][i-1].be && !watched[0][i].be) begin
+        fail($sformatf("%s: old-copy job built after a new-copy job", phase));
+        break;
+      end
+    end
+    if (tt_jobs != 4 || be_jobs != 2 * REQUESTS) begin
+      fail($sformatf("%s: %0d tt and %0d be jobs, want 4 and %0d", phase, tt_jobs, be_jobs,
+                     2 * REQUESTS));
+    end
+
+    write_desc(s, d);
+    mark_stream(s);
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+  endtask
+
   // Flush every time-triggered job of the stream made so far, as a step does, and send the
   // requests again once the rewinds are written.
   task automatic leave_background_step(int s, int port, stg_time_t change);
@@ -2960,6 +3134,9 @@ module tb;
     strm_pending = 1'b0;
     step = '0;
     step_busy = '0;
+    stage_next = '0;
+    lane_next = '0;
+    cal_next = '0;
     rewind_valid = '0;
     rewind = '0;
     m_epoch = '0;
@@ -3020,6 +3197,8 @@ module tb;
     leave_background(1, 1'b1);
     leave_background(2, 1'b1);
     leave_background(2, 1'b0, 1'b1);
+    leave_time_triggered(1);
+    leave_time_triggered(3);
     step_setup();
     step_wrap();
     step_rewind(0, 8);
@@ -3052,7 +3231,7 @@ module tb;
         cover_new_copy == 0 || cover_long == 0 || cover_done_held == 0 || cover_leaving_drop == 0 ||
         cover_job_behind_rewind == 0 || cover_rewind_behind_job == 0 ||
         cover_rewind_written == 0 || cover_work_hold == 0 || cover_old_next == 0 ||
-        cover_request_hold == 0) begin
+        cover_request_hold == 0 || cover_overtake_drop == 0) begin
       fail("a cover point was not reached");
     end
     for (int i = 1; i <= 4; i++) begin
