@@ -216,8 +216,12 @@ background request it answers ``stg_bg`` with ``be_done`` marked dropped.
 The two descriptor copies sit in two memories, so that a background request of a marked stream
 within the lookahead before T can read both. It is dropped when the new copy is enabled and makes
 the stream time-triggered or moves it to another port, so the stream's last old-copy frames are
-built before the new copy's first time-triggered frames. The host's descriptor window reaches
-either memory through the copy bit of its address.
+built before the new copy's first time-triggered frames. After T, a background request of a marked
+stream whose old copy is time-triggered on port p also reads both, and is dropped while port p
+has a time-triggered frame below T that has not started. ``stg_strm`` takes that from the four
+bounds the guard band uses (stage, lane, request and calendar), compared with T and registered, so
+a background frame of the new copy never overtakes a late frame of the old one. The host's
+descriptor window reaches either memory through the copy bit of its address.
 
 Job stage
 ~~~~~~~~~
