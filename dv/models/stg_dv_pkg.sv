@@ -137,6 +137,8 @@ package stg_dv_pkg;
     logic [15:0]     inj_phase_before;
     logic [15:0]     inj_done_before;
     fixed_t          chosen;
+    string           copy_key;
+    bit              before_step;
     stg_stream_state after;
     stg_stream_state start_state;
     bit              numbered_before_rewind;
@@ -342,8 +344,6 @@ package stg_dv_pkg;
     logic [31:0] prbs;
     int          prbs_saved_order;
     logic [31:0] mod_value[MODS];
-    int          mod_index[MODS];
-    logic [31:0] mod_x[MODS];
 
     function stg_stream_state copy();
       copy = new();
@@ -357,8 +357,6 @@ package stg_dv_pkg;
       copy.prbs = prbs;
       copy.prbs_saved_order = prbs_saved_order;
       copy.mod_value = mod_value;
-      copy.mod_index = mod_index;
-      copy.mod_x = mod_x;
     endfunction
   endclass
 

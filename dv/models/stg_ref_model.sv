@@ -7,11 +7,23 @@ package stg_ref_pkg;
   import stg_regmap_pkg::*;
   import stg_dv_pkg::*;
 
+  // a copy that a background frame built before a time step can carry
+  typedef struct {
+    stg_desc desc;
+    int      version;
+    stg_tmpl tmpl;
+    string   key;
+  } be_copy_t;
+
   class stg_ref_model;
     int              ports;
     int              streams;
     int              templates;
     int              entries;
+
+    // background frames built before a time step leave from staging and the lanes, so no more than
+    // this many bytes of them can follow the event word on a port
+    longint          be_before_step_bytes;
 
     // administrative copies, as written
     stg_desc         desc_admin[int];
@@ -26,6 +38,8 @@ package stg_ref_pkg;
     int              commit_count;
 
     fixed_t          be_floor[int];
+    be_copy_t        be_before_step[int][$];
+    longint          be_bytes_since_step[MAX_PORTS];
     stg_frame        prebuilt[string];
     stg_stream_state before_rewind[int];
     bit              mark_stream[int];
@@ -42,6 +56,7 @@ package stg_ref_pkg;
       streams = cfg.streams;
       templates = cfg.templates;
       entries = cfg.entries;
+      be_before_step_bytes = longint'(cfg.stage_bytes) + 2 * longint'(LEN_OVERSIZE);
       for (int p = 0; p < MAX_PORTS; p++) begin
         cal_admin[p] = new();
         engine[p] = new();
@@ -60,9 +75,11 @@ package stg_ref_pkg;
       desc_admin.delete();
       tmpl_admin.delete();
       be_floor.delete();
+      be_before_step.delete();
       prebuilt.delete();
       before_rewind.delete();
       for (int p = 0; p < MAX_PORTS; p++) begin
+        be_bytes_since_step[p] = 0;
         engine[p].reset();
         cal_oper[p] = null;
         cal_admin[p] = new();
@@ -188,9 +205,12 @@ package stg_ref_pkg;
     endfunction
 
     // after a time step the version bits of done commits hold in either time line, so their copies
-    // apply to every frame built later whatever its scheduled time; the background floors were times of
-    // the old line and are dropped
+    // apply to every frame built later whatever its scheduled time. Background frames are not flushed,
+    // so the copies in force between a stream's floor and the event stay on offer until a frame built
+    // after the step is seen; the floors were times of the old line and are dropped.
     function void settle(fixed_t done_before);
+      foreach (desc_hist[stream]) keep_be_copies(stream, done_before);
+      for (int p = 0; p < MAX_PORTS; p++) be_bytes_since_step[p] = 0;
       be_floor.delete();
       prebuilt.delete();
       foreach (desc_hist[stream]) begin
@@ -430,13 +450,9 @@ package stg_ref_pkg;
     // background frames: the copies are chosen at the request stage, which the receiver only
     // bounds, so every copy in force between the two bounds is an option
 
-    function void be_options(int stream, fixed_t latest, ref stg_frame options[$]);
-      fixed_t times[$];
-      fixed_t earliest;
-      stg_stream_state saved;
-      string built_keys[string];
-      options.delete();
-      earliest = be_floor.exists(stream) ? be_floor[stream] : '0;
+    // times that pick every copy in force from earliest to latest, latest first
+    function void be_times(int stream, fixed_t earliest, fixed_t latest, ref fixed_t times[$]);
+      times.delete();
       times.push_back(latest);
       if (desc_hist.exists(stream)) begin
         for (int i = 0; i < desc_hist[stream].size(); i++) begin
@@ -453,33 +469,88 @@ package stg_ref_pkg;
         end
       end
       if (earliest != 0 && earliest <= latest) times.push_back(earliest);
+    endfunction
+
+    function string copy_key(int version, int tmpl, int tmpl_version);
+      return $sformatf("%0d/%0d/%0d", version, tmpl, tmpl_version);
+    endfunction
+
+    // background copies of a stream from its floor up to a time step's event, kept in request order
+    function void keep_be_copies(int stream, fixed_t limit);
+      fixed_t times[$];
+      be_copy_t kept[$];
+      bit seen[string];
+      if (be_before_step.exists(stream)) begin
+        for (int i = 0; i < be_before_step[stream].size(); i++) begin
+          kept.push_back(be_before_step[stream][i]);
+          seen[be_before_step[stream][i].key] = 1;
+        end
+      end
+      be_times(stream, be_floor.exists(stream) ? be_floor[stream] : '0, limit - 1, times);
+      times.sort();
+      foreach (times[i]) begin
+        be_copy_t c;
+        if (!desc_at(stream, times[i], c.desc, c.version) || !c.desc.enabled() || !c.desc.be()) continue;
+        c.tmpl = tmpl_at(c.desc.tmpl(), times[i]);
+        c.key = copy_key(c.version, c.desc.tmpl(), tmpl_index(c.desc.tmpl(), times[i]));
+        if (c.tmpl == null || seen.exists(c.key)) continue;
+        seen[c.key] = 1;
+        kept.push_back(c);
+      end
+      if (kept.size() != 0) be_before_step[stream] = kept;
+    endfunction
+
+    function void be_options(int stream, fixed_t latest, ref stg_frame options[$]);
+      fixed_t times[$];
+      stg_stream_state saved;
+      string built_keys[string];
+      options.delete();
+      be_times(stream, be_floor.exists(stream) ? be_floor[stream] : '0, latest, times);
       saved = stream_state(stream).copy();
       foreach (times[i]) begin
         stg_desc d;
-        stg_tmpl t;
         int version;
         string key;
-        stg_frame f;
         if (!desc_at(stream, times[i], d, version)) continue;
-        t = tmpl_at(d.tmpl(), times[i]);
-        key = $sformatf("%0d/%0d/%0d", version, d.tmpl(), tmpl_index(d.tmpl(), times[i]));
+        key = copy_key(version, d.tmpl(), tmpl_index(d.tmpl(), times[i]));
         if (built_keys.exists(key)) continue;
         built_keys[key] = "";
-        for (int numbering = 0; numbering < (before_rewind.exists(stream) ? 2 : 1); numbering++) begin
-          state[stream] = saved.copy();
-          if (numbering == 1) begin
-            state[stream].seq = before_rewind[stream].seq;
-            state[stream].inj_phase = before_rewind[stream].inj_phase;
-            state[stream].inj_done = before_rewind[stream].inj_done;
-          end
-          f = build(d.port(), stream, d, version, times[i], 1);
-          f.chosen = times[i];
-          f.after = state[stream];
-          f.numbered_before_rewind = (numbering == 1);
-          options.push_back(f);
+        be_numberings(stream, d, version, tmpl_at(d.tmpl(), times[i]), times[i], key, 0, saved, options);
+      end
+
+      // copies of frames built before the latest time step
+      if (be_before_step.exists(stream)) begin
+        for (int i = 0; i < be_before_step[stream].size(); i++) begin
+          be_copy_t c;
+          c = be_before_step[stream][i];
+          if (be_bytes_since_step[c.desc.port()] > be_before_step_bytes) break;
+          if (built_keys.exists(c.key)) continue;
+          built_keys[c.key] = "";
+          be_numberings(stream, c.desc, c.version, c.tmpl, '0, c.key, 1, saved, options);
         end
       end
       state[stream] = saved;
+    endfunction
+
+    // one option per numbering the frame can carry around a rewind
+    function void be_numberings(int stream, stg_desc d, int version, stg_tmpl t, fixed_t chosen, string key,
+                                bit before_step, stg_stream_state saved, ref stg_frame options[$]);
+      for (int numbering = 0; numbering < (before_rewind.exists(stream) ? 2 : 1); numbering++) begin
+        stg_frame f;
+        state[stream] = saved.copy();
+        if (numbering == 1) begin
+          state[stream].seq = before_rewind[stream].seq;
+          state[stream].inj_phase = before_rewind[stream].inj_phase;
+          state[stream].inj_done = before_rewind[stream].inj_done;
+        end
+        f = build(d.port(), stream, d, version, chosen, 1, t);
+        f.chosen = chosen;
+        f.copy_key = key;
+        f.before_step = before_step;
+        f.after = state[stream];
+        f.numbered_before_rewind = (numbering == 1);
+        options.push_back(f);
+      end
     endfunction
 
     // A background frame built before a step's event word and sent after the rewind of its stream
@@ -498,10 +569,22 @@ package stg_ref_pkg;
       end else begin
         before_rewind.delete(f.stream);
       end
+      be_bytes_since_step[f.port] += f.len;
+
+      // frames leave in the order their jobs were made, so older copies of the old line are passed
+      if (be_before_step.exists(f.stream)) begin
+        int at;
+        at = -1;
+        for (int i = 0; i < be_before_step[f.stream].size(); i++) if (be_before_step[f.stream][i].key == f.copy_key) at = i;
+        if (at < 0) be_before_step.delete(f.stream);
+        else if (f.before_step) be_before_step[f.stream] = be_before_step[f.stream][at:$];
+      end
+      if (f.before_step) return;
       if (!be_floor.exists(f.stream) || f.chosen > be_floor[f.stream]) be_floor[f.stream] = f.chosen;
     endfunction
 
-    function stg_frame build(int port, int stream, stg_desc d, int version, fixed_t sched, bit be);
+    function stg_frame build(int port, int stream, stg_desc d, int version, fixed_t sched, bit be,
+                             stg_tmpl tmpl_copy = null);
       stg_frame f;
       stg_tmpl t;
       stg_stream_state st;
@@ -512,7 +595,7 @@ package stg_ref_pkg;
       logic [31:0] seq;
 
       f = new();
-      t = tmpl_at(d.tmpl(), sched);
+      t = (tmpl_copy != null) ? tmpl_copy : tmpl_at(d.tmpl(), sched);
       if (t == null) begin
         error($sformatf("stream %0d uses template %0d, which was never committed", stream, d.tmpl()));
         t = new();
@@ -626,7 +709,8 @@ package stg_ref_pkg;
         logic [31:0] pos;
         logic [31:0] value;
         pos = t.layout[(L_MOD_POS >> 2) + k];
-        if (pos[L_MOD_POS_EN] && mod_step(t, st, stream, k, value)) begin
+        if (pos[L_MOD_POS_EN]) begin
+          mod_step(t, st, stream, k, value);
           put_be(f.data, int'(pos[6:0]), 64'(value), int'(pos[9:8]) + 1);
         end
       end
@@ -681,8 +765,9 @@ package stg_ref_pkg;
       endcase
     endfunction
 
-    // value of modifier k for this frame, and the word for the next
-    function bit mod_step(stg_tmpl t, stg_stream_state st, int stream, int k, output logic [31:0] value);
+    // value of modifier k for this frame, and the word for the next; with F_MIN above F_MAX the word
+    // holds the one value that every frame carries
+    function void mod_step(stg_tmpl t, stg_stream_state st, int stream, int k, output logic [31:0] value);
       logic [31:0] op_word;
       logic [31:0] step;
       logic [31:0] min;
@@ -698,40 +783,37 @@ package stg_ref_pkg;
         MOD_INC: begin
           if (min > max) begin
             value = min;
-            return 1;
+            st.mod_value[k] = min;
+            return;
           end
           if (st.mod_value[k] < min || st.mod_value[k] > max) st.mod_value[k] = min;
           value = st.mod_value[k];
           next = 33'(value) + 33'(step);
           st.mod_value[k] = (next[32] || next[31:0] > max) ? min : next[31:0];
-          return 1;
         end
         MOD_DEC: begin
           if (min > max) begin
             value = max;
-            return 1;
+            st.mod_value[k] = max;
+            return;
           end
           if (st.mod_value[k] < min || st.mod_value[k] > max) st.mod_value[k] = max;
           value = st.mod_value[k];
           next = 33'(value) - 33'(step);
           st.mod_value[k] = (next[32] || next[31:0] < min) ? max : next[31:0];
-          return 1;
         end
         MOD_RAND: begin
           if (st.mod_value[k] == 0) st.mod_value[k] = mod_seed(t, stream, k);
           st.mod_value[k] = xorshift32(st.mod_value[k]);
           value = (min > max) ? min : draw_range(st.mod_value[k], min, max);
-          return 1;
         end
         MOD_LIST: begin
           if (st.mod_value[k] > last) st.mod_value[k] = 0;
           value = t.list[LIST_LEN*k+int'(st.mod_value[k])];
           st.mod_value[k] = (st.mod_value[k] == last) ? 0 : st.mod_value[k] + 1;
-          return 1;
         end
         default: begin
           value = '0;
-          return 0;
         end
       endcase
     endfunction

@@ -553,13 +553,15 @@ package stg_sb_pkg;
     function void moved_sequence(int port, int stream, int taken, logic [31:0] carried);
       logic [31:0] rise;
       logic [31:0] lost[$];
-      if (taken == 2 && wire_missing[stream].exists(carried - 1)) wire_missing[stream].delete(carried - 1);
+      if (taken == 2 && wire_missing.exists(stream) && wire_missing[stream].exists(carried - 1)) begin
+        wire_missing[stream].delete(carried - 1);
+      end
       rise = carried - wire_seq[stream];
       if (rise >= 1 && rise <= 64) begin
         for (logic [31:0] k = wire_seq[stream] + 1; k != carried; k++) wire_missing[stream][k] = 1;
-        if (taken == 2) wire_missing[stream].delete(carried - 1);
+        if (taken == 2 && wire_missing.exists(stream)) wire_missing[stream].delete(carried - 1);
         wire_seq[stream] = carried;
-      end else if (wire_missing[stream].exists(carried)) begin
+      end else if (wire_missing.exists(stream) && wire_missing[stream].exists(carried)) begin
         wire_missing[stream].delete(carried);
       end else begin
         fail(port, $sformatf("stream %0d carries sequence %0d, already sent or far from %0d", stream, carried,
@@ -568,7 +570,7 @@ package stg_sb_pkg;
       wire_unread[stream] = 0;
 
       // a number passed by more than the window is lost
-      foreach (wire_missing[stream][k]) if (wire_seq[stream] - k > 64) lost.push_back(k);
+      if (wire_missing.exists(stream)) foreach (wire_missing[stream][k]) if (wire_seq[stream] - k > 64) lost.push_back(k);
       foreach (lost[i]) begin
         fail(port, $sformatf("stream %0d never sent sequence %0d, now at %0d", stream, lost[i], wire_seq[stream]));
         wire_missing[stream].delete(lost[i]);

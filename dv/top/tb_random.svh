@@ -11,6 +11,7 @@
   localparam int     MIX_ROAM_FIRST = 250;
   localparam int     MIX_ROAMERS = 2;
   localparam int     MIX_TMPL_NOSIG = 4;
+  localparam int     MIX_UDP_SIGNED_LEN_MIN = 66;
   localparam longint MIX_CYCLE_MIN = 5_000;
   localparam longint MIX_CYCLE_MAX = 24_000;
 
@@ -35,9 +36,9 @@
   localparam longint MIX_QUIET_BEFORE_NS = 2_000;
   localparam longint MIX_QUIET_AFTER_NS = 4_000;
 
-  // Background frames built before a stream commit can wait in staging and leave after a later
-  // time step, and the model forgets the copies they were built from at the step. Time events
-  // therefore come this long after the change time of the latest stream commit.
+  // Time events come this long after the latest stream commit request. Background frames built
+  // from the replaced copies can still wait in staging then, behind a dense calendar, and leave
+  // after the step.
   localparam longint MIX_BE_DRAIN_NS = 50_000;
 
   stream_cfg_t mix_stream[int];
@@ -107,6 +108,21 @@
     end
   endfunction
 
+  // Without a signature the udp payload would begin with payload bytes, in which the capture check's
+  // heuristic decoders find rtcp or tapa messages, so this header runs eight fixed bytes further.
+  function automatic void mix_template_plain(const ref mod_cfg_t mods[$]);
+    byte unsigned header[$];
+    byte unsigned rest[$];
+    ethernet_header(header, MIX_TMPL_NOSIG, 16'h0800);
+    rest = '{8'h45, 8'h00, 8'h00, 8'h00, 8'h12, 8'h34, 8'h40, 8'h00, 8'h40, 8'h11, 8'h00, 8'h00,
+             8'd10, 8'd0, 8'd0, 8'(MIX_TMPL_NOSIG), 8'd10, 8'd1, 8'd0, 8'd2,
+             8'h13, 8'h88, 8'h13, 8'h89, 8'h00, 8'h00, 8'h00, 8'h00,
+             8'h00, 8'h05, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00};
+    foreach (rest[i]) header.push_back(rest[i]);
+    write_template(MIX_TMPL_NOSIG, header, 14, 34, 42, 4'(1 << L_FLAG_IPV4 | 1 << L_FLAG_UDP_LEN | 1 << L_FLAG_UDP_CSUM),
+                   mods);
+  endfunction
+
   function automatic void mix_templates(int which);
     if (which != 3) begin
       mix_mods(1, mix_udp_mods);
@@ -132,7 +148,9 @@
     if (s.inj == INJ_RUNT && s.tmpl != 0 && s.tmpl != 3) s.tmpl = $urandom_range(1) ? 0 : 3;
   endfunction
 
-  // background streams and streams that may become background need a signature
+  // Background streams and streams that may become background need a signature. A signature cut by
+  // the end of the frame leaves its udp checksum invalid, which the capture check rejects, so frames
+  // of the signed udp templates are long enough to carry it whole.
   function automatic stream_cfg_t mix_draw_stream(int stream, int port, bit be, bit signed_only);
     stg_pay_mode_e pay[6] = '{PAY_PRBS7, PAY_PRBS15, PAY_PRBS23, PAY_PRBS31, PAY_INCR, PAY_FIXED};
     stream_cfg_t s;
@@ -140,6 +158,7 @@
     s.be = be;
     s.len_mode = stg_len_mode_e'($urandom_range(2));
     s.len_min = ($urandom_range(3) == 0) ? $urandom_range(400, 1200) : $urandom_range(64, 300);
+    if ((s.tmpl == 1 || s.tmpl == 2) && s.len_min < MIX_UDP_SIGNED_LEN_MIN) s.len_min = MIX_UDP_SIGNED_LEN_MIN;
     s.len_max = s.len_min + $urandom_range(0, 1518 - s.len_min);
     s.pay_mode = pay[$urandom_range(5)];
     s.pay_word = $urandom();
@@ -657,7 +676,7 @@
       mix_l2_mods.delete();
       mix_templates(4);
       mix_mods(1, mods);
-      template_udp(MIX_TMPL_NOSIG, mods, 0);
+      mix_template_plain(mods);
     end
 
     // streams, calendars and slots of every port
