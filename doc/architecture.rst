@@ -259,11 +259,15 @@ marked stream or template when the TT scheduled time, or TL for a BE request, is
 reports ``tmpl_release`` with the job's template and copy after reading its last template line.
 The counts are at most 60, the jobs that the job FIFOs and lanes of four ports can hold. The commit
 completes when every calendar has emitted past T, no TT request scheduled below T remains in a
-request FIFO, the request stage or the FIFO between the stages, TL is at or after T, these have held
-for four cycles, and no marked template has a job on the copy that the commit replaces. A job of an
-unmarked template therefore never holds a commit, even when a background job waits in its lane for
-as long as the guard band keeps its buffer full. The check of the 512 templates is reduced over two
-registered stages. The marked version bits then flip in one cycle and the marks clear.
+request FIFO, the request stage or the FIFO between the stages, TL is at or after T, and these have
+held for two cycles, the longest that a request granted before the checks saw T takes to reach the
+take. The marked version bits then flip in one cycle and the marks clear. The counts do not hold
+the commit, because a background job can wait in its lane for as long as the guard band keeps its
+buffer full. Instead, a registered bit per template shows a job on the copy that the host writes,
+and ``stg_strm`` refuses modifier definition and list writes and ``stg_hdr`` template byte and
+layout writes to that template while it is set. The bit is formed from the version bits of the next
+cycle, so it covers a retired copy from the first cycle after the flip. The last take of that copy
+is at least two cycles before the flip and is already counted.
 
 Lanes
 -----

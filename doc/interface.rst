@@ -1406,13 +1406,17 @@ The commit is done when all of these hold:
   past T;
 * no time-triggered request scheduled below T is left in a request queue or the request stage;
 * no time-triggered frame scheduled below T waits to start on any port;
-* W is at or after T;
-* no frame job made from a replaced copy remains unread by its lane.
+* W is at or after T.
 
 The marked version bits then flip, the marks clear, the state becomes done and ``IRQ_STRM_DONE`` is
 raised. From acceptance until done, writes to the descriptor, layout, modifier definition, template
 byte and list windows, and to the mark registers, answer ``SLVERR``. After done the host may
-rewrite the retired copies.
+rewrite the retired copies. A frame job keeps the template copy that it was made from, so the flip
+does not change it, but a rewrite of that copy would. Writes to a template's retired copy (template
+bytes, layout, modifier definitions and lists) therefore answer ``SLVERR`` while a frame job made
+from that copy has not yet been read by its lane. A background job can wait in its lane for as long
+as the guard band holds its port's background buffer full, so software must be ready to retry such
+a write.
 
 The first frame of a marked stream built from its new descriptor restarts the stream's build state
 and injection counters from their initial values, even if the descriptor did not change. A commit
@@ -1834,6 +1838,9 @@ Concurrent requests
    * - Host write to a descriptor, layout, modifier definition, template byte, list or mark
        register while a stream commit is pending
      - ``SLVERR``, no change
+   * - Host write to a template's layout, modifier definition, template byte or list register
+       while a frame job made from its retired copy has not been read by its lane
+     - ``SLVERR``, no change, also after the commit is done
    * - Commit requested while one of the same kind is pending
      - Refused as busy, the pending commit continues unchanged
    * - Calendar or stream commit request that reaches the core in the cycle in which the pending
@@ -1854,10 +1861,11 @@ Concurrent requests
    * - Host access and datapath on one memory (calendar bank, descriptors, templates, layouts,
        modifier definitions, lists, counters)
      - The datapath goes first, and the access completes within the response time. Host writes
-       reach only administrative copies, which no frame uses, so the order is not observable.
+       reach only administrative copies that no frame uses, so the order is not observable.
    * - Host write to the copy in use
-     - Cannot happen. The operational copy has no address, and the administrative copy is in
-       use only while its commit is pending and writes are refused.
+     - Cannot happen. The operational copy has no address. The administrative copy is in use
+       only while its commit is pending, or for a template while a frame job made from it has
+       not been read by its lane, and writes are refused in both cases.
    * - Counter read while the counter is being updated
      - A per-stream counter returns its snapshot value, unaffected by the update. A per-port
        counter returns the value before or after the update, and the held high word keeps the

@@ -12,6 +12,7 @@ module stg_hdr
     input  req_t                          reg_req,
     output rsp_t                          reg_rsp,
     input  logic      [CFG.templates-1:0] tmpl_version,
+    input  logic      [CFG.templates-1:0] tmpl_retired_busy,
     input  logic                          strm_pending,
     input  stg_step_t                     step,
 
@@ -78,6 +79,7 @@ module stg_hdr
 
   typedef enum logic [1:0] {
     H_IDLE,
+    H_CHECK,
     H_SLOT,
     H_DATA
   } host_state_e;
@@ -113,6 +115,7 @@ module stg_hdr
   logic           [                        2:0]                 host_mod;
   logic           [                 TIDX_W-1:0]                 host_tmpl;
   logic                                                         host_copy;
+  logic                                                         host_retired_busy;
   logic           [                        4:0]                 host_word;
   logic           [             REG_DATA_W-1:0]                 host_wdata;
   stg_layout_t                                                  host_row;
@@ -368,13 +371,24 @@ module stg_hdr
               rsp_q.valid <= 1'b1;
               rsp_q.error <= 1'b1;
             end else begin
-              host_state <= H_SLOT;
+              host_state <= reg_req.write ? H_CHECK : H_SLOT;
               if (req_tmpl) begin
                 host_kind <= reg_req.write ? K_TMPL_WRITE : K_TMPL_READ;
               end else begin
                 host_kind <= reg_req.write ? K_LAYOUT_FETCH : K_LAYOUT_READ;
               end
             end
+          end
+        end
+        // A write tests the flag of its template's retired copy a cycle after the decode, from
+        // a register, to keep the template select out of the decode path.
+        H_CHECK: begin
+          if (host_retired_busy) begin
+            host_state  <= H_IDLE;
+            rsp_q.valid <= 1'b1;
+            rsp_q.error <= 1'b1;
+          end else begin
+            host_state <= H_SLOT;
           end
         end
         H_SLOT: begin
@@ -421,11 +435,12 @@ module stg_hdr
 
   always_ff @(posedge clk) begin
     if ((host_state == H_IDLE) && reg_req.valid) begin
-      host_tmpl  <= TIDX_W'(req_index);
-      host_copy  <= !tmpl_version[TIDX_W'(req_index)];
-      host_word  <= tmpl_offset[6:2];
-      host_reg   <= req_reg;
-      host_mod   <= 3'(layout_offset[LAYOUT_SHIFT-1:2] - 4'(L_MOD_POS / 4));
+      host_tmpl <= TIDX_W'(req_index);
+      host_copy <= !tmpl_version[TIDX_W'(req_index)];
+      host_retired_busy <= tmpl_retired_busy[TIDX_W'(req_index)];
+      host_word <= tmpl_offset[6:2];
+      host_reg <= req_reg;
+      host_mod <= 3'(layout_offset[LAYOUT_SHIFT-1:2] - 4'(L_MOD_POS / 4));
       host_wdata <= reg_req.wdata;
     end
     if ((host_state == H_DATA) && (host_kind == K_LAYOUT_FETCH)) begin
@@ -451,6 +466,11 @@ module stg_hdr
   assert property (@(posedge clk) disable iff (!rst_n)
     $rose(host_state != H_IDLE) |-> ##[1:REG_TIMEOUT] rsp_q.valid)
   else $error("stg_hdr: host access not answered in time");
+
+  retired_copy_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_turn && (host_kind == K_TMPL_WRITE || host_kind == K_LAYOUT_WRITE) |-> !host_retired_busy)
+  else $error("stg_hdr: write to template %0d while its retired copy has jobs", host_tmpl);
 
   response_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -46,6 +46,7 @@ module stg_strm
 
     // templates
     output logic [CFG.templates-1:0]             tmpl_version,
+    output logic [CFG.templates-1:0]             tmpl_retired_busy,
     input  logic [    CFG.ports-1:0]             tmpl_release_valid,
     input  logic [    CFG.ports-1:0][TMPL_W-1:0] tmpl_release_index,
     input  logic [    CFG.ports-1:0]             tmpl_release_copy,
@@ -155,6 +156,7 @@ module stg_strm
       .stream_mark       (stream_mark),
       .tmpl_version      (tmpl_version),
       .tmpl_mark         (tmpl_mark),
+      .tmpl_retired_busy (tmpl_retired_busy),
       .commit_active     (commit_active),
       .commit_time       (commit_time),
       .commit_lead       (commit_lead),

@@ -42,6 +42,7 @@ module stg_strm_regs
     output logic      [  CFG.streams-1:0] stream_mark,
     output logic      [CFG.templates-1:0] tmpl_version,
     output logic      [CFG.templates-1:0] tmpl_mark,
+    output logic      [CFG.templates-1:0] tmpl_retired_busy,
     output logic                          commit_active,
     output stg_time_t                     commit_time,
     output stg_time_t                     commit_lead,
@@ -84,11 +85,8 @@ module stg_strm_regs
   localparam int unsigned LANE_JOBS = 5;
   localparam int unsigned JOBS_MAX = CFG.ports * (TT_JOB_DEPTH + BE_JOB_DEPTH + LANE_JOBS);
   localparam int unsigned JOB_COUNT_W = $clog2(JOBS_MAX + 1);
-  localparam int unsigned BUSY_GROUP = 16;
-  localparam int unsigned BUSY_GROUPS = (CFG.templates + BUSY_GROUP - 1) / BUSY_GROUP;
   localparam int unsigned TAKE_LAG = 2;
-  localparam int unsigned REDUCE_DEPTH = 2;
-  localparam int unsigned SETTLE = TAKE_LAG + REDUCE_DEPTH;
+  localparam int unsigned SETTLE = TAKE_LAG;
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
   localparam int unsigned SOURCES = 4;
 
@@ -179,7 +177,6 @@ module stg_strm_regs
   logic             [    CFG.ports-1:0] port_past;
   logic                                 change_quiet;
   logic             [     SETTLE_W-1:0] settle;
-  logic                                 tmpl_busy;
 
   // request decode, done in the cycle of the request
   logic                                 ctrl_error;
@@ -268,8 +265,8 @@ module stg_strm_regs
               host_tmpl_addr <= {
                 moddef_tmpl[TMPL_IDX_W-1:0], !tmpl_version[moddef_tmpl[TMPL_IDX_W-1:0]]
               };
-              if (32'(moddef_tmpl) >= CFG.templates ||
-                  (reg_req.write && (locked || moddef_value_refused))) begin
+              if (32'(moddef_tmpl) >= CFG.templates || (reg_req.write && (locked ||
+                  moddef_value_refused || tmpl_retired_busy[moddef_tmpl[TMPL_IDX_W-1:0]]))) begin
                 rsp_error  <= 1'b1;
                 host_state <= H_REPLY;
               end else begin
@@ -280,7 +277,8 @@ module stg_strm_regs
               host_tmpl_addr <= {
                 list_tmpl[TMPL_IDX_W-1:0], !tmpl_version[list_tmpl[TMPL_IDX_W-1:0]]
               };
-              if (32'(list_tmpl) >= CFG.templates || (reg_req.write && locked)) begin
+              if (32'(list_tmpl) >= CFG.templates || (reg_req.write && (locked ||
+                  tmpl_retired_busy[list_tmpl[TMPL_IDX_W-1:0]]))) begin
                 rsp_error  <= 1'b1;
                 host_state <= H_REPLY;
               end else begin
@@ -396,7 +394,7 @@ module stg_strm_regs
     end
   end
 
-  // The time, head and busy checks are taken from up to two cycles before. Time only grows and
+  // The time and head checks are taken from up to two cycles before. Time only grows and
   // the heads come in order, so a condition seen then still holds, and a request taken since
   // then stood at a head that the checks still show.
   logic [CFG.ports-1:0] port_past_q;
@@ -480,10 +478,10 @@ module stg_strm_regs
     end
   end
 
-  // No copy that the commit replaces is taken once the checks above hold, except by a request
+  // No copy that the commit replaces is chosen once the checks above hold, except by a request
   // granted before they saw the change time, which reaches the take up to TAKE_LAG cycles later.
-  // The counts are complete from then on and only fall, and the busy flag lags them by
-  // REDUCE_DEPTH cycles, so the checks must have held for SETTLE cycles.
+  // The checks must have held for SETTLE cycles, so that no request still to be taken needs a
+  // copy that the flip retires.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle <= '0;
@@ -494,8 +492,7 @@ module stg_strm_regs
     end
   end
 
-  assign commit_ready = change_quiet && !commit_finish && (settle == SETTLE_W'(SETTLE)) &&
-                        !tmpl_busy;
+  assign commit_ready = change_quiet && !commit_finish && (settle == SETTLE_W'(SETTLE));
 
   // The flip follows a cycle after the check, away from the wide compares. Requests decided
   // in that cycle are after the change time, so they already use the new copies.
@@ -642,24 +639,25 @@ module stg_strm_regs
     end
   end
 
-  // marked templates with jobs on the copy they leave, in groups and then whole
-  logic [BUSY_GROUPS-1:0] group_busy;
-  logic [BUSY_GROUPS-1:0] group_busy_next;
+  // Templates with jobs on the copy that the host writes. The flag is formed from the version
+  // of the next cycle, because the last take of a copy that the flip retires is at least two
+  // cycles before the flip and is already counted, while a host write can reach that copy in the
+  // cycle after the flip.
+  logic [CFG.templates-1:0] retired_copy;
 
   always_comb begin
-    group_busy_next = '0;
     for (int t = 0; t < CFG.templates; t++) begin
-      group_busy_next[t/BUSY_GROUP] |= tmpl_mark[t] && (job_count[t][tmpl_version[t]] != '0);
+      retired_copy[t] = !(tmpl_version[t] ^ (commit_finish && tmpl_mark[t]));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_busy <= '0;
-      tmpl_busy  <= 1'b1;
+      tmpl_retired_busy <= '0;
     end else begin
-      group_busy <= group_busy_next;
-      tmpl_busy  <= |group_busy;
+      for (int t = 0; t < CFG.templates; t++) begin
+        tmpl_retired_busy[t] <= job_count[t][retired_copy[t]] != '0;
+      end
     end
   end
 
@@ -693,6 +691,25 @@ module stg_strm_regs
           tmpl_release_copy[p]
       );
   end
+
+  logic [CFG.templates-1:0] retired_jobs;
+
+  always_comb begin
+    for (int t = 0; t < CFG.templates; t++) begin
+      retired_jobs[t] = job_count[t][!tmpl_version[t]] != '0;
+    end
+  end
+
+  retired_copy_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tmpl_take_valid |->
+    (tmpl_take_copy == tmpl_version[take_tmpl]) || (commit_active && tmpl_mark[take_tmpl]))
+  else $error("stg_strm_regs: template %0d taken on its administrative copy", take_tmpl);
+
+  retired_busy_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !commit_active |-> (retired_jobs & ~tmpl_retired_busy) == '0)
+  else $error("stg_strm_regs: job on a retired template copy not yet in its busy flag");
 
   replaced_copy_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n)

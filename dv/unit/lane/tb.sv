@@ -31,6 +31,7 @@ module tb;
   stg_reg_req_t                                   reg_req;
   stg_reg_rsp_t                                   reg_rsp;
   logic          [TEMPLATES-1:0]                  tmpl_version;
+  logic          [TEMPLATES-1:0]                  tmpl_retired_busy;
   logic                                           strm_pending;
   logic          [    PORTS-1:0]                  tt_job_valid;
   stg_job_t      [    PORTS-1:0]                  tt_job;
@@ -97,6 +98,7 @@ module tb;
     .reg_req(reg_req),
     .reg_rsp(reg_rsp),
     .tmpl_version(tmpl_version),
+    .tmpl_retired_busy(tmpl_retired_busy),
     .strm_pending(strm_pending),
     .step(step),
     .tt_job_valid(tt_job_valid),
@@ -806,6 +808,21 @@ module tb;
     reg_read_check(tmpl_addr(1, 3), 32'hA5A5_0001);
     strm_pending = 1'b0;
 
+    // jobs on the retired copy refuse writes to that template only
+    reg_write(layout_addr(1, L_FLAGS), 32'h3);
+    tmpl_retired_busy[1] = 1'b1;
+    reg_write(tmpl_addr(1, 3), 32'h5A5A_0003, 1'b1);
+    reg_write(layout_addr(1, L_FLAGS), 32'hC, 1'b1);
+    reg_write(layout_addr(1, L_LAYOUT), 32'h0000_0040, 1'b1);
+    reg_read_check(tmpl_addr(1, 3), 32'hA5A5_0001);
+    reg_read_check(layout_addr(1, L_FLAGS), 32'h3);
+    reg_write(tmpl_addr(0, 3), 32'h0F0F_0004);
+    reg_read_check(tmpl_addr(0, 3), 32'h0F0F_0004);
+    tmpl_retired_busy[1] = 1'b0;
+    reg_write(tmpl_addr(1, 3), 32'hA5A5_0005);
+    reg_read_check(tmpl_addr(1, 3), 32'hA5A5_0005);
+    reg_write(tmpl_addr(1, 3), 32'hA5A5_0001);
+
     // the other copy is separate
     tmpl_version[1] = 1'b0;
     reg_write(tmpl_addr(1, 3), 32'h1234_5678);
@@ -1319,6 +1336,7 @@ module tb;
     reg_req = '0;
     strm_pending = 1'b0;
     tmpl_version = '0;
+    tmpl_retired_busy = '0;
     tt_job_valid = '0;
     be_job_valid = '0;
     tt_job = '0;

@@ -788,7 +788,8 @@ module tb;
         end
       end
 
-      // commit done flips the marked copies; no job may still read a template copy it replaces
+      // Commit done flips the marked copies. A time-triggered job on a replaced copy is below the
+      // change time and must have left the job queue, while background and lane jobs may remain.
       if (strm_commit_done) begin
         if (!m_active) begin
           fail("commit done with no commit active");
@@ -808,18 +809,6 @@ module tb;
           for (int i = 0; i < exp_tt[p].size(); i++) begin
             if (replaced_copy(exp_tt[p][i].tmpl, exp_tt[p][i].tmpl_copy)) begin
               fail($sformatf("commit done with a port %0d tt job on a replaced template copy", p));
-              break;
-            end
-          end
-          for (int i = 0; i < exp_be[p].size(); i++) begin
-            if (replaced_copy(exp_be[p][i].tmpl, exp_be[p][i].tmpl_copy)) begin
-              fail($sformatf("commit done with a port %0d be job on a replaced template copy", p));
-              break;
-            end
-          end
-          for (int i = 0; i < release_queue[p].size(); i++) begin
-            if (replaced_copy(release_queue[p][i][TMPL_W:1], release_queue[p][i][0])) begin
-              fail($sformatf("commit done with a port %0d lane job on a replaced template copy", p));
               break;
             end
           end
@@ -1669,6 +1658,96 @@ module tb;
     end
     strm_pending <= 1'b0;
     drain("held background");
+  endtask
+
+  // jobs of one template copy not yet read by their lane
+  function automatic bit jobs_on_copy(int t, bit copy);
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < exp_be[p].size(); i++) begin
+        if (int'(exp_be[p][i].tmpl) == t && exp_be[p][i].tmpl_copy == copy) return 1'b1;
+      end
+      for (int i = 0; i < release_queue[p].size(); i++) begin
+        if (int'(release_queue[p][i][TMPL_W:1]) == t && release_queue[p][i][0] == copy) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Background jobs of a marked template wait at their lane. The commit ends without them, and
+  // the template's retired copy refuses writes until the lane has read the last of them.
+  task automatic commit_on_held_template();
+    stg_time_t change;
+    stg_time_t limit;
+    int s_be;
+    int t;
+    int t_other;
+    int waited;
+    logic [REG_ADDR_W-1:0] moddef_step;
+    logic [REG_ADDR_W-1:0] list_value;
+    valid_percent = 100;
+    set_ready(100);
+    drain("before held template");
+    be_ready_percent[3] = 0;
+    s_be = -1;
+    for (int s = 3; s < DISABLED_BASE && s_be < 0; s += PORTS) begin
+      if (m_desc[s][m_version[s]].en && m_desc[s][m_version[s]].be &&
+          m_desc[s][m_version[s]].port == PORT_W'(3) && m_desc[s][m_version[s]].start == '0 &&
+          m_desc[s][m_version[s]].stop == '0) begin
+        s_be = s;
+      end
+    end
+    t = int'(m_desc[s_be][m_version[s_be]].tmpl);
+    t_other = (t + 1) % USED_TEMPLATES;
+    moddef_step =
+        REG_ADDR_W'(WIN_MODDEF_BASE + t * MODDEF_STRIDE + 2 * MODDEF_SLOT_STRIDE + F_STEP);
+    list_value = REG_ADDR_W'(WIN_LIST_BASE + t * LIST_STRIDE + 2 * LIST_SLOT_STRIDE + 4 * 3);
+    for (int i = 0; i < BE_JOB_DEPTH + 2; i++) begin
+      be_queue[3].push_back(be_request(s_be));
+    end
+    repeat (200) @(posedge clk);
+    if (!be_job_valid[3] || !jobs_on_copy(t, m_tmpl_version[t])) begin
+      fail("held template: no job waiting at the lane");
+    end
+
+    // the administrative copy has no job and takes writes
+    write_moddef(t, 2, random_moddef());
+    write_list(t, 2, 3, $urandom());
+    mark_template(t);
+    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 300));
+    limit = time_add_ns(change, 32'(CFG.lookahead_ns + 300));
+    commit(change, 20_000);
+    if (time_ge(tl, limit)) begin
+      fail($sformatf("held template: commit done at %0d.%09d, change time %0d.%09d", tl.sec, tl.ns,
+                     change.sec, change.ns));
+    end
+
+    // the copy just retired still feeds the held jobs
+    if (!jobs_on_copy(t, !m_tmpl_version[t])) begin
+      fail("held template: the held jobs left before the writes");
+    end
+    host_write(moddef_step, $urandom(), 1'b1);
+    host_write(list_value, $urandom(), 1'b1);
+    write_list(t_other, 1, 2, $urandom());
+    repeat (100) @(posedge clk);
+    host_write(moddef_step, $urandom(), 1'b1);
+    host_write(list_value, $urandom(), 1'b1);
+
+    // once the lane has read them, the retired copy is the administrative copy again
+    be_ready_percent[3] = 100;
+    waited = 0;
+    while (jobs_on_copy(t, !m_tmpl_version[t]) && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (jobs_on_copy(t, !m_tmpl_version[t])) begin
+      fail("held template: the lane did not read the held jobs");
+    end
+    repeat (10) @(posedge clk);
+    write_moddef(t, 2, random_moddef());
+    write_list(t, 2, 3, $urandom());
+    drain("held template");
   endtask
 
   // with no request at a port's head, the commit waits for the lookahead to pass the change time
@@ -3185,6 +3264,7 @@ module tb;
     commit_with_background();
     commit_be_race();
     commit_past_held_background();
+    commit_on_held_template();
     commit_idle(time_add_ns(tl, 32'd2000));
     commit_idle_at_second();
     rewind_check();
