@@ -240,6 +240,8 @@ The response is ``SLVERR``, and a write changes nothing, in each of these cases:
 * a write to a read-only register;
 * a write of a value that the register description refuses;
 * a write to an administrative copy that a pending commit has locked;
+* a write to a template's retired copy while a frame job made from that copy has not been read by
+  its lane (see `Stream commit`_);
 * an access still outstanding when the core domain enters reset;
 * an access that no unit answers within the register response time.
 
