@@ -257,10 +257,11 @@ From acceptance of a stream commit with change time T, the request stage chooses
 marked stream or template when the TT scheduled time, or TL for a BE request, is at or after T.
 ``stg_strm`` counts jobs per template and template copy, from the request stage until the lane
 reports ``tmpl_release`` with the job's template and copy after reading its last template line.
-The counts are at most 60, the jobs that the job FIFOs and lanes of four ports can hold. The commit
-completes when every calendar has emitted past T, no TT request scheduled below T remains in a
-request FIFO, the request stage or the FIFO between the stages, TL is at or after T, and these have
-held for two cycles, the longest that a request granted before the checks saw T takes to reach the
+The counts are at most 60, the jobs that four ports can hold in their TT and BE job FIFOs (six and
+four places) and their lanes (five jobs). The commit completes when every calendar has emitted past
+T, no TT request scheduled below T remains in a request FIFO, the request stage or the FIFO between
+the stages, no port has a TT frame below T that has not started (from the four guard band bounds,
+as for the background drop above), TL is at or after T, and these have held for two cycles, the longest that a request granted before the checks saw T takes to reach the
 take. The marked version bits then flip in one cycle and the marks clear. The counts do not hold
 the commit, because a background job can wait in its lane for as long as the guard band keeps its
 buffer full. Instead, a registered bit per template shows a job on the copy that the host writes,
