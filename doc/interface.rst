@@ -1400,7 +1400,11 @@ port. When W is at or after T, a background request of a marked stream whose old
 enabled and time-triggered on port p is dropped and counted in the same way while a time-triggered
 frame scheduled below T waits to start on port p. A request taken up to four words after that
 frame starts can still be dropped. The stream's last frames of the old copy are then
-built before the first frame of the new copy.
+built before the first frame of the new copy. Sequence numbers follow that build order. Background
+frames of the old copy that are already built are neither flushed nor renumbered, and can leave
+after frames of the new copy for as long as the port's background buffer holds them. A
+time-triggered frame of the old copy on one port can likewise leave after frames of the new copy
+on another port when it is late.
 
 The commit is done when all of these hold:
 
@@ -1890,6 +1894,9 @@ Concurrent requests
    * - Time step while a stream commit is pending
      - The commit stays pending, T does not change, and copies are chosen against T in the new
        time line
+   * - Time step in the two words before the word in which a stream commit completes
+     - The commit completes, because its conditions are checked two words behind, and frames use
+       the new copies from then on
    * - Frequency adjustment during a background frame
      - The guard band bound still holds, no time-triggered frame is delayed
    * - Stream commit that disables a stream with frames staged
