@@ -239,9 +239,11 @@ sequence-memory row it started from, injection action, flags and slot.
 
 A stream whose build-state-valid bit is clear starts from the initial values: PRBS all ones, length
 at its minimum, increment, random and list modifiers at their minimum or index 0, decrement
-modifiers at their maximum, random sources at their seeds. The bit is cleared by reset and, for a
-marked stream, by the first job built from its new descriptor copy, which also zeroes the injection
-counters in the row it reports as its start value. A modifier value outside its range and a list
+modifiers at their maximum, random sources at their seeds. The bit is cleared by reset. Each
+descriptor copy of a stream also has a fresh bit, set for the new copy when a commit that marks the
+stream is accepted and cleared by the first job built from that copy, however long after done it
+comes. That job starts from the initial values too, and zeroes the injection counters in the row it
+reports as its start value. A modifier value outside its range and a list
 index past its list restart from the initial value.
 
 The PRBS memory holds, per stream, the steps taken since the seed modulo the register period,

@@ -5,8 +5,10 @@ The architecture was reviewed before design by working concrete cases through it
 meet on the same state, full queues, errors and resets in mid-operation, and a recomputation of its
 budgets. Each fault below was shown with a failing case and the architecture was changed. Faults R1
 to R12 come from the first review, R13 to R18 from a second review of the changed architecture,
-and R19 to R25 from a review of the time-step sequence as it was planned for building, which
-replaced the newest-first rewind by plain writes with an order-free rewind.
+R19 to R25 from a review of the time-step sequence as it was planned for building, which
+replaced the newest-first rewind by plain writes with an order-free rewind, and R26 to R32 from a
+review of the stream commit after its background drops, its started-frame condition and the count
+per template copy were added.
 The fixes are described in the Seim-TG architecture document and the resulting rules in the Seim-TG
 interface specification.
 
@@ -195,3 +197,56 @@ interface specification.
      - An 8-bit epoch. 256 steps take longer than any old item can live within the 2,000-cycle
        bound of a sequence.
      - the ``sequence_bounded`` assertion of ``stg_stage`` in every test
+   * - R26
+     - A background stream that a commit moves or makes time-triggered has its last old-copy
+       frame staged behind 16 KB of other background frames, which the guard band can hold
+       longer than the lookahead, so the new copy's first frame leaves before it.
+     - high
+     - None in hardware. The specification states that sequence numbers follow build order and
+       that built background frames can leave after the new copy's. Listed in the known issues.
+     - ``random_mix`` seed 2 (the model accepts the order)
+   * - R27
+     - A time-triggered stream moved to another port has its last old-copy frame late behind a
+       jumbo frame, so the new port sends the next number first, and a step that flushes the late
+       frame rewinds below a number already sent.
+     - high
+     - None in hardware. Listed in the known issues. The move from time-triggered to background
+       is covered by dropping the new copy's background requests while the old port has a frame
+       below T that has not started.
+     - ``class_change_step`` (to background only)
+   * - R28
+     - The architecture's done conditions of a stream commit leave out the frames below T that
+       have not started, so a late frame of the old copy could follow a background frame of the
+       new copy once the marks clear.
+     - high
+     - The condition is in both documents and in ``stg_strm``.
+     - ``strm`` unit test ``leave_time_triggered``, ``class_change_step``
+   * - R29
+     - The restart at the first frame of a new copy has no trigger when the first frame comes
+       long after done, or when two commits mark the stream with no frame between them.
+     - medium
+     - Already handled by one fresh bit per descriptor copy, set when the commit is accepted and
+       cleared by the first job on that copy. The architecture now says so.
+     - ``strm`` unit test
+   * - R30
+     - A step flushes the first frame of a new copy, which used up the restart, and rewinds the
+       injection counters to an older frame of the old copy, so the injection schedule of the new
+       copy does not start afresh.
+     - medium
+     - None. Listed in the known issues.
+     - none
+   * - R31
+     - A step lands in the words in which the commit's registered conditions are still true, so
+       the commit completes with the time below T.
+     - low
+     - The specification defines the meeting: the commit completes.
+     - none
+   * - R32
+     - Writes to a retired template copy answer ``SLVERR`` for as long as a background job made
+       from it waits, with no register that shows when that ends, so a script can leave the copy
+       partly written and then mark it.
+     - medium
+     - The specification asks software to retry refused writes. No status register was added.
+       Listed in the known issues.
+     - ``strm`` unit test ``commit_on_held_template``, lane unit test, ``random_mix``
+
