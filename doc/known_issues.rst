@@ -28,6 +28,13 @@ Limitations
   sent out of order too, but it is never flushed. These cases were found by reasoning and are not
   tested. For a move from time-triggered to background, the new copy's requests are dropped until
   the old copy's frames below T have started or been flushed.
+* A step that flushes the first frame built from a newly committed descriptor, together with older
+  frames of the old copy, rewinds the injection counters to the oldest flushed frame, and the next
+  frame of the new copy does not restart them, because the flushed frame used up the restart. The
+  injection schedule of the new copy is then shifted. This was found by review and is not tested.
+* Writes to a retired template copy answer ``SLVERR`` for as long as a background job made from it
+  waits in its lane, which the guard band can make long, and no register shows when that ends.
+  Software retries refused writes, and must not mark a template whose rewrite was refused in part.
 * Counters clear only at core reset, because no clear register is defined. Software works with
   differences between snapshots.
 * Calendar entries are not checked for order in hardware. An unsorted calendar fails an assertion
@@ -63,14 +70,17 @@ Checks with limits
 * Four mutants are recorded as equivalent rather than killed. ``make mutants`` proves them again
   from the files in ``dv/mutants/equivalence/``. Rows 31 to 40, drawn over the step logic, were
   run once before the table was committed.
-* The order in which frames of one stream are built on two ports, or in both classes, around a
-  stream commit is free, and the scoreboard takes it from the sequence numbers the frames carry. A
-  frame that carries a later number than the model expects makes the model build the stream's
+* Frames of one stream can leave in another order than they were built when a stream commit moves
+  the stream to another port or class, because frames of the old copy can leave late or wait in
+  background staging after frames of the new copy have left. The scoreboard takes the build order
+  from the sequence numbers the frames carry. A frame that carries a later number than the model
+  expects, by up to 308, makes the model set those numbers aside for background frames of the old
+  copy, which are then matched against the state that copy left, or else build the stream's
   pending time-triggered frames of the other ports first. A fault that builds frames in another
   order but numbers them to match is therefore caught only by their contents. For a stream that
-  has moved to another port, the scoreboard checks that every sequence number is sent once, not
-  their order across the two ports, because old-copy frames can leave late after new-copy frames
-  of the other port.
+  has changed port or class, the scoreboard checks that every sequence number is sent once within
+  a window of 308 numbers, which covers a background staging buffer full of runts, and not their
+  order. Streams that keep their port and class are still checked for a rise of exactly one.
 * ``cut_fields`` uses time-triggered streams only, because the scoreboard cannot match a
   background frame whose signature is cut.
 * ``make ci`` takes far longer than the 30 minutes at which CI aims. Timed step by step on two
