@@ -366,12 +366,40 @@
     mix_commit_streams(index, text);
   endtask
 
+  // Writes to a retired template copy are refused while jobs made from it wait in a lane, which the
+  // guard band of a dense port can hold back for long. The rewrite waits for each copy to take a
+  // write of its first word, which the rewrite then writes again.
+  task automatic mix_wait_templates(int index, int which, output bit free);
+    logic [1:0] resp;
+    free = 1;
+    for (int t = 2; t <= 3; t++) begin
+      int tries;
+      if ((which == 2 && t == 3) || (which == 3 && t == 2)) continue;
+      tries = 0;
+      forever begin
+        host.write(22'(WIN_TMPL_BASE + t * TMPL_STRIDE), 32'h0, resp);
+        if (resp == 2'b00) break;
+        tries++;
+        if (tries == 200) begin
+          $display("random_mix: action %0d skipped, template %0d still has jobs on its retired copy", index, t);
+          free = 0;
+          return;
+        end
+        wait_ns(1000);
+      end
+      if (tries > 0) $display("random_mix:   template %0d refused writes for about %0d us", t, tries);
+    end
+  endtask
+
   task automatic mix_template(int index);
     bit blocked;
+    bit free;
     int which;
     mix_strm_blocked(index, blocked);
     if (blocked) return;
     which = $urandom_range(2, 4);
+    mix_wait_templates(index, which, free);
+    if (!free) return;
     $display("random_mix: action %0d template rewrite %s", index, which == 4 ? "2 and 3" : $sformatf("%0d", which));
     mix_templates(which);
     mix_commit_streams(index, "template commit");
