@@ -142,6 +142,8 @@ package stg_dv_pkg;
     stg_stream_state after;
     stg_stream_state start_state;
     bit              numbered_before_rewind;
+    int              version;
+    bit              old_copy;
 
     function string describe();
       return $sformatf("port %0d stream %0d seq %0d len %0d sched %s", port, stream, seq, len,

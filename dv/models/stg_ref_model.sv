@@ -25,6 +25,10 @@ package stg_ref_pkg;
     // this many bytes of them can follow the event word on a port
     longint          be_before_step_bytes;
 
+    // background frames that can wait built on one port: a staging buffer full of runts, and two
+    // jobs of every slot
+    int              staged_frames_max;
+
     // administrative copies, as written
     stg_desc         desc_admin[int];
     stg_tmpl         tmpl_admin[int];
@@ -45,6 +49,12 @@ package stg_ref_pkg;
     bit              mark_stream[int];
     bit              mark_tmpl[int];
 
+    // background frames of an older copy built before a newer copy's first frame, and still to be
+    // seen: the state they run on from, the first number after them and the copies they can carry
+    stg_stream_state held_state[int];
+    logic [31:0]     held_end[int];
+    be_copy_t        held_copies[int][$];
+
     stg_stream_state state[int];
     longint          flushed_count[int];
     int              dropped[MAX_PORTS];
@@ -57,6 +67,7 @@ package stg_ref_pkg;
       templates = cfg.templates;
       entries = cfg.entries;
       be_before_step_bytes = longint'(cfg.stage_bytes) + 2 * longint'(LEN_OVERSIZE);
+      staged_frames_max = int'(cfg.stage_bytes) / (LEN_RUNT - 4) + 2 * int'(cfg.be_slots);
       for (int p = 0; p < MAX_PORTS; p++) begin
         cal_admin[p] = new();
         engine[p] = new();
@@ -78,6 +89,9 @@ package stg_ref_pkg;
       be_before_step.delete();
       prebuilt.delete();
       before_rewind.delete();
+      held_state.delete();
+      held_end.delete();
+      held_copies.delete();
       for (int p = 0; p < MAX_PORTS; p++) begin
         be_bytes_since_step[p] = 0;
         engine[p].reset();
@@ -411,9 +425,10 @@ package stg_ref_pkg;
       end
     endfunction
 
-    // The order in which frames of one stream on two ports, or in two classes, are built is free.
-    // The sequence number a frame carries shows how many were built before it, so the frames the
-    // hardware built first are built here ahead of their port's turn and kept until it comes.
+    // Frames of one stream on two ports, or in two classes, can leave in another order than they
+    // were built. The sequence number a frame carries shows how many were built before it, so the
+    // frames the hardware built first are built here ahead of their port's turn and kept until it
+    // comes.
     static function string prebuilt_key(int port, int stream, fixed_t sched);
       return $sformatf("%0d/%0d/%0h", port, stream, sched);
     endfunction
@@ -433,6 +448,54 @@ package stg_ref_pkg;
         prebuilt[prebuilt_key(port, named, sched)] = build(port, named, d, version, sched, 0);
         build_ahead++;
       end
+    endfunction
+
+    // A frame of a newer copy that carries a later number than expected can follow background frames
+    // of an older copy that were built first and still wait in staging. Their numbers are set aside,
+    // and those frames are matched later from the state the older copy left. Returns the count set
+    // aside, zero when no older background copy can have been built.
+    function int hold_background(int stream, int version, int count);
+      stg_stream_state st;
+      fixed_t change;
+      fixed_t times[$];
+      be_copy_t candidates[$];
+      be_copy_t copies[$];
+      bit seen[string];
+      st = stream_state(stream);
+      if (held_state.exists(stream) || (st.valid && st.version >= version) || !desc_hist.exists(stream)) return 0;
+      change = '0;
+      for (int i = 0; i < desc_hist[stream].size(); i++) if (desc_hist[stream][i].version == version) change = desc_hist[stream][i].change;
+
+      // copies in force from the floor to the newer copy, then those kept across a step
+      if (change != 0) begin
+        be_times(stream, be_floor.exists(stream) ? be_floor[stream] : '0, change - 1, times);
+        times.sort();
+        foreach (times[i]) begin
+          be_copy_t c;
+          if (!desc_at(stream, times[i], c.desc, c.version)) continue;
+          c.tmpl = tmpl_at(c.desc.tmpl(), times[i]);
+          c.key = copy_key(c.version, c.desc.tmpl(), tmpl_index(c.desc.tmpl(), times[i]));
+          candidates.push_back(c);
+        end
+      end
+      if (be_before_step.exists(stream)) begin
+        for (int i = 0; i < be_before_step[stream].size(); i++) candidates.push_back(be_before_step[stream][i]);
+      end
+      foreach (candidates[i]) begin
+        be_copy_t c;
+        c = candidates[i];
+        if (c.tmpl == null || !c.desc.enabled() || !c.desc.be() || c.version >= version) continue;
+        if ((st.valid && c.version < st.version) || seen.exists(c.key)) continue;
+        seen[c.key] = 1;
+        copies.push_back(c);
+      end
+      if (copies.size() == 0) return 0;
+
+      held_state[stream] = st.copy();
+      held_end[stream] = st.seq + 32'(count);
+      held_copies[stream] = copies;
+      st.seq += 32'(count);
+      return count;
     endfunction
 
     // take back a time-triggered frame just built, and build it again later from the state then
@@ -529,6 +592,22 @@ package stg_ref_pkg;
           be_numberings(stream, c.desc, c.version, c.tmpl, '0, c.key, 1, saved, options);
         end
       end
+
+      // frames of an older copy built ahead of a newer one
+      if (held_state.exists(stream)) begin
+        for (int i = 0; i < held_copies[stream].size(); i++) begin
+          stg_frame f;
+          be_copy_t c;
+          c = held_copies[stream][i];
+          state[stream] = held_state[stream].copy();
+          f = build(c.desc.port(), stream, c.desc, c.version, '0, 1, c.tmpl);
+          f.chosen = '0;
+          f.copy_key = c.key;
+          f.after = state[stream];
+          f.old_copy = 1;
+          options.push_back(f);
+        end
+      end
       state[stream] = saved;
     endfunction
 
@@ -557,6 +636,23 @@ package stg_ref_pkg;
     // carries a number of the old run, while the rewound number waits for the next frame built.
     function void accept_be(stg_frame f);
       stg_stream_state rewound;
+      be_bytes_since_step[f.port] += f.len;
+
+      // a held frame leaves the stream's own state alone, and passes older held copies
+      if (f.old_copy) begin
+        int at;
+        held_state[f.stream] = f.after.copy();
+        at = 0;
+        for (int i = 0; i < held_copies[f.stream].size(); i++) if (held_copies[f.stream][i].key == f.copy_key) at = i;
+        held_copies[f.stream] = held_copies[f.stream][at:$];
+        if ($signed(f.after.seq - held_end[f.stream]) >= 0) begin
+          held_state.delete(f.stream);
+          held_end.delete(f.stream);
+          held_copies.delete(f.stream);
+        end
+        return;
+      end
+
       rewound = stream_state(f.stream);
       state[f.stream] = f.after.copy();
       if (f.numbered_before_rewind) begin
@@ -569,7 +665,6 @@ package stg_ref_pkg;
       end else begin
         before_rewind.delete(f.stream);
       end
-      be_bytes_since_step[f.port] += f.len;
 
       // frames leave in the order their jobs were made, so older copies of the old line are passed
       if (be_before_step.exists(f.stream)) begin
@@ -663,6 +758,7 @@ package stg_ref_pkg;
 
       f.port = port;
       f.stream = stream;
+      f.version = version;
       f.be = be;
       f.ts_flag = d.ts_flag();
       f.seq = seq;

@@ -30,9 +30,7 @@ package stg_sb_pkg;
     bit          late;
   } ts_entry_t;
 
-  // frames of one stream that another port or class may have built first, and the calendar
-  // entries searched for them
-  localparam int AHEAD_MAX = 8;
+  // calendar entries searched for frames of one stream that another port built first
   localparam int AHEAD_SEARCH = 20_000;
 
   class stg_scoreboard;
@@ -41,6 +39,10 @@ package stg_sb_pkg;
     string        pcap_prefix;
     bit           strict_on_time;
     bit           lenient_port[MAX_PORTS];
+
+    // frames of one stream that another port or class may have built first, and the window of numbers
+    // a stream that changed port or class can show out of order
+    int           ahead_max;
     bit           expect_faults;
     bit           trace;
 
@@ -96,13 +98,15 @@ package stg_sb_pkg;
     int           wire_unread[int];
     int           seq_checked;
 
-    // streams seen on more than one port, and the numbers they have yet to show
+    // streams seen on more than one port or in both classes, and the numbers they have yet to show
     int           wire_port[int];
+    bit           wire_be[int];
     bit           wire_moved[int];
     bit           wire_missing[int][logic [31:0]];
 
     function new(stg_ref_model model);
       this.model = model;
+      ahead_max = model.staged_frames_max;
       for (int p = 0; p < MAX_PORTS; p++) begin
         timeline[p] = null;
         pcap_fd[p] = 0;
@@ -129,6 +133,7 @@ package stg_sb_pkg;
       wire_seq.delete();
       wire_unread.delete();
       wire_port.delete();
+      wire_be.delete();
       wire_moved.delete();
       wire_missing.delete();
     endfunction
@@ -243,9 +248,10 @@ package stg_sb_pkg;
       return null;
     endfunction
 
-    // time-triggered frames of a stream still to come on the other ports, built first
-    function int build_ahead(int stream, int count, int skip_port);
-      build_ahead = 0;
+    // frames a stream built before the one received: background frames of an older copy on any
+    // port, else time-triggered frames still to come on the other ports
+    function int build_ahead(int stream, int version, int count, int skip_port);
+      build_ahead = model.hold_background(stream, version, count);
       for (int p = 0; p < model.ports && build_ahead < count; p++) begin
         if (p != skip_port) build_ahead += model.build_ahead(p, stream, count - build_ahead, AHEAD_SEARCH);
       end
@@ -322,7 +328,7 @@ package stg_sb_pkg;
         if (exp == null && options.size() != 0) begin
           logic [31:0] ahead;
           ahead = 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) - options[0].seq;
-          if (ahead >= 1 && ahead <= AHEAD_MAX && build_ahead(stream, int'(ahead), -1) != 0) begin
+          if (ahead >= 1 && ahead <= ahead_max && build_ahead(stream, options[0].version, int'(ahead), -1) != 0) begin
             model.be_options(stream, arrival, options);
             exp = match_option(options, plain, raw.size());
           end
@@ -368,9 +374,9 @@ package stg_sb_pkg;
           end else begin
             logic [31:0] ahead;
             ahead = 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) - exp.seq;
-            if (ahead >= 1 && ahead <= AHEAD_MAX) begin
+            if (ahead >= 1 && ahead <= ahead_max) begin
               model.unbuild(exp);
-              void'(build_ahead(exp.stream, int'(ahead), port));
+              void'(build_ahead(exp.stream, exp.version, int'(ahead), port));
               exp = model.build_again(exp);
             end
           end
@@ -534,8 +540,14 @@ package stg_sb_pkg;
         return;
       end
       seq_checked++;
-      if (wire_port.exists(exp.stream) && wire_port[exp.stream] != port) wire_moved[exp.stream] = 1;
+      if (wire_port.exists(exp.stream) && (wire_port[exp.stream] != port || wire_be[exp.stream] != exp.be)) begin
+        wire_moved[exp.stream] = 1;
+      end
+
+      // the first frame of a stream on the wire can follow older frames still held in staging
+      if (model.held_state.exists(exp.stream)) wire_moved[exp.stream] = 1;
       wire_port[exp.stream] = port;
+      wire_be[exp.stream] = exp.be;
       if (wire_moved.exists(exp.stream)) begin
         moved_sequence(port, exp.stream, taken, carried);
         return;
@@ -548,8 +560,9 @@ package stg_sb_pkg;
       wire_unread[exp.stream] = 0;
     endfunction
 
-    // A stream that has moved to another port can show its numbers out of order while frames of
-    // the old port leave late. Each number must still come once, and none may be left missing.
+    // A stream that has moved to another port or class can show its numbers out of order while
+    // frames of the old copy leave late or wait in background staging. Each number must still come
+    // once, and none may be left missing.
     function void moved_sequence(int port, int stream, int taken, logic [31:0] carried);
       logic [31:0] rise;
       logic [31:0] lost[$];
@@ -557,7 +570,7 @@ package stg_sb_pkg;
         wire_missing[stream].delete(carried - 1);
       end
       rise = carried - wire_seq[stream];
-      if (rise >= 1 && rise <= 64) begin
+      if (rise >= 1 && rise <= ahead_max) begin
         for (logic [31:0] k = wire_seq[stream] + 1; k != carried; k++) wire_missing[stream][k] = 1;
         if (taken == 2 && wire_missing.exists(stream)) wire_missing[stream].delete(carried - 1);
         wire_seq[stream] = carried;
@@ -570,7 +583,7 @@ package stg_sb_pkg;
       wire_unread[stream] = 0;
 
       // a number passed by more than the window is lost
-      if (wire_missing.exists(stream)) foreach (wire_missing[stream][k]) if (wire_seq[stream] - k > 64) lost.push_back(k);
+      if (wire_missing.exists(stream)) foreach (wire_missing[stream][k]) if (wire_seq[stream] - k > ahead_max) lost.push_back(k);
       foreach (lost[i]) begin
         fail(port, $sformatf("stream %0d never sent sequence %0d, now at %0d", stream, lost[i], wire_seq[stream]));
         wire_missing[stream].delete(lost[i]);
