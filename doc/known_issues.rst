@@ -80,7 +80,9 @@ Checks with limits
   order but numbers them to match is therefore caught only by their contents. For a stream that
   has changed port or class, the scoreboard checks that every sequence number is sent once within
   a window of 308 numbers, which covers a background staging buffer full of runts, and not their
-  order. Streams that keep their port and class are still checked for a rise of exactly one.
+  order. Streams that keep their port and class are still checked for a rise of exactly one. No
+  test now reaches the case in which the model sets numbers aside for old background frames, so
+  that part of the model has not been shown to work or to fail.
 * ``cut_fields`` uses time-triggered streams only, because the scoreboard cannot match a
   background frame whose signature is cut.
 * ``make ci`` takes far longer than the 30 minutes at which CI aims. Timed step by step on two
