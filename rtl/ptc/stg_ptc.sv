@@ -77,9 +77,12 @@ module stg_ptc #(
   stg_time_t                            now_word;
 
   logic        [              FRAC_W:0] acc_frac_sum;
-  logic        [            FRAC_W-1:0] inc_frac_next;
-  logic        [              NS_W-1:0] acc_ns_sum        [             2];
-  logic        [                NS_W:0] acc_ns_wrap       [             2];
+  logic        [              FRAC_W:0] frac_run;
+  logic        [              FRAC_W:0] frac_time;
+  logic        [            FRAC_W-1:0] inc_frac_now;
+  logic        [            FRAC_W-1:0] inc_frac_staged_next;
+  logic        [              NS_W-1:0] acc_ns_sum           [             2];
+  logic        [                NS_W:0] acc_ns_wrap          [             2];
   logic        [             ACC_W-1:0] acc_sum;
   logic        [               ACC_W:0] acc_wrap;
   logic                                 acc_wraps;
@@ -89,8 +92,8 @@ module stg_ptc #(
   logic                                 word_wraps;
   stg_time_t                            word_advance;
 
-  fine_time_t                           pin_line          [     PIN_DEPTH];
-  stg_time_t                            word_line         [LAUNCH_LATENCY];
+  fine_time_t                           pin_line             [     PIN_DEPTH];
+  stg_time_t                            word_line            [LAUNCH_LATENCY];
   logic        [             INC_W-1:0] inc_written;
 
   // register interface
@@ -113,14 +116,18 @@ module stg_ptc #(
   logic        [           COUNT_W-1:0] apply_count;
   logic                                 step_negative;
   logic                                 load;
+  logic                                 load_time;
+  logic                                 load_inc;
   fine_time_t                           snap;
   logic        [             SEC_W-1:0] lead_sec;
   logic        [             SEC_W-1:0] lead_sec_next;
   logic        [             SEC_W-1:0] offset_sec_next;
   logic        [                NS_W:0] lead_ns;
+  logic        [                NS_W:0] lead_ns_pair         [             2];
+  logic                                 lead_carry;
   logic        [            FRAC_W-1:0] lead_frac;
   logic        [              FRAC_W:0] lead_frac_sum;
-  logic        [                NS_W:0] lead_ns_sum       [             2];
+  logic        [                NS_W:0] lead_ns_sum          [             2];
   logic        [             SEC_W-1:0] norm_sec;
   logic        [              NS_W-1:0] norm_ns;
   logic        [            FRAC_W-1:0] norm_frac;
@@ -136,8 +143,8 @@ module stg_ptc #(
 
   // ppb multiply
   logic signed [             PPB_W-1:0] ppb;
-  logic signed [PPB_W+GAIN_QUARTER_W:0] partial           [             4];
-  logic signed [   PPB_W+GAIN_HALF_W:0] partial_half      [             2];
+  logic signed [PPB_W+GAIN_QUARTER_W:0] partial              [             4];
+  logic signed [   PPB_W+GAIN_HALF_W:0] partial_half         [             2];
   logic signed [         PRODUCT_W-1:0] product;
   logic signed [           DELTA_W-1:0] delta;
 
@@ -155,16 +162,36 @@ module stg_ptc #(
   // accumulator loop: sum and sum minus one second side by side
   // The fraction sum is kept one word ahead in a register, so its carry only picks one of the
   // nanosecond sums made for either carry, and no carry chain of the fraction sits in the loop.
-  assign inc_frac_next = (load && (apply_kind == APPLY_INC)) ? inc_staged[FRAC_W-1:0] :
-      inc[FRAC_W-1:0];
+  // The increment of the next word and the sum that a set or step loads are both registered a
+  // word ahead, so the loop holds one adder of two registers and the load picks after it.
+  assign inc_frac_staged_next = (busy && inc_from_ppb) ? FRAC_W'(INC_NOMINAL + INC_W'(delta)) :
+      inc_staged[FRAC_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_frac_now <= INC_FRAC_NOMINAL;
+      frac_time <= '0;
+    end else begin
+      if (busy && (32'(apply_count) == LOAD_CYCLE - 1) && (apply_kind == APPLY_INC)) begin
+        inc_frac_now <= inc_frac_staged_next;
+      end else if (load_inc) begin
+        inc_frac_now <= inc_staged[FRAC_W-1:0];
+      end else begin
+        inc_frac_now <= inc[FRAC_W-1:0];
+      end
+      frac_time <= {1'b0, target.frac} + {1'b0, inc[FRAC_W-1:0]};
+    end
+  end
+
+  assign frac_run = {1'b0, acc_frac_sum[FRAC_W-1:0]} + {1'b0, inc_frac_now};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_frac_sum <= {1'b0, INC_FRAC_NOMINAL} + {1'b0, INC_FRAC_NOMINAL};
-    end else if (load && (apply_kind != APPLY_INC)) begin
-      acc_frac_sum <= {1'b0, target.frac} + {1'b0, inc_frac_next};
+    end else if (load_time) begin
+      acc_frac_sum <= frac_time;
     end else begin
-      acc_frac_sum <= {1'b0, acc_frac_sum[FRAC_W-1:0]} + {1'b0, inc_frac_next};
+      acc_frac_sum <= frac_run;
     end
   end
 
@@ -440,8 +467,12 @@ module stg_ptc #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load <= 1'b0;
+      load_time <= 1'b0;
+      load_inc <= 1'b0;
     end else begin
       load <= busy && (32'(apply_count) == LOAD_CYCLE - 1);
+      load_time <= busy && (32'(apply_count) == LOAD_CYCLE - 1) && (apply_kind != APPLY_INC);
+      load_inc <= busy && (32'(apply_count) == LOAD_CYCLE - 1) && (apply_kind == APPLY_INC);
     end
   end
 
@@ -455,6 +486,9 @@ module stg_ptc #(
   assign lead_ns_sum[0] = {1'b0, snap.ns} + (NS_W + 1)'(inc_lead[ACC_W:FRAC_W]);
   assign lead_ns_sum[1] = {1'b0, snap.ns} + (NS_W + 1)'(inc_lead_ns_up);
 
+  // the fraction carry is registered beside both sums and picks one in the next stage
+  assign lead_ns = lead_ns_pair[lead_carry];
+
   assign shifted_wraps = step_negative ? (shifted_ns < 0) : (shifted_ns >= $signed(
       {2'b00, NS_PER_SEC}
   ));
@@ -465,7 +499,9 @@ module stg_ptc #(
       lead_sec_next <= '0;
       offset_sec_next <= '0;
       shifted_sec_carry <= '0;
-      lead_ns <= '0;
+      lead_ns_pair[0] <= '0;
+      lead_ns_pair[1] <= '0;
+      lead_carry <= 1'b0;
       lead_frac <= '0;
       norm_sec <= '0;
       norm_ns <= '0;
@@ -479,7 +515,9 @@ module stg_ptc #(
       lead_sec <= snap.sec;
       lead_sec_next <= snap.sec + 1'b1;
       offset_sec_next <= step_offset.sec + 1'b1;
-      lead_ns <= lead_ns_sum[lead_frac_sum[FRAC_W]];
+      lead_ns_pair[0] <= lead_ns_sum[0];
+      lead_ns_pair[1] <= lead_ns_sum[1];
+      lead_carry <= lead_frac_sum[FRAC_W];
       lead_frac <= lead_frac_sum[FRAC_W-1:0];
 
       norm_frac <= lead_frac;
@@ -642,6 +680,21 @@ module stg_ptc #(
   assert property (@(posedge clk) disable iff (!rst_n)
     load == (busy && (32'(apply_count) == LOAD_CYCLE)))
   else $error("stg_ptc: load word decided a cycle ahead does not match the update engine");
+
+  load_kind_decided_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_time == (load && (apply_kind != APPLY_INC)) && load_inc == (load && (apply_kind == APPLY_INC)))
+  else $error("stg_ptc: load kind decided a cycle ahead does not match the update engine");
+
+  increment_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inc_frac_now == (load_inc ? inc_staged[FRAC_W-1:0] : inc[FRAC_W-1:0]))
+  else $error("stg_ptc: increment registered ahead does not match the increment in force");
+
+  load_sum_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_time |-> frac_time == {1'b0, target.frac} + {1'b0, inc[FRAC_W-1:0]})
+  else $error("stg_ptc: fraction sum of a set or step registered ahead does not match the target");
 
   fraction_sum_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
