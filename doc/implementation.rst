@@ -8,9 +8,7 @@ reference flow with the regular threshold cells. Memories over 4,096 bits are bu
 PDK's fakeram macros behind the RAM wrapper (``STG_ASAP7_MACROS``). Which program runs each step,
 and its version, is listed in ``tools/README.rst``.
 
-The release figures below were measured on commit afde5b0. The release RTL differs from it only
-in ``stg_ptc``, where the product of the increment and the lead is written once for the two
-registers that take it, the same logic.
+The release figures below were measured on commit cd4d1ed, whose RTL is the release RTL.
 Older figures name their commits. Each figure names the make target that produced it.
 
 Constraints
@@ -88,10 +86,11 @@ Synthesis runs the constraint file as commands of its script, so a line that it 
 ``make synth`` instead of being passed over with a warning. ``make synth`` lists the worst crossing
 paths of each direction in ``host_to_core.rpt`` and ``core_to_host.rpt``.
 
-``make pnr`` on commit afde5b0 laid out the reduced build with these constraints, and no step
+``make pnr`` on commit cd4d1ed laid out the reduced build with these constraints, and no step
 reported a constraint line it passed over. The worst crossing path at WC is well inside its bound (see
 Reduced build). In the full build of ``make synth`` the
-worst crossing paths have +1,193 ps from ``clk_host`` to ``clk_core`` and +2,167 ps the other way.
+worst crossing paths of commit cd4d1ed have +1,153 ps from ``clk_host`` to ``clk_core`` and +2,183 ps
+the other way.
 
 Full build
 ----------
@@ -100,7 +99,7 @@ Full build
 threshold) and writes its reports to ``build/synth/``. Synthesis gives two setup figures. The
 estimate of the layout counts the buffers, wires and clock tree that layout will add. The static
 timing report takes ideal clocks and wires by fan-out alone, before any buffer is placed, so it is
-the pessimistic one. The table gives both for the release RTL of commit afde5b0, for the RTL of
+the pessimistic one. The table gives both for the release RTL of commit cd4d1ed, for the RTL of
 commit d08f2e3 before the step sequence was built, and for commit ccc9e0b, before the calendar and
 stream paths were pipelined.
 
@@ -108,32 +107,32 @@ stream paths were pipelined.
    :header-rows: 1
 
    * - Figure
-     - afde5b0
+     - cd4d1ed
      - d08f2e3
      - ccc9e0b
      - Target
    * - Cells
-     - 881,503
+     - 928,427
      - 653,111
      - 643,834
      - ``synth``
    * - Registers
-     - 214,295
+     - 221,140
      - 151,480
      - 149,791
      - ``synth``
    * - Area, all cells (um\ :sup:`2`)
-     - 1,103,258
+     - 1,109,977
      - 948,111
      - 946,639
      - ``synth``
    * - Worst setup slack at the slow corner, layout estimate (ps)
-     - +138
+     - +153
      - +97
      - +85
      - ``synth``
    * - Worst setup slack at the slow corner, ideal clocks and no buffers (ps)
-     - +13.8
+     - +89.9
      - -55.4
      - -107.2
      - ``synth``
@@ -143,17 +142,18 @@ stream paths were pipelined.
      - -2,381
      - ``synth``
    * - Worst crossing path, ``clk_host`` to ``clk_core`` and back (ps, against 2,560)
-     - +1,245, +2,183
+     - +1,153, +2,183
      - not bounded
      - not bounded
      - ``synth``
 
-Of the 62,815 registers added since d08f2e3, about 46,000 are in ``stg_stat``: 13,164 in the
-per-port flush queues and 32,768 written and copied flags of the per-port flush counter banks. The
-rest hold the step sequence of the other units.
+Of the 69,660 registers added since d08f2e3, about 46,000 are in ``stg_stat``: 13,164 in the
+per-port flush queues and 32,768 written and copied flags of the per-port flush counter banks.
+About 6,100 are the job counts per template copy of ``stg_strm``. The rest hold the step sequence
+of the other units.
 
 The paths that missed the clock in the static report were fixed in the RTL. The last column gives
-the slack of the worst endpoint of the same path on commit d2fe0f1, or on afde5b0 where marked,
+the slack of the worst endpoint of the same path on commit d2fe0f1, or on cd4d1ed where marked,
 where the report lists every endpoint within 300 ps of the clock in ``near.rpt``.
 
 .. list-table::
@@ -191,13 +191,16 @@ where the report lists every endpoint within 300 ps of the clock in ``near.rpt``
      - -89.9
      - above +300 (+60.2 into the fraction sum register)
    * - ``stg_ptc`` fraction sum register (``acc_frac_sum``)
-     - the load word of the update engine decided a cycle ahead in a register
+     - the load word and its kind decided a cycle ahead in registers, and the increment of the next
+       word and the fraction sum of a set or step registered a word ahead, so the loop holds one
+       adder of two registers and the load picks after it
      - -177.5
-     - +143.5 (afde5b0)
+     - above +300 (cd4d1ed)
    * - ``stg_ptc`` lead add of the step target (``lead_ns``)
-     - the increment plus one kept in its own register, so the two nanosecond sums stay apart
+     - the increment plus one kept in its own register, so the two nanosecond sums stay apart, and
+       the fraction carry registered beside both sums
      - -41.1
-     - +52.5
+     - above +300 (cd4d1ed)
    * - ``stg_stage`` staging bound into the guard band and the background start
      - the bound registered in ``stg_stage``
      - -407.2
@@ -210,9 +213,13 @@ where the report lists every endpoint within 300 ps of the clock in ``near.rpt``
 The "Before" figures come from the runs of ``make synth`` in which each path was the worst of its
 unit: d08f2e3 for the first four, d56f037 for the fraction sum register, and working trees of
 2026-12-20 for the others. Synthesis does not give the same slack to an unchanged path when other
-units change, so a path can move by about 200 ps between runs. On afde5b0 the worst endpoints are
-the background start of ``stg_stage`` from the guard band's frame end (+13.8 ps), the lead add of
-``stg_ptc`` (+47.0 ps) and the word-to-word CRC loop of ``stg_mac`` (+109.1 ps).
+units change, so a path can move by about 200 ps between runs. On commit 895ef6d, after the
+product of the increment and the lead had been shared, the fraction sum register missed again by
+128 ps, because the selects of the load reached the adder through a net of 81 loads (synthesis
+shares the adders of a register's alternatives, so the select stays in front of the carry chain),
+and the lead add missed by 12 ps. On cd4d1ed the worst endpoints are the
+background buffer's free count in ``stg_stage`` (+89.9 ps) and the word-to-word CRC loop of
+``stg_mac`` (+126.2 ps).
 
 The memories that are built from macros are listed below for commit d08f2e3. The flush counters
 of ``stg_stat`` were absent then, because nothing wrote them, and synthesis removed them. Since
@@ -286,7 +293,7 @@ Results
 ~~~~~~~
 
 ``make pnr`` runs the steps below in order, and fails if any of them fails. The figures are those
-of commit afde5b0.
+of commit cd4d1ed.
 
 .. list-table::
    :header-rows: 1
@@ -295,28 +302,28 @@ of commit afde5b0.
      - Value
      - Target
    * - Cells after synthesis
-     - 264,855, of them 63,918 registers
+     - 286,306, of them 68,679 registers
      - ``pnr-synth``
    * - Memory macros
-     - 248 (80 fakeram7_2048x39, 22 fakeram7_256x256, 146 fakeram7_256x32)
+     - 250 (80 fakeram7_2048x39, 22 fakeram7_256x256, 148 fakeram7_256x32)
      - ``pnr-synth``
    * - Setup slack by the synthesis estimate (ps)
-     - +44
+     - +18
      - ``pnr-synth``
    * - Design area after layout, utilization
-     - 430,421 um\ :sup:`2`, 56 %
+     - 434,437 um\ :sup:`2`, 56 %
      - ``pnr-layout``
    * - Signal nets, unrouted nets
-     - 330,720, 0
+     - 359,306, 0
      - ``pnr-layout``
    * - Router DRC violations
      - 0
      - ``pnr-layout``
    * - Worst setup slack, WC and BC (ps)
-     - +128.03, +1,232.76
+     - +292.74, +1,198.87
      - ``pnr-layout``
    * - Worst hold slack, WC and BC (ps)
-     - +34.09, +12.48
+     - +41.89, +4.47
      - ``pnr-layout``
    * - Total negative slack, setup and hold, both corners (ps)
      - 0
@@ -337,13 +344,15 @@ of commit afde5b0.
      - passed
      - ``pnr-top-test``
 
-The worst crossing path at WC runs from the storage of the request FIFO of ``stg_host`` to a
-response register of the core side and arrives at 1,420 ps, against its bound of 2,560 ps. Hold is
-repaired to the margin of ``HOLD_SLACK_MARGIN`` and is met at both corners. ``make pnr`` took 20 to
-33 minutes with eight threads on a machine that ran other jobs at the same time. The commits
-d2fe0f1 and d56f037, which differ from afde5b0 in ``stg_strm`` and ``stg_ptc``, also passed
-``make pnr``, with setup slacks of +286.17 and +245.10 ps and hold slacks of +7.57 and +0.39 ps at
-the corners where each was smallest. Synthesis keeps every macro
+On commit afde5b0 the worst crossing path at WC ran from the storage of the request FIFO of
+``stg_host`` to a response register of the core side and arrived at 1,420 ps, against its bound of
+2,560 ps. Hold is repaired to the margin of ``HOLD_SLACK_MARGIN`` and is met at both corners.
+``make pnr`` took 26 minutes with three threads on commit cd4d1ed, on a machine that ran the CI
+steps on its other cores. The worst path of the synthesis estimate runs from a descriptor memory
+read of ``stg_strm`` to the request stage's drop decision, which now reads both descriptor copies.
+Earlier commits also passed ``make pnr``: afde5b0 with setup slacks of +128.03 and +1,232.76 ps
+and hold slacks of +34.09 and +12.48 ps, and d2fe0f1 and d56f037 with setup slacks of +286.17 and
++245.10 ps and hold slacks of +7.57 and +0.39 ps at the corners where each was smallest. Synthesis keeps every macro
 even where it finds the outputs unused (``--keep-macros`` in ``tools/pnr.mk``), so that the
 reference and the netlist hold the same macros.
 
@@ -355,12 +364,13 @@ synthesized netlist with registers paired one to one. It is then proved against 
 written from the RTL, with the stages of synthesis as hints. The proof against the RTL holds under
 these conditions:
 
-* Registers are free, and the reference may power up in whatever state serves. 796 register bits
-  that no reset sets were taken by synthesis to power up at the constant they hold.
+* Registers are free, and the reference may power up in whatever state serves. Register bits
+  that no reset sets were taken by synthesis to power up at the constant they hold (796 bits on
+  commit afde5b0, not counted again since).
 * An x of the reference may be any value. The reference has x where a FIFO of a depth that is not
   a power of two, or a row select of a single-row macro tile, is read past its end.
 * With two clocks, glitches on clocks and resets and the clock-domain crossings are not checked.
-* The 242 macros are compared at their pins only.
+* The 250 macros are compared at their pins only.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
