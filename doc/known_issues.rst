@@ -2,8 +2,11 @@ Seim-TG known issues
 ====================
 
 Release 1.0 has every feature of the requirements. No test is listed in ``dv/known_failing.txt``,
-and no data corruption or hang is known. The issues below are limitations of the design and checks
-whose reach is limited, each with its reason.
+and no hang is known. Two cases found by review and not by a test still break the rule that a
+stream's sequence numbers rise by one on the wire: a stream that a commit moves from
+time-triggered on one port to time-triggered on another, whose last old-copy frame is late, and a
+step that flushes such a frame (see the first item on sequence numbers below). The issues below
+are limitations of the design and checks whose reach is limited, each with its reason.
 
 Limitations
 -----------

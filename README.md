@@ -5,7 +5,9 @@ Each port replays a cyclic emission calendar against a PTP hardware clock, build
 ahead of time into a staging buffer and starts it on its 64-bit 25GMII in the 2.56 ns word that
 contains its scheduled time, stamped with that word's time. Best-effort streams fill the gaps under
 a guard band. A host configures the block through AXI4-Lite and changes calendars, streams and
-templates while traffic runs. This is release 1.0.
+templates while traffic runs. This is release 1.0. Its known issues (doc/known_issues.rst) include
+two cases, found by review, in which a stream that a commit moves between ports carries its
+sequence numbers out of order or repeats them after a step.
 
 ```
  AXI4-Lite ──► stg_host ──► register bus, commits, IRQ_STEP_DONE ──────────┐
@@ -85,24 +87,22 @@ simulation.
 
 ## Measured results
 
-Each figure was measured by the make target named beside it. The test, coverage, formal and
-mutant figures were measured on commit d56f037, and the synthesis and layout figures on the commit
-that doc/implementation.rst names. The release differs from d56f037 only in the clock unit, whose
-load word is now decided a cycle ahead, and an assertion checks it against the old decision in
-every test.
+Each figure was measured by the make target named beside it, on commit cd4d1ed, whose RTL and
+testbench are those of the release: the test, coverage, formal and mutant figures by `.ci/run` in
+a fresh clone on five cores, the others by `make synth` and `make pnr`.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
 | Line rate, 64-byte frames from all 4,096 streams, 4 ports | 100 %, 12-byte average gap | 100.00 %, 11.998-byte average gap, 0 late, every port | `make test` (`line_rate`) |
-| TT frames in their scheduled word under full background load | 20,000 a port, all exact | 20,113 a port, 0 late, 20,113 exact, every port | `make test` (`tt_exact`, `+long` line) |
-| 50 reconfigurations and two time steps under traffic | no loss, duplicate or wrong configuration | 50 changes and 2 steps, 0 errors, sequence gaps only where injected | `make test` (`reconfig`) |
-| Step sequence, event word to IRQ_STEP_DONE | 2,000 core cycles | longest 837 cycles in the top-level tests (`overload_port_step`), 528 with four full TT buffers (`step_full_buffer`) | `make test` (step tests) |
-| Unit and top-level tests | all pass | 86 test runs and 2 generator checks pass, none listed as known failing | `make test` |
+| TT frames in their scheduled word under full background load | 20,000 a port, all exact | 20,114 a port, 0 late, 20,114 exact, every port | `make test` (`tt_exact`, `+long` line) |
+| 50 reconfigurations and two time steps under traffic | no loss, duplicate or wrong configuration | 50 changes (20 calendar, 30 stream) and 2 steps, 0 errors, sequence gaps only where injected | `make test` (`reconfig`) |
+| Step sequence, event word to IRQ_STEP_DONE | 2,000 core cycles | longest 794 cycles in the top-level tests (`overload_port_step`), 524 with four full TT buffers (`step_full_buffer`) | `make test` (step tests) |
+| Unit and top-level tests | all pass | 97 test runs and checks pass, among them `random_mix` on six seeds, none listed as known failing | `make test` |
 | Line and branch coverage | 90 % | 97.4 % of lines, 98.8 % of branches, 47 of 47 cover points hit | `make coverage` |
 | Formal proofs | proved | every property passes: FIFO order and guard band proved, crossing FIFO, staging integrity and swap boundary bounded (depths 24, 20, 15), covers reached | `make formal` |
 | Mutants | all killed, at most two waived | 39 rows, 35 killed, 4 proved equivalent, none waived | `make mutants` |
-| Full build, cells and registers | | 881,503 cells, 214,295 registers | `make synth` |
-| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +13.8 ps with ideal clocks before repair, +138 ps by the layout estimate | `make synth` |
-| Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +128.03 ps (WC), +1,232.76 ps (BC); hold +34.09 ps (WC), +12.48 ps (BC) | `make pnr` |
+| Full build, cells and registers | | 928,427 cells, 221,140 registers | `make synth` |
+| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +89.9 ps with ideal clocks before repair, +153 ps by the layout estimate | `make synth` |
+| Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +292.74 ps (WC), +1,198.87 ps (BC); hold +41.89 ps (WC), +4.47 ps (BC) | `make pnr` |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one test passes | routed netlist equal to the synthesized netlist and to the RTL; every control output known after reset from X; `one_port_one_stream` passes on the netlist | `make pnr` |
 
