@@ -103,9 +103,9 @@ lines without counters.
 Results
 -------
 
-The figures below were measured by ``make coverage`` in ``.ci/run`` on commit d56f037, on eight
-jobs, while synthesis and layout ran on the same machine. The step took 25 minutes 11 seconds of
-wall time.
+The figures below were measured by ``make coverage`` in ``.ci/run`` on commit cd4d1ed, in a fresh
+clone on five cores with five jobs, while synthesis and layout ran on the other three. The step
+took 31 minutes 46 seconds of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -116,24 +116,22 @@ wall time.
      - Result
    * - RTL lines
      - 90 %
-     - 97.4 % (723 of 742)
+     - 97.5 % (755 of 774)
    * - RTL branches
      - 90 %
-     - 98.8 % (1,027 of 1,040)
+     - 98.8 % (1,061 of 1,074)
    * - Test plan cover points
      - 47 hit
      - 47 hit
    * - Top-level runs
      - all pass
-     - 43 of 43 pass
+     - 53 of 53 pass
    * - Unit runs
      - all pass
      - 42 of 42 pass
 
-An earlier run failed ``reconfig`` and ``reconfig_nostep`` in Verilator on a frame whose build state
-was not restarted. The cause was in ``stg_strm``, which kept one fresh bit per stream instead of one
-per descriptor copy, and it is fixed. The second ``reconfig`` seed of ``dv/top/tests.list`` was added
-after this run. Measured alone with two jobs on an earlier commit, the step took 32.5 minutes.
+Measured alone on two cores with two jobs on an earlier tree, the step took 31 minutes (see the
+test plan).
 
 The figures per file are these.
 
@@ -157,8 +155,8 @@ The figures per file are these.
      - 91.7 (11/12)
      - 100.0 (20/20)
    * - ``rtl/cal/stg_cal_engine.sv``
-     - 100.0 (52/52)
-     - 98.8 (83/84)
+     - 100.0 (53/53)
+     - 98.8 (85/86)
    * - ``rtl/cal/stg_cal_regs.sv``
      - 100.0 (32/32)
      - 100.0 (42/42)
@@ -166,11 +164,11 @@ The figures per file are these.
      - 100.0 (21/21)
      - 100.0 (40/40)
    * - ``rtl/hdr/stg_hdr.sv``
-     - 100.0 (25/25)
-     - 98.0 (49/50)
+     - 100.0 (26/26)
+     - 98.1 (53/54)
    * - ``rtl/hdr/stg_hdr_lane.sv``
      - 100.0 (34/34)
-     - 97.3 (72/74)
+     - 97.4 (74/76)
    * - ``rtl/host/stg_host.sv``
      - 100.0 (2/2)
      - 100.0 (2/2)
@@ -217,8 +215,8 @@ The figures per file are these.
      - 94.1 (16/17)
      - 100.0 (12/12)
    * - ``rtl/ptc/stg_ptc.sv``
-     - 90.7 (78/86)
-     - 98.4 (61/62)
+     - 91.2 (83/91)
+     - 98.5 (65/66)
    * - ``rtl/stage/stg_stage.sv``
      - 100.0 (12/12)
      - 100.0 (30/30)
@@ -241,8 +239,8 @@ The figures per file are these.
      - 100.0 (10/10)
      - 100.0 (10/10)
    * - ``rtl/strm/stg_strm_job.sv``
-     - 100.0 (49/49)
-     - 98.3 (59/60)
+     - 100.0 (46/46)
+     - 98.4 (63/64)
    * - ``rtl/strm/stg_strm_jump.sv``
      - 50.0 (4/8)
      - 100.0 (4/4)
@@ -253,14 +251,14 @@ The figures per file are these.
      - 100.0 (11/11)
      - 100.0 (6/6)
    * - ``rtl/strm/stg_strm_regs.sv``
-     - 100.0 (34/34)
-     - 100.0 (62/62)
+     - 100.0 (59/59)
+     - 100.0 (76/76)
    * - ``rtl/strm/stg_strm_req.sv``
-     - 100.0 (32/32)
-     - 100.0 (52/52)
+     - 100.0 (35/35)
+     - 100.0 (56/56)
    * - Total
-     - 97.4 (723/742)
-     - 98.8 (1027/1040)
+     - 97.5 (755/774)
+     - 98.8 (1061/1074)
 
 The files without points (``stg_top.sv``, the packages and the PRBS jump table) are left out of
 the table.
