@@ -89,9 +89,12 @@ Checks with limits
 * ``cut_fields`` uses time-triggered streams only, because the scoreboard cannot match a
   background frame whose signature is cut.
 * ``make ci`` takes far longer than the 30 minutes at which CI aims. Timed step by step on two
-  cores with two jobs, ``make lint`` took 1 minute, ``make test`` 9.6 minutes, ``make elab``
-  3 seconds, ``make coverage`` 31 minutes, ``make formal`` 17.5 minutes and ``make mutants``
-  2.8 minutes, 62 minutes in all. Most of the coverage time goes to the top-level testbench,
-  whose test sequence the compiler takes about 9 minutes of one core to compile even without
-  optimization, and to its 44 runs, which take 21 minutes of one core. In ``make formal``, the
-  five swap boundary proofs at depth 15 take 18 minutes of one core and the guard band proof 6.
+  cores with two jobs, on the tree before the class change and random tests were added, ``make
+  lint`` took 1 minute, ``make test`` 9.6 minutes, ``make elab`` 3 seconds, ``make coverage``
+  31 minutes, ``make formal`` 17.5 minutes and ``make mutants`` 2.8 minutes, 62 minutes in all.
+  Most of the coverage time goes to the top-level testbench, whose test sequence the compiler
+  takes about 9 minutes of one core to compile even without optimization, and to its runs. In
+  ``make formal``, the five swap boundary proofs at depth 15 take 18 minutes of one core and the
+  guard band proof 6. The whole ``.ci/run`` of the release commit took 54.8 minutes on five cores
+  while synthesis and layout ran on the other three, so a two-core run of the release is expected
+  to take more than the 62 minutes above. It has not been timed on two cores.

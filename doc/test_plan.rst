@@ -134,7 +134,12 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        dropped for a stream that stays background on its port (``leave_background``); a PRBS
        stream moved to another port with another order, with an old-copy job built after the new
        copy's (``prbs_order_after_move``); per stream, sequence numbers rise by one in the order
-       of scheduled time (TT) or request time (BE)
+       of scheduled time (TT) or request time (BE). Background requests of a stream turned from
+       TT to BE dropped while an old-copy frame below T waits to start, and the commit held for it
+       (``leave_time_triggered``); a commit not held by background jobs of an unmarked template
+       that a lane does not take (``commit_past_held_background``), nor by those of the marked
+       template itself, whose retired copy then refuses list and modifier definition writes until
+       the lane has read them (``commit_on_held_template``)
      - passes
    * - ``stg_bg``
      - ``bg``
@@ -321,10 +326,9 @@ Every test runs on seed 1 unless the table names other seeds.
      - The streams of ``class_change`` with a jumbo filler on port 1, so entries behind it leave
        about 3 us late. A forward step of 5 us from 2 us before T, then, with the classes changed
        back, a backward step of 5 us from 1.5 us after T while old-copy TT frames are staged and
-       new background frames have been built. Sequence numbers rise by one with no repeat or gap.
-       The background frames built before the event keep their numbers, and the rewind then gives
-       the next frame the number of the oldest flushed frame, so their numbers are sent twice.
-     - fails
+       new background frames have been built. Sequence numbers rise by one with no repeat or gap,
+       because the new copy's background requests are dropped while the late old-copy frame waits.
+     - passes
    * - ``port_move_prbs``
      - Two streams move from port 0 to port 1 and change PRBS-31 to PRBS-7 and PRBS-23 to PRBS-15.
        Each cycle of port 0 opens with 4,000 entries of a disabled stream, so its calendar emits
@@ -340,8 +344,9 @@ Every test runs on seed 1 unless the table names other seeds.
        step, a backward step longer than any cycle, two steps within one sequence and a set. Every
        frame matches the model, each time event passes the step checks, and at rest the port and
        stream counters match the scoreboard and the model. Seed 6 also lets template commits
-       change the operation of a modifier slot.
-     - fails
+       change the operation of a modifier slot. A template rewrite retries while its retired copy
+       refuses writes.
+     - passes
    * - ``gate_level`` (``make pnr``)
      - The synthesized reduced netlist started from X leaves reset with every control output
        known, and runs ``one_port_one_stream``.

@@ -98,11 +98,12 @@ a fresh clone on five cores, the others by `make synth` and `make pnr`.
 | 50 reconfigurations and two time steps under traffic | no loss, duplicate or wrong configuration | 50 changes (20 calendar, 30 stream) and 2 steps, 0 errors, sequence gaps only where injected | `make test` (`reconfig`) |
 | Step sequence, event word to IRQ_STEP_DONE | 2,000 core cycles | longest 794 cycles in the top-level tests (`overload_port_step`), 524 with four full TT buffers (`step_full_buffer`) | `make test` (step tests) |
 | Unit and top-level tests | all pass | 97 test runs and checks pass, among them `random_mix` on six seeds, none listed as known failing | `make test` |
-| Line and branch coverage | 90 % | 97.4 % of lines, 98.8 % of branches, 47 of 47 cover points hit | `make coverage` |
-| Formal proofs | proved | every property passes: FIFO order and guard band proved, crossing FIFO, staging integrity and swap boundary bounded (depths 24, 20, 15), covers reached | `make formal` |
+| Line and branch coverage | 90 % | 97.5 % of lines, 98.8 % of branches, 47 of 47 cover points hit, 95 runs in Verilator | `make coverage` |
+| Formal proofs | proved | every property passes: FIFO order and guard band proved, crossing FIFO, staging integrity and swap boundary bounded (depths 24, 20, 15, and 24 for a swap between two running calendars under one fixed stimulus), covers reached | `make formal` |
 | Mutants | all killed, at most two waived | 39 rows, 35 killed, 4 proved equivalent, none waived | `make mutants` |
 | Full build, cells and registers | | 928,427 cells, 221,140 registers | `make synth` |
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +89.9 ps with ideal clocks before repair, +153 ps by the layout estimate | `make synth` |
 | Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +292.74 ps (WC), +1,198.87 ps (BC); hold +41.89 ps (WC), +4.47 ps (BC) | `make pnr` |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one test passes | routed netlist equal to the synthesized netlist and to the RTL; every control output known after reset from X; `one_port_one_stream` passes on the netlist | `make pnr` |
+| CI run, all steps | 30 minutes on two cores | 54.8 minutes on five cores (`.ci/run`, beside synthesis and layout); 62 minutes on two cores, step by step on an earlier tree | `.ci/run`, `make ci` |
 
