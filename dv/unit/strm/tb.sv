@@ -1055,6 +1055,13 @@ module tb;
     m_tmpl_mark[t] = 1'b1;
   endtask
 
+  // commit 10 ns ahead, with the time base sped up so that the change time is soon reached
+  task automatic commit_soon();
+    tl_inc = 32'd1000;
+    commit(time_add_ns(tl, 32'd10));
+    tl_inc = 32'd3;
+  endtask
+
   // commit at the given change time and wait for it to finish
   task automatic commit(stg_time_t change, int limit = 20_000);
     int waited;
@@ -1224,9 +1231,7 @@ module tb;
       write_desc(s, d);
       mark_stream(s);
     end
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
   endtask
 
   task automatic random_traffic(int count);
@@ -1280,9 +1285,7 @@ module tb;
     d.start = '{sec: 48'd1000, ns: 32'd0};
     write_desc(s_be, d);
     mark_stream(s_be);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
     earlier = exp_drops[2] + exp_drops[3];
     sched_next[2] = tl;
     valid_percent = 100;
@@ -1300,9 +1303,7 @@ module tb;
     d.stop = '{sec: 48'd0, ns: 32'd1};
     write_desc(s_be, d);
     mark_stream(s_be);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
     earlier = exp_drops[3];
     for (int i = 0; i < 6; i++) begin
       be_queue[3].push_back(be_request(s_be));
@@ -1972,9 +1973,7 @@ module tb;
         mark_stream(s);
       end
     end
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
   endtask
 
   // returns after the edge that follows the event word, when no old request is offered any more
@@ -2276,9 +2275,7 @@ module tb;
     d.inj_count = 16'd0;
     write_desc(MOVE_STREAM, d);
     mark_stream(MOVE_STREAM);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
     for (int i = 0; i < 4; i++) tt_queue[0].push_back(tt_request(0, MOVE_STREAM, 20));
     drain("moved stream, frames built before");
     n = history[MOVE_STREAM].size();
@@ -2445,9 +2442,7 @@ module tb;
       d.len_max = LEN_W'(int'(d.len_min) + 40);
       write_desc(s, d);
       mark_stream(s);
-      tl_inc = 32'd1000;
-      commit(time_add_ns(tl, 32'd10));
-      tl_inc = 32'd3;
+      commit_soon();
       sched_next[0] = tl;
       for (int i = 0; i < 3; i++) begin
         tt_queue[0].push_back(tt_request(0, s, 50));
@@ -2524,9 +2519,7 @@ module tb;
     d.pay_mode = 3'd3;
     write_desc(s, d);
     mark_stream(s);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
     sched_next[0] = tl;
     for (int i = 0; i < 3; i++) begin
       tt_queue[0].push_back(tt_request(0, s, 50));
@@ -2556,9 +2549,7 @@ module tb;
 
     write_desc(s, d);
     mark_stream(s);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
   endtask
 
   // A commit moves a prbs-7 stream to another port as prbs-15. Two jobs of the new copy are built
@@ -2585,9 +2576,7 @@ module tb;
     d.inj_kind = INJ_NONE;
     write_desc(s, d);
     mark_stream(s);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
     sched_next[0] = tl;
     for (int i = 0; i < 3; i++) begin
       tt_queue[0].push_back(tt_request(0, s, 50));
@@ -2641,9 +2630,7 @@ module tb;
 
     write_desc(s, d);
     mark_stream(s);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
   endtask
 
   // Numbers of the watched stream in the order of the jobs' reference times, which for a stream
@@ -2697,9 +2684,7 @@ module tb;
     d.inj_kind = INJ_NONE;
     write_desc(s, d);
     mark_stream(s);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
 
     moved = d;
     moved.port = PORT_W'(new_port);
@@ -2753,9 +2738,7 @@ module tb;
 
     write_desc(s, d);
     mark_stream(s);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
   endtask
 
   // A time-triggered stream of port 1 is committed to background on port 1 or on another port
@@ -2795,9 +2778,7 @@ module tb;
     d.inj_kind = INJ_NONE;
     write_desc(s, d);
     mark_stream(s);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
 
     moved = d;
     moved.be = 1'b1;
@@ -2896,9 +2877,7 @@ module tb;
 
     write_desc(s, d);
     mark_stream(s);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
   endtask
 
   // Flush every time-triggered job of the stream made so far, as a step does, and send the
@@ -2972,9 +2951,7 @@ module tb;
     mark_stream(watch_stream[0]);
     write_desc(watch_stream[1], d_kept);
     mark_stream(watch_stream[1]);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
 
     watched[0].delete();
     watched[1].delete();
@@ -2993,9 +2970,7 @@ module tb;
     // the unchanged descriptor committed again, the second stream not marked
     write_desc(watch_stream[0], d_marked);
     mark_stream(watch_stream[0]);
-    tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
-    tl_inc = 32'd3;
+    commit_soon();
 
     sched_next[2] = tl;
     for (int i = 0; i < 6; i++) begin

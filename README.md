@@ -87,9 +87,11 @@ simulation.
 
 ## Measured results
 
-Each figure was measured by the make target named beside it, on commit cd4d1ed, whose RTL and
-testbench are those of the release: the test, coverage, formal and mutant figures by `.ci/run` in
-a fresh clone on five cores, the others by `make synth` and `make pnr`.
+Each figure was measured by the make target named beside it, on commit cd4d1ed, whose RTL is
+that of the release: the test, coverage, formal and mutant figures by `.ci/run` in a fresh clone
+on five cores, the others by `make synth` and `make pnr`. Since then the testbench has changed
+only where the strm unit testbench calls one task for its repeated quick commit, after which the
+strm unit test and its mutant rows were run again and pass or are killed as before.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
