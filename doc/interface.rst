@@ -192,7 +192,7 @@ asserted asynchronously and released synchronously inside the block.
      - 2
      - ``OKAY`` (0) or ``SLVERR`` (2)
 
-.. list-table:: 25GMII transmit, one per port (``clk_core``)
+.. list-table:: 25GMII, one transmit and one receive per port (``clk_core``)
    :header-rows: 1
    :widths: 20 10 10 60
 
@@ -208,11 +208,20 @@ asserted asynchronously and released synchronously inside the block.
      - out
      - 8
      - Control flags, bit j set marks a control character in lane j, registered
+   * - ``gmii_rxd[p]``
+     - in
+     - 64
+     - Receive data, byte lane j in bits [8j+7:8j]
+   * - ``gmii_rxc[p]``
+     - in
+     - 8
+     - Receive control flags, bit j set marks a control character in lane j
 
 A frame on the 25GMII is one preamble word (``FB`` in lane 0, ``55`` in lanes 1 to 6, ``D5`` in
 lane 7, ``txc`` = ``8'h01``), then the frame bytes with byte i of the frame in lane i mod 8, then
 the terminate character ``FD`` in the lane after the last FCS byte, then idle characters ``07``.
-Frames start only in lane 0. Between frames all lanes carry idle with their ``txc`` bits set.
+Frames start only in lane 0. Between frames all lanes carry idle with their ``txc`` bits set. The
+receive inputs take the same format, with starts in lane 0 or lane 4 (see `Receive analyzer`_).
 
 Host interface
 --------------
@@ -272,7 +281,9 @@ rules and completes normally once the ready signals rise.
        on the wire without a terminate character. Staged frames and queued requests are lost.
        Memories (calendar banks, descriptors, templates, layouts, modifier definitions and
        lists) are not cleared and hold undefined values until written. Accesses accepted
-       and not yet answered complete with ``SLVERR``. The clock restarts at time zero.
+       and not yet answered complete with ``SLVERR``. The clock restarts at time zero. The
+       receive side acts as on ``R_CLEAR``, and a receive port that leaves reset within a frame
+       ignores the rest of it.
    * - Host
      - Resets the AXI4-Lite slave, the crossing and the ``irq`` output. The host domain holds no
        programmable register, so the registers, memories and frames of the core domain are kept
@@ -448,6 +459,14 @@ the values written.
      - 0x10_0000
      - 0x4_0000
      - Per template at stride 0x200, per modifier at stride 0x40
+   * - Receive
+     - 0x00_7000
+     - 0x1000
+     - Per port at stride 0x100, shared registers at 0x800
+   * - Receive stream statistics
+     - 0x18_0000
+     - 0x8_0000
+     - Per stream at stride 0x80
 
 Global
 ~~~~~~
@@ -1304,6 +1323,210 @@ Counters of stream s are at 0x0C_0000 + 0x40 x s. Each is 64 bits and read-only.
      - ``SS_FLUSHED``
      - Frames flushed by a time step
 
+Receive control and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Registers of receive port p are at 0x00_7000 + 0x100 x p. The shared registers of the receive
+analyzer are at 0x00_7800. Counters are 64 bits, read-only and read live.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 8 12 38
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x00
+     - ``R_CTRL``
+     - [0]
+     - RW
+     - 0
+     - ``EN``, the port analyzes frames whose start character arrives while it is set
+   * - 0x04 + 4 x k
+     - ``R_SIG_OFFk`` (k = 0 to 3)
+     - [7:0]
+     - RW
+     - 0
+     - Byte offset of signature candidate k in the frame, even. An odd value answers ``SLVERR``.
+   * -
+     -
+     - [15]
+     - RW
+     - 0
+     - Candidate k is enabled
+   * - 0x14
+     - ``R_MAX_LEN``
+     - [13:0]
+     - RW
+     - 9,216
+     - Longest good frame in bytes, 64 to 16,383. Other values answer ``SLVERR``.
+   * - 0x18
+     - ``R_LAT_MAX``
+     - [31:0]
+     - RW
+     - 999,999,999
+     - Largest plausible latency in ns
+   * - 0x40
+     - ``R_GOOD_FRAMES``
+     - [63:0]
+     - RO
+     - 0
+     - Good frames
+   * - 0x48
+     - ``R_GOOD_BYTES``
+     - [63:0]
+     - RO
+     - 0
+     - Bytes of the good frames
+   * - 0x50
+     - ``R_FCS_ERRORS``
+     - [63:0]
+     - RO
+     - 0
+     - Frames whose only fault is the FCS
+   * - 0x58
+     - ``R_RUNTS``
+     - [63:0]
+     - RO
+     - 0
+     - Frames shorter than 64 bytes
+   * - 0x60
+     - ``R_OVERSIZE``
+     - [63:0]
+     - RO
+     - 0
+     - Frames longer than ``R_MAX_LEN``
+   * - 0x68
+     - ``R_CODE_ERRORS``
+     - [63:0]
+     - RO
+     - 0
+     - Frames cut by a control character other than terminate
+   * - 0x70
+     - ``R_PREAMBLE_ERRORS``
+     - [63:0]
+     - RO
+     - 0
+     - Frames with a wrong preamble or start-of-frame delimiter
+   * - 0x78
+     - ``R_NO_SIGNATURE``
+     - [63:0]
+     - RO
+     - 0
+     - Good frames without a valid signature
+   * - 0x80
+     - ``R_NO_LATENCY``
+     - [63:0]
+     - RO
+     - 0
+     - Good frames with a valid signature of the previous epoch, excluded from latency
+
+.. list-table:: Shared receive registers
+   :header-rows: 1
+   :widths: 10 22 10 8 12 38
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x800
+     - ``R_CLEAR``
+     - any
+     - CMD
+     -
+     - Any write clears every receive counter and per-stream figure (see `Snapshot and clear`_)
+   * - 0x804
+     - ``R_STATUS``
+     - [0]
+     - W1C
+     - 0
+     - ``OVERFLOW``, a record was lost because its queue was full. The design never sets it.
+   * - 0x808
+     - ``R_CLEAR_COUNT``
+     - [15:0]
+     - RO
+     - 0
+     - Clears taken since reset, wrapping
+   * - 0x80C
+     - ``R_OVERFLOWS``
+     - [31:0]
+     - RO
+     - 0
+     - Records lost because their queue was full, cleared by ``R_CLEAR``
+
+A 64-bit receive counter or figure is read low word first. A read of the low word returns bits
+[31:0] and holds bits [63:32] of the same value. A read of a high word returns the held word when
+the most recent low-word read of either receive window was of the same counter, and the current
+high word otherwise.
+
+Receive stream statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Figures of stream s are at 0x18_0000 + 0x80 x s. They are read-only and return the values at the
+latest snapshot (see `Receive analyzer`_). Offsets not listed answer ``SLVERR``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Offset
+     - Figure
+     - Bits
+     - Meaning
+   * - 0x00
+     - ``RS_FRAMES``
+     - [63:0]
+     - Records applied
+   * - 0x08
+     - ``RS_BYTES``
+     - [63:0]
+     - Sum of their frame lengths
+   * - 0x10
+     - ``RS_LATE``
+     - [63:0]
+     - Records with the late flag set
+   * - 0x18
+     - ``RS_LOST``
+     - [63:0]
+     - Sequence numbers missing
+   * - 0x20
+     - ``RS_REORDERED``
+     - [63:0]
+     - Records that filled a hole inside the window
+   * - 0x28
+     - ``RS_DUPLICATE``
+     - [63:0]
+     - Records whose number had already arrived inside the window
+   * - 0x30
+     - ``RS_BEYOND``
+     - [63:0]
+     - Records older than the window or below the first number received
+   * - 0x38
+     - ``RS_LAT_MIN``
+     - [31:0]
+     - Smallest valid latency in ns, zero while ``RS_LAT_COUNT`` is zero
+   * - 0x3C
+     - ``RS_LAT_MAX``
+     - [31:0]
+     - Largest valid latency in ns, zero while ``RS_LAT_COUNT`` is zero
+   * - 0x40
+     - ``RS_LAT_SUM``
+     - [63:0]
+     - Sum of the valid latencies in ns
+   * - 0x48
+     - ``RS_LAT_COUNT``
+     - [63:0]
+     - Records with a valid latency
+   * - 0x50
+     - ``RS_JITTER``
+     - [35:0]
+     - J16, sixteen times the interarrival jitter in ns, bits [63:36] zero
+
 Calendars
 ---------
 
@@ -1594,7 +1817,8 @@ The signature is 20 bytes at ``sig_off``. It may extend past ``hdr_len`` over pa
      - Content
    * - 0 to 1
      - flags
-     - Bit 15 late, bit 14 background, bit 13 timestamp flag, bits [3:0] 0x5, others zero
+     - Bit 15 late, bit 14 background, bit 13 timestamp flag, bits [7:4] time-line epoch, bits
+       [3:0] 0x5, others zero
    * - 2 to 3
      - stream
      - Stream number
@@ -1611,11 +1835,12 @@ The signature is 20 bytes at ``sig_off``. It may extend past ``hdr_len`` over pa
      - compensation
      - Checksum compensation word
 
-The builder writes the flags with the late bit clear, the stream and the sequence number, and zeros
-in the time and compensation fields. The egress writes the word time of the frame's preamble word
-as the launch time, sets the late bit of a late frame and writes the compensation word::
+The builder writes the flags with the late bit and the epoch clear, the stream and the sequence
+number, and zeros in the time and compensation fields. The egress writes the word time of the
+frame's preamble word as the launch time and the time-line epoch of that word (see `Time-line
+epoch`_) into the flags, sets the late bit of a late frame and writes the compensation word::
 
-    comp = ~(t0 +' t1 +' t2 +' t3 +' t4 +' (late ? 0x8000 : 0))
+    comp = ~(t0 +' t1 +' t2 +' t3 +' t4 +' (late ? 0x8000 : 0) +' (epoch << 4))
 
 where +' is the 16-bit one's complement sum and t0 to t4 are the five big-endian 16-bit words of
 the launch time. The one's complement sum of the frame's 16-bit words is then unchanged, so the UDP
@@ -1623,7 +1848,7 @@ checksum sent earlier stays valid. The FCS covers the patched frame.
 
 When the signature reaches past byte L-5, the bytes of it that lie at or past L-4 are not sent.
 The egress still writes the sent bytes as above and computes the compensation word from all five
-time words and the late flag, whether they are sent or not. The UDP checksum of such a frame is
+time words, the late flag and the epoch, whether they are sent or not. The UDP checksum of such a frame is
 therefore valid only when the signature is sent whole or not at all.
 
 Error injection
@@ -1793,6 +2018,170 @@ order between ports launched within a few cycles of each other is free. When the
 entries a new entry is dropped and counted in ``S_TS_OVERFLOW`` of its port. Flushed frames push
 nothing.
 
+Receive analyzer
+----------------
+
+Each port has a receive side that analyzes the frames arriving on ``gmii_rxd[p]`` and
+``gmii_rxc[p]``. It checks every frame, finds the signature that a Seim-TG generator wrote into it,
+and keeps per-port counters and per-stream figures of frames, bytes, loss, reordering,
+duplicates, latency and jitter. The receive inputs are in the core clock domain, so the
+physical coding sublayer outside matches rates by adding or deleting idles.
+
+Reception
+~~~~~~~~~
+
+A frame begins with the start character ``FB`` (``rxc`` bit set) in lane 0 or lane 4 while
+``R_CTRL.EN`` is set. A start character in any other lane, and any character outside a frame
+other than a start, is ignored. After the start character the port reads the frame's characters
+in lane order, continuing in lane 0 of the next word. The first seven are the preamble positions,
+which must hold ``55`` six times and then ``D5``, all data characters. The characters after them
+are the frame bytes, byte 0 first. The frame ends at the first control character after the start
+character. A terminate ``FD`` ends it normally, and any other control character (idle, error
+``FE`` or start) cuts it. The length L is the number of frame bytes before that character. A
+frame that reaches 16,384 frame bytes without a control character ends there, and the port
+ignores every character up to the next start character, which the control character that would
+have ended the frame is not.
+
+After a frame ends, the rest of its word is ignored, except that a start character in lane 4 of
+a word whose lanes 0 to 3 held the terminate begins the next frame. So a terminate and the next
+start can share one word, and any gap, even one shorter than the five bytes that a 25GMII
+transmitter keeps, is decoded.
+
+Every frame counts in exactly one per-port counter, the first of these that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Counter
+     - Frame
+   * - ``R_PREAMBLE_ERRORS``
+     - A preamble position holds another value or a control character, or the frame ended
+       within the preamble positions
+   * - ``R_CODE_ERRORS``
+     - Cut by a control character other than terminate
+   * - ``R_OVERSIZE``
+     - L is above ``R_MAX_LEN``, including frames ended at 16,384 bytes
+   * - ``R_RUNTS``
+     - L is below 64
+   * - ``R_FCS_ERRORS``
+     - The last four frame bytes are not the CRC-32 of the others, least significant byte first
+   * - ``R_GOOD_FRAMES``
+     - None of the above, also adding L to ``R_GOOD_BYTES``
+
+``R_CTRL.EN``, ``R_SIG_OFFk``, ``R_MAX_LEN`` and ``R_LAT_MAX`` are taken at a frame's start
+character. A write to them while a frame arrives applies from a later frame.
+
+Signature check
+~~~~~~~~~~~~~~~
+
+Each good frame is searched for a signature (see `Signature`_ for its fields). Each enabled
+candidate k gives an offset o_k, and the 20 bytes at o_k pass when all of these hold:
+
+* they lie in bytes 0 to L-5, that is o_k + 20 <= L - 4;
+* flags bits [3:0] are 0x5 and bits [12:8] are zero;
+* the stream number is below the number of streams of the build;
+* the nanoseconds field of the launch time is below 10^9;
+* the compensation word equals ``~(t0 +' t1 +' t2 +' t3 +' t4 +' (late ? 0x8000 : 0) +' (e << 4))``,
+  where e is the epoch in flags bits [7:4] and late is flags bit 15;
+* the launch time is plausible for the frame's arrival, as below.
+
+The arrival time A of a frame is the word time of the word in which its start character arrived
+at the receive pins, with the epoch of that word's time line (see `Time-line epoch`_). This is
+measured exactly as the launch time of a transmitted frame is stamped, so a transmit port wired
+straight to a receive port gives a latency of exactly 0 ns, for a start in lane 0 or lane 4. With
+e the signature's epoch and E the epoch of A, the launch time X is plausible when:
+
+* e equals E, and A - X is 0 to ``R_LAT_MAX`` ns; or
+* e equals E - 1 modulo 16, and with O and N the word times of the first word of the latest set
+  or step on the old and on the new time line, O - X is 0 to ``R_LAT_MAX`` ns and A - N is 0 to
+  ``R_LAT_MAX`` ns.
+
+Each difference of two times is (seconds difference) x 10^9 plus the nanoseconds difference, and
+a seconds difference outside 0 to 5 makes it out of range. The frame's signature is that of the
+lowest-numbered candidate that passes. A good frame with no passing candidate counts in
+``R_NO_SIGNATURE`` and goes no further, also when its only failing check is the time.
+
+A good frame with a signature makes a record {stream, sequence number, L, late flag, latency}.
+The latency A - X is valid when e equals E. A frame of the previous epoch has no valid latency
+and counts in ``R_NO_LATENCY``, and it still counts as a frame and in the sequence figures.
+
+Per-stream figures
+~~~~~~~~~~~~~~~~~~
+
+Records of one stream are applied in the order of the words in which their frames ended (the word
+that holds the terminate at the receive pins), and records of frames that ended in the same word
+on several ports in port order. Each record updates the figures of its stream:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Figure
+     - Rule
+   * - ``RS_FRAMES``, ``RS_BYTES``
+     - Add 1 and L
+   * - ``RS_LATE``
+     - Add 1 when the late flag is set
+   * - ``RS_LAT_MIN``, ``RS_LAT_MAX``, ``RS_LAT_SUM``, ``RS_LAT_COUNT``
+     - With a valid latency: minimum and maximum (the first valid latency sets both), add the
+       latency, add 1
+   * - ``RS_JITTER``
+     - With a valid latency that is not the stream's first: J16 = J16 + abs(D) - (J16 >> 4) in
+       36 bits, where D is this latency minus the stream's previous valid latency. J16 is
+       sixteen times the RFC 3550 interarrival jitter and starts at zero.
+
+The sequence figures use the stream's next expected number n, a window of the 64 numbers
+n-1 down to n-64 with a bit set for each number that has arrived, and the count c of window
+positions at or after the first number received. The first record of a stream sets n to its
+number s plus one, the window to s alone and c to 1, and counts no loss. Each later record takes
+d = s - n in 32-bit two's complement arithmetic as a signed number:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Rule
+   * - d = 0
+     - In order. The window moves on by one and takes s. n = s + 1.
+   * - d > 0
+     - d numbers are missing. ``RS_LOST`` += d. The window moves on by d + 1 and takes s.
+       n = s + 1.
+   * - d < 0, s = n-1-i with i < c
+     - If s has arrived, ``RS_DUPLICATE`` += 1. Otherwise s is marked, ``RS_REORDERED`` += 1
+       and ``RS_LOST`` -= 1.
+   * - d < 0 otherwise
+     - Older than the window or below the first number received. ``RS_BEYOND`` += 1.
+
+c grows with the window's moves up to 64. A hole inside the window was counted in ``RS_LOST``
+when it was passed over, so ``RS_LOST`` never goes below zero. Every figure is 64 bits and wraps
+at 2^64, except the minimum and maximum (32 bits) and J16 (36 bits, which it never exceeds).
+
+Snapshot and clear
+~~~~~~~~~~~~~~~~~~
+
+A write to ``S_SNAPSHOT`` takes a snapshot of the receive per-stream figures together with the
+generator's per-stream counters, and the receive stream statistics window returns the figures at
+the latest snapshot. A write to ``R_CLEAR`` sets every per-stream figure and every per-port
+receive counter to zero at one instant and acts as a snapshot of zeros, so the window reads zero
+for every stream until the next snapshot. A core reset acts as a clear. The stream's next record
+after a clear is its first. Per-port receive counters are read live.
+
+Each record, and each frame's count in the per-port counters, is applied wholly before or wholly
+after a snapshot or a clear. A frame that ended at the receive pins 64 or more core cycles before
+the write reaches the core is before it, and a frame that ended after the write reached the core
+is after it.
+
+Time-line epoch
+~~~~~~~~~~~~~~~
+
+The time-line epoch is a 4-bit count that is zero after a core reset and advances by one,
+wrapping, in the first word of every set and every step. Each word's time belongs to the epoch in
+force for that word, and ``P_STATUS`` [7:4] shows it once a set or step has been applied. The
+egress writes the epoch of a frame's preamble word into its signature (see `Signature`_), and
+the receive side compares it with the epoch of the arrival word.
+
 Interrupt
 ---------
 
@@ -1882,6 +2271,18 @@ Concurrent requests
      - Both happen. A pop of an empty FIFO answers ``SLVERR``.
    * - Interrupt event and clearing write to its bit
      - The bit stays set
+   * - Snapshot or ``R_CLEAR`` and a receive record of the same stream
+     - The record is wholly before or wholly after, under the rule of `Snapshot and clear`_
+   * - Receive per-stream read while the stream's record is applied
+     - The read returns the snapshot value, unaffected by the record
+   * - Receive per-port counter read while a frame is counted
+     - The value before or after the count, and the held high word keeps the pair consistent
+   * - Write to ``R_CTRL``, ``R_SIG_OFFk``, ``R_MAX_LEN`` or ``R_LAT_MAX`` while a frame arrives
+     - The frame uses the old values or the new, which is free
+   * - Records of four ports for one stream ending in one word
+     - Applied in port order, each exactly as if applied alone
+   * - Receive frame arriving while the clock is set or stepped
+     - Its arrival time and epoch are those of its start word, as the time line gives them
    * - Background slot write while the slot has a request outstanding
      - The outstanding request completes with the old settings
    * - Time step while a step sequence runs

@@ -10,4 +10,5 @@
 -f rtl/stage/stage.f
 -f rtl/mac/mac.f
 -f rtl/stat/stat.f
+-f rtl/rx/rx.f
 rtl/stg_top.sv

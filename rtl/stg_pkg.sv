@@ -76,6 +76,21 @@ package stg_pkg;
 
   localparam int unsigned TIME_W = $bits(stg_time_t);
 
+  // time-line epoch, advanced in the first word of every set and step
+  localparam int unsigned TL_EPOCH_W = 4;
+
+  // time of the word at the 25gmii pins and the epoch of its time line
+  typedef struct packed {
+    stg_time_t             word_time;
+    logic [TL_EPOCH_W-1:0] epoch;
+  } stg_pin_t;
+
+  // times of the first word of the latest set or step, on the old and on the new time line
+  typedef struct packed {
+    stg_time_t old_time;
+    stg_time_t new_time;
+  } stg_step_mark_t;
+
   // nominal increment 2.56 ns: 2 ns and 0.56 ns in units of 2^-32 ns
   localparam logic [7:0] INC_NS_NOMINAL = 8'd2;
   localparam logic [FRAC_W-1:0] INC_FRAC_NOMINAL = 32'h8F5C_28F6;
@@ -307,6 +322,47 @@ package stg_pkg;
   localparam int unsigned SIG_FLAG_TS = 13;
   localparam logic [3:0] SIG_MAGIC = 4'h5;
   localparam int unsigned SIG_MAGIC_LSB = 0;
+  localparam int unsigned SIG_EPOCH_LSB = 4;
+  localparam int unsigned SIG_ZERO_LSB = 8;
+  localparam int unsigned SIG_ZERO_W = 5;
+
+  // one's complement fold of a sum of up to eight 16-bit words
+  function automatic logic [15:0] ones_fold(logic [18:0] sum);
+    logic [16:0] once;
+    once = 17'(sum[15:0]) + 17'(sum[18:16]);
+    return once[15:0] + 16'(once[16]);
+  endfunction
+
+  // compensation word of a signature: the complement of the one's complement sum of the launch
+  // time words, the late flag and the epoch
+  function automatic logic [15:0] sig_comp(stg_time_t launch, logic late,
+                                           logic [TL_EPOCH_W-1:0] epoch);
+    logic [18:0] sum;
+    sum = 19'(launch.sec[47:32]) + 19'(launch.sec[31:16]) + 19'(launch.sec[15:0]) +
+        19'(launch.ns[31:16]) + 19'(launch.ns[15:0]) + (late ? 19'h0_8000 : 19'd0) +
+        19'({epoch, 4'd0});
+    return ~ones_fold(sum);
+  endfunction
+
+  // crc-32 of ethernet, reflected, over the low nbytes of a word with byte 0 first
+  localparam logic [31:0] CRC32_POLY = 32'hEDB8_8320;
+  localparam logic [31:0] CRC32_INIT = 32'hFFFF_FFFF;
+  localparam logic [31:0] CRC32_RESIDUE = 32'hDEBB_20E3;
+
+  function automatic logic [31:0] crc32_bytes(logic [31:0] crc, logic [WIRE_W-1:0] data,
+                                              int unsigned nbytes);
+    logic [31:0] value;
+    logic        feedback;
+    value = crc;
+    for (int unsigned i = 0; i < 8 * nbytes; i++) begin
+      feedback = value[0] ^ data[i];
+      value = value >> 1;
+      if (feedback) begin
+        value = value ^ CRC32_POLY;
+      end
+    end
+    return value;
+  endfunction
 
   // 25gmii characters
   localparam logic [7:0] GMII_IDLE = 8'h07;

@@ -31,6 +31,10 @@ package stg_regmap_pkg;
   localparam logic [ADDR_W-1:0] WIN_STAT_STRM_SIZE = 22'h04_0000;
   localparam logic [ADDR_W-1:0] WIN_LIST_BASE = 22'h10_0000;
   localparam logic [ADDR_W-1:0] WIN_LIST_SIZE = 22'h04_0000;
+  localparam logic [ADDR_W-1:0] WIN_RX_BASE = 22'h00_7000;
+  localparam logic [ADDR_W-1:0] WIN_RX_SIZE = 22'h00_1000;
+  localparam logic [ADDR_W-1:0] WIN_RX_STRM_BASE = 22'h18_0000;
+  localparam logic [ADDR_W-1:0] WIN_RX_STRM_SIZE = 22'h08_0000;
 
   // strides
   localparam int unsigned CAL_CTRL_STRIDE = 'h100;
@@ -47,6 +51,8 @@ package stg_regmap_pkg;
   localparam int unsigned STAT_STRM_STRIDE = 'h40;
   localparam int unsigned LIST_STRIDE = 'h200;
   localparam int unsigned LIST_SLOT_STRIDE = 'h40;
+  localparam int unsigned RX_PORT_STRIDE = 'h100;
+  localparam int unsigned RX_STRM_STRIDE = 'h80;
 
   // global registers (host)
   localparam int unsigned G_ID = 'h000;
@@ -228,5 +234,50 @@ package stg_regmap_pkg;
   localparam int unsigned F_MIN = 'h8;
   localparam int unsigned F_MAX = 'hC;
   localparam int unsigned F_OP_LIST_LSB = 8;
+
+  // receive port control and counters, per port
+  localparam int unsigned R_CTRL = 'h00;
+  localparam int unsigned R_SIG_OFF0 = 'h04;
+  localparam int unsigned R_SIG_OFF1 = 'h08;
+  localparam int unsigned R_SIG_OFF2 = 'h0C;
+  localparam int unsigned R_SIG_OFF3 = 'h10;
+  localparam int unsigned R_MAX_LEN = 'h14;
+  localparam int unsigned R_LAT_MAX = 'h18;
+  localparam int unsigned R_GOOD_FRAMES = 'h40;
+  localparam int unsigned R_GOOD_BYTES = 'h48;
+  localparam int unsigned R_FCS_ERRORS = 'h50;
+  localparam int unsigned R_RUNTS = 'h58;
+  localparam int unsigned R_OVERSIZE = 'h60;
+  localparam int unsigned R_CODE_ERRORS = 'h68;
+  localparam int unsigned R_PREAMBLE_ERRORS = 'h70;
+  localparam int unsigned R_NO_SIGNATURE = 'h78;
+  localparam int unsigned R_NO_LATENCY = 'h80;
+
+  localparam int unsigned R_CTRL_EN = 0;
+  localparam int unsigned R_SIG_OFF_EN = 15;
+  localparam int unsigned R_MAX_LEN_RESET = 9216;
+  localparam int unsigned R_MAX_LEN_LIMIT = 16383;
+  localparam int unsigned R_LAT_MAX_RESET = 999_999_999;
+
+  // receive analyzer, shared registers
+  localparam int unsigned R_CLEAR = 'h800;
+  localparam int unsigned R_STATUS = 'h804;
+  localparam int unsigned R_CLEAR_COUNT = 'h808;
+  localparam int unsigned R_OVERFLOWS = 'h80C;
+  localparam int unsigned R_STATUS_OVERFLOW = 0;
+
+  // receive per-stream figures
+  localparam int unsigned RS_FRAMES = 'h00;
+  localparam int unsigned RS_BYTES = 'h08;
+  localparam int unsigned RS_LATE = 'h10;
+  localparam int unsigned RS_LOST = 'h18;
+  localparam int unsigned RS_REORDERED = 'h20;
+  localparam int unsigned RS_DUPLICATE = 'h28;
+  localparam int unsigned RS_BEYOND = 'h30;
+  localparam int unsigned RS_LAT_MIN = 'h38;
+  localparam int unsigned RS_LAT_MAX = 'h3C;
+  localparam int unsigned RS_LAT_SUM = 'h40;
+  localparam int unsigned RS_LAT_COUNT = 'h48;
+  localparam int unsigned RS_JITTER = 'h50;
 
 endpackage

@@ -31,6 +31,8 @@ module stg_top
 
     output logic [CFG.ports-1:0][63:0] gmii_txd,
     output logic [CFG.ports-1:0][ 7:0] gmii_txc,
+    input  logic [CFG.ports-1:0][63:0] gmii_rxd,
+    input  logic [CFG.ports-1:0][ 7:0] gmii_rxc,
 
     input  logic pps_in,
     output logic pps_out
@@ -47,6 +49,7 @@ module stg_top
     TGT_STAT,
     TGT_STRM,
     TGT_HDR,
+    TGT_RX,
     TGT_COUNT
   } target_e;
 
@@ -71,10 +74,9 @@ module stg_top
   stg_reg_rsp_t    [    TGT_COUNT-1:0]                  reg_rsp;
   stg_time_t                                            tl;
   stg_time_t                                            tl_next;
-  // the pin time is read through the clock's own registers and drives no other unit
-  /* verilator lint_off UNUSEDSIGNAL */
-  stg_time_t                                            pin_time;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [   TL_EPOCH_W-1:0]                  tl_epoch;
+  stg_pin_t                                             pin;
+  stg_step_mark_t                                       step_mark;
   stg_step_t                                            step;
 
   // commits
@@ -240,16 +242,18 @@ module stg_top
   stg_ptc #(
       .CFG(CFG)
   ) u_ptc (
-      .clk     (clk_core),
-      .rst_n   (core_rst_n),
-      .reg_req (reg_req),
-      .reg_rsp (reg_rsp[TGT_PTC]),
-      .tl      (tl),
-      .tl_next (tl_next),
-      .pin_time(pin_time),
-      .step    (step),
-      .pps_in  (pps_in),
-      .pps_out (pps_out)
+      .clk      (clk_core),
+      .rst_n    (core_rst_n),
+      .reg_req  (reg_req),
+      .reg_rsp  (reg_rsp[TGT_PTC]),
+      .tl       (tl),
+      .tl_next  (tl_next),
+      .tl_epoch (tl_epoch),
+      .pin      (pin),
+      .step_mark(step_mark),
+      .step     (step),
+      .pps_in   (pps_in),
+      .pps_out  (pps_out)
   );
 
   // calendars and background engines
@@ -511,6 +515,7 @@ module stg_top
         .rst_n           (core_rst_n),
         .launch_valid    (launch_valid[port]),
         .launch          (launch[port]),
+        .tl_epoch        (tl_epoch),
         .word_valid      (word_valid[port]),
         .word            (word[port]),
         .start_ok        (mac_start_ok[port]),
@@ -537,6 +542,20 @@ module stg_top
       .skip_evt        (skip_evt),
       .drop_evt        (drop_evt),
       .ts_event        (ts_event)
+  );
+
+  // receive analyzer
+  stg_rx #(
+      .CFG(CFG)
+  ) u_rx (
+      .clk      (clk_core),
+      .rst_n    (core_rst_n),
+      .reg_req  (reg_req),
+      .reg_rsp  (reg_rsp[TGT_RX]),
+      .pin      (pin),
+      .step_mark(step_mark),
+      .gmii_rxd (gmii_rxd),
+      .gmii_rxc (gmii_rxc)
   );
 
 endmodule

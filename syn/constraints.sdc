@@ -29,6 +29,11 @@ set core_outputs [get_ports {gmii_txd* gmii_txc* pps_out}]
 set_output_delay -clock clk_core -max 640 $core_outputs
 set_output_delay -clock clk_core -min 0 $core_outputs
 
+# 25gmii receive
+set core_inputs [get_ports {gmii_rxd* gmii_rxc*}]
+set_input_delay -clock clk_core -max 640 $core_inputs
+set_input_delay -clock clk_core -min 100 $core_inputs
+
 # Resets and pps_in are asynchronous and reach only synchronizers. Their delays are given so that
 # every port is constrained, and the paths are cut because no clock edge launches them.
 set_input_delay -clock clk_core -max 640 [get_ports {rst_core_n pps_in}]

@@ -25,6 +25,8 @@ module stg_top_reduced (
   output logic                                            irq,
   output logic [stg_pkg::STG_CFG_REDUCED.ports-1:0][63:0] gmii_txd,
   output logic [stg_pkg::STG_CFG_REDUCED.ports-1:0][ 7:0] gmii_txc,
+  input  logic [stg_pkg::STG_CFG_REDUCED.ports-1:0][63:0] gmii_rxd,
+  input  logic [stg_pkg::STG_CFG_REDUCED.ports-1:0][ 7:0] gmii_rxc,
   input  logic                                            pps_in,
   output logic                                            pps_out
 );
@@ -58,6 +60,8 @@ module stg_top_reduced (
     .irq(irq),
     .gmii_txd(gmii_txd),
     .gmii_txc(gmii_txc),
+    .gmii_rxd(gmii_rxd),
+    .gmii_rxc(gmii_rxc),
     .pps_in(pps_in),
     .pps_out(pps_out)
   );

@@ -27,6 +27,8 @@ module stg_top #(
     output logic                       irq,
     output logic [CFG.ports-1:0][63:0] gmii_txd,
     output logic [CFG.ports-1:0][ 7:0] gmii_txc,
+    input  logic [CFG.ports-1:0][63:0] gmii_rxd,
+    input  logic [CFG.ports-1:0][ 7:0] gmii_rxc,
     input  logic                       pps_in,
     output logic                       pps_out
 );
@@ -58,6 +60,8 @@ module stg_top #(
       .irq(irq),
       .gmii_txd(gmii_txd),
       .gmii_txc(gmii_txc),
+      .gmii_rxd(gmii_rxd),
+      .gmii_rxc(gmii_rxc),
       .pps_in(pps_in),
       .pps_out(pps_out)
   );

@@ -133,6 +133,10 @@ module stg_host_core #(
       req_addr, WIN_STAT_STRM_BASE, WIN_STAT_STRM_SIZE
   ) || in_range(
       req_addr, WIN_LIST_BASE, WIN_LIST_SIZE
+  ) || in_range(
+      req_addr, WIN_RX_BASE, WIN_RX_SIZE
+  ) || in_range(
+      req_addr, WIN_RX_STRM_BASE, WIN_RX_STRM_SIZE
   );
   assign offset = req_addr[OFFSET_W-1:0];
 

@@ -33,6 +33,10 @@
 #define STG_WIN_STAT_STRM_SIZE 0x40000u
 #define STG_WIN_LIST_BASE 0x100000u
 #define STG_WIN_LIST_SIZE 0x40000u
+#define STG_WIN_RX_BASE 0x7000u
+#define STG_WIN_RX_SIZE 0x1000u
+#define STG_WIN_RX_STRM_BASE 0x180000u
+#define STG_WIN_RX_STRM_SIZE 0x80000u
 
 /* strides */
 #define STG_CAL_CTRL_STRIDE 0x100u
@@ -49,6 +53,8 @@
 #define STG_STAT_STRM_STRIDE 0x40u
 #define STG_LIST_STRIDE 0x200u
 #define STG_LIST_SLOT_STRIDE 0x40u
+#define STG_RX_PORT_STRIDE 0x100u
+#define STG_RX_STRM_STRIDE 0x80u
 
 /* global registers (host) */
 #define STG_G_ID 0x0u
@@ -227,5 +233,49 @@
 #define STG_F_MIN 0x8u
 #define STG_F_MAX 0xCu
 #define STG_F_OP_LIST_LSB 8u
+
+/* receive port control and counters, per port */
+#define STG_R_CTRL 0x0u
+#define STG_R_SIG_OFF0 0x4u
+#define STG_R_SIG_OFF1 0x8u
+#define STG_R_SIG_OFF2 0xCu
+#define STG_R_SIG_OFF3 0x10u
+#define STG_R_MAX_LEN 0x14u
+#define STG_R_LAT_MAX 0x18u
+#define STG_R_GOOD_FRAMES 0x40u
+#define STG_R_GOOD_BYTES 0x48u
+#define STG_R_FCS_ERRORS 0x50u
+#define STG_R_RUNTS 0x58u
+#define STG_R_OVERSIZE 0x60u
+#define STG_R_CODE_ERRORS 0x68u
+#define STG_R_PREAMBLE_ERRORS 0x70u
+#define STG_R_NO_SIGNATURE 0x78u
+#define STG_R_NO_LATENCY 0x80u
+#define STG_R_CTRL_EN 0u
+#define STG_R_SIG_OFF_EN 15u
+#define STG_R_MAX_LEN_RESET 9216u
+#define STG_R_MAX_LEN_LIMIT 16383u
+#define STG_R_LAT_MAX_RESET 999999999u
+
+/* receive analyzer, shared registers */
+#define STG_R_CLEAR 0x800u
+#define STG_R_STATUS 0x804u
+#define STG_R_CLEAR_COUNT 0x808u
+#define STG_R_OVERFLOWS 0x80Cu
+#define STG_R_STATUS_OVERFLOW 0u
+
+/* receive per-stream figures */
+#define STG_RS_FRAMES 0x0u
+#define STG_RS_BYTES 0x8u
+#define STG_RS_LATE 0x10u
+#define STG_RS_LOST 0x18u
+#define STG_RS_REORDERED 0x20u
+#define STG_RS_DUPLICATE 0x28u
+#define STG_RS_BEYOND 0x30u
+#define STG_RS_LAT_MIN 0x38u
+#define STG_RS_LAT_MAX 0x3Cu
+#define STG_RS_LAT_SUM 0x40u
+#define STG_RS_LAT_COUNT 0x48u
+#define STG_RS_JITTER 0x50u
 
 #endif
