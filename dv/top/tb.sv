@@ -58,6 +58,8 @@ module tb;
   logic        irq;
   logic [CFG.ports-1:0][63:0] gmii_txd;
   logic [CFG.ports-1:0][7:0]  gmii_txc;
+  logic [CFG.ports-1:0][63:0] gmii_rxd;
+  logic [CFG.ports-1:0][7:0]  gmii_rxc;
   logic        pps_in;
   logic        pps_out;
 
@@ -91,6 +93,8 @@ module tb;
     .irq          (irq),
     .gmii_txd     (gmii_txd),
     .gmii_txc     (gmii_txc),
+    .gmii_rxd     (gmii_rxd),
+    .gmii_rxc     (gmii_rxc),
     .pps_in       (pps_in),
     .pps_out      (pps_out)
   );
@@ -197,6 +201,8 @@ module tb;
   `include "tb_step.svh"
   `include "tb_copies.svh"
   `include "tb_random.svh"
+  `include "tb_fixes.svh"
+  `include "tb_rx.svh"
 
   // watchdog in core words, lifted by the tests that need longer
   always @(posedge clk_core) begin

@@ -714,8 +714,13 @@
       "port_move_prbs": test_port_move_prbs();
       "random_mix": test_random_mix();
       default: begin
-        failures++;
-        $error("unknown test %s", name);
+        bit handled;
+        run_fix_test(name, handled);
+        if (!handled) run_rx_test(name, handled);
+        if (!handled) begin
+          failures++;
+          $error("unknown test %s", name);
+        end
       end
     endcase
   endtask
