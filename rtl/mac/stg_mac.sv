@@ -5,23 +5,25 @@ module stg_mac #(
     parameter int unsigned PORT = 0
 ) (
     /* verilator lint_on UNUSEDPARAM */
-    input  logic                                             clk,
-    input  logic                                             rst_n,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
     // launch and frame words from staging
-    input  logic                                             launch_valid,
+    input  logic                                               launch_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the record also carries the start line, epoch and rewind state, which the mac has no use for
-    input  stg_pkg::stg_launch_t                             launch,
+    // the record also carries the start line, step epoch and rewind state, which the mac has no
+    // use for
+    input  stg_pkg::stg_launch_t                               launch,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                             word_valid,
-    input  logic                     [  stg_pkg::WIRE_W-1:0] word,
-    output logic                                             start_ok,
+    input  logic                     [stg_pkg::TL_EPOCH_W-1:0] tl_epoch,
+    input  logic                                               word_valid,
+    input  logic                     [    stg_pkg::WIRE_W-1:0] word,
+    output logic                                               start_ok,
     // 25gmii
-    output logic                     [  stg_pkg::WIRE_W-1:0] gmii_txd,
-    output logic                     [stg_pkg::WIRE_W/8-1:0] gmii_txc,
+    output logic                     [    stg_pkg::WIRE_W-1:0] gmii_txd,
+    output logic                     [  stg_pkg::WIRE_W/8-1:0] gmii_txc,
     // statistics
-    output logic                                             launch_evt_valid,
-    output stg_pkg::stg_launch_evt_t                         launch_evt
+    output logic                                               launch_evt_valid,
+    output stg_pkg::stg_launch_evt_t                           launch_evt
 );
 
   import stg_pkg::*;
@@ -30,8 +32,6 @@ module stg_mac #(
   localparam int unsigned REL_W = 16;
   localparam int unsigned WORDS_W = 12;
   localparam int unsigned CRC_W = 32;
-  localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
-  localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam int unsigned IPG_BYTES = 12;
   localparam int unsigned DIC_MAX = 7;
   localparam int unsigned GAP_WORDS_MAX = 3;
@@ -44,27 +44,14 @@ module stg_mac #(
   localparam logic [PATCH_W-1:0] PATCH_FLAGS = 4'd1;
   localparam logic [PATCH_W-1:0] PATCH_COMP_HI = 4'd2;
   localparam logic [PATCH_W-1:0] PATCH_COMP_LO = 4'd3;
-  localparam logic [PATCH_W-1:0] PATCH_TIME = 4'd4;
-
-  // crc-32 over the low nbytes of a word, reflected, byte 0 first
-  function automatic logic [CRC_W-1:0] crc_bytes(logic [CRC_W-1:0] crc, logic [WIRE_W-1:0] data,
-                                                 int unsigned nbytes);
-    logic [CRC_W-1:0] value;
-    logic             feedback;
-    value = crc;
-    for (int unsigned i = 0; i < 8 * nbytes; i++) begin
-      feedback = value[0] ^ data[i];
-      value = value >> 1;
-      if (feedback) begin
-        value = value ^ CRC_POLY;
-      end
-    end
-    return value;
-  endfunction
+  localparam logic [PATCH_W-1:0] PATCH_EPOCH = 4'd4;
+  localparam logic [PATCH_W-1:0] PATCH_TIME = 4'd5;
 
   function automatic logic [PATCH_W-1:0] patch_kind(int unsigned sig_byte);
     if (sig_byte == SIG_FLAGS_OFF) begin
       return PATCH_FLAGS;
+    end else if (sig_byte == SIG_FLAGS_OFF + 1) begin
+      return PATCH_EPOCH;
     end else if (sig_byte == SIG_COMP_OFF) begin
       return PATCH_COMP_HI;
     end else if (sig_byte == SIG_COMP_OFF + 1) begin
@@ -75,91 +62,86 @@ module stg_mac #(
     return PATCH_NONE;
   endfunction
 
-  function automatic logic [15:0] ones_fold(logic [18:0] sum);
-    logic [16:0] once;
-    once = 17'(sum[15:0]) + 17'(sum[18:16]);
-    return once[15:0] + 16'(once[16]);
-  endfunction
-
   // input stage
-  logic                                   r0_valid;
-  logic        [ WIRE_W-1:0]              r0_data;
-  logic                                   r0_first;
-  logic        [  LANES-1:0]              r0_last_lane;
-  logic        [  LANES-1:0][PATCH_W-1:0] r0_patch;
+  logic                                      r0_valid;
+  logic        [    WIRE_W-1:0]              r0_data;
+  logic                                      r0_first;
+  logic        [     LANES-1:0]              r0_last_lane;
+  logic        [     LANES-1:0][PATCH_W-1:0] r0_patch;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // read only by the assertions
-  logic                                   in_busy;
+  logic                                      in_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [  LEN_W-1:0]              in_left;
-  logic signed [  REL_W-1:0]              in_rel;
-  logic        [  LEN_W-1:0]              left_now;
-  logic signed [  REL_W-1:0]              rel_now;
-  logic                                   last_now;
-  logic        [  LANES-1:0][PATCH_W-1:0] patch_now;
-  logic        [  LANES-1:0]              last_lane_now;
-  logic        [ WIRE_W-1:0]              aligned_now;
-  logic        [  LANES-1:0][PATCH_W-1:0] aligned_patch_now;
-  logic        [ WIRE_W-1:0]              r0_aligned;
-  logic        [  LANES-1:0][PATCH_W-1:0] r0_aligned_patch;
+  logic        [     LEN_W-1:0]              in_left;
+  logic signed [     REL_W-1:0]              in_rel;
+  logic        [     LEN_W-1:0]              left_now;
+  logic signed [     REL_W-1:0]              rel_now;
+  logic                                      last_now;
+  logic        [     LANES-1:0][PATCH_W-1:0] patch_now;
+  logic        [     LANES-1:0]              last_lane_now;
+  logic        [    WIRE_W-1:0]              aligned_now;
+  logic        [     LANES-1:0][PATCH_W-1:0] aligned_patch_now;
+  logic        [    WIRE_W-1:0]              r0_aligned;
+  logic        [     LANES-1:0][PATCH_W-1:0] r0_aligned_patch;
 
   // signature context
-  logic                                   sig_en;
-  logic                                   sig_late;
-  logic        [ TIME_W-1:0]              sig_time;
-  logic        [       18:0]              comp_sum;
-  logic        [       15:0]              comp;
-  logic        [       18:0]              comp_sum_now;
-  logic        [       15:0]              comp_folded;
+  logic                                      sig_en;
+  logic                                      sig_late;
+  logic        [TL_EPOCH_W-1:0]              sig_epoch;
+  logic        [    TIME_W-1:0]              sig_time;
+  logic        [          18:0]              comp_sum;
+  logic        [          15:0]              comp;
+  logic        [          18:0]              comp_sum_now;
+  logic        [          15:0]              comp_folded;
 
   // patch and crc stages
-  logic                                   r1_valid;
-  logic        [ WIRE_W-1:0]              r1_data;
-  logic                                   r1_first;
-  logic        [  LANES-1:0]              r1_last_lane;
-  logic        [  CRC_W-1:0]              state_crc;
-  logic        [  CRC_W-1:0]              init_crc;
-  logic        [ WIRE_W-1:0]              patched;
-  logic        [  CRC_W-1:0]              crc_q;
-  logic        [ WIRE_W-1:0]              aligned_patched;
-  logic        [  CRC_W-1:0]              data_crc;
-  logic        [  CRC_W-1:0]              r1_data_crc;
-  logic        [  CRC_W-1:0]              state_part        [LANES];
-  logic        [  CRC_W-1:0]              init_part         [LANES];
-  logic        [ WIRE_W-1:0]              r2_data;
+  logic                                      r1_valid;
+  logic        [    WIRE_W-1:0]              r1_data;
+  logic                                      r1_first;
+  logic        [     LANES-1:0]              r1_last_lane;
+  logic        [     CRC_W-1:0]              state_crc;
+  logic        [     CRC_W-1:0]              init_crc;
+  logic        [    WIRE_W-1:0]              patched;
+  logic        [     CRC_W-1:0]              crc_q;
+  logic        [    WIRE_W-1:0]              aligned_patched;
+  logic        [     CRC_W-1:0]              data_crc;
+  logic        [     CRC_W-1:0]              r1_data_crc;
+  logic        [     CRC_W-1:0]              state_part        [LANES];
+  logic        [     CRC_W-1:0]              init_part         [LANES];
+  logic        [    WIRE_W-1:0]              r2_data;
 
   // transmit stage
-  logic                                   l1_valid;
-  logic        [  LEN_W-1:0]              l1_len;
-  logic                                   l1_bad_fcs;
-  logic                                   l2_valid;
-  logic        [  LEN_W-1:0]              l2_len;
-  logic                                   l2_bad_fcs;
-  logic                                   tx_active;
-  logic        [  LEN_W-1:0]              tx_rem;
-  logic                                   tx_bad_fcs;
-  logic        [  CRC_W-1:0]              fcs;
-  logic        [ WIRE_W-1:0]              txd_next;
-  logic        [  LANES-1:0]              txc_next;
+  logic                                      l1_valid;
+  logic        [     LEN_W-1:0]              l1_len;
+  logic                                      l1_bad_fcs;
+  logic                                      l2_valid;
+  logic        [     LEN_W-1:0]              l2_len;
+  logic                                      l2_bad_fcs;
+  logic                                      tx_active;
+  logic        [     LEN_W-1:0]              tx_rem;
+  logic                                      tx_bad_fcs;
+  logic        [     CRC_W-1:0]              fcs;
+  logic        [    WIRE_W-1:0]              txd_next;
+  logic        [     LANES-1:0]              txc_next;
 
   // gap accounting, in decision cycles
-  logic                                   out_of_reset;
-  logic                                   have_prev;
-  logic                                   prev_be;
-  logic        [  LEN_W-4:0]              prev_term_word;
-  logic        [        3:0]              prev_term_idle;
-  logic        [WORDS_W-1:0]              since;
-  logic        [WORDS_W-1:0]              words_min;
-  logic        [        2:0]              dic;
-  logic        [WORDS_W-1:0]              prev_span;
-  logic        [WORDS_W-1:0]              gap_words;
-  logic        [        1:0]              gap_words_sat;
-  logic        [        5:0]              gap_prev;
-  logic        [        3:0]              dic_now;
-  logic        [        4:0]              threshold;
-  logic        [        3:0]              term_idle;
-  logic        [        1:0]              gap_words_min;
+  logic                                      out_of_reset;
+  logic                                      have_prev;
+  logic                                      prev_be;
+  logic        [     LEN_W-4:0]              prev_term_word;
+  logic        [           3:0]              prev_term_idle;
+  logic        [   WORDS_W-1:0]              since;
+  logic        [   WORDS_W-1:0]              words_min;
+  logic        [           2:0]              dic;
+  logic        [   WORDS_W-1:0]              prev_span;
+  logic        [   WORDS_W-1:0]              gap_words;
+  logic        [           1:0]              gap_words_sat;
+  logic        [           5:0]              gap_prev;
+  logic        [           3:0]              dic_now;
+  logic        [           4:0]              threshold;
+  logic        [           3:0]              term_idle;
+  logic        [           1:0]              gap_words_min;
 
   // input words
   assign left_now = launch_valid ? LEN_W'(launch.rec.len - LEN_W'(4)) : in_left;
@@ -226,15 +208,18 @@ module stg_mac #(
   end
 
   // compensation word
+  // The epoch is the time line's in the launch cycle, not one kept in the record, because a
+  // background frame built before a step can leave after it.
   assign comp_sum_now = 19'(launch.launch.sec[47:32]) + 19'(launch.launch.sec[31:16]) +
       19'(launch.launch.sec[15:0]) + 19'(launch.launch.ns[31:16]) + 19'(launch.launch.ns[15:0]) +
-      (launch.late ? 19'h0_8000 : 19'h0);
+      (launch.late ? 19'h0_8000 : 19'h0) + 19'({tl_epoch, 4'd0});
   assign comp_folded = ones_fold(comp_sum);
 
   always_ff @(posedge clk) begin
     if (launch_valid) begin
-      sig_en   <= launch.rec.sig_en;
+      sig_en <= launch.rec.sig_en;
       sig_late <= launch.late;
+      sig_epoch <= tl_epoch;
       sig_time <= launch.launch;
       comp_sum <= comp_sum_now;
     end
@@ -244,13 +229,14 @@ module stg_mac #(
   // signature patch, each lane decoded a stage ahead, on the word and on its moved copy
   function automatic logic [WIRE_W-1:0] apply_patch(
       logic [WIRE_W-1:0] data, logic [LANES-1:0][PATCH_W-1:0] patch, logic late,
-      logic [15:0] comp_word, logic [TIME_W-1:0] time_value);
+      logic [TL_EPOCH_W-1:0] epoch, logic [15:0] comp_word, logic [TIME_W-1:0] time_value);
     logic [WIRE_W-1:0] result;
     result = data;
     for (int j = 0; j < LANES; j++) begin
       case (patch[j])
         PATCH_NONE: ;
         PATCH_FLAGS: result[8*j+7] = data[8*j+7] | late;
+        PATCH_EPOCH: result[8*j+SIG_EPOCH_LSB+:TL_EPOCH_W] = epoch;
         PATCH_COMP_HI: result[8*j+:8] = comp_word[15:8];
         PATCH_COMP_LO: result[8*j+:8] = comp_word[7:0];
         default: begin
@@ -265,8 +251,10 @@ module stg_mac #(
     return result;
   endfunction
 
-  assign patched = apply_patch(r0_data, r0_patch, sig_late, comp, sig_time);
-  assign aligned_patched = apply_patch(r0_aligned, r0_aligned_patch, sig_late, comp, sig_time);
+  assign patched = apply_patch(r0_data, r0_patch, sig_late, sig_epoch, comp, sig_time);
+  assign aligned_patched = apply_patch(
+      r0_aligned, r0_aligned_patch, sig_late, sig_epoch, comp, sig_time
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,7 +266,7 @@ module stg_mac #(
 
   // The crc is linear, so the share of the data is found a stage ahead and only the share of the
   // running value stays in the word-to-word loop.
-  assign data_crc = crc_bytes('0, aligned_patched, LANES);
+  assign data_crc = crc32_bytes('0, aligned_patched, LANES);
 
   always_ff @(posedge clk) begin
     if (r0_valid) begin
@@ -292,8 +280,8 @@ module stg_mac #(
 
   // crc over the patched words
   for (genvar n = 0; n < LANES; n++) begin : g_state_crc
-    assign state_part[n] = crc_bytes(crc_q, '0, n + 1);
-    assign init_part[n]  = crc_bytes(CRC_INIT, '0, n + 1);
+    assign state_part[n] = crc32_bytes(crc_q, '0, n + 1);
+    assign init_part[n]  = crc32_bytes(CRC32_INIT, '0, n + 1);
   end
 
   // the last byte lane of a word is held one-hot, so a byte count costs one and-or level

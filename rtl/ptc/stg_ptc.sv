@@ -6,16 +6,18 @@ module stg_ptc #(
     parameter type req_t = stg_pkg::stg_reg_req_t,
     parameter type rsp_t = stg_pkg::stg_reg_rsp_t
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  req_t               reg_req,
-    output rsp_t               reg_rsp,
-    output stg_pkg::stg_time_t tl,
-    output stg_pkg::stg_time_t tl_next,
-    output stg_pkg::stg_time_t pin_time,
-    output stg_pkg::stg_step_t step,
-    input  logic               pps_in,
-    output logic               pps_out
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  req_t                                              reg_req,
+    output rsp_t                                              reg_rsp,
+    output stg_pkg::stg_time_t                                tl,
+    output stg_pkg::stg_time_t                                tl_next,
+    output logic                    [stg_pkg::TL_EPOCH_W-1:0] tl_epoch,
+    output stg_pkg::stg_pin_t                                 pin,
+    output stg_pkg::stg_step_mark_t                           step_mark,
+    output stg_pkg::stg_step_t                                step,
+    input  logic                                              pps_in,
+    output logic                                              pps_out
 );
 
   import stg_pkg::*;
@@ -37,7 +39,6 @@ module stg_ptc #(
   localparam int unsigned LOAD_CYCLE = 6;
   localparam int unsigned LEAD = LOAD_CYCLE + 1;
   localparam int unsigned COUNT_W = 3;
-  localparam int unsigned STATUS_EPOCH_W = 4;
 
   localparam logic [31:0] PPS_WIDTH_NS = 32'd100_000_000;
   localparam logic [INC_W-1:0] INC_NOMINAL = {INC_NS_NOMINAL, INC_FRAC_NOMINAL};
@@ -62,109 +63,113 @@ module stg_ptc #(
     logic [FRAC_W-1:0] frac;
   } fine_time_t;
 
-  logic        [             INC_W-1:0] inc;
-  logic        [                NS_W:0] inc_wrap_ns;
-  logic        [               ACC_W:0] inc_up;
-  logic        [               ACC_W:0] inc_lead;
-  logic        [               ACC_W:0] inc_lead_next;
-  logic        [     INC_LEAD_NS_W-1:0] inc_lead_ns_up;
-  logic        [               ACC_W:0] inc_up_wrap;
+  logic           [             INC_W-1:0] inc;
+  logic           [                NS_W:0] inc_wrap_ns;
+  logic           [               ACC_W:0] inc_up;
+  logic           [               ACC_W:0] inc_lead;
+  logic           [               ACC_W:0] inc_lead_next;
+  logic           [     INC_LEAD_NS_W-1:0] inc_lead_ns_up;
+  logic           [               ACC_W:0] inc_up_wrap;
 
-  fine_time_t                           acc;
-  logic        [             SEC_W-1:0] acc_sec_plus_one;
-  fine_time_t                           now;
-  stg_time_t                            acc_word;
-  stg_time_t                            now_word;
+  fine_time_t                              acc;
+  logic           [             SEC_W-1:0] acc_sec_plus_one;
+  fine_time_t                              now;
+  stg_time_t                               acc_word;
+  stg_time_t                               now_word;
 
-  logic        [              FRAC_W:0] acc_frac_sum;
-  logic        [              FRAC_W:0] frac_run;
-  logic        [              FRAC_W:0] frac_time;
-  logic        [            FRAC_W-1:0] inc_frac_now;
-  logic        [            FRAC_W-1:0] inc_frac_staged_next;
-  logic        [              NS_W-1:0] acc_ns_sum           [             2];
-  logic        [                NS_W:0] acc_ns_wrap          [             2];
-  logic        [             ACC_W-1:0] acc_sum;
-  logic        [               ACC_W:0] acc_wrap;
-  logic                                 acc_wraps;
-  fine_time_t                           acc_advance;
-  logic        [              NS_W-1:0] word_sum_ns;
-  logic        [               ACC_W:0] word_wrap;
-  logic                                 word_wraps;
-  stg_time_t                            word_advance;
+  logic           [              FRAC_W:0] acc_frac_sum;
+  logic           [              FRAC_W:0] frac_run;
+  logic           [              FRAC_W:0] frac_time;
+  logic           [            FRAC_W-1:0] inc_frac_now;
+  logic           [            FRAC_W-1:0] inc_frac_staged_next;
+  logic           [              NS_W-1:0] acc_ns_sum           [             2];
+  logic           [                NS_W:0] acc_ns_wrap          [             2];
+  logic           [             ACC_W-1:0] acc_sum;
+  logic           [               ACC_W:0] acc_wrap;
+  logic                                    acc_wraps;
+  fine_time_t                              acc_advance;
+  logic           [              NS_W-1:0] word_sum_ns;
+  logic           [               ACC_W:0] word_wrap;
+  logic                                    word_wraps;
+  stg_time_t                               word_advance;
 
-  fine_time_t                           pin_line             [     PIN_DEPTH];
-  stg_time_t                            word_line            [LAUNCH_LATENCY];
-  logic        [             INC_W-1:0] inc_written;
+  fine_time_t                              pin_line             [     PIN_DEPTH];
+  stg_pin_t                                word_line            [LAUNCH_LATENCY];
+  logic           [    LAUNCH_LATENCY-2:0] first_line;
+  stg_step_mark_t                          mark_staged;
+  logic           [             INC_W-1:0] inc_written;
 
   // register interface
-  logic                                 in_window;
-  logic        [          OFFSET_W-1:0] offset;
-  logic                                 reg_write;
-  logic                                 reg_read;
-  logic                                 reg_error;
-  logic        [                  31:0] reg_rdata;
+  logic                                    in_window;
+  logic           [          OFFSET_W-1:0] offset;
+  logic                                    reg_write;
+  logic                                    reg_read;
+  logic                                    reg_error;
+  logic           [                  31:0] reg_rdata;
 
-  stg_time_t                            set_time;
-  stg_time_t                            step_offset;
-  fine_time_t                           latched;
-  logic                                 pps_enable;
-  logic        [                  31:0] adj_ppb;
+  stg_time_t                               set_time;
+  stg_time_t                               step_offset;
+  fine_time_t                              latched;
+  logic                                    pps_enable;
+  logic           [                  31:0] adj_ppb;
 
   // update engine
-  logic                                 busy;
-  apply_kind_e                          apply_kind;
-  logic        [           COUNT_W-1:0] apply_count;
-  logic                                 step_negative;
-  logic                                 load;
-  logic                                 load_time;
-  logic                                 load_inc;
-  fine_time_t                           snap;
-  logic        [             SEC_W-1:0] lead_sec;
-  logic        [             SEC_W-1:0] lead_sec_next;
-  logic        [             SEC_W-1:0] offset_sec_next;
-  logic        [                NS_W:0] lead_ns;
-  logic        [                NS_W:0] lead_ns_pair         [             2];
-  logic                                 lead_carry;
-  logic        [            FRAC_W-1:0] lead_frac;
-  logic        [              FRAC_W:0] lead_frac_sum;
-  logic        [                NS_W:0] lead_ns_sum          [             2];
-  logic        [             SEC_W-1:0] norm_sec;
-  logic        [              NS_W-1:0] norm_ns;
-  logic        [            FRAC_W-1:0] norm_frac;
-  logic        [             SEC_W-1:0] shifted_sec;
-  logic        [             SEC_W-1:0] shifted_sec_carry;
-  logic                                 shifted_wraps;
-  logic signed [              NS_W+1:0] shifted_ns;
-  logic        [            FRAC_W-1:0] shifted_frac;
-  fine_time_t                           target;
-  stg_time_t                            target_word;
-  logic        [             INC_W-1:0] inc_staged;
-  logic                                 inc_from_ppb;
+  logic                                    busy;
+  apply_kind_e                             apply_kind;
+  logic           [           COUNT_W-1:0] apply_count;
+  logic                                    step_negative;
+  logic                                    load_next;
+  logic                                    load;
+  logic                                    load_time;
+  logic                                    load_inc;
+  fine_time_t                              snap;
+  logic           [             SEC_W-1:0] lead_sec;
+  logic           [             SEC_W-1:0] lead_sec_next;
+  logic           [             SEC_W-1:0] offset_sec_next;
+  logic           [                NS_W:0] lead_ns;
+  logic           [                NS_W:0] lead_ns_pair         [             2];
+  logic                                    lead_carry;
+  logic           [            FRAC_W-1:0] lead_frac;
+  logic           [              FRAC_W:0] lead_frac_sum;
+  logic           [                NS_W:0] lead_ns_sum          [             2];
+  logic           [             SEC_W-1:0] norm_sec;
+  logic           [              NS_W-1:0] norm_ns;
+  logic           [            FRAC_W-1:0] norm_frac;
+  logic           [             SEC_W-1:0] shifted_sec;
+  logic           [             SEC_W-1:0] shifted_sec_carry;
+  logic                                    shifted_wraps;
+  logic signed    [              NS_W+1:0] shifted_ns;
+  logic           [            FRAC_W-1:0] shifted_frac;
+  fine_time_t                              target;
+  stg_time_t                               target_word;
+  logic           [             INC_W-1:0] inc_staged;
+  logic           [             INC_W-1:0] inc_ppb;
+  logic                                    inc_from_ppb;
 
   // ppb multiply
-  logic signed [             PPB_W-1:0] ppb;
-  logic signed [PPB_W+GAIN_QUARTER_W:0] partial              [             4];
-  logic signed [   PPB_W+GAIN_HALF_W:0] partial_half         [             2];
-  logic signed [         PRODUCT_W-1:0] product;
-  logic signed [           DELTA_W-1:0] delta;
+  logic signed    [             PPB_W-1:0] ppb;
+  logic signed    [PPB_W+GAIN_QUARTER_W:0] partial              [             4];
+  logic signed    [   PPB_W+GAIN_HALF_W:0] partial_half         [             2];
+  logic signed    [         PRODUCT_W-1:0] product;
+  logic signed    [           DELTA_W-1:0] delta;
 
   // events and pps
-  stg_time_t                            event_time;
-  logic        [                  31:0] event_count;
-  logic        [           EPOCH_W-1:0] epoch;
-  logic                                 step_pending;
-  logic                                 event_pending;
-  logic                                 pps_sync;
-  logic                                 pps_sync_prev;
-  stg_time_t                            pps_time;
-  logic        [                  31:0] pps_count;
+  stg_time_t                               event_time;
+  logic           [                  31:0] event_count;
+  logic           [           EPOCH_W-1:0] epoch;
+  logic                                    step_pending;
+  logic                                    event_pending;
+  logic                                    pps_sync;
+  logic                                    pps_sync_prev;
+  stg_time_t                               pps_time;
+  logic           [                  31:0] pps_count;
 
   // accumulator loop: sum and sum minus one second side by side
   // The fraction sum is kept one word ahead in a register, so its carry only picks one of the
   // nanosecond sums made for either carry, and no carry chain of the fraction sits in the loop.
   // The increment of the next word and the sum that a set or step loads are both registered a
   // word ahead, so the loop holds one adder of two registers and the load picks after it.
-  assign inc_frac_staged_next = (busy && inc_from_ppb) ? FRAC_W'(INC_NOMINAL + INC_W'(delta)) :
+  assign inc_frac_staged_next = (busy && inc_from_ppb) ? inc_ppb[FRAC_W-1:0] :
       inc_staged[FRAC_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -172,7 +177,7 @@ module stg_ptc #(
       inc_frac_now <= INC_FRAC_NOMINAL;
       frac_time <= '0;
     end else begin
-      if (busy && (32'(apply_count) == LOAD_CYCLE - 1) && (apply_kind == APPLY_INC)) begin
+      if (load_next && (apply_kind == APPLY_INC)) begin
         inc_frac_now <= inc_frac_staged_next;
       end else if (load_inc) begin
         inc_frac_now <= inc_staged[FRAC_W-1:0];
@@ -284,7 +289,7 @@ module stg_ptc #(
     end
   end
 
-  // pin time delay line
+  // pin time and epoch delay line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < PIN_DEPTH; i++) begin
@@ -304,14 +309,34 @@ module stg_ptc #(
         word_line[i] <= '0;
       end
     end else begin
-      word_line[0] <= now_word;
+      word_line[0] <= '{word_time: now_word, epoch: tl_epoch};
       for (int i = 1; i < LAUNCH_LATENCY; i++) begin
         word_line[i] <= word_line[i-1];
       end
     end
   end
 
-  assign pin_time = word_line[LAUNCH_LATENCY-1];
+  assign pin = word_line[LAUNCH_LATENCY-1];
+
+  // step marks: the first word of a set or step on both time lines
+  // The old time is the word time the accumulator would have advanced to without the load. Both
+  // times wait in a staging register and move out with the first word's epoch at the pins. The
+  // next load comes at least LEAD cycles later, after they have moved.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_staged <= '0;
+      first_line  <= '0;
+      step_mark   <= '0;
+    end else begin
+      if (load_time) begin
+        mark_staged <= '{old_time: word_advance, new_time: target_word};
+      end
+      first_line <= {first_line[LAUNCH_LATENCY-3:0], step.valid};
+      if (first_line[LAUNCH_LATENCY-2]) begin
+        step_mark <= mark_staged;
+      end
+    end
+  end
 
   // register decode
   assign in_window = reg_req.valid
@@ -379,7 +404,7 @@ module stg_ptc #(
         P_PPS_NS: reg_rdata = pps_time.ns;
         P_PPS_COUNT: reg_rdata = pps_count;
         P_LAUNCH_LATENCY: reg_rdata = LAUNCH_LATENCY;
-        P_STATUS: reg_rdata = {24'd0, epoch[STATUS_EPOCH_W-1:0], 3'd0, busy};
+        P_STATUS: reg_rdata = {24'd0, tl_epoch, 3'd0, busy};
         default: reg_error = 1'b1;
       endcase
     end
@@ -464,17 +489,19 @@ module stg_ptc #(
 
   // The load word is decided a cycle ahead, so the fraction sum and the other loads take their
   // select from a register.
+  assign load_next = busy && (32'(apply_count) == LOAD_CYCLE - 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load <= 1'b0;
       load_time <= 1'b0;
-      load_inc <= 1'b0;
+      load_inc  <= 1'b0;
     end else begin
-      load <= busy && (32'(apply_count) == LOAD_CYCLE - 1);
-      load_time <= busy && (32'(apply_count) == LOAD_CYCLE - 1) && (apply_kind != APPLY_INC);
-      load_inc <= busy && (32'(apply_count) == LOAD_CYCLE - 1) && (apply_kind == APPLY_INC);
+      load_time <= load_next && (apply_kind != APPLY_INC);
+      load_inc  <= load_next && (apply_kind == APPLY_INC);
     end
   end
+
+  assign load = load_time || load_inc;
 
   // Step target: snapshot plus LEAD increments, then the signed offset. Each seconds carry or
   // borrow is added a stage ahead of the compare that picks it, so that no carry chain follows a
@@ -569,6 +596,7 @@ module stg_ptc #(
 
   // new increment: nominal plus (ppb * ADJ_GAIN) >>> 32, or a direct write
   assign ppb = PPB_W'($signed(adj_ppb));
+  assign inc_ppb = INC_NOMINAL + INC_W'(delta);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -597,7 +625,7 @@ module stg_ptc #(
       end else if (!busy && reg_write && !reg_error && (32'(offset) == P_INC_FRAC)) begin
         inc_staged <= {inc[INC_W-1:FRAC_W], reg_req.wdata};
       end else if (busy && inc_from_ppb) begin
-        inc_staged <= INC_NOMINAL + INC_W'(delta);
+        inc_staged <= inc_ppb;
       end
     end
   end
@@ -627,6 +655,10 @@ module stg_ptc #(
       end
     end
   end
+
+  // the time-line epoch is the low part of the step epoch, which advances in the cycle in which tl
+  // first shows the new time line
+  assign tl_epoch = epoch[TL_EPOCH_W-1:0];
 
   // pps in: the capture takes the pin time of the word during which the
   // first synchronizer stage saw pps_in high, so the two synchronizer
@@ -665,6 +697,31 @@ module stg_ptc #(
   end
 
 `ifndef SYNTHESIS
+  // values of the cycles before, for the assertions
+  logic           [TL_EPOCH_W-1:0] tl_epoch_before;
+  logic           [TL_EPOCH_W-1:0] pin_epoch_before;
+  stg_step_mark_t                  step_mark_before;
+  stg_step_mark_t                  mark_staged_before;
+  stg_time_t                       target_word_before [2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tl_epoch_before <= '0;
+      pin_epoch_before <= '0;
+      step_mark_before <= '0;
+      mark_staged_before <= '0;
+      target_word_before[0] <= '0;
+      target_word_before[1] <= '0;
+    end else begin
+      tl_epoch_before <= tl_epoch;
+      pin_epoch_before <= pin.epoch;
+      step_mark_before <= step_mark;
+      mark_staged_before <= mark_staged;
+      target_word_before[0] <= target_word;
+      target_word_before[1] <= target_word_before[0];
+    end
+  end
+
   // disable iff reads the reset as data, which the linter reports as a mixed use
   /* verilator lint_off SYNCASYNCNET */
   tl_next_is_next_tl :
@@ -718,6 +775,31 @@ module stg_ptc #(
   seconds_plus_one :
   assert property (@(posedge clk) disable iff (!rst_n) acc_sec_plus_one == acc.sec + 1'b1)
   else $error("stg_ptc: precomputed seconds out of step");
+
+  new_time_with_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) step.valid |-> tl == target_word_before[1])
+  else $error("stg_ptc: new epoch without the loaded time");
+
+  epoch_advances_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tl_epoch == tl_epoch_before + TL_EPOCH_W'(step.valid))
+  else $error("stg_ptc: time-line epoch moved without a set or step");
+
+  mark_moved_before_next_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_time |-> !step_pending && !step.valid && (first_line == '0))
+  else $error("stg_ptc: set or step loaded while the previous step mark is on its way");
+
+  mark_with_pin_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pin.epoch != pin_epoch_before) |->
+        (step_mark == mark_staged_before) && (step_mark.new_time == pin.word_time))
+  else $error("stg_ptc: step mark does not travel with the pin epoch");
+
+  mark_only_with_pin_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (step_mark != step_mark_before) |-> (pin.epoch != pin_epoch_before))
+  else $error("stg_ptc: step mark changed without a new pin epoch");
 
   step_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) step.valid |=> !step.valid)

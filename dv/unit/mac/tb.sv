@@ -11,6 +11,7 @@ module tb;
     stg_launch_t  launch;
     byte unsigned data[$];
     int           decided;
+    logic [TL_EPOCH_W-1:0] epoch;
   } frame_t;
 
   logic clk = 1'b0;
@@ -18,6 +19,7 @@ module tb;
 
   logic launch_valid;
   stg_launch_t launch;
+  logic [TL_EPOCH_W-1:0] tl_epoch;
   logic word_valid;
   logic [63:0] word;
   logic start_ok;
@@ -34,6 +36,7 @@ module tb;
     .rst_n(rst_n),
     .launch_valid(launch_valid),
     .launch(launch),
+    .tl_epoch(tl_epoch),
     .word_valid(word_valid),
     .word(word),
     .start_ok(start_ok),
@@ -81,6 +84,16 @@ module tb;
     return s;
   endfunction
 
+  // compensation word of the signature rule, from the launch time, late flag and epoch
+  function automatic logic [15:0] ref_comp(stg_time_t t, bit late, logic [TL_EPOCH_W-1:0] epoch);
+    logic [15:0] s = 16'h0;
+    logic [79:0] words = {t.sec, t.ns};
+    for (int i = 0; i < 5; i++) s = ones_add(s, words[79-16*i-:16]);
+    if (late) s = ones_add(s, 16'h8000);
+    s = ones_add(s, 16'(epoch) << 4);
+    return ~s;
+  endfunction
+
   function automatic bit ones_equal(logic [15:0] a, logic [15:0] b);
     return (a == b) || ((a == 16'h0 || a == 16'hFFFF) && (b == 16'h0 || b == 16'hFFFF));
   endfunction
@@ -106,13 +119,16 @@ module tb;
     f.launch.launch.sec = {$urandom, $urandom};
     f.launch.launch.ns = $urandom_range(0, 999_999_999);
     for (int i = 0; i < len - 4; i++) f.data.push_back(8'($urandom));
+    // the record's step epoch is unrelated to the time-line epoch that the signature takes
+    f.launch.rec.epoch = EPOCH_W'($urandom);
     f.launch.rec.sig_en = ($urandom_range(0, 7) != 0);
     sig_off = 2 * $urandom_range(0, 63);
     while (sig_off + SIG_BYTES > len - 4) sig_off -= 2;
     f.launch.rec.sig_off = HDR_OFF_W'(sig_off);
     if (f.launch.rec.sig_en) begin
       // placeholders as the builder writes them
-      f.data[sig_off] = {1'b0, be, f.launch.rec.ts_flag, 5'h05};
+      f.data[sig_off] = {1'b0, be, f.launch.rec.ts_flag, 5'h00};
+      f.data[sig_off+1] = 8'h05;
       for (int i = SIG_TIME_OFF; i < SIG_BYTES; i++) f.data[sig_off+i] = 8'h00;
     end
     return f;
@@ -167,6 +183,35 @@ module tb;
     end
     return w;
   endfunction
+
+  // time-line epoch, advanced at random words as sets and steps would
+  int epoch_rate = 30;
+  bit epoch_hold = 0;
+  int epoch_changes = 0;
+  int epoch_launches = 0;
+  bit epoch_scenario = 0;
+  int scenario_launches = 0;
+  logic [TL_EPOCH_W-1:0] scenario_epoch;
+  logic [TL_EPOCH_W-1:0] epoch_before = '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tl_epoch <= '0;
+    end else if (!epoch_hold && $urandom_range(0, epoch_rate - 1) == 0) begin
+      tl_epoch <= tl_epoch + 1'b1;
+      epoch_changes++;
+    end
+  end
+
+  // the signature takes the epoch of the preamble word, in force in the launch cycle
+  always @(posedge clk) begin
+    if (rst_n && launch_valid) begin
+      sent[sent.size()-1].epoch = tl_epoch;
+      if (tl_epoch != epoch_before) epoch_launches++;
+      if (epoch_scenario && tl_epoch == scenario_epoch) scenario_launches++;
+    end
+    epoch_before = tl_epoch;
+  end
 
   // launch events
   frame_t evt_expect[$];
@@ -235,11 +280,12 @@ module tb;
         errors++;
       end
       if (f.launch.late) want[off] = want[off] | 8'h80;
+      want[off+1][7:4] = f.epoch;
       for (int i = 0; i < 10; i++) begin
         want[off+SIG_TIME_OFF+i] = f.launch.launch[79-8*i-:8];
       end
-      want[off+SIG_COMP_OFF] = rx_bytes[off+SIG_COMP_OFF];
-      want[off+SIG_COMP_OFF+1] = rx_bytes[off+SIG_COMP_OFF+1];
+      {want[off+SIG_COMP_OFF], want[off+SIG_COMP_OFF+1]} =
+          ref_comp(f.launch.launch, f.launch.late, f.epoch);
       late_seen += f.launch.late;
     end
     for (int i = 0; i < want.size(); i++) begin
@@ -401,6 +447,33 @@ module tb;
     // random spacing
     run(MIXED_RUN, 0, 80);
 
+    // background frames built before a step and launched after it
+    throttle = 100;
+    tt_only = 0;
+    back_to_back = 0;
+    seen_frame = 0;
+    dic_model = 0;
+    epoch_hold = 1;
+    for (int i = 0; i < 8; i++) pending.push_back(make_frame(random_len(), 1));
+    repeat (50) @(posedge clk);
+    if (sent.size() != 0) begin
+      $error("a held frame left before the step");
+      errors++;
+    end
+    scenario_epoch = tl_epoch + 1'b1;
+    tl_epoch <= scenario_epoch;
+    epoch_scenario = 1;
+    @(posedge clk);
+    throttle = 0;
+    while (pending.size() != 0 || sent.size() != 0) @(posedge clk);
+    repeat (40) @(posedge clk);
+    epoch_scenario = 0;
+    epoch_hold = 0;
+    if (scenario_launches != 8) begin
+      $error("%0d of 8 held frames launched in the epoch after the step", scenario_launches);
+      errors++;
+    end
+
     // reset in mid-frame drives idle at once
     pending.push_back(make_frame(1500, 0));
     wait (rx_state == RX_FRAME);
@@ -420,8 +493,13 @@ module tb;
     @(posedge clk);
     run(50, 0, 0);
 
-    $display("frames %0d, late %0d, bad fcs %0d", frames_checked, late_seen, bad_seen);
-    if (frames_checked < LONG_RUN + 2 * MIXED_RUN + 50) begin
+    $display("frames %0d, late %0d, bad fcs %0d, epoch changes %0d, launches on a change %0d",
+             frames_checked, late_seen, bad_seen, epoch_changes, epoch_launches);
+    if (epoch_changes < 2 * (1 << TL_EPOCH_W) || epoch_launches == 0) begin
+      $error("epoch wraps or launches in the cycle of an epoch change not exercised");
+      errors++;
+    end
+    if (frames_checked < LONG_RUN + 2 * MIXED_RUN + 8 + 50) begin
       $error("only %0d frames checked", frames_checked);
       errors++;
     end

@@ -24,7 +24,9 @@ module tb;
   stg_reg_rsp_t reg_rsp;
   stg_time_t tl;
   stg_time_t tl_next;
-  stg_time_t pin_time;
+  logic [TL_EPOCH_W-1:0] tl_epoch;
+  stg_pin_t pin;
+  stg_step_mark_t step_mark;
   stg_step_t step;
   logic pps_in;
   logic pps_out;
@@ -36,7 +38,9 @@ module tb;
     .reg_rsp(reg_rsp),
     .tl(tl),
     .tl_next(tl_next),
-    .pin_time(pin_time),
+    .tl_epoch(tl_epoch),
+    .pin(pin),
+    .step_mark(step_mark),
     .step(step),
     .pps_in(pps_in),
     .pps_out(pps_out)
@@ -63,6 +67,13 @@ module tb;
   int step_pulses_seen;
   stg_time_t tl_next_prev;
   model_time_t history[$];
+  int tl_epoch_model;
+  stg_step_mark_t mark_model;
+  int epoch_history[$];
+  stg_step_mark_t mark_history[$];
+  int tl_epoch_changes = 0;
+  logic [TL_EPOCH_W-1:0] tl_epoch_prev;
+  bit tl_epoch_seen = 0;
   bit pps_enable_model;
   int pps_enable_age;
   int rollovers;
@@ -111,6 +122,18 @@ module tb;
     return (64'(word.sec) == sec[47:0]) && (64'(word.ns) == ns);
   endfunction
 
+  function automatic stg_time_t round_up(model_time_t t);
+    longint unsigned sec;
+    longint unsigned ns;
+    sec = t.sec;
+    ns  = (t.sub + 64'hFFFF_FFFF) >> 32;
+    if (ns == 1_000_000_000) begin
+      ns = 0;
+      sec++;
+    end
+    return '{sec: sec[47:0], ns: ns[31:0]};
+  endfunction
+
   function automatic string show(model_time_t t);
     return $sformatf("%0d s %0d ns frac %08h", t.sec[47:0], t.sub >> 32, t.sub[31:0]);
   endfunction
@@ -150,6 +173,10 @@ module tb;
       reset_seen = 1;
       model_started = 0;
       history.delete();
+      epoch_history.delete();
+      mark_history.delete();
+      tl_epoch_model = 0;
+      mark_model = '0;
     end else if (!reset_seen) begin
       // nothing is checked before the first reset
     end else if (!model_started) begin
@@ -195,6 +222,11 @@ module tb;
               errors++;
             end
             epoch_expected = (epoch_expected + 1) % (1 << stg_pkg::EPOCH_W);
+            // the time line moves to a new epoch in this word, and its marks are this word's
+            // time on the old line (the previous word plus the increment) and on the new one
+            tl_epoch_model = (tl_epoch_model + 1) % (1 << TL_EPOCH_W);
+            mark_model.old_time = round_up(expected);
+            mark_model.new_time = round_up(observed);
             if (step.epoch != stg_pkg::EPOCH_W'(epoch_expected)) begin
               $error("step epoch %0d, expected %0d", step.epoch, epoch_expected);
               errors++;
@@ -258,21 +290,53 @@ module tb;
       tl_next_prev = tl_next;
     end
 
+    // time-line epoch of the word whose time tl shows
+    if (rst_n && reset_seen) begin
+      if (tl_epoch != TL_EPOCH_W'(tl_epoch_model)) begin
+        $error("tl epoch %0d, expected %0d", tl_epoch, tl_epoch_model);
+        errors++;
+      end
+      if (tl_epoch_seen && tl_epoch != tl_epoch_prev) begin
+        tl_epoch_changes++;
+      end
+      tl_epoch_prev = tl_epoch;
+      tl_epoch_seen = 1;
+    end
+
     // pin time and pps out
     if (rst_n && reset_seen) begin
       history.push_front(observed);
+      epoch_history.push_front(tl_epoch_model);
+      mark_history.push_front(mark_model);
       if (history.size() > LAUNCH_LATENCY) begin
-        model_time_t pin;
-        pin = history[LAUNCH_LATENCY];
-        if (!same_word(pin_time, pin)) begin
-          $error("pin time %0d.%09d, expected %s", pin_time.sec, pin_time.ns, show(pin));
+        model_time_t pin_model;
+        pin_model = history[LAUNCH_LATENCY];
+        if (!same_word(pin.word_time, pin_model)) begin
+          $error("pin time %0d.%09d, expected %s", pin.word_time.sec, pin.word_time.ns, show(
+                 pin_model));
+          errors++;
+        end
+        if (pin.epoch != TL_EPOCH_W'(epoch_history[LAUNCH_LATENCY])) begin
+          $error("pin epoch %0d, expected %0d", pin.epoch, epoch_history[LAUNCH_LATENCY]);
+          errors++;
+        end
+        if (step_mark != mark_history[LAUNCH_LATENCY]) begin
+          $error("step mark old %0d.%09d new %0d.%09d, expected old %0d.%09d new %0d.%09d",
+                 step_mark.old_time.sec, step_mark.old_time.ns, step_mark.new_time.sec,
+                 step_mark.new_time.ns, mark_history[LAUNCH_LATENCY].old_time.sec,
+                 mark_history[LAUNCH_LATENCY].old_time.ns,
+                 mark_history[LAUNCH_LATENCY].new_time.sec,
+                 mark_history[LAUNCH_LATENCY].new_time.ns);
           errors++;
         end
         history = history[0:LAUNCH_LATENCY];
+        epoch_history = epoch_history[0:LAUNCH_LATENCY];
+        mark_history = mark_history[0:LAUNCH_LATENCY];
       end
       if (pps_enable_age > 2 && history.size() > LAUNCH_LATENCY) begin
         if (pps_out != (pps_enable_model && ((history[LAUNCH_LATENCY].sub >> 32) < 100_000_000))) begin
-          $error("pps_out %0d at pin time %0d.%09d", pps_out, pin_time.sec, pin_time.ns);
+          $error("pps_out %0d at pin time %0d.%09d", pps_out, pin.word_time.sec,
+                 pin.word_time.ns);
           errors++;
         end
       end
@@ -369,6 +433,7 @@ module tb;
     write_ok(P_CTRL, (1 << P_CTRL_SET) | (32'(pps_enable_model) << P_CTRL_PPS_EN));
     wait_applied();
     check_event();
+    read_expect(P_STATUS, 32'(tl_epoch_model) << 4);
   endtask
 
   task automatic step_time(input longint unsigned sec, input longint unsigned ns,
@@ -387,6 +452,7 @@ module tb;
              | (32'(pps_enable_model) << P_CTRL_PPS_EN));
     wait_applied();
     check_event();
+    read_expect(P_STATUS, 32'(tl_epoch_model) << 4);
   endtask
 
   task automatic adjust(input int ppb);
@@ -610,6 +676,16 @@ module tb;
     end
 
     read_expect(P_STATUS, (32'(epoch_expected) & 32'hF) << 4);
+    read_expect(P_STATUS, 32'(tl_epoch_model) << 4);
+    if (tl_epoch_changes != step_pulses_expected) begin
+      $error("tl epoch changed %0d times for %0d sets and steps", tl_epoch_changes,
+             step_pulses_expected);
+      errors++;
+    end
+    if (step_pulses_expected < (1 << TL_EPOCH_W) + 1) begin
+      $error("only %0d sets and steps, the epoch did not wrap", step_pulses_expected);
+      errors++;
+    end
     if (step_pulses_seen != step_pulses_expected) begin
       $error("%0d step pulses, expected %0d", step_pulses_seen, step_pulses_expected);
       errors++;
