@@ -89,6 +89,7 @@ module stg_mac #(
   logic                                      sig_en;
   logic                                      sig_late;
   logic        [TL_EPOCH_W-1:0]              sig_epoch;
+  logic        [TL_EPOCH_W-1:0]              decision_epoch;
   logic        [    TIME_W-1:0]              sig_time;
   logic        [          18:0]              comp_sum;
   logic        [          15:0]              comp;
@@ -208,18 +209,27 @@ module stg_mac #(
   end
 
   // compensation word
-  // The epoch is the time line's in the launch cycle, not one kept in the record, because a
-  // background frame built before a step can leave after it.
+  // The epoch is the time line's in the decision cycle, not one kept in the record, because a
+  // background frame built before a step can leave after it. The launch arrives a cycle after its
+  // decision, so the epoch is held for one cycle to stay with the launch time it belongs to.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_epoch <= '0;
+    end else begin
+      decision_epoch <= tl_epoch;
+    end
+  end
+
   assign comp_sum_now = 19'(launch.launch.sec[47:32]) + 19'(launch.launch.sec[31:16]) +
       19'(launch.launch.sec[15:0]) + 19'(launch.launch.ns[31:16]) + 19'(launch.launch.ns[15:0]) +
-      (launch.late ? 19'h0_8000 : 19'h0) + 19'({tl_epoch, 4'd0});
+      (launch.late ? 19'h0_8000 : 19'h0) + 19'({decision_epoch, 4'd0});
   assign comp_folded = ones_fold(comp_sum);
 
   always_ff @(posedge clk) begin
     if (launch_valid) begin
       sig_en <= launch.rec.sig_en;
       sig_late <= launch.late;
-      sig_epoch <= tl_epoch;
+      sig_epoch <= decision_epoch;
       sig_time <= launch.launch;
       comp_sum <= comp_sum_now;
     end

@@ -193,6 +193,7 @@ module tb;
   int scenario_launches = 0;
   logic [TL_EPOCH_W-1:0] scenario_epoch;
   logic [TL_EPOCH_W-1:0] epoch_before = '0;
+  logic [TL_EPOCH_W-1:0] epoch_older = '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,14 +204,16 @@ module tb;
     end
   end
 
-  // the signature takes the epoch of the preamble word, in force in the launch cycle
+  // the signature takes the epoch of the preamble word, in force in its decision cycle, the cycle
+  // before the launch reaches the mac
   always @(posedge clk) begin
     if (rst_n && launch_valid) begin
-      sent[sent.size()-1].epoch = tl_epoch;
-      if (tl_epoch != epoch_before) epoch_launches++;
-      if (epoch_scenario && tl_epoch == scenario_epoch) scenario_launches++;
+      sent[sent.size()-1].epoch = epoch_before;
+      if (epoch_before != epoch_older) epoch_launches++;
+      if (epoch_scenario && epoch_before == scenario_epoch) scenario_launches++;
     end
-    epoch_before = tl_epoch;
+    epoch_older = epoch_before;
+    epoch_before = rst_n ? tl_epoch : '0;
   end
 
   // launch events
