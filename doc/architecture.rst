@@ -27,7 +27,8 @@ Units
        checks, interrupt
    * - ``stg_ptc``
      - 1
-     - PTP clock with fractional increment and ppb adjustment, set and step, event latch, PPS out
+     - PTP clock with fractional increment and ppb adjustment, set and step, time-line epoch and
+       step marks, event latch, PPS out
        and PPS-in capture
    * - ``stg_cal``
      - 4 engines
@@ -55,7 +56,8 @@ Units
        flush and rewind
    * - ``stg_mac``
      - 4
-     - Preamble, deficit idle count, signature patch, CRC-32 over 64-bit words, 25GMII
+     - Preamble, deficit idle count, signature patch with the time-line epoch, CRC-32 over 64-bit
+       words, 25GMII
    * - ``stg_stat``
      - 1
      - Per-port and per-stream counters with snapshot, transmit timestamp FIFO
@@ -74,7 +76,7 @@ Data flow
                     ▲
                     └──── irq, commit done, timestamp level
 
-   stg_ptc ──► TL, TL_next, pin time, step ──► every core unit
+   stg_ptc ──► TL, TL_next, epoch, pin time, step marks, step ──► every core unit
 
    stg_cal[p] ── TT request ──┐                       ┌──► stg_stat ◄─── launch, flush,
    stg_bg[p]  ── BE request ──┤                       │        skip and drop events
@@ -129,13 +131,22 @@ selects on the sign of the second, and keeps seconds plus one ready in a registe
 
 The unit exports ``tl`` and ``tl_next`` as registers, each rounded up to a whole nanosecond, so
 that the launch decision is one compare and the integer compares used everywhere else agree with
-word containment including the fraction. ``pin_time`` is ``tl`` delayed by ``LAUNCH_LATENCY`` (4)
-cycles.
+word containment including the fraction. ``pin`` carries ``tl`` and the time-line epoch
+``tl_epoch`` delayed by ``LAUNCH_LATENCY`` (4) cycles.
 
 A ppb adjustment becomes a new increment through a pipelined multiply by the constant
 47,223,664,829 and a 32-bit arithmetic shift, applied at one word. A set or step is applied at one
-word and announced to every unit by a ``step`` pulse carrying a new 4-bit epoch. Each event latches
-its word time and increments the event count.
+word and announced to every unit by a ``step`` pulse carrying a new 8-bit step epoch. Each event
+latches its word time and increments the event count.
+
+The time-line epoch is the low four bits of the step epoch, so it advances in the cycle in which
+``tl`` first shows the time of a set or step, and ``P_STATUS`` shows it. When a set or step is
+loaded, the unit also keeps two word times of the loaded word: the one it would have had without
+the load, which is the accumulator's next word, and the loaded one. The pair waits in a staging
+register and moves to ``step_mark`` in the cycle in which the loaded word reaches the pins, together
+with its epoch in ``pin``. The receive ports judge frames sent before a step and received after it
+against these marks. Loads are at least seven cycles apart, so the pair has always moved before the
+next one is taken.
 
 Sets, steps and increment changes go through one update engine, which takes a snapshot of the
 accumulator when the write is taken and loads the accumulator six cycles later, so the new time is
@@ -246,6 +257,11 @@ comes. That job starts from the initial values too, and zeroes the injection cou
 reports as its start value. A modifier value outside its range and a list
 index past its list restart from the initial value.
 
+The sequence row has a two-bit ``restart`` field, one bit per descriptor copy. In a job's reported
+row, the bit of its copy is set when that job restarted the injection counters. In the stored row,
+a bit set means that the next job of that copy must restart them, and that job clears it. A job
+restarts the counters when its copy is fresh or its bit in the stored row is set.
+
 The PRBS memory holds, per stream, the steps taken since the seed modulo the register period,
 together with the register order they count for. A job of another order starts from the seed.
 
@@ -266,11 +282,21 @@ the stages, no port has a TT frame below T that has not started (from the four g
 as for the background drop above), TL is at or after T, and these have held for two cycles, the longest that a request granted before the checks saw T takes to reach the
 take. The marked version bits then flip in one cycle and the marks clear. The counts do not hold
 the commit, because a background job can wait in its lane for as long as the guard band keeps its
-buffer full. Instead, a registered bit per template shows a job on the copy that the host writes,
-and ``stg_strm`` refuses modifier definition and list writes and ``stg_hdr`` template byte and
-layout writes to that template while it is set. The bit is formed from the version bits of the next
-cycle, so it covers a retired copy from the first cycle after the flip. The last take of that copy
-is at least two cycles before the flip and is already counted.
+buffer full. Instead, a registered bit per template shows a job on the copy that the host writes.
+The bit is formed from the version bits of the next cycle, so it covers a retired copy from the
+first cycle after the flip. The last take of that copy is at least two cycles before the flip and
+is already counted.
+
+The busy vector (``tmpl_busy``) is that bit ORed with the template's mark while a commit is
+pending. ``stg_strm`` refuses modifier definition and list writes, and ``stg_hdr`` template byte and
+layout writes, to a template whose busy bit is set in the cycle of the request. ``stg_hdr`` takes
+the bit in that cycle and acts on it one cycle later. Descriptor writes are refused only for a
+marked stream while a commit is pending, and the mark registers for any stream or template. Writes
+to streams and templates that are not marked go to their administrative copy, which no frame of
+the pending commit reads and which the flip leaves alone. ``M_TMPL_BUSY`` and ``M_TMPL_BUSY_ANY``
+are read from the same vector in the cycle of the request, so the status that software reads and
+the refusal never disagree. A bit clears in the second cycle after the lane's ``tmpl_release`` of
+the last job, one cycle for the count and one for the registered bit.
 
 Lanes
 -----
@@ -318,7 +344,12 @@ k follows in cycle L + k without gaps for (length + 3) / 8 words, rounded down, 
 at the pins in cycle c + 4 (``LAUNCH_LATENCY``). The MAC's start permission is combinational.
 
 The MAC sends the preamble word, the data with the signature patched and the compensation word
-written, the FCS and the terminate character. It sends a launch event to ``stg_stat`` in cycle
+written, the FCS and the terminate character. The signature takes the launch time, the late bit and
+the time-line epoch of the launch cycle, which is the epoch of the preamble word. The epoch comes
+from ``tl_epoch`` and not from the record, because a background frame built before a step can
+leave after it. The CRC-32 step is the package function ``crc32_bytes``, which the receive ports
+share. The share of each word's data is formed a stage ahead, so only the share of the running
+value stays in the word-to-word loop. It sends a launch event to ``stg_stat`` in cycle
 L + 1. It keeps the deficit idle count, counts the terminate character as the first gap byte, and
 turns the gap rule of the interface specification into the first word at which the next frame may
 start.
@@ -333,7 +364,8 @@ the request stage, the calendar's request FIFO and its next unemitted entry, whi
 order. The frame end and the latest allowed TL are formed two cycles ahead of the word they
 grant, so 6 ns are added to the wire time for those two words. The bounds of the four sources are
 registered together and compared source by source, so a hand-over between two sources stays
-seamless and the bound used is one word old. Between steps the next TT frame only moves later, so
+seamless and the bound used is one word old. The first present source is picked by one function of
+the shared package, which ``stg_strm`` uses for its started-frame condition as well. Between steps the next TT frame only moves later, so
 the old bound is still a lower bound. No grant is given in the event word of a step or the word
 after it, and a forward step also moves TL past the allowed value. ``be_grant`` also needs the BE
 head present with the same length for three cycles. ``stg_stage`` registers its own bound as
@@ -371,6 +403,36 @@ flushed frame remains whatever the order and across a restarted sequence. The by
 back-to-back issues of one stream carries the row that was kept. Work and rewinds take turns in the
 job stage while old work is held, so old work reaches its lane within a few cycles.
 
+A rewind also leaves the stored counters alone when its frame is at or below the stream's launch
+mark, which makes the frame a gap. The marks sit in ``stg_strm_mark``, a 4,096 x 32-bit memory with a valid bit per stream in
+flops, cleared by reset. Each TT launch event from the MACs is held in a one-entry register per
+port and then read, compared and written back in three cycles, keeping the later number in modular
+order. A start of the same stream in the compare cycle takes the number being written. Because the
+write takes the single port, two starts are recorded every four cycles, against at most four in 10
+cycles from the wire. Background starts are not recorded. Instead, every background job of a
+stream clears its valid bit in stage 1 of the job stage, so a mark never falls 2^31 or more behind
+its counter while a stream runs in the background. The commit rules build no background job of a
+stream while a TT frame of its old copy waits to start, and a stream that returns to TT carries
+numbers above every background frame, so no gap is lost.
+
+A rewind issues only while the mark memory has no start in flight, and the mark is read in the
+rewind's issue slot. The gap test then compares the mark with the number in the rewind's row, 32
+bits from two registers in stage 2, beside the older-row test. The row differs from the carried
+number only for a skipped number, and no started frame carries a number between them, so the
+result is the one the interface specification gives for the carried number. A TT start cannot
+reach the memory after the first rewind of a step, because starts stop in the event word and new
+TT requests wait for every rewind.
+
+Synthesis of ``stg_strm_mark`` alone at the slow corner gives 9,960 um2, of which 6,710 um2 are
+the two 2,048 x 39 macros that hold the marks, and 4,368 registers, mostly the valid bits. Its
+longest path, the same-stream test, the forwarding multiplexer and the 32-bit compare into the
+written mark, has 350 ps of slack. The ``restart`` field adds two bits to each sequence row and to
+each row carried by jobs, records and flush events, which was not measured separately.
+
+Every rewind, gap or not, ORs the ``restart`` bits of its row into the stored row. A step that
+flushes the first job of a new copy therefore makes the next job of that copy restart the
+injection counters, while jobs of the old copy go on from the restored row.
+
 While any port runs its sequence, has rewinds offered or not yet written, or the stream unit still
 holds old TT work, the request stage takes no background request and no TT request of the new
 epoch from any port. A commit can move a stream to another port or make it background, so a flush
@@ -403,7 +465,9 @@ Register bus
 ``stg_host`` turns each AXI4-Lite access into one core-domain register request, a single-cycle
 pulse, with one request in flight. The unit owning the window answers with a single-cycle response
 within 256 cycles and drives zero otherwise, and ``stg_host`` ORs the responses. It answers
-``SLVERR`` itself for addresses outside every window and when no response arrives in time. The
+``SLVERR`` itself for addresses outside every window, for addresses with bits [1:0] not zero and
+writes whose strobes are not all set, which never reach the units, and when no response arrives in
+time. The
 request and response structs are type parameters of every unit.
 
 Memories
@@ -426,8 +490,11 @@ All memories sit behind ``stg_ram_sp``, single port with registered read, which 
      - 4,096 x 2 copies x about 280 bits
      - Request stage reads, host writes
    * - Sequence memory
-     - 4,096 x 64 bits
+     - 4,096 x 66 bits
      - Job stage, rewind writes
+   * - Launch marks
+     - 4,096 x 32 bits, with 4,096 valid bits in flops
+     - TT launch events, rewind reads
    * - Build state
      - 4,096 x about 320 bits
      - Job stage, one access per job
@@ -490,7 +557,9 @@ Budgets
      - Four full TT buffers of 64-byte frames give 4 x 262 flushes. Flushing takes about 520
        cycles a port, within the 2,000-cycle bound. The rewinds take two job-stage cycles each,
        about 2,100 cycles for all four ports, and new requests wait for them, so frames of the
-       first 0.2 us after the re-anchor can leave late in that case.
+       first 0.2 us after the re-anchor can leave late in that case. The launch marks delay the
+       first rewind only while starts from before the event word are still being recorded, at
+       most eight cycles after the last of them.
    * - Staging
      - 16 KB per buffer holds the 12,500 bytes that 4 us of line rate needs.
    * - Guard band

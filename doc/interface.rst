@@ -248,9 +248,8 @@ The response is ``SLVERR``, and a write changes nothing, in each of these cases:
 * an index past the size of the build (port, slot, stream, template or entry);
 * a write to a read-only register;
 * a write of a value that the register description refuses;
-* a write to an administrative copy that a pending commit has locked;
-* a write to a template's retired copy while a frame job made from that copy has not been read by
-  its lane (see `Stream commit`_);
+* a write to an administrative copy that a pending commit has locked (see `Commits`_);
+* a write to a template whose busy bit (``M_TMPL_BUSY``) is set (see `Stream commit`_);
 * an access still outstanding when the core domain enters reset;
 * an access that no unit answers within the register response time.
 
@@ -283,7 +282,8 @@ rules and completes normally once the ready signals rise.
        lists) are not cleared and hold undefined values until written. Accesses accepted
        and not yet answered complete with ``SLVERR``. The clock restarts at time zero. The
        receive side acts as on ``R_CLEAR``, and a receive port that leaves reset within a frame
-       ignores the rest of it.
+       ignores the rest of it. A start character in lane 4 of the first word after the release
+       is not seen.
    * - Host
      - Resets the AXI4-Lite slave, the crossing and the ``irq`` output. The host domain holds no
        programmable register, so the registers, memories and frames of the core domain are kept
@@ -430,7 +430,7 @@ the values written.
    * - Stream control
      - 0x00_6000
      - 0x0100
-     - Marks for the stream commit
+     - Marks for the stream commit, template busy bits
    * - Layout
      - 0x01_0000
      - 0x8000
@@ -1116,8 +1116,20 @@ Stream control
      - [31:16]
      - RO
      - Marked templates
+   * - 0x10
+     - ``M_TMPL_BUSY_ANY``
+     - [15:0]
+     - RO
+     - Bit k set when any bit of ``M_TMPL_BUSY[k]`` is set
+   * - 0x80 + 4k
+     - ``M_TMPL_BUSY[k]``
+     - [31:0]
+     - RO
+     - Bit j set while writes to template 32k + j are refused (k = 0 to 15)
 
-Marking a stream or template that is already marked changes nothing.
+Marking a stream or template that is already marked changes nothing. An ``M_TMPL_BUSY`` word past
+the templates of the build answers ``SLVERR``, and bits of templates past the build read as zero.
+The busy bits are described in `Stream commit`_.
 
 Descriptors
 ~~~~~~~~~~~
@@ -1457,12 +1469,14 @@ analyzer are at 0x00_7800. Counters are 64 bits, read-only and read live.
      - [31:0]
      - RO
      - 0
-     - Records lost because their queue was full, cleared by ``R_CLEAR``
+     - Records lost because their queue was full, wrapping, cleared by ``R_CLEAR``
 
 A 64-bit receive counter or figure is read low word first. A read of the low word returns bits
 [31:0] and holds bits [63:32] of the same value. A read of a high word returns the held word when
 the most recent low-word read of either receive window was of the same counter, and the current
-high word otherwise.
+high word otherwise. ``RS_LAT_MIN`` and ``RS_LAT_MAX`` are 32-bit registers, and a read of them is
+not a low-word read. Offsets of a port's 0x100 bytes that name no register, and the registers of
+ports past the build, answer ``SLVERR``.
 
 Receive stream statistics
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1638,14 +1652,39 @@ The commit is done when all of these hold:
 * W is at or after T.
 
 The marked version bits then flip, the marks clear, the state becomes done and ``IRQ_STRM_DONE`` is
-raised. From acceptance until done, writes to the descriptor, layout, modifier definition, template
-byte and list windows, and to the mark registers, answer ``SLVERR``. After done the host may
-rewrite the retired copies. A frame job keeps the template copy that it was made from, so the flip
-does not change it, but a rewrite of that copy would. Writes to a template's retired copy (template
-bytes, layout, modifier definitions and lists) therefore answer ``SLVERR`` while a frame job made
-from that copy has not yet been read by its lane. A background job can wait in its lane for as long
-as the guard band holds its port's background buffer full, so software must be ready to retry such
-a write.
+raised. From acceptance until done, these writes answer ``SLVERR``:
+
+* a write to the descriptor of a marked stream;
+* a write to the template bytes, layout, modifier definitions or lists of a marked template;
+* a write to ``M_MARK_STREAM``, ``M_MARK_TEMPLATE`` or ``M_MARK_CLEAR``.
+
+Writes to the descriptors of streams and to the templates that are not marked are accepted while
+the commit is pending, under the other rules of this section. They change only the administrative
+copy, which the pending commit neither uses nor flips, so the pending commit and its frames are not
+affected. The contents written are put in force by the first later commit that marks that stream
+or template. After done the host may rewrite the retired copies of the marked streams and
+templates.
+
+A frame job keeps the template copy that it was made from, so the flip does not change it, but a
+rewrite of that copy would. Writes to a template's retired copy (template bytes, layout, modifier
+definitions and lists) therefore answer ``SLVERR`` while a frame job made from that copy has not
+yet been read by its lane. A background job can wait in its lane for as long as the guard band
+holds its port's background buffer full. Software that must rewrite a template can wait for its
+busy bit instead of retrying.
+
+The busy bit of template t (bit t mod 32 of ``M_TMPL_BUSY[t / 32]``) is set while one of these
+holds:
+
+* t is marked and a stream commit is pending;
+* a frame job made from the retired copy of t has not been read by its lane.
+
+A write to the template bytes, layout, modifier definitions or lists of t answers ``SLVERR``
+exactly when the busy bit of t is set in the cycle in which the write reaches the core, and a read
+of ``M_TMPL_BUSY`` returns the bits of the cycle in which it reaches the core. The bit clears by the
+second core cycle after the lane reads the last job made from the retired copy, and in the cycle in
+which the marks clear at done when the retired copy holds no job. A bit that is clear sets again
+only when a stream commit that marks the template is accepted, so software that reads a bit as
+clear and then writes that template, with no such commit request between, is never refused for it.
 
 The first frame of a marked stream built from its new descriptor restarts the stream's build state
 and injection counters from their initial values, even if the descriptor did not change. A commit
@@ -1860,6 +1899,12 @@ Injection is counted per stream. With ``D_INJ_CTRL`` not none, frames N, 2N, 3N 
 start at zero after a core reset and at the first frame built from a newly committed descriptor,
 and a time step rewinds them with the sequence number.
 
+A step can flush the frame that restarted the counters of a descriptor copy. The next frame built
+from that copy then restarts them from zero again, whatever values the rewind restored, and takes
+its sequence number from the rewind as usual. The first frame of a new copy that is sent therefore
+always starts the injection schedule of that copy, and frames of the old copy built after the step
+continue from the restored values.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -1974,15 +2019,31 @@ flushed. It counts once in ``S_FLUSHED`` and ``SS_FLUSHED`` and is not sent. Req
 calendar's queue are discarded without being counted, and a request that has left the queue counts
 as a frame being built. The flushed count therefore lies between the number of frames staged at the
 event word and the number of entries emitted and not sent, depending on how far the requests had
-advanced. The sequence number and injection counters of each stream with flushed frames are rewound
-to the values its oldest flushed frame started from, so the next frame of the stream carries the
-number of that frame and the injection schedule runs as if the flushed frames had not been built.
-The length, modifier, random and PRBS state are not rewound, and the next frame continues from the
-last frame built. Background frames are not flushed and keep leaving under the guard band. While
-the step sequence of any port runs, and while the rewinds of any port are being applied, which
-can go on after the sequences have ended, no background request and no time-triggered request of
-the new time line enters the request stage. Background building pauses, and the requests wait in
-their calendars and slots.
+advanced.
+
+A flushed frame whose number is at or below the launch mark of its stream becomes a gap. The launch
+mark is the highest number carried by a frame of the stream that started on the wire after the
+last core reset and before the event word, where number a is above number b when (a - b) mod 2^32
+lies in 1 to 2^31 - 1. A gap counts in ``S_FLUSHED`` and ``SS_FLUSHED`` like any flushed frame,
+and its number is never sent. A frame with a skipped sequence number is compared by the number it
+carries. Until the first frame of a stream starts, the stream has no launch mark and none of its
+flushed frames is a gap. Gaps occur
+only when a commit has moved a stream to another port, so that later numbers left on the new port
+while an older frame of the old copy was late.
+
+The sequence number and injection counters of each stream with flushed frames that are not gaps are
+rewound to the values the oldest of those frames started from, so the next frame of the stream
+carries the number of that frame and the injection schedule runs as if those frames had not been
+built. A stream whose flushed frames are all gaps keeps its counters. No number is therefore sent
+twice. The length, modifier, random and PRBS state are not rewound, and the next frame continues
+from the last frame built. The restart of the injection counters at a new descriptor copy is kept
+across a step, as described in `Error injection`_.
+
+Background frames are not flushed and keep leaving under the guard band. While the step sequence of
+any port runs, and while the rewinds of any port are being applied, which can go on after the
+sequences have ended, no background request and no time-triggered request of the new time line
+enters the request stage. Background building pauses, and the requests wait in their calendars and
+slots.
 
 When the rewind of a port ends, at word time W_r, the engine restarts at A, which is W_r plus the
 lookahead. The calendar in force at A (the old one if a pending swap instant S is after A, the new
@@ -2038,12 +2099,14 @@ which must hold ``55`` six times and then ``D5``, all data characters. The chara
 are the frame bytes, byte 0 first. The frame ends at the first control character after the start
 character. A terminate ``FD`` ends it normally, and any other control character (idle, error
 ``FE`` or start) cuts it. The length L is the number of frame bytes before that character. A
-frame that reaches 16,384 frame bytes without a control character ends there, and the port
-ignores every character up to the next start character, which the control character that would
-have ended the frame is not.
+frame that reaches 16,384 frame bytes without a control character ends there. The port then drops
+the next control character, whatever it is, and ignores every character up to the next start
+character in lane 0 or lane 4, which may be in lane 4 of the word of the dropped character when
+that character was in lanes 0 to 3.
 
 After a frame ends, the rest of its word is ignored, except that a start character in lane 4 of
-a word whose lanes 0 to 3 held the terminate begins the next frame. So a terminate and the next
+a word whose lanes 0 to 3 held the terminate begins the next frame. After a frame cut by another
+control character, the rest of that word is ignored, a start in lane 4 included. So a terminate and the next
 start can share one word, and any gap, even one shorter than the five bytes that a 25GMII
 transmitter keeps, is decoded.
 
@@ -2069,8 +2132,10 @@ Every frame counts in exactly one per-port counter, the first of these that appl
    * - ``R_GOOD_FRAMES``
      - None of the above, also adding L to ``R_GOOD_BYTES``
 
-``R_CTRL.EN``, ``R_SIG_OFFk``, ``R_MAX_LEN`` and ``R_LAT_MAX`` are taken at a frame's start
-character. A write to them while a frame arrives applies from a later frame.
+``R_CTRL.EN``, ``R_SIG_OFFk``, ``R_MAX_LEN`` and ``R_LAT_MAX`` are taken in the word of a
+frame's start character, or in the next word for a start in lane 4. A write to them while a frame
+arrives applies from a later frame. Bits [31:14] of a ``R_MAX_LEN`` write are ignored like every
+unnamed bit, and the value of bits [13:0] must lie in the range.
 
 Signature check
 ~~~~~~~~~~~~~~~
@@ -2230,12 +2295,21 @@ Concurrent requests
    * - Host write to a calendar bank or ``C_ADMIN_*`` of a port whose commit is pending, including
        the cycles of the swap
      - ``SLVERR``, no change
-   * - Host write to a descriptor, layout, modifier definition, template byte, list or mark
-       register while a stream commit is pending
+   * - Host write to the descriptor of a marked stream, to a layout, modifier definition,
+       template byte or list register of a marked template, or to a mark command register while
+       a stream commit is pending
      - ``SLVERR``, no change
+   * - Host write to the descriptor of a stream or to a template that is not marked while a
+       stream commit is pending
+     - Accepted. Only the administrative copy changes, the pending commit continues unchanged,
+       and the first later commit that marks the stream or template puts the contents in force.
    * - Host write to a template's layout, modifier definition, template byte or list register
        while a frame job made from its retired copy has not been read by its lane
-     - ``SLVERR``, no change, also after the commit is done
+     - ``SLVERR``, no change, also after the commit is done. The template's ``M_TMPL_BUSY`` bit
+       is set for exactly as long.
+   * - Host read of ``M_TMPL_BUSY`` and a lane reading the last job of a retired copy
+     - The bit reads set or clear, and a write to the template that reaches the core after a read
+       of clear is accepted
    * - Commit requested while one of the same kind is pending
      - Refused as busy, the pending commit continues unchanged
    * - Calendar or stream commit request that reaches the core in the cycle in which the pending
@@ -2259,8 +2333,9 @@ Concurrent requests
        reach only administrative copies that no frame uses, so the order is not observable.
    * - Host write to the copy in use
      - Cannot happen. The operational copy has no address. The administrative copy is in use
-       only while its commit is pending, or for a template while a frame job made from it has
-       not been read by its lane, and writes are refused in both cases.
+       only for a marked stream or template while its commit is pending, or for a template while
+       a frame job made from it has not been read by its lane, and writes are refused in both
+       cases.
    * - Counter read while the counter is being updated
      - A per-stream counter returns its snapshot value, unaffected by the update. A per-port
        counter returns the value before or after the update, and the held high word keeps the

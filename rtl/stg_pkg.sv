@@ -230,8 +230,11 @@ package stg_pkg;
     MOD_LIST = 3'd4
   } stg_mod_op_e;
 
-  // sequence memory row, rewound as a whole by a flush
+  // Sequence memory row, rewound as a whole by a flush. A frame's row has the restart bit of its
+  // descriptor copy set when it restarted the injection counters, and a stored row keeps the
+  // restarts that a flush handed back, one bit per copy.
   typedef struct packed {
+    logic [1:0]       restart;
     logic [15:0]      inj_done;
     logic [15:0]      inj_phase;
     logic [SEQ_W-1:0] seq;
@@ -371,5 +374,21 @@ package stg_pkg;
   localparam logic [7:0] GMII_ERROR = 8'hFE;
   localparam logic [7:0] GMII_PREAMBLE = 8'h55;
   localparam logic [7:0] GMII_SFD = 8'hD5;
+
+  // The guard band sources of a port are ordered stage, lane, request stage, calendar, and the
+  // first present one is a lower bound of the next time-triggered frame. The pick is one-hot and
+  // zero when no source is present.
+  localparam int unsigned NEXT_SOURCES = 4;
+
+  function automatic logic [NEXT_SOURCES-1:0] next_first(logic [NEXT_SOURCES-1:0] present);
+    logic [NEXT_SOURCES-1:0] pick;
+    pick = '0;
+    for (int i = NEXT_SOURCES - 1; i >= 0; i--) begin
+      if (present[i]) begin
+        pick = NEXT_SOURCES'(1) << i;
+      end
+    end
+    return pick;
+  endfunction
 
 endpackage

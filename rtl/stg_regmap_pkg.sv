@@ -194,6 +194,8 @@ package stg_regmap_pkg;
   localparam int unsigned M_MARK_TEMPLATE = 'h04;
   localparam int unsigned M_MARK_CLEAR = 'h08;
   localparam int unsigned M_MARK_COUNT = 'h0C;
+  localparam int unsigned M_TMPL_BUSY_ANY = 'h10;
+  localparam int unsigned M_TMPL_BUSY = 'h80;
 
   // descriptor words
   localparam int unsigned D_CTRL = 'h00;

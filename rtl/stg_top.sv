@@ -105,7 +105,7 @@ module stg_top
   stg_job_t        [        PORTS-1:0]                  be_job;
   logic            [        PORTS-1:0]                  be_job_ready;
   logic            [CFG.templates-1:0]                  tmpl_version;
-  logic            [CFG.templates-1:0]                  tmpl_retired_busy;
+  logic            [CFG.templates-1:0]                  tmpl_busy;
   logic            [        PORTS-1:0]                  tmpl_release_valid;
   logic            [        PORTS-1:0][     TMPL_W-1:0] tmpl_release_index;
   logic            [        PORTS-1:0]                  tmpl_release_copy;
@@ -335,7 +335,7 @@ module stg_top
       .lane_next         (lane_next),
       .cal_next          (cal_next),
       .tmpl_version      (tmpl_version),
-      .tmpl_retired_busy (tmpl_retired_busy),
+      .tmpl_busy         (tmpl_busy),
       .tmpl_release_valid(tmpl_release_valid),
       .tmpl_release_index(tmpl_release_index),
       .tmpl_release_copy (tmpl_release_copy),
@@ -343,6 +343,8 @@ module stg_top
       .rewind_valid      (rewind_valid),
       .rewind            (rewind),
       .rewind_ready      (rewind_ready),
+      .launch_evt_valid  (launch_evt_valid),
+      .launch_evt        (launch_evt),
       .strm_old_tt       (strm_old_tt),
       .step_busy         (step_busy)
   );
@@ -357,8 +359,7 @@ module stg_top
       .reg_rsp           (reg_rsp[TGT_HDR]),
       .step              (step),
       .tmpl_version      (tmpl_version),
-      .tmpl_retired_busy (tmpl_retired_busy),
-      .strm_pending      (strm_pending),
+      .tmpl_busy         (tmpl_busy),
       .tt_job_valid      (tt_job_valid),
       .tt_job            (tt_job),
       .tt_job_ready      (tt_job_ready),

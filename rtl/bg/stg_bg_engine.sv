@@ -48,7 +48,7 @@ module stg_bg_engine #(
   localparam int unsigned PENDING_W = $clog2(PENDING_MAX + 1);
   // the end is formed two words ahead of the launch, so two extra words of 3 ns are charged
   localparam int unsigned LEAD_NS = 6;
-  localparam int unsigned SOURCES = 4;
+  localparam int unsigned SOURCES = NEXT_SOURCES;
   localparam logic [31:0] RAND_SEED = 32'h2545_F491;
 
   typedef enum logic [1:0] {
@@ -122,6 +122,7 @@ module stg_bg_engine #(
   stg_next_t   [ SOURCES-1:0]                bounds_q;
   logic                                      step_q;
   logic        [ SOURCES-1:0]                source_fits;
+  logic        [ SOURCES-1:0]                source_first;
   logic                                      fits;
   logic                                      in_time;
   logic        [   DUR_W-1:0]                dur_q;
@@ -398,13 +399,17 @@ module stg_bg_engine #(
     for (int i = 0; i < SOURCES; i++) begin
       source_fits[i] = !time_lt(bounds_q[i].sched, end_hold_q);
     end
-    fits = !bounds_q[SOURCES-1].valid || source_fits[SOURCES-1];
-    for (int i = SOURCES - 2; i >= 0; i--) begin
-      if (bounds_q[i].valid) begin
-        fits = source_fits[i];
-      end
-    end
   end
+
+  always_comb begin
+    logic [SOURCES-1:0] present;
+    for (int i = 0; i < SOURCES; i++) begin
+      present[i] = bounds_q[i].valid;
+    end
+    source_first = next_first(present);
+  end
+
+  assign fits = (source_first == '0) || ((source_first & source_fits) != '0);
 
   assign in_time = !time_lt(late_hold_q, tl);
 
@@ -436,9 +441,9 @@ module stg_bg_engine #(
   // the next time-triggered frame as the first present source reported it a word earlier,
   // which is a lower bound of the next frame in this word unless a step came between
   always_comb begin
-    next_now = bounds_q[SOURCES-1];
-    for (int i = SOURCES - 2; i >= 0; i--) begin
-      if (bounds_q[i].valid) begin
+    next_now = '0;
+    for (int i = 0; i < SOURCES; i++) begin
+      if (source_first[i]) begin
         next_now = bounds_q[i];
       end
     end

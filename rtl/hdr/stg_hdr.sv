@@ -12,8 +12,7 @@ module stg_hdr
     input  req_t                          reg_req,
     output rsp_t                          reg_rsp,
     input  logic      [CFG.templates-1:0] tmpl_version,
-    input  logic      [CFG.templates-1:0] tmpl_retired_busy,
-    input  logic                          strm_pending,
+    input  logic      [CFG.templates-1:0] tmpl_busy,
     input  stg_step_t                     step,
 
     input  logic     [CFG.ports-1:0] tt_job_valid,
@@ -115,7 +114,7 @@ module stg_hdr
   logic           [                        2:0]                 host_mod;
   logic           [                 TIDX_W-1:0]                 host_tmpl;
   logic                                                         host_copy;
-  logic                                                         host_retired_busy;
+  logic                                                         host_busy;
   logic           [                        4:0]                 host_word;
   logic           [             REG_DATA_W-1:0]                 host_wdata;
   stg_layout_t                                                  host_row;
@@ -318,7 +317,7 @@ module stg_hdr
     logic [LAYOUT_SHIFT-1:0] reg_offset;
     reg_offset = layout_offset[LAYOUT_SHIFT-1:0];
     req_reg = R_LAYOUT;
-    req_error = (32'(req_index) >= CFG.templates) || (reg_req.write && strm_pending);
+    req_error = 32'(req_index) >= CFG.templates;
     if (req_layout) begin
       if (32'(reg_offset) == L_LAYOUT) begin
         req_reg = R_LAYOUT;
@@ -380,10 +379,10 @@ module stg_hdr
             end
           end
         end
-        // A write tests the flag of its template's retired copy a cycle after the decode, from
-        // a register, to keep the template select out of the decode path.
+        // A write tests its template's busy flag a cycle after the decode, from a register, to
+        // keep the template select out of the decode path.
         H_CHECK: begin
-          if (host_retired_busy) begin
+          if (host_busy) begin
             host_state  <= H_IDLE;
             rsp_q.valid <= 1'b1;
             rsp_q.error <= 1'b1;
@@ -435,12 +434,12 @@ module stg_hdr
 
   always_ff @(posedge clk) begin
     if ((host_state == H_IDLE) && reg_req.valid) begin
-      host_tmpl <= TIDX_W'(req_index);
-      host_copy <= !tmpl_version[TIDX_W'(req_index)];
-      host_retired_busy <= tmpl_retired_busy[TIDX_W'(req_index)];
-      host_word <= tmpl_offset[6:2];
-      host_reg <= req_reg;
-      host_mod <= 3'(layout_offset[LAYOUT_SHIFT-1:2] - 4'(L_MOD_POS / 4));
+      host_tmpl  <= TIDX_W'(req_index);
+      host_copy  <= !tmpl_version[TIDX_W'(req_index)];
+      host_busy  <= tmpl_busy[TIDX_W'(req_index)];
+      host_word  <= tmpl_offset[6:2];
+      host_reg   <= req_reg;
+      host_mod   <= 3'(layout_offset[LAYOUT_SHIFT-1:2] - 4'(L_MOD_POS / 4));
       host_wdata <= reg_req.wdata;
     end
     if ((host_state == H_DATA) && (host_kind == K_LAYOUT_FETCH)) begin
@@ -469,8 +468,8 @@ module stg_hdr
 
   retired_copy_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_turn && (host_kind == K_TMPL_WRITE || host_kind == K_LAYOUT_WRITE) |-> !host_retired_busy)
-  else $error("stg_hdr: write to template %0d while its retired copy has jobs", host_tmpl);
+    host_turn && (host_kind == K_TMPL_WRITE || host_kind == K_LAYOUT_WRITE) |-> !host_busy)
+  else $error("stg_hdr: write to template %0d while it is busy", host_tmpl);
 
   response_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -46,7 +46,7 @@ module stg_strm
 
     // templates
     output logic [CFG.templates-1:0]             tmpl_version,
-    output logic [CFG.templates-1:0]             tmpl_retired_busy,
+    output logic [CFG.templates-1:0]             tmpl_busy,
     input  logic [    CFG.ports-1:0]             tmpl_release_valid,
     input  logic [    CFG.ports-1:0][TMPL_W-1:0] tmpl_release_index,
     input  logic [    CFG.ports-1:0]             tmpl_release_copy,
@@ -57,6 +57,10 @@ module stg_strm
     input  logic           [CFG.ports-1:0] rewind_valid,
     input  stg_flush_evt_t [CFG.ports-1:0] rewind,
     output logic           [CFG.ports-1:0] rewind_ready,
+
+    // frame starts
+    input logic            [CFG.ports-1:0] launch_evt_valid,
+    input stg_launch_evt_t [CFG.ports-1:0] launch_evt,
 
     // old time-triggered work held, per port
     output logic [CFG.ports-1:0] strm_old_tt,
@@ -156,7 +160,7 @@ module stg_strm
       .stream_mark       (stream_mark),
       .tmpl_version      (tmpl_version),
       .tmpl_mark         (tmpl_mark),
-      .tmpl_retired_busy (tmpl_retired_busy),
+      .tmpl_busy         (tmpl_busy),
       .commit_active     (commit_active),
       .commit_time       (commit_time),
       .commit_lead       (commit_lead),
@@ -246,6 +250,8 @@ module stg_strm
       .rewind_valid     (rewind_valid),
       .rewind           (rewind),
       .rewind_ready     (rewind_ready),
+      .launch_valid     (launch_evt_valid),
+      .launch           (launch_evt),
       .epoch_cur        (epoch_cur),
       .step_valid       (step.valid),
       .old_held         (|old_tt),

@@ -24,6 +24,10 @@ module stg_strm_job
     input  stg_flush_evt_t [CFG.ports-1:0] rewind,
     output logic           [CFG.ports-1:0] rewind_ready,
 
+    // frame starts, for the launch marks
+    input logic            [CFG.ports-1:0] launch_valid,
+    input stg_launch_evt_t [CFG.ports-1:0] launch,
+
     // time step
     input  logic [EPOCH_W-1:0] epoch_cur,
     input  logic               step_valid,
@@ -83,6 +87,7 @@ module stg_strm_job
   end
 
   // stage 0: issue
+  logic                  mark_busy;
   logic                  take_rewind;
   logic                  take_work;
   logic [PORT_SEL_W-1:0] rewind_port;
@@ -145,7 +150,7 @@ module stg_strm_job
   end
 
   assign take_work   = running && !phase && work_open && moddef_ready;
-  assign take_rewind = running && !phase && (|rewind_valid) && !take_work;
+  assign take_rewind = running && !phase && (|rewind_valid) && !take_work && !mark_busy;
   assign work_ready  = take_work;
   assign s0_stream   = take_rewind ? rewind[rewind_port].stream : work.stream;
 
@@ -155,34 +160,37 @@ module stg_strm_job
   end
 
   // pipeline registers
-  logic                              s1_valid;
-  logic                              s1_rewind;
-  strm_work_t                        s1_work;
-  stg_seq_state_t                    s1_rewind_state;
-  logic                              s2_valid;
-  logic                              s2_rewind;
-  strm_work_t                        s2_work;
-  stg_seq_state_t                    s2_rewind_state;
-  stg_seq_state_t                    s2_seq;
-  strm_build_t                       s2_build;
-  logic                              s2_seed;
-  logic                              s2_len_restart;
-  logic             [MODS-1:0]       s2_mod_restart;
-  logic             [MODS-1:0][32:0] s2_inc_limit;
-  logic             [MODS-1:0][31:0] s2_addend;
-  logic             [MODS-1:0]       s2_addend_carry;
-  logic             [MODS-1:0]       s2_op_inc;
-  logic             [MODS-1:0]       s2_op_dec;
-  logic             [MODS-1:0]       s2_op_rand;
-  logic             [MODS-1:0]       s2_op_list;
-  logic             [MODS-1:0][32:0] s2_dec_limit;
-  strm_moddef_row_t                  s1_moddef;
-  strm_moddef_row_t                  s2_moddef;
-  logic                              s3_valid;
-  logic                              s3_rewind;
-  strm_work_t                        s3_work;
-  stg_seq_state_t                    s3_next_seq;
-  strm_build_t                       s3_next_build;
+  logic                               s1_valid;
+  logic                               s1_rewind;
+  strm_work_t                         s1_work;
+  stg_seq_state_t                     s1_rewind_state;
+  logic                               s2_valid;
+  logic                               s2_rewind;
+  logic                               s2_mark_known;
+  logic             [SEQ_W-1:0]       s2_mark;
+  logic             [      1:0]       s2_restart_kept;
+  strm_work_t                         s2_work;
+  stg_seq_state_t                     s2_rewind_state;
+  stg_seq_state_t                     s2_seq;
+  strm_build_t                        s2_build;
+  logic                               s2_seed;
+  logic                               s2_len_restart;
+  logic             [ MODS-1:0]       s2_mod_restart;
+  logic             [ MODS-1:0][32:0] s2_inc_limit;
+  logic             [ MODS-1:0][31:0] s2_addend;
+  logic             [ MODS-1:0]       s2_addend_carry;
+  logic             [ MODS-1:0]       s2_op_inc;
+  logic             [ MODS-1:0]       s2_op_dec;
+  logic             [ MODS-1:0]       s2_op_rand;
+  logic             [ MODS-1:0]       s2_op_list;
+  logic             [ MODS-1:0][32:0] s2_dec_limit;
+  strm_moddef_row_t                   s1_moddef;
+  strm_moddef_row_t                   s2_moddef;
+  logic                               s3_valid;
+  logic                               s3_rewind;
+  strm_work_t                         s3_work;
+  stg_seq_state_t                     s3_next_seq;
+  strm_build_t                        s3_next_build;
 
   // a rewind counts as pending from its offer until its row is written in stage 3
   assign rewind_pending = (|rewind_valid) || (s1_valid && s1_rewind) || (s2_valid && s2_rewind) ||
@@ -331,19 +339,52 @@ module stg_strm_job
     end
   end
 
+  // launch marks, read in the issue slot of a rewind
+  logic             mark_known;
+  logic [SEQ_W-1:0] mark;
+
+  stg_strm_mark #(
+      .CFG(CFG)
+  ) u_mark (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .launch_valid(launch_valid),
+      .launch      (launch),
+      .clear_valid (s1_valid && !s1_rewind && s1_work.be),
+      .clear_stream(s1_work.stream),
+      .check_valid (take_rewind),
+      .check_stream(rewind[rewind_port].stream),
+      .check_known (mark_known),
+      .check_mark  (mark),
+      .busy        (mark_busy)
+  );
+
   // The first job on a new descriptor copy restarts the injection counters along with the build
-  // state. The sequence number runs on, and the job reports the restarted row for a rewind.
-  stg_seq_state_t s1_seq;
+  // state. The sequence number runs on, and the job reports the restart in its row. A flush of
+  // that job hands the restart back to the stored row, where the next job on the copy takes it.
+  // A rewind passes the stored row on untouched.
+  stg_seq_state_t       s1_stored;
+  stg_seq_state_t       s1_seq;
+  logic                 s1_inj_restart;
+  logic           [1:0] s1_restart_kept;
 
   always_comb begin
     if (s1_bypass) begin
-      s1_seq = s3_next_seq;
+      s1_stored = s3_next_seq;
     end else if (seq_valid[s1_index]) begin
-      s1_seq = seq_rdata;
+      s1_stored = seq_rdata;
     end else begin
-      s1_seq = '0;
+      s1_stored = '0;
     end
-    if (s1_fresh_copy) begin
+    s1_inj_restart = !s1_rewind && (s1_fresh_copy || s1_stored.restart[s1_work.copy]);
+    s1_seq = s1_stored;
+    s1_restart_kept = s1_stored.restart;
+    if (!s1_rewind) begin
+      s1_seq.restart = '0;
+      s1_seq.restart[s1_work.copy] = s1_inj_restart;
+      s1_restart_kept[s1_work.copy] = 1'b0;
+    end
+    if (s1_inj_restart) begin
       s1_seq.inj_phase = '0;
       s1_seq.inj_done  = '0;
     end
@@ -385,7 +426,10 @@ module stg_strm_job
         s2_op_list[k] <= (s1_moddef[k].op == MOD_LIST);
         s2_dec_limit[k] <= s1_dec_limit[k];
       end
-      s2_seq   <= s1_seq;
+      s2_seq <= s1_seq;
+      s2_restart_kept <= s1_restart_kept;
+      s2_mark_known <= mark_known;
+      s2_mark <= mark;
       s2_build <= s1_build;
     end
   end
@@ -412,7 +456,10 @@ module stg_strm_job
       .work        (s2_work),
       .rewind      (s2_rewind),
       .rewind_state(s2_rewind_state),
+      .mark_known  (s2_mark_known),
+      .mark        (s2_mark),
       .seq         (s2_seq),
+      .restart_kept(s2_restart_kept),
       .build       (s2_build),
       .moddef      (s2_moddef),
       .seed        (s2_seed),
@@ -861,6 +908,12 @@ module stg_strm_job
   end
 
 `ifndef SYNTHESIS
+  logic [CFG.ports-1:0] launch_be;
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_launch_be
+    assign launch_be[p] = launch[p].be;
+  end
+
   job_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
     (take_work || take_rewind) |=> !(take_work || take_rewind))
@@ -880,6 +933,12 @@ module stg_strm_job
   assert property (@(posedge clk) disable iff (!rst_n)
     work_valid && !work_current |-> ##[0:7] work_ready)
   else $error("stg_strm_job: old tt work of port %0d kept waiting", work.port);
+
+  // a start recorded after a rewind was looked up could be missed by it
+  start_before_rewinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|(launch_valid & ~launch_be)) |-> !rewind_pending)
+  else $error("stg_strm_job: time-triggered frame started while rewinds were pending");
 
   issue_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(take_work && take_rewind))

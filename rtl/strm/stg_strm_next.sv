@@ -8,7 +8,10 @@ module stg_strm_next
     input  strm_work_t                                   work,
     input  logic                                         rewind,
     input  stg_seq_state_t                               rewind_state,
+    input  logic                                         mark_known,
+    input  logic             [SEQ_W-1:0]                 mark,
     input  stg_seq_state_t                               seq,
+    input  logic             [      1:0]                 restart_kept,
     input  strm_build_t                                  build,
     input  strm_moddef_row_t                             moddef,
     input  logic                                         seed,
@@ -69,9 +72,17 @@ module stg_strm_next
 
   logic [SEQ_W-1:0] rewind_distance;
   logic             rewind_older;
+  logic [SEQ_W-1:0] mark_distance;
+  logic             rewind_gap;
 
   assign rewind_distance = seq.seq - rewind_state.seq;
   assign rewind_older = (rewind_distance != '0) && !rewind_distance[SEQ_W-1];
+
+  // A flushed frame at or below the highest number started for its stream leaves its number as a
+  // gap, because a later number has already gone out on another port. The row is compared in
+  // place of the frame's own number, which differs only by a skipped number that nobody carries.
+  assign mark_distance = mark - rewind_state.seq;
+  assign rewind_gap = mark_known && !mark_distance[SEQ_W-1];
 
   always_comb begin
     logic [15:0] phase_next;
@@ -84,6 +95,7 @@ module stg_strm_next
               (work.inj_kind == INJ_OVERSIZE) || (work.inj_kind == INJ_SKIP_SEQ);
     inject = hit && kind_ok && ((work.inj_count == '0) || (seq.inj_done < work.inj_count));
 
+    next_seq.restart = restart_kept;
     next_seq.inj_phase = hit ? '0 : phase_next;
     next_seq.inj_done = seq.inj_done + 16'(inject && (seq.inj_done != '1));
     if (inject && work.inj_kind == INJ_SKIP_SEQ) begin
@@ -95,11 +107,15 @@ module stg_strm_next
     end
 
     // A rewind writes its row only over a later one, so the row of the oldest flushed frame stays
-    // whatever order the rewinds come in. Later means ahead by 1 to 2^31 - 1, modulo 2^32.
-    if (rewind && rewind_older) begin
+    // whatever order the rewinds come in. Later means ahead by 1 to 2^31 - 1, modulo 2^32. Every
+    // rewind, gap or not, hands back the injection restart its frame used.
+    if (rewind && rewind_older && !rewind_gap) begin
       next_seq = rewind_state;
     end else if (rewind) begin
       next_seq = seq;
+    end
+    if (rewind) begin
+      next_seq.restart = restart_kept | rewind_state.restart;
     end
 
     bad_fcs = inject && (work.inj_kind == INJ_BAD_FCS);
@@ -218,11 +234,21 @@ module stg_strm_next
 
   rewind_keeps_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rewind |-> (rewound_distance == '0) || rewound_distance[SEQ_W-1])
+    rewind && !rewind_gap |-> (rewound_distance == '0) || rewound_distance[SEQ_W-1])
   else
     $error(
         "stg_strm_next: rewind row %0d over %0d gave %0d", rewind_state.seq, seq.seq, next_seq.seq
     );
+
+  // the counter stays above every number started
+  logic [SEQ_W-1:0] counter_lead;
+
+  assign counter_lead = next_seq.seq - mark;
+
+  rewind_above_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rewind && mark_known |-> (counter_lead != '0) && !counter_lead[SEQ_W-1])
+  else $error("stg_strm_next: rewind left counter %0d at or below mark %0d", next_seq.seq, mark);
 
   sequence_steps :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -260,4 +260,24 @@ package stg_strm_pkg;
     return result;
   endfunction
 
+  // wide time compare, split to be registered and joined a cycle later
+  typedef struct packed {
+    logic sec_above;
+    logic sec_equal;
+    logic ns_reached;
+  } strm_time_split_t;
+
+  function automatic strm_time_split_t time_split(stg_time_t a, stg_time_t b);
+    strm_time_split_t split;
+    split.sec_above  = a.sec > b.sec;
+    split.sec_equal  = a.sec == b.sec;
+    split.ns_reached = a.ns >= b.ns;
+    return split;
+  endfunction
+
+  // a at or after b
+  function automatic logic time_reached(strm_time_split_t split);
+    return split.sec_above || (split.sec_equal && split.ns_reached);
+  endfunction
+
 endpackage

@@ -42,7 +42,7 @@ module stg_strm_regs
     output logic      [  CFG.streams-1:0] stream_mark,
     output logic      [CFG.templates-1:0] tmpl_version,
     output logic      [CFG.templates-1:0] tmpl_mark,
-    output logic      [CFG.templates-1:0] tmpl_retired_busy,
+    output logic      [CFG.templates-1:0] tmpl_busy,
     output logic                          commit_active,
     output stg_time_t                     commit_time,
     output stg_time_t                     commit_lead,
@@ -88,7 +88,9 @@ module stg_strm_regs
   localparam int unsigned TAKE_LAG = 2;
   localparam int unsigned SETTLE = TAKE_LAG;
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
-  localparam int unsigned SOURCES = 4;
+  localparam int unsigned SOURCES = NEXT_SOURCES;
+  localparam int unsigned BUSY_WORDS = (CFG.templates + 31) / 32;
+  localparam int unsigned BUSY_WORD_W = (BUSY_WORDS > 1) ? $clog2(BUSY_WORDS) : 1;
 
   typedef enum logic [2:0] {
     H_IDLE,
@@ -119,6 +121,7 @@ module stg_strm_regs
   logic [    MOD_IDX_W-1:0] list_slot;
   logic [   LIST_IDX_W-1:0] list_index;
   logic [CTRL_OFFSET_W-1:0] ctrl_offset;
+  logic [  BUSY_WORD_W-1:0] busy_word;
   logic                     locked;
 
   assign addr = reg_req.addr;
@@ -135,7 +138,25 @@ module stg_strm_regs
   assign list_slot = addr[LIST_SLOT_LSB+:MOD_IDX_W];
   assign list_index = addr[2+:LIST_IDX_W];
   assign ctrl_offset = addr[CTRL_OFFSET_W-1:0];
+  assign busy_word = BUSY_WORD_W'(ctrl_offset[CTRL_OFFSET_W-1:2]);
   assign locked = strm_pending || commit_active;
+
+  // Templates whose writes are refused, marked ones while the commit is pending and those with
+  // jobs on their retired copy. Reads of the busy words and the write checks both use this
+  // vector in the cycle of the request, so a bit read as clear never refuses a later write.
+  logic [CFG.templates-1:0] tmpl_retired_busy;
+  logic [BUSY_WORDS*32-1:0] busy_bits;
+  logic [   BUSY_WORDS-1:0] busy_any;
+
+  assign tmpl_busy = tmpl_retired_busy | ({CFG.templates{locked}} & tmpl_mark);
+
+  always_comb begin
+    busy_bits = '0;
+    busy_bits[CFG.templates-1:0] = tmpl_busy;
+    for (int k = 0; k < BUSY_WORDS; k++) begin
+      busy_any[k] = busy_bits[32*k+:32] != '0;
+    end
+  end
 
   // field values that a write refuses
   logic desc_value_refused;
@@ -213,7 +234,18 @@ module stg_strm_regs
         ctrl_error = reg_req.write;
         ctrl_rdata = {tmpl_mark_count, stream_mark_count};
       end
-      default: ctrl_error = 1'b1;
+      M_TMPL_BUSY_ANY: begin
+        ctrl_error = reg_req.write;
+        ctrl_rdata = 32'(busy_any);
+      end
+      default: begin
+        ctrl_error = 1'b1;
+        if ((32'(ctrl_offset) >= M_TMPL_BUSY) && (32'(ctrl_offset) < M_TMPL_BUSY + 4 * BUSY_WORDS))
+        begin
+          ctrl_error = reg_req.write;
+          ctrl_rdata = busy_bits[32*busy_word+:32];
+        end
+      end
     endcase
   end
 
@@ -254,7 +286,8 @@ module stg_strm_regs
               target <= T_DESC;
               if (32'(desc_stream) >= CFG.streams || !desc_word_mapped(
                       desc_word
-                  ) || (reg_req.write && (locked || desc_value_refused))) begin
+                  ) || (reg_req.write && ((locked && stream_mark[desc_stream[STREAM_IDX_W-1:0]]) ||
+                                          desc_value_refused))) begin
                 rsp_error  <= 1'b1;
                 host_state <= H_REPLY;
               end else begin
@@ -265,8 +298,8 @@ module stg_strm_regs
               host_tmpl_addr <= {
                 moddef_tmpl[TMPL_IDX_W-1:0], !tmpl_version[moddef_tmpl[TMPL_IDX_W-1:0]]
               };
-              if (32'(moddef_tmpl) >= CFG.templates || (reg_req.write && (locked ||
-                  moddef_value_refused || tmpl_retired_busy[moddef_tmpl[TMPL_IDX_W-1:0]]))) begin
+              if (32'(moddef_tmpl) >= CFG.templates || (reg_req.write && (moddef_value_refused ||
+                  tmpl_busy[moddef_tmpl[TMPL_IDX_W-1:0]]))) begin
                 rsp_error  <= 1'b1;
                 host_state <= H_REPLY;
               end else begin
@@ -277,8 +310,8 @@ module stg_strm_regs
               host_tmpl_addr <= {
                 list_tmpl[TMPL_IDX_W-1:0], !tmpl_version[list_tmpl[TMPL_IDX_W-1:0]]
               };
-              if (32'(list_tmpl) >= CFG.templates || (reg_req.write && (locked ||
-                  tmpl_retired_busy[list_tmpl[TMPL_IDX_W-1:0]]))) begin
+              if (32'(list_tmpl) >= CFG.templates || (reg_req.write &&
+                  tmpl_busy[list_tmpl[TMPL_IDX_W-1:0]])) begin
                 rsp_error  <= 1'b1;
                 host_state <= H_REPLY;
               end else begin
@@ -356,68 +389,48 @@ module stg_strm_regs
   end
 
   // commit readiness, with the wide compares split over two cycles
-  logic [CFG.ports-1:0] head_valid_q;
-  logic [CFG.ports-1:0] head_sec_above;
-  logic [CFG.ports-1:0] head_sec_equal;
-  logic [CFG.ports-1:0] head_ns_reached;
-  logic                 limit_sec_above;
-  logic                 limit_sec_equal;
-  logic                 limit_ns_reached;
+  logic             [CFG.ports-1:0] head_valid_q;
+  strm_time_split_t [CFG.ports-1:0] head_split;
+  strm_time_split_t                 limit_split;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= '0;
-      head_sec_above <= '0;
-      head_sec_equal <= '0;
-      head_ns_reached <= '0;
-      limit_sec_above <= 1'b0;
-      limit_sec_equal <= 1'b0;
-      limit_ns_reached <= 1'b0;
+      head_split   <= '0;
+      limit_split  <= '0;
     end else begin
       for (int p = 0; p < CFG.ports; p++) begin
         head_valid_q[p] <= tt_req_valid[p];
-        head_sec_above[p] <= tt_req[p].sched.sec > commit_time.sec;
-        head_sec_equal[p] <= tt_req[p].sched.sec == commit_time.sec;
-        head_ns_reached[p] <= tt_req[p].sched.ns >= commit_time.ns;
+        head_split[p]   <= time_split(tt_req[p].sched, commit_time);
       end
-      limit_sec_above  <= tl.sec > commit_limit.sec;
-      limit_sec_equal  <= tl.sec == commit_limit.sec;
-      limit_ns_reached <= tl.ns >= commit_limit.ns;
+      limit_split <= time_split(tl, commit_limit);
     end
   end
 
   always_comb begin
     for (int p = 0; p < CFG.ports; p++) begin
-      port_past[p] = head_valid_q[p] ?
-                     (head_sec_above[p] || (head_sec_equal[p] && head_ns_reached[p])) :
-                     (limit_sec_above || (limit_sec_equal && limit_ns_reached));
+      port_past[p] = head_valid_q[p] ? time_reached(head_split[p]) : time_reached(limit_split);
     end
   end
 
   // The time and head checks are taken from up to two cycles before. Time only grows and
   // the heads come in order, so a condition seen then still holds, and a request taken since
   // then stood at a head that the checks still show.
-  logic [CFG.ports-1:0] port_past_q;
-  logic                 change_sec_above;
-  logic                 change_sec_equal;
-  logic                 change_ns_reached;
-  logic                 change_reached_q;
-  logic                 pre_change_busy_q;
+  logic             [CFG.ports-1:0] port_past_q;
+  strm_time_split_t                 change_split;
+  logic                             change_reached_q;
+  logic                             pre_change_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_past_q <= '0;
-      change_sec_above <= 1'b0;
-      change_sec_equal <= 1'b0;
-      change_ns_reached <= 1'b0;
+      change_split <= '0;
       change_reached_q <= 1'b0;
       pre_change_busy_q <= 1'b1;
     end else begin
       port_past_q <= port_past;
-      change_sec_above <= tl.sec > commit_time.sec;
-      change_sec_equal <= tl.sec == commit_time.sec;
-      change_ns_reached <= tl.ns >= commit_time.ns;
-      change_reached_q <= change_sec_above || (change_sec_equal && change_ns_reached);
+      change_split <= time_split(tl, commit_time);
+      change_reached_q <= time_reached(change_split);
       pre_change_busy_q <= pre_change_busy;
     end
   end
@@ -428,12 +441,12 @@ module stg_strm_regs
   // Time-triggered frames below the change time that have not started, per port. The first
   // present source, in guard band order, is a lower bound of the next frame to start, so the
   // flag clears for good once every such frame has started or been flushed, until a step.
-  stg_next_t [CFG.ports-1:0][SOURCES-1:0] tt_bound;
-  logic      [CFG.ports-1:0][SOURCES-1:0] bound_valid_q;
-  logic      [CFG.ports-1:0][SOURCES-1:0] bound_sec_below;
-  logic      [CFG.ports-1:0][SOURCES-1:0] bound_sec_equal;
-  logic      [CFG.ports-1:0][SOURCES-1:0] bound_ns_below;
-  logic      [CFG.ports-1:0]              bound_below;
+  stg_next_t        [CFG.ports-1:0][SOURCES-1:0] tt_bound;
+  logic             [CFG.ports-1:0][SOURCES-1:0] bound_valid_q;
+  strm_time_split_t [CFG.ports-1:0][SOURCES-1:0] bound_split;
+  logic             [CFG.ports-1:0][SOURCES-1:0] bound_first;
+  logic             [CFG.ports-1:0][SOURCES-1:0] bound_below_each;
+  logic             [CFG.ports-1:0]              bound_below;
 
   always_comb begin
     for (int p = 0; p < CFG.ports; p++) begin
@@ -443,17 +456,13 @@ module stg_strm_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bound_valid_q   <= '0;
-      bound_sec_below <= '0;
-      bound_sec_equal <= '0;
-      bound_ns_below  <= '0;
+      bound_valid_q <= '0;
+      bound_split   <= '0;
     end else begin
       for (int p = 0; p < CFG.ports; p++) begin
         for (int i = 0; i < SOURCES; i++) begin
-          bound_valid_q[p][i]   <= tt_bound[p][i].valid;
-          bound_sec_below[p][i] <= tt_bound[p][i].sched.sec < commit_time.sec;
-          bound_sec_equal[p][i] <= tt_bound[p][i].sched.sec == commit_time.sec;
-          bound_ns_below[p][i]  <= tt_bound[p][i].sched.ns < commit_time.ns;
+          bound_valid_q[p][i] <= tt_bound[p][i].valid;
+          bound_split[p][i]   <= time_split(tt_bound[p][i].sched, commit_time);
         end
       end
     end
@@ -461,12 +470,11 @@ module stg_strm_regs
 
   always_comb begin
     for (int p = 0; p < CFG.ports; p++) begin
-      bound_below[p] = 1'b0;
-      for (int i = SOURCES - 1; i >= 0; i--) begin
-        if (bound_valid_q[p][i]) begin
-          bound_below[p] = bound_sec_below[p][i] || (bound_sec_equal[p][i] && bound_ns_below[p][i]);
-        end
+      bound_first[p] = next_first(bound_valid_q[p]);
+      for (int i = 0; i < SOURCES; i++) begin
+        bound_below_each[p][i] = !time_reached(bound_split[p][i]);
       end
+      bound_below[p] = (bound_first[p] & bound_below_each[p]) != '0;
     end
   end
 
@@ -716,6 +724,27 @@ module stg_strm_regs
     tmpl_take_valid && (32'(settle) >= TAKE_LAG) |->
     !(tmpl_mark[take_tmpl] && (tmpl_take_copy == tmpl_version[take_tmpl])))
   else $error("stg_strm_regs: template %0d taken on its replaced copy after the change", take_tmpl);
+
+  // host writes reach only administrative copies that the pending commit leaves alone
+  logic [STREAM_IDX_W-1:0] write_stream;
+  logic [  TMPL_IDX_W-1:0] write_tmpl;
+
+  assign write_stream = desc_host_addr[STREAM_IDX_W:1];
+  assign write_tmpl   = moddef_host_valid ? moddef_host_addr[TMPL_IDX_W:1] :
+                        list_host_addr[LIST_ADDR_W-1-:TMPL_IDX_W];
+
+  descriptor_write_to_admin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_host_valid && desc_host_write |->
+    (desc_host_addr[0] != stream_version[write_stream]) &&
+    !(commit_active && stream_mark[write_stream]))
+  else $error("stg_strm_regs: descriptor write to stream %0d copy in use", write_stream);
+
+  template_write_to_admin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (moddef_host_valid && moddef_host_write) || (list_host_valid && list_host_write) |->
+    !tmpl_busy[write_tmpl] && !(commit_active && tmpl_mark[write_tmpl]))
+  else $error("stg_strm_regs: template %0d written while busy", write_tmpl);
 
   commit_while_active :
   assert property (@(posedge clk) disable iff (!rst_n) strm_commit.valid |-> !commit_active)

@@ -224,19 +224,11 @@ module stg_strm_req
 
   // The seconds and nanoseconds are compared side by side, because one 80-bit compare was
   // built as a ripple chain that missed the cycle.
-  logic r1_sec_above;
-  logic r1_sec_equal;
-  logic r1_ns_reached;
-  logic r1_lead_sec_above;
-  logic r1_lead_sec_equal;
-  logic r1_lead_ns_reached;
+  strm_time_split_t r1_split;
+  strm_time_split_t r1_lead_split;
 
-  assign r1_sec_above = r1.sched.sec > commit_time.sec;
-  assign r1_sec_equal = r1.sched.sec == commit_time.sec;
-  assign r1_ns_reached = r1.sched.ns >= commit_time.ns;
-  assign r1_lead_sec_above = r1.sched.sec > commit_lead.sec;
-  assign r1_lead_sec_equal = r1.sched.sec == commit_lead.sec;
-  assign r1_lead_ns_reached = r1.sched.ns >= commit_lead.ns;
+  assign r1_split = time_split(r1.sched, commit_time);
+  assign r1_lead_split = time_split(r1.sched, commit_lead);
 
   // A background request of a marked stream in the lookahead before the change time reads both
   // copies, and is dropped when the new one takes the stream off this port's background class.
@@ -246,9 +238,9 @@ module stg_strm_req
   always_comb begin
     r1_choice.take = r1;
     r1_choice.ref_time = r1.sched;
-    r1_choice.after_change = commit_active && (r1_sec_above || (r1_sec_equal && r1_ns_reached));
+    r1_choice.after_change = commit_active && time_reached(r1_split);
     r1_choice.leaving = commit_active && r1.be && r1_mark && !r1_choice.after_change &&
-                        (r1_lead_sec_above || (r1_lead_sec_equal && r1_lead_ns_reached));
+                        time_reached(r1_lead_split);
     r1_choice.arriving = r1.be && r1_mark && r1_choice.after_change;
     r1_choice.copy = r1_version ^ (r1_mark && r1_choice.after_change);
   end
@@ -653,32 +645,31 @@ module stg_strm_req
   // Time-triggered requests before the change time, from the take on, with the wide compares
   // registered. A background request decided before the change time is counted before the
   // commit check sees the time reach it, so it needs no term here.
-  logic [2*CFG.ports-1:0] held_valid;
-  logic [2*CFG.ports-1:0] held_sec_below;
-  logic [2*CFG.ports-1:0] held_sec_equal;
-  logic [2*CFG.ports-1:0] held_ns_below;
+  logic             [2*CFG.ports-1:0] held_valid;
+  strm_time_split_t [2*CFG.ports-1:0] held_split;
+  logic             [2*CFG.ports-1:0] held_below;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_valid <= '0;
-      held_sec_below <= '0;
-      held_sec_equal <= '0;
-      held_ns_below <= '0;
+      held_split <= '0;
     end else begin
       for (int p = 0; p < CFG.ports; p++) begin
-        held_valid[2*p] <= request_valid[p];
-        held_sec_below[2*p] <= request_sched[p].sec < commit_time.sec;
-        held_sec_equal[2*p] <= request_sched[p].sec == commit_time.sec;
-        held_ns_below[2*p] <= request_sched[p].ns < commit_time.ns;
+        held_valid[2*p]   <= request_valid[p];
+        held_split[2*p]   <= time_split(request_sched[p], commit_time);
         held_valid[2*p+1] <= job_valid[p];
-        held_sec_below[2*p+1] <= job_sched[p].sec < commit_time.sec;
-        held_sec_equal[2*p+1] <= job_sched[p].sec == commit_time.sec;
-        held_ns_below[2*p+1] <= job_sched[p].ns < commit_time.ns;
+        held_split[2*p+1] <= time_split(job_sched[p], commit_time);
       end
     end
   end
 
-  assign pre_change_busy = |(held_valid & (held_sec_below | (held_sec_equal & held_ns_below)));
+  always_comb begin
+    for (int i = 0; i < 2 * CFG.ports; i++) begin
+      held_below[i] = !time_reached(held_split[i]);
+    end
+  end
+
+  assign pre_change_busy = |(held_valid & held_below);
 
 `ifndef SYNTHESIS
   one_request_a_cycle :

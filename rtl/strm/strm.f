@@ -5,5 +5,6 @@ rtl/strm/stg_strm_jump.sv
 rtl/strm/stg_strm_next.sv
 rtl/strm/stg_strm_regs.sv
 rtl/strm/stg_strm_req.sv
+rtl/strm/stg_strm_mark.sv
 rtl/strm/stg_strm_job.sv
 rtl/strm/stg_strm.sv

@@ -194,6 +194,8 @@
 #define STG_M_MARK_TEMPLATE 0x4u
 #define STG_M_MARK_CLEAR 0x8u
 #define STG_M_MARK_COUNT 0xCu
+#define STG_M_TMPL_BUSY_ANY 0x10u
+#define STG_M_TMPL_BUSY 0x80u
 
 /* descriptor words */
 #define STG_D_CTRL 0x0u

@@ -83,6 +83,7 @@ module tb;
     .rst_n(rst_n),
     .launch_valid(launch_valid),
     .launch(launch),
+    .tl_epoch('0),
     .word_valid(word_valid),
     .word(word),
     .start_ok(mac_start_ok[0]),
@@ -129,6 +130,42 @@ module tb;
   end
 
   initial tl = to_time(ns_at(0));
+
+  // The first present bound picks the guard band result. The pick is checked against the lowest
+  // set bit of the valid flags presented a cycle before, and the fit against that bound alone.
+  logic [3:0] presented_q;
+  stg_next_t [3:0] bounds_seen_q;
+  int pick_checks = 0;
+  int pick_later_only = 0;
+  bit pick_armed = 0;
+
+  always @(posedge clk) begin
+    logic [3:0] presented;
+    logic [3:0] want_pick;
+    bit want_fits;
+    presented = {cal_next[0].valid, strm_next[0].valid, lane_next[0].valid, stage_next[0].valid};
+    if (rst_n && pick_armed) begin
+      want_pick = presented_q & (~presented_q + 4'd1);
+      want_fits = 1'b1;
+      for (int i = 0; i < 4; i++) begin
+        if (want_pick[i]) begin
+          want_fits = !time_lt(bounds_seen_q[i].sched, dut.g_port[0].u_engine.end_hold_q);
+        end
+      end
+      if (dut.g_port[0].u_engine.source_first !== want_pick ||
+          dut.g_port[0].u_engine.fits !== want_fits) begin
+        $error("guard band pick %b fits %b, want %b %b from valid %b",
+               dut.g_port[0].u_engine.source_first, dut.g_port[0].u_engine.fits, want_pick,
+               want_fits, presented_q);
+        errors++;
+      end
+      pick_checks++;
+      if (presented_q[3] && presented_q[2:0] == '0) pick_later_only++;
+    end
+    pick_armed <= rst_n;
+    presented_q <= presented;
+    bounds_seen_q <= {cal_next[0], strm_next[0], lane_next[0], stage_next[0]};
+  end
 
   // register access
   task automatic reg_access(bit write, int unsigned addr, logic [31:0] wdata, bit want_error,
@@ -827,6 +864,11 @@ module tb;
 
     if (tt_late != 0) begin
       $error("%0d time-triggered frames left after their word", tt_late);
+      errors++;
+    end
+    $display("guard band picks checked %0d, calendar alone %0d", pick_checks, pick_later_only);
+    if (pick_checks == 0 || pick_later_only == 0) begin
+      $error("guard band pick checks not reached");
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");

@@ -31,8 +31,7 @@ module tb;
   stg_reg_req_t                                   reg_req;
   stg_reg_rsp_t                                   reg_rsp;
   logic          [TEMPLATES-1:0]                  tmpl_version;
-  logic          [TEMPLATES-1:0]                  tmpl_retired_busy;
-  logic                                           strm_pending;
+  logic          [TEMPLATES-1:0]                  tmpl_busy;
   logic          [    PORTS-1:0]                  tt_job_valid;
   stg_job_t      [    PORTS-1:0]                  tt_job;
   logic          [    PORTS-1:0]                  tt_job_ready;
@@ -98,8 +97,7 @@ module tb;
     .reg_req(reg_req),
     .reg_rsp(reg_rsp),
     .tmpl_version(tmpl_version),
-    .tmpl_retired_busy(tmpl_retired_busy),
-    .strm_pending(strm_pending),
+    .tmpl_busy(tmpl_busy),
     .step(step),
     .tt_job_valid(tt_job_valid),
     .tt_job(tt_job),
@@ -657,6 +655,34 @@ module tb;
     return {16'h0, l.mod_en[k], 5'h0, l.mod_width_m1[k], 1'b0, l.mod_off[k]};
   endfunction
 
+  // a template word write whose busy flag is `first` in the cycle the unit takes the request
+  // and `next` from the next cycle on
+  task automatic reg_busy_edge(int t, bit first, bit next, logic [31:0] data, bit expect_error);
+    int waited;
+    @(posedge clk);
+    reg_req <= '{valid: 1'b1, write: 1'b1, addr: tmpl_addr(t, 3), wdata: data};
+    tmpl_busy[t] <= first;
+    reg_outstanding = 1;
+    @(posedge clk);
+    reg_req <= '0;
+    tmpl_busy[t] <= next;
+    waited = 0;
+    @(negedge clk);
+    while (!reg_rsp.valid && waited <= REG_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!reg_rsp.valid) begin
+      fail($sformatf("busy edge write to template %0d not answered", t));
+    end else if (reg_rsp.error !== expect_error) begin
+      fail($sformatf("busy flag %0b then %0b: write error %0d, expected %0d", first, next,
+                     reg_rsp.error, expect_error));
+    end
+    @(posedge clk);
+    reg_outstanding = 0;
+    tmpl_busy[t] <= 1'b0;
+  endtask
+
   // writes one template copy through the administrative copy
   task automatic load_copy(int t, int c);
     layout_t l;
@@ -799,18 +825,31 @@ module tb;
 
   // phases
   task automatic register_checks();
-    // pending commit refuses writes but serves reads
+    // a busy template, marked under a pending commit, refuses writes but serves reads, and the
+    // other templates take writes
     tmpl_version[1] = 1'b1;
     reg_write(tmpl_addr(1, 3), 32'hA5A5_0001);
-    strm_pending = 1'b1;
+    reg_write(layout_addr(0, L_FLAGS), 32'h2);
+    tmpl_busy[1] = 1'b1;
     reg_write(tmpl_addr(1, 3), 32'h5A5A_0002, 1'b1);
     reg_write(layout_addr(1, L_FLAGS), 32'h1, 1'b1);
     reg_read_check(tmpl_addr(1, 3), 32'hA5A5_0001);
-    strm_pending = 1'b0;
+    reg_write(tmpl_addr(0, 5), 32'h3C3C_0006);
+    reg_write(layout_addr(0, L_FLAGS), 32'h5);
+    reg_read_check(tmpl_addr(0, 5), 32'h3C3C_0006);
+    reg_read_check(layout_addr(0, L_FLAGS), 32'h5);
+    tmpl_busy[1] = 1'b0;
+
+    // the flag is taken in the cycle the write reaches the unit, so a flag that rises one cycle
+    // after refuses nothing and one that falls in that cycle refuses nothing either
+    reg_busy_edge(1, 1'b0, 1'b1, 32'hA5A5_0007, 1'b0);
+    reg_busy_edge(1, 1'b1, 1'b0, 32'h5A5A_0008, 1'b1);
+    reg_read_check(tmpl_addr(1, 3), 32'hA5A5_0007);
+    reg_write(tmpl_addr(1, 3), 32'hA5A5_0001);
 
     // jobs on the retired copy refuse writes to that template only
     reg_write(layout_addr(1, L_FLAGS), 32'h3);
-    tmpl_retired_busy[1] = 1'b1;
+    tmpl_busy[1] = 1'b1;
     reg_write(tmpl_addr(1, 3), 32'h5A5A_0003, 1'b1);
     reg_write(layout_addr(1, L_FLAGS), 32'hC, 1'b1);
     reg_write(layout_addr(1, L_LAYOUT), 32'h0000_0040, 1'b1);
@@ -818,7 +857,7 @@ module tb;
     reg_read_check(layout_addr(1, L_FLAGS), 32'h3);
     reg_write(tmpl_addr(0, 3), 32'h0F0F_0004);
     reg_read_check(tmpl_addr(0, 3), 32'h0F0F_0004);
-    tmpl_retired_busy[1] = 1'b0;
+    tmpl_busy[1] = 1'b0;
     reg_write(tmpl_addr(1, 3), 32'hA5A5_0005);
     reg_read_check(tmpl_addr(1, 3), 32'hA5A5_0005);
     reg_write(tmpl_addr(1, 3), 32'hA5A5_0001);
@@ -1088,7 +1127,7 @@ module tb;
       for (int k = 0; k < 10; k++) begin
         sum += {frame[ip+2*k], frame[ip+2*k+1]};
       end
-      if (ones_fold(sum) != 16'hFFFF) return 1'b0;
+      if (lane_model_pkg::ones_fold(sum) != 16'hFFFF) return 1'b0;
     end
     if (l.flags[FLAG_UDP_CSUM]) begin
       sum = frame[ip+9];
@@ -1099,7 +1138,7 @@ module tb;
       for (int pos = up; pos < body; pos += 2) begin
         sum += {frame[pos], (pos + 1 < body) ? frame[pos+1] : 8'h00};
       end
-      if (ones_fold(sum) != 16'hFFFF) return 1'b0;
+      if (lane_model_pkg::ones_fold(sum) != 16'hFFFF) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -1334,9 +1373,8 @@ module tb;
     cycle = 0;
     rst_n = 1'b0;
     reg_req = '0;
-    strm_pending = 1'b0;
     tmpl_version = '0;
-    tmpl_retired_busy = '0;
+    tmpl_busy = '0;
     tt_job_valid = '0;
     be_job_valid = '0;
     tt_job = '0;

@@ -191,6 +191,7 @@ module tb;
     state.seq = SEQ_W'(f.id);
     state.inj_done = f.inj[15:0];
     state.inj_phase = f.inj[31:16];
+    state.restart = 2'(f.id % 3);
     return state;
   endfunction
 

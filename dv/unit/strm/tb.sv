@@ -23,6 +23,13 @@ module tb;
   localparam int unsigned HOLD_STREAM = SOLO_STREAM + 1;
   localparam int unsigned MOVE_STREAM = HOLD_STREAM + 1;
   localparam int unsigned LEAVE_TT_STREAM = MOVE_STREAM + 1;
+  // streams of the launch mark checks, one a case
+  localparam int unsigned MARK_STREAM = LEAVE_TT_STREAM + 1;
+  localparam int unsigned MARK_CASES = 6;
+  // streams whose starts only load the mark memory
+  localparam int unsigned FILLER_STREAM = MARK_STREAM + MARK_CASES;
+  // fewest cycles between frame starts of one port, a 64-byte frame with its gap
+  localparam int unsigned START_SPACING = 10;
 
   // a rewind's row is written in the third cycle after the rewind is taken
   localparam int unsigned REWIND_WRITE_CYCLES = 3;
@@ -57,6 +64,7 @@ module tb;
   stg_next_t [PORTS-1:0] lane_next;
   stg_next_t [PORTS-1:0] cal_next;
   logic [CFG.templates-1:0] tmpl_version;
+  logic [CFG.templates-1:0] tmpl_busy;
   logic [PORTS-1:0] tmpl_release_valid;
   logic [PORTS-1:0][TMPL_W-1:0] tmpl_release_index;
   logic [PORTS-1:0] tmpl_release_copy;
@@ -65,6 +73,8 @@ module tb;
   stg_flush_evt_t [PORTS-1:0] rewind;
   logic [PORTS-1:0] rewind_ready;
   logic [PORTS-1:0] strm_old_tt;
+  logic [PORTS-1:0] launch_evt_valid;
+  stg_launch_evt_t [PORTS-1:0] launch_evt;
 
   initial begin
     clk = 1'b0;
@@ -104,6 +114,7 @@ module tb;
     .lane_next(lane_next),
     .cal_next(cal_next),
     .tmpl_version(tmpl_version),
+    .tmpl_busy(tmpl_busy),
     .tmpl_release_valid(tmpl_release_valid),
     .tmpl_release_index(tmpl_release_index),
     .tmpl_release_copy(tmpl_release_copy),
@@ -111,6 +122,8 @@ module tb;
     .rewind_valid(rewind_valid),
     .rewind(rewind),
     .rewind_ready(rewind_ready),
+    .launch_evt_valid(launch_evt_valid),
+    .launch_evt(launch_evt),
     .strm_old_tt(strm_old_tt),
     .step_busy(step_busy)
   );
@@ -152,6 +165,7 @@ module tb;
   bit m_build_valid[CFG.streams];
   bit m_seq_valid[CFG.streams];
   stg_seq_state_t m_seq[CFG.streams];
+  bit [1:0] m_restart_back[CFG.streams];
   logic [31:0] m_len_state[CFG.streams];
   logic [31:0] m_mod_state[CFG.streams][MODS];
   logic [PRBS_W-1:0] m_prbs[CFG.streams];
@@ -215,6 +229,109 @@ module tb;
   bit watching;
   int watch_stream[2];
   stg_job_t watched[2][$];
+
+  // Frame starts sent to the unit, one a port at most every START_SPACING cycles. The model's
+  // launch mark is the highest number carried by a started frame of the stream.
+  stg_launch_evt_t start_queue[PORTS][$];
+  int start_wait[PORTS];
+  bit m_start_known[CFG.streams];
+  logic [SEQ_W-1:0] m_start_mark[CFG.streams];
+  int starts_sent;
+  int starts_together;
+
+  // a above b modulo 2^32
+  function automatic bit seq_above(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] distance;
+    distance = a - b;
+    return (distance != '0) && !distance[SEQ_W-1];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_evt_valid <= '0;
+      launch_evt <= '0;
+      start_wait <= '{default: 0};
+      for (int s = 0; s < CFG.streams; s++) m_start_known[s] = 1'b0;
+    end else begin
+      int count;
+      count = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        launch_evt_valid[p] <= 1'b0;
+        if (start_wait[p] > 0) begin
+          start_wait[p] <= start_wait[p] - 1;
+        end else if (start_queue[p].size() > 0) begin
+          stg_launch_evt_t e;
+          int s;
+          e = start_queue[p].pop_front();
+          s = int'(e.stream);
+          launch_evt_valid[p] <= 1'b1;
+          launch_evt[p] <= e;
+          start_wait[p] <= START_SPACING - 1;
+          if (!m_start_known[s] || seq_above(e.seq, m_start_mark[s])) begin
+            m_start_mark[s] = e.seq;
+          end
+          m_start_known[s] = 1'b1;
+          starts_sent++;
+          count++;
+        end
+      end
+      if (count == PORTS) starts_together++;
+    end
+  end
+
+  // a frame start of a job as the egress reports it
+  task automatic start_job(int p, stg_job_t job);
+    stg_launch_evt_t e;
+    e = '0;
+    e.port = PORT_W'(p);
+    e.stream = job.stream;
+    e.len = job.len;
+    e.be = job.be;
+    e.seq = job.seq;
+    e.launch = job.sched;
+    start_queue[p].push_back(e);
+  endtask
+
+  task automatic wait_starts();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int p = 0; p < PORTS; p++) busy |= (start_queue[p].size() > 0) || launch_evt_valid[p];
+    end while (busy);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // The sequences of the given ports run while their rewinds come with gaps, as the stage's do,
+  // and end once every rewind has been offered.
+  task automatic rewinds_in_sequence(logic [PORTS-1:0] ports);
+    for (int p = 0; p < PORTS; p++) begin
+      if (ports[p]) begin
+        step_busy[p] <= 1'b1;
+        rewind_percent[p] = 30 + $urandom_range(70);
+      end
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      while (ports[p] && rewind_queue[p].size() > 0) @(posedge clk);
+    end
+    @(posedge clk);
+    step_busy <= step_busy & ~ports;
+  endtask
+
+  // Row a stream goes on from after a step flushed the given frames. A frame whose number is at
+  // or below the launch mark is a gap, and the others rewind to the oldest of them.
+  function automatic stg_seq_state_t rewound_row(int s, stg_job_t flushed[$]);
+    stg_seq_state_t row;
+    row = m_seq[s];
+    foreach (flushed[i]) begin
+      if (m_start_known[s] && !seq_above(flushed[i].seq, m_start_mark[s])) continue;
+      if (seq_above(row.seq, flushed[i].seq_state.seq)) begin
+        row = flushed[i].seq_state;
+        row.restart = m_seq[s].restart;
+      end
+    end
+    return row;
+  endfunction
 
   function automatic int prbs_order(logic [2:0] mode);
     case (mode)
@@ -444,6 +561,8 @@ module tb;
     stg_job_t job;
     stg_be_done_t done;
     stg_seq_state_t row;
+    logic [1:0] kept;
+    bit inj_restart;
     bit inject;
     logic [15:0] phase_next;
     bit hit;
@@ -511,7 +630,13 @@ module tb;
     // Sequence and injection. A job that may be built among rewinds carries a row that depends on
     // their order, so its row is taken from the unit and the model row is set once they end.
     row = m_seq_valid[s] ? m_seq[s] : '0;
-    if (restart) begin
+    kept = row.restart;
+    kept[copy] = 1'b0;
+    inj_restart = restart || row.restart[copy] || m_restart_back[s][copy];
+    m_restart_back[s][copy] = 1'b0;
+    row.restart = '0;
+    row.restart[copy] = inj_restart;
+    if (inj_restart) begin
       row.inj_phase = 16'd0;
       row.inj_done = 16'd0;
     end
@@ -528,6 +653,7 @@ module tb;
     inject = hit && (d.inj_kind >= 3'd1) && (d.inj_kind <= 3'd4) &&
              ((d.inj_count == 0) || (row.inj_done < d.inj_count));
     if (!(!be && m_loose)) begin
+      m_seq[s].restart = kept;
       m_seq[s].inj_phase = hit ? 16'd0 : phase_next;
       m_seq[s].inj_done = row.inj_done + 16'((inject && row.inj_done != 16'hFFFF) ? 1 : 0);
       m_seq[s].seq = row.seq + ((inject && d.inj_kind == INJ_SKIP_SEQ) ? 2 : 1);
@@ -939,6 +1065,11 @@ module tb;
           end else begin
             exp_done[p].delete(found);
           end
+        end
+
+        // a flushed frame hands its injection restart back to the stream
+        if (rewind_valid[p] && rewind_ready[p]) begin
+          m_restart_back[rewind[p].stream] |= rewind[p].seq_state.restart;
         end
 
         // rewinds in any order, with gaps until the port's sequence has ended
@@ -1508,8 +1639,8 @@ module tb;
         @(posedge clk);
         @(posedge clk);
         host_write(desc_addr(s, D_PAY_WORD), 32'h1234_5678, 1'b1);
-        host_write(REG_ADDR_W'(WIN_MODDEF_BASE + F_MIN), 32'd1, 1'b1);
-        host_write(REG_ADDR_W'(WIN_LIST_BASE), 32'd1, 1'b1);
+        host_write(REG_ADDR_W'(WIN_MODDEF_BASE + d.tmpl * MODDEF_STRIDE + F_MIN), 32'd1, 1'b1);
+        host_write(REG_ADDR_W'(WIN_LIST_BASE + d.tmpl * LIST_STRIDE), 32'd1, 1'b1);
         host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_CLEAR), 32'd0, 1'b1);
         host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'd3, 1'b1);
         tl_inc = 32'd100;
@@ -1728,6 +1859,8 @@ module tb;
     if (!jobs_on_copy(t, !m_tmpl_version[t])) begin
       fail("held template: the held jobs left before the writes");
     end
+    check_busy_regs(t, 1'b1, "held template");
+    check_busy_regs(t_other, 1'b0, "held template, other");
     host_write(moddef_step, $urandom(), 1'b1);
     host_write(list_value, $urandom(), 1'b1);
     write_list(t_other, 1, 2, $urandom());
@@ -1746,9 +1879,198 @@ module tb;
       fail("held template: the lane did not read the held jobs");
     end
     repeat (10) @(posedge clk);
+    check_busy_regs(t, 1'b0, "held template read");
     write_moddef(t, 2, random_moddef());
     write_list(t, 2, 3, $urandom());
     drain("held template");
+  endtask
+
+  // Template busy flags against the model: marked under a pending commit, or with jobs on the
+  // retired copy as the lane had released them BUSY_LAG cycles before. Skipped in the cycle of
+  // done, which the model sees a cycle after the unit.
+  localparam int unsigned BUSY_LAG = 2;
+  bit busy_watch;
+  bit busy_jobs[BUSY_LAG+1][USED_TEMPLATES][2];
+  int busy_checked;
+  int busy_retired_seen;
+  int busy_marked_seen;
+
+  always @(negedge clk) begin
+    bit now_jobs[USED_TEMPLATES][2];
+    bit locked;
+    bit want;
+    for (int t = 0; t < USED_TEMPLATES; t++) begin
+      now_jobs[t][0] = 1'b0;
+      now_jobs[t][1] = 1'b0;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < exp_tt[p].size(); i++) begin
+        if (int'(exp_tt[p][i].tmpl) < USED_TEMPLATES) begin
+          now_jobs[exp_tt[p][i].tmpl][exp_tt[p][i].tmpl_copy] = 1'b1;
+        end
+      end
+      for (int i = 0; i < exp_be[p].size(); i++) begin
+        if (int'(exp_be[p][i].tmpl) < USED_TEMPLATES) begin
+          now_jobs[exp_be[p][i].tmpl][exp_be[p][i].tmpl_copy] = 1'b1;
+        end
+      end
+      for (int i = 0; i < release_queue[p].size(); i++) begin
+        if (int'(release_queue[p][i][TMPL_W:1]) < USED_TEMPLATES) begin
+          now_jobs[release_queue[p][i][TMPL_W:1]][release_queue[p][i][0]] = 1'b1;
+        end
+      end
+    end
+    for (int d = BUSY_LAG; d > 0; d--) begin
+      for (int t = 0; t < USED_TEMPLATES; t++) begin
+        busy_jobs[d][t][0] = busy_jobs[d-1][t][0];
+        busy_jobs[d][t][1] = busy_jobs[d-1][t][1];
+      end
+    end
+    for (int t = 0; t < USED_TEMPLATES; t++) begin
+      busy_jobs[0][t][0] = now_jobs[t][0];
+      busy_jobs[0][t][1] = now_jobs[t][1];
+    end
+
+    if (rst_n && busy_watch && !strm_commit_done) begin
+      locked = strm_pending || m_active;
+      for (int t = 0; t < USED_TEMPLATES; t++) begin
+        want = (locked && m_tmpl_mark[t]) || busy_jobs[BUSY_LAG][t][!m_tmpl_version[t]];
+        if (tmpl_busy[t] !== want) begin
+          fail($sformatf("template %0d busy %0b, want %0b (marked %0b, locked %0b)", t,
+                         tmpl_busy[t], want, m_tmpl_mark[t], locked));
+        end
+        if (want && !(locked && m_tmpl_mark[t])) busy_retired_seen++;
+        if (locked && m_tmpl_mark[t]) busy_marked_seen++;
+      end
+      if (tmpl_busy[CFG.templates-1:USED_TEMPLATES] !== '0) begin
+        fail("a template that no test uses reads busy");
+      end
+      busy_checked++;
+    end
+  end
+
+  // the busy word and summary of template t as the host reads them
+  task automatic check_busy_regs(int t, bit want, string phase);
+    logic [31:0] rdata;
+    logic [31:0] word;
+    logic [REG_ADDR_W-1:0] base;
+    base = REG_ADDR_W'(WIN_STRM_CTRL_BASE);
+    host_read(base + REG_ADDR_W'(M_TMPL_BUSY + 4 * (t / 32)), rdata);
+    if (rdata[t%32] !== want) begin
+      fail($sformatf("%s: M_TMPL_BUSY bit of template %0d reads %0b, want %0b", phase, t,
+                     rdata[t%32], want));
+    end
+    word = rdata;
+    host_read(base + REG_ADDR_W'(M_TMPL_BUSY_ANY), rdata);
+    if (rdata[t/32] !== (word != '0)) begin
+      fail($sformatf("%s: M_TMPL_BUSY_ANY bit %0d reads %0b with the word at %h", phase, t / 32,
+                     rdata[t/32], word));
+    end
+  endtask
+
+  // Under a pending commit, writes to the marked stream and template are refused, and writes to
+  // others reach their administrative copies, which a later commit puts in force.
+  task automatic commit_unmarked_writes();
+    strm_desc_t d;
+    strm_desc_t d_other;
+    strm_moddef_t f_other;
+    stg_time_t change;
+    int s;
+    int s_other;
+    int t;
+    int t_other;
+    int p_other;
+    int seen;
+    logic [31:0] rdata;
+    valid_percent = 100;
+    set_ready(100);
+    drain("before unmarked writes");
+    s = pick_stream(1, 1'b0);
+    t = int'(m_desc[s][m_version[s]].tmpl);
+    s_other = -1;
+    while (s_other < 0) begin
+      int c;
+      c = pick_stream($urandom_range(PORTS - 1), 1'b0);
+      if (c != s && int'(m_desc[c][m_version[c]].tmpl) != t && m_desc[c][m_version[c]].en &&
+          m_desc[c][m_version[c]].start == '0 && m_desc[c][m_version[c]].stop == '0) begin
+        s_other = c;
+      end
+    end
+    t_other = int'(m_desc[s_other][m_version[s_other]].tmpl);
+    p_other = int'(m_desc[s_other][m_version[s_other]].port);
+    check_busy_regs(t, 1'b0, "before the commit");
+
+    d = m_desc[s][m_version[s]];
+    d.pay_word = ~d.pay_word;
+    write_desc(s, d);
+    mark_stream(s);
+    write_moddef(t, 3, random_moddef());
+    mark_template(t);
+
+    // keep the commit pending behind a held request before the change time
+    tt_ready_percent[2] = 0;
+    sched_next[2] = tl;
+    for (int i = 0; i < 8; i++) begin
+      tt_queue[2].push_back(tt_request(2, pick_stream(2, 1'b0), 60));
+    end
+    change = time_add_ns(sched_next[2], 32'd1);
+    for (int i = 0; i < 6; i++) begin
+      tt_queue[p_other].push_back(tt_request(p_other, s_other, 60));
+    end
+    repeat (100) @(posedge clk);
+    fork
+      commit(change, 60_000);
+      begin
+        wait (m_active);
+        check_busy_regs(t, 1'b1, "marked under the commit");
+        host_write(desc_addr(s, D_PAY_WORD), 32'h0BAD_0001, 1'b1);
+        host_write(REG_ADDR_W'(WIN_MODDEF_BASE + t * MODDEF_STRIDE + F_STEP), 32'd7, 1'b1);
+        host_write(REG_ADDR_W'(WIN_LIST_BASE + t * LIST_STRIDE + 4), 32'd7, 1'b1);
+        host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE), 32'(t_other), 1'b1);
+        host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_CLEAR), 32'd0, 1'b1);
+
+        // the unmarked stream and template take writes and keep running on their own copies
+        check_busy_regs(t_other, 1'b0, "unmarked under the commit");
+        d_other = m_desc[s_other][m_version[s_other]];
+        d_other.pay_word = ~d_other.pay_word;
+        d_other.len_mode = 2'd1;
+        write_desc(s_other, d_other);
+        host_read(desc_addr(s_other, D_PAY_WORD), rdata);
+        if (rdata !== d_other.pay_word) begin
+          fail($sformatf("unmarked descriptor written under the commit reads %h", rdata));
+        end
+        f_other = random_moddef();
+        write_moddef(t_other, 4, f_other);
+        write_list(t_other, 4, 1, $urandom());
+        for (int i = 0; i < 6; i++) begin
+          tt_queue[p_other].push_back(tt_request(p_other, s_other, 60));
+        end
+        if (!m_active) begin
+          fail("unmarked writes: the commit ended before the writes");
+        end
+        tl_inc = 32'd100;
+        repeat (400) @(posedge clk);
+        tt_ready_percent[2] = 100;
+      end
+    join
+    tl_inc = 32'd3;
+    drain("unmarked writes under a commit");
+    check_busy_regs(t_other, 1'b0, "unmarked after the commit");
+
+    // a later commit puts the writes in force
+    mark_stream(s_other);
+    mark_template(t_other);
+    commit_soon();
+    seen = tt_jobs_seen[p_other];
+    if (time_lt(sched_next[p_other], tl)) sched_next[p_other] = tl;
+    for (int i = 0; i < 10; i++) begin
+      tt_queue[p_other].push_back(tt_request(p_other, s_other, 60));
+    end
+    drain("writes put in force");
+    if (tt_jobs_seen[p_other] - seen < 10) begin
+      fail($sformatf("unmarked writes: %0d jobs after the later commit, want 10",
+                     tt_jobs_seen[p_other] - seen));
+    end
   endtask
 
   // with no request at a port's head, the commit waits for the lookahead to pass the change time
@@ -1879,6 +2201,7 @@ module tb;
       m_version[s] = 1'b0;
       m_mark[s] = 1'b0;
       m_fresh[s] = '{1'b0, 1'b0};
+      m_restart_back[s] = '0;
       m_prbs_initial[s] = 1'b0;
       m_build_valid[s] = 1'b0;
       m_seq_valid[s] = 1'b0;
@@ -1924,6 +2247,7 @@ module tb;
     value.seq = stored.seq + 32'($urandom_range(1, 1000));
     value.inj_phase = 16'($urandom());
     value.inj_done = 16'($urandom());
+    value.restart = '0;
     rewind_queue[3].push_back('{stream: STREAM_W'(s), len: '0, seq_state: value});
     drain("later rewind");
     tt_queue[3].push_back(tt_request(3, s, 10));
@@ -2129,6 +2453,7 @@ module tb;
       row.seq = 32'hFFFF_FFF8 - 32'($urandom_range(4));
       row.inj_phase = 16'd1;
       row.inj_done = 16'd0;
+      row.restart = '0;
       rewind_after_done[p] = 1'b1;
       rewind_queue[p].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row});
       drain("wrap preset");
@@ -2165,6 +2490,7 @@ module tb;
       oldest.seq = row.seq - 32'(k);
       oldest.inj_phase = 16'($urandom());
       oldest.inj_done = 16'($urandom());
+      oldest.restart = '0;
       rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest});
     end
     rewind_after_done[0] = 1'b1;
@@ -2232,6 +2558,7 @@ module tb;
       oldest.seq = row.seq - 32'(k);
       oldest.inj_phase = 16'($urandom());
       oldest.inj_done = 16'($urandom());
+      oldest.restart = '0;
       rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest});
     end
     rewind_percent[0] = 0;
@@ -2359,6 +2686,7 @@ module tb;
         oldest[p].seq = row.seq - 32'(k);
         oldest[p].inj_phase = 16'($urandom());
         oldest[p].inj_done = 16'($urandom());
+        oldest[p].restart = '0;
         rewind_queue[p].push_back('{stream: STREAM_W'(step_stream(p, 2)), len: '0,
                                     seq_state: oldest[p]});
       end
@@ -2400,6 +2728,258 @@ module tb;
     end
     rewind_after_done = '{default: 1'b0};
     check_old = 1'b0;
+  endtask
+
+  // Starts of other streams on every port at once, so the starts under test wait their turn at
+  // the mark memory.
+  task automatic filler_starts(int count, logic [PORTS-1:0] ports);
+    for (int i = 0; i < count; i++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        stg_job_t job;
+        if (!ports[p]) continue;
+        job = '0;
+        job.stream = STREAM_W'(FILLER_STREAM + p);
+        job.len = LEN_W'(64);
+        job.seq = 32'($urandom());
+        start_job(p, job);
+      end
+    end
+  endtask
+
+  // The jobs of the watched stream built after the step, checked against the launch mark: none
+  // carries a number that was started, and each is above the mark.
+  task automatic check_after_step(string name, int s, int want);
+    int got;
+    got = 0;
+    for (int i = 0; i < watched[0].size(); i++) begin
+      stg_job_t job;
+      job = watched[0][i];
+      if (job.epoch != m_epoch) continue;
+      got++;
+      if (m_start_known[s] && !seq_above(job.seq, m_start_mark[s])) begin
+        fail($sformatf("%s: frame %0d after the step carries %h, at or below the mark %h", name,
+                       got, job.seq, m_start_mark[s]));
+      end
+    end
+    if (got != want) fail($sformatf("%s: %0d frames after the step, want %0d", name, got, want));
+  endtask
+
+  // A commit moves a stream to another port while its last old frames wait on the old one. The
+  // new port starts its first new frames, or all of them, the last beside the last old start,
+  // and a step then flushes the rest on both ports. The old frames are gaps, and the stream goes
+  // on from its oldest new frame not started. With wrap the numbers cross 2^32 between the two
+  // ports. With swap the stream moves from port 1 to port 0, so a start of a higher number is
+  // recorded first and the lower one beside it meets that write. With skip every second frame
+  // skips a number.
+  task automatic mark_move_step(int s, bit wrap, int old_started, int new_started, bit swap,
+                                bit skip);
+    strm_desc_t d;
+    stg_time_t change;
+    stg_seq_state_t row;
+    stg_job_t old_jobs[$];
+    stg_job_t new_jobs[$];
+    stg_job_t flushed[$];
+    string name;
+    int old_port;
+    int new_port;
+    name = $sformatf("mark move, %0d and %0d started%s%s%s", old_started, new_started,
+                     wrap ? ", wrap" : "", swap ? ", swap" : "", skip ? ", skip" : "");
+    old_port = swap ? 1 : 0;
+    new_port = 1 - old_port;
+    valid_percent = 100;
+    set_ready(100);
+    d = random_desc(s);
+    d.en = 1'b1;
+    d.port = PORT_W'(old_port);
+    d.be = 1'b0;
+    d.start = '0;
+    d.stop = '0;
+    d.inj_kind = skip ? INJ_SKIP_SEQ : INJ_NONE;
+    d.inj_n = skip ? 16'd2 : 16'd1;
+    d.inj_count = 16'd0;
+    write_desc(s, d);
+    mark_stream(s);
+    commit_soon();
+
+    // numbers just below 2^32, preset by a rewind
+    if (wrap) begin
+      row = '0;
+      row.seq = 32'hFFFF_FFFC;
+      rewind_after_done[old_port] = 1'b1;
+      rewind_queue[old_port].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row});
+      drain({name, ", preset"});
+      rewind_after_done[old_port] = 1'b0;
+      m_seq[s] = row;
+      m_seq_valid[s] = 1'b1;
+    end
+
+    watching = 1'b1;
+    watch_stream = '{s, -1};
+    watched[0].delete();
+    sched_next[old_port] = tl;
+    for (int i = 0; i < 4; i++) tt_queue[old_port].push_back(tt_request(old_port, s, 20));
+    drain({name, ", old frames"});
+    old_jobs = watched[0];
+
+    d.port = PORT_W'(new_port);
+    write_desc(s, d);
+    mark_stream(s);
+    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 20_000));
+    fork
+      commit(change, 60_000);
+      begin
+        wait (m_active);
+        sched_next[new_port] = time_add_ns(change, 32'd10);
+        for (int i = 0; i < 4; i++) tt_queue[new_port].push_back(tt_request(new_port, s, 20));
+        while (watched[0].size() < 8) @(posedge clk);
+        for (int i = 4; i < 8; i++) new_jobs.push_back(watched[0][i]);
+
+        // starts of other streams on every port first, and the old port's late ones padded so
+        // that the last old and new starts are recorded in the same cycle
+        filler_starts(2, '1);
+        filler_starts(new_started - old_started, PORTS'(1) << old_port);
+        for (int i = 0; i < old_started; i++) start_job(old_port, old_jobs[i]);
+        for (int i = 0; i < new_started; i++) start_job(new_port, new_jobs[i]);
+        wait_starts();
+        if (!m_start_known[s] || m_start_mark[s] !== new_jobs[new_started-1].seq) begin
+          fail($sformatf("%s: model mark %h, want %h", name, m_start_mark[s],
+                         new_jobs[new_started-1].seq));
+        end
+
+        step_event();
+        step_busy <= step_busy | 4'b0011;
+        for (int i = old_started; i < 4; i++) flushed.push_back(old_jobs[i]);
+        for (int i = new_started; i < 4; i++) flushed.push_back(new_jobs[i]);
+        row = rewound_row(s, flushed);
+        if ((new_started == 4) ? (row !== m_seq[s]) :
+            (row.seq !== new_jobs[new_started].seq_state.seq)) begin
+          fail($sformatf("%s: model goes on from %h", name, row.seq));
+        end
+        foreach (flushed[i]) begin
+          rewind_queue[(i < 4 - old_started) ? old_port : new_port].push_back(
+            '{stream: STREAM_W'(s), len: '0, seq_state: flushed[i].seq_state});
+        end
+        m_seq[s] = row;
+        for (int i = 0; i < 3; i++) tt_queue[new_port].push_back(tt_request(new_port, s, 20));
+        rewinds_in_sequence(4'b0011);
+        while (watched[0].size() < 11) @(posedge clk);
+        tl_inc = 32'd100;
+      end
+    join
+    tl_inc = 32'd3;
+    drain(name, 40_000);
+    check_after_step(name, s, 3);
+    watching = 1'b0;
+    rewind_percent = '{default: 100};
+  endtask
+
+  // A step flushes the first frame of a newly committed descriptor copy together with the last
+  // old frame before it. The next frame of the new copy restarts injection. With old_after, an
+  // old frame is built first and goes on from the restored counters.
+  task automatic injection_restart_step(int s, bit old_after);
+    strm_desc_t d;
+    stg_time_t change;
+    stg_seq_state_t row;
+    stg_job_t flushed[$];
+    stg_job_t after[$];
+    logic [SEQ_W-1:0] first;
+    string name;
+    string want;
+    string seen;
+    name = old_after ? "injection restart step, old frame first" : "injection restart step";
+    valid_percent = 100;
+    set_ready(100);
+    d = random_desc(s);
+    d.en = 1'b1;
+    d.port = PORT_W'(2);
+    d.be = 1'b0;
+    d.start = '0;
+    d.stop = '0;
+    d.inj_kind = INJ_BAD_FCS;
+    d.inj_n = 16'd3;
+    d.inj_count = 16'd0;
+    write_desc(s, d);
+    mark_stream(s);
+    commit_soon();
+
+    // four frames of the first copy, all started
+    watching = 1'b1;
+    watch_stream = '{s, -1};
+    watched[0].delete();
+    sched_next[2] = tl;
+    for (int i = 0; i < 4; i++) tt_queue[2].push_back(tt_request(2, s, 20));
+    drain({name, ", first copy"});
+    first = watched[0][0].seq;
+    for (int i = 0; i < 4; i++) start_job(2, watched[0][i]);
+
+    // The new copy injects every second frame, once. Two old and two new frames are built, the
+    // first old one starts, and the step flushes the other three.
+    d.inj_n = 16'd2;
+    d.inj_count = 16'd1;
+    write_desc(s, d);
+    mark_stream(s);
+    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 20_000));
+    fork
+      commit(change, 60_000);
+      begin
+        wait (m_active);
+        sched_next[2] = time_add_ns(tl, 32'(CFG.lookahead_ns));
+        for (int i = 0; i < 2; i++) tt_queue[2].push_back(tt_request(2, s, 20));
+        sched_next[2] = time_add_ns(change, 32'd10);
+        for (int i = 0; i < 2; i++) tt_queue[2].push_back(tt_request(2, s, 20));
+        while (watched[0].size() < 8) @(posedge clk);
+        start_job(2, watched[0][4]);
+        wait_starts();
+        if (watched[0][6].seq_state.restart == '0) begin
+          fail({name, ": the first new frame reports no restart"});
+        end
+
+        step_event();
+        step_busy <= step_busy | 4'b0100;
+        flushed = '{watched[0][5], watched[0][6], watched[0][7]};
+        row = rewound_row(s, flushed);
+        foreach (flushed[i]) begin
+          rewind_queue[2].push_back('{stream: STREAM_W'(s), len: '0,
+                                      seq_state: flushed[i].seq_state});
+        end
+        m_seq[s] = row;
+        if (old_after) begin
+          sched_next[2] = time_add_ns(tl, 32'(CFG.lookahead_ns));
+          tt_queue[2].push_back(tt_request(2, s, 20));
+        end
+        sched_next[2] = time_add_ns(change, 32'd10);
+        for (int i = 0; i < 4; i++) tt_queue[2].push_back(tt_request(2, s, 20));
+        rewinds_in_sequence(4'b0100);
+        while (watched[0].size() < (old_after ? 13 : 12)) @(posedge clk);
+        tl_inc = 32'd100;
+      end
+    join
+    tl_inc = 32'd3;
+    drain(name, 40_000);
+    watching = 1'b0;
+    rewind_percent = '{default: 100};
+
+    // Frames 1 to 4 inject at the third. Frame 5 starts and frame 6 injects, then frames 7 and 8
+    // are the new copy's first two. After the step frame 6 is rebuilt from its own counters, and
+    // the new copy starts its schedule again, injecting at its second frame only.
+    for (int i = 0; i < watched[0].size(); i++) begin
+      if (watched[0][i].epoch == m_epoch) after.push_back(watched[0][i]);
+    end
+    want = old_after ? "1 0 1 0 0" : "0 1 0 0";
+    seen = "";
+    foreach (after[i]) begin
+      seen = {seen, (i == 0) ? "" : " ", after[i].bad_fcs ? "1" : "0"};
+      if (after[i].seq !== first + 32'(5 + i)) begin
+        fail($sformatf("%s: frame %0d after the step carries %0d, want %0d", name, i,
+                       after[i].seq - first, 5 + i));
+      end
+    end
+    if (seen != want) fail($sformatf("%s: bad FCS at %s, want %s", name, seen, want));
+    if (after.size() > 1 && (after[old_after ? 1 : 0].seq_state.inj_phase !== 16'd0 ||
+                             after[old_after ? 1 : 0].seq_state.inj_done !== 16'd0)) begin
+      fail({name, ": the first new frame after the step did not restart its counters"});
+    end
+    check_after_step(name, s, old_after ? 5 : 4);
   endtask
 
   // positions (from 1) of the jobs that carry a skipped sequence number
@@ -3047,7 +3627,14 @@ module tb;
     host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_CLEAR), 32'd0);
     host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_COUNT), rdata);
     if (rdata != 32'd0) fail($sformatf("mark count after clear %h", rdata));
-    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + 'h10), rdata, 1'b1);
+    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + 'h14), rdata, 1'b1);
+    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + 'h7C), rdata, 1'b1);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_TMPL_BUSY_ANY), 32'd0, 1'b1);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_TMPL_BUSY + 4), 32'd0, 1'b1);
+    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_TMPL_BUSY + 4 * (CFG.templates / 32) - 4), rdata);
+    if (rdata != 32'd0) fail($sformatf("last busy word %h with no template busy", rdata));
+    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_TMPL_BUSY + 4 * (CFG.templates / 32)), rdata,
+              1'b1);
     host_write(REG_ADDR_W'(WIN_MODDEF_BASE + 2 * MODDEF_STRIDE + MODDEF_SLOT_STRIDE + F_STEP),
                32'h0BAD_F00D);
     host_read(REG_ADDR_W'(WIN_MODDEF_BASE + 2 * MODDEF_STRIDE + MODDEF_SLOT_STRIDE + F_STEP),
@@ -3235,11 +3822,14 @@ module tb;
     request_rate();
     job_rate();
     blocked_port();
+    busy_watch = 1'b1;
     commit_with_queue();
     commit_with_background();
     commit_be_race();
     commit_past_held_background();
     commit_on_held_template();
+    commit_unmarked_writes();
+    busy_watch = 1'b0;
     commit_idle(time_add_ns(tl, 32'd2000));
     commit_idle_at_second();
     rewind_check();
@@ -3268,6 +3858,12 @@ module tb;
     step_moved_stream(1'b1);
     step_moved_stream(1'b0);
     rewind_overload();
+    mark_move_step(MARK_STREAM, 1'b0, 2, 2, 1'b0, 1'b0);
+    mark_move_step(MARK_STREAM + 1, 1'b1, 2, 2, 1'b0, 1'b0);
+    mark_move_step(MARK_STREAM + 2, 1'b0, 2, 4, 1'b1, 1'b1);
+    mark_move_step(MARK_STREAM + 3, 1'b0, 1, 1, 1'b1, 1'b0);
+    injection_restart_step(MARK_STREAM + 4, 1'b0);
+    injection_restart_step(MARK_STREAM + 5, 1'b1);
     random_traffic(100);
     step_reset(20);
     reset_in_traffic();
@@ -3282,6 +3878,11 @@ module tb;
              cover_job_behind_rewind, cover_rewind_behind_job, cover_rewind_written);
     $display("covered: held work %0d, old items %0d, held requests %0d", cover_work_hold,
              cover_old_next, cover_request_hold);
+    $display("covered: busy checks %0d, retired busy %0d, marked busy %0d", busy_checked,
+             busy_retired_seen, busy_marked_seen);
+    if (busy_retired_seen == 0 || busy_marked_seen == 0) begin
+      fail("a template busy cover point was not reached");
+    end
     if (cover_state_bypass == 0 || cover_prbs_bypass == 0 || cover_seed == 0 ||
         cover_new_copy == 0 || cover_long == 0 || cover_done_held == 0 || cover_leaving_drop == 0 ||
         cover_job_behind_rewind == 0 || cover_rewind_behind_job == 0 ||
