@@ -1,0 +1,27 @@
+[tasks]
+queue
+reach
+
+[options]
+queue: mode prove
+queue: depth 10
+reach: mode cover
+reach: depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv stg_rx_pkg.sv stg_rx_row_update.sv stg_rx_stream_bank.sv stg_rx_stream.sv fv_rxq.sv --top fv_rxq
+prep -top fv_rxq
+
+[files]
+rtl/stg_pkg.sv
+rtl/stg_regmap_pkg.sv
+rtl/lib/stg_fifo.sv
+rtl/lib/stg_ram_sp.sv
+rtl/rx/stg_rx_pkg.sv
+rtl/rx/stg_rx_row_update.sv
+rtl/rx/stg_rx_stream_bank.sv
+rtl/rx/stg_rx_stream.sv
+formal/rxq/fv_rxq.sv
