@@ -8,7 +8,8 @@ to R12 come from the first review, R13 to R18 from a second review of the change
 R19 to R25 from a review of the time-step sequence as it was planned for building, which
 replaced the newest-first rewind by plain writes with an order-free rewind, and R26 to R32 from a
 review of the stream commit after its background drops, its started-frame condition and the count
-per template copy were added.
+per template copy were added. R33 comes from a review of release 1.0, which also led to the fixes
+now recorded against R26, R27, R30 and R32.
 The fixes are described in the Seim-TG architecture document and the resulting rules in the Seim-TG
 interface specification.
 
@@ -204,16 +205,17 @@ interface specification.
      - high
      - None in hardware. The specification states that sequence numbers follow build order and
        that built background frames can leave after the new copy's. Listed in the known issues.
-     - ``random_mix`` seed 2 (the model accepts the order)
+     - ``move_be_order`` (the order checked frame by frame), ``random_mix`` seed 2
    * - R27
      - A time-triggered stream moved to another port has its last old-copy frame late behind a
        jumbo frame, so the new port sends the next number first, and a step that flushes the late
        frame rewinds below a number already sent.
      - high
-     - None in hardware. Listed in the known issues. The move from time-triggered to background
-       is covered by dropping the new copy's background requests while the old port has a frame
-       below T that has not started.
-     - ``class_change_step`` (to background only)
+     - A launch mark per stream, the highest number carried by a started time-triggered frame. A
+       flushed frame at or below it becomes a gap counted as flushed, and the rewind goes only to
+       the oldest flushed frame above it, so no number is sent twice. The late old-copy frame
+       still leaves after the new port's frames when no step comes, as the specification states.
+     - ``move_late_order``, ``move_late_step``, ``strm`` unit test, ``class_change_step``
    * - R28
      - The architecture's done conditions of a stream commit leave out the frames below T that
        have not started, so a late frame of the old copy could follow a background frame of the
@@ -233,8 +235,10 @@ interface specification.
        injection counters to an older frame of the old copy, so the injection schedule of the new
        copy does not start afresh.
      - medium
-     - None. Listed in the known issues.
-     - none
+     - Each sequence-memory row carries a restart bit per descriptor copy. A flushed frame that
+       restarted the injection counters hands its bit back, and the next frame built from that copy
+       restarts them again.
+     - ``inject_restart_step``, ``strm`` unit test
    * - R31
      - A step lands in the words in which the commit's registered conditions are still true, so
        the commit completes with the time below T.
@@ -246,7 +250,73 @@ interface specification.
        from it waits, with no register that shows when that ends, so a script can leave the copy
        partly written and then mark it.
      - medium
-     - The specification asks software to retry refused writes. No status register was added.
-       Listed in the known issues.
-     - ``strm`` unit test ``commit_on_held_template``, lane unit test, ``random_mix``
+     - A busy bit per template (``M_TMPL_BUSY``) and a summary (``M_TMPL_BUSY_ANY``), taken from
+       the same vector that refuses the writes, so a bit read as clear stays clear until a commit
+       marks the template again.
+     - ``template_busy``, ``strm`` unit test ``commit_on_held_template``, lane unit test
+   * - R33
+     - Every write to descriptors, templates, layouts, modifier definitions and lists is refused
+       from a stream commit request until it completes, which can be seconds, so software cannot
+       prepare any other stream meanwhile.
+     - medium
+     - Only writes to the descriptors of marked streams and to marked templates are refused while
+       a commit is pending. Other writes reach administrative copies that the commit neither reads
+       nor flips.
+     - ``commit_pending_writes``, ``strm`` unit test ``commit_unmarked_writes``, lane unit test
 
+Receive analyzer
+----------------
+
+The plan of the receive analyzer was reviewed in the same way, looking at ordinary operation,
+limits and errors, and the budgets together. Each fault was shown with a concrete case, and the
+plan was changed before design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 32 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - RX1
+     - Good frames with random payload at line rate on a port whose candidate offsets do not hold
+       their signature pass the pattern, stream and compensation checks about once in 2^29
+       frames per candidate, a few times a second at 37 million frames a second. One false
+       number far ahead adds 2^30 to the loss and makes every later frame of the stream beyond
+       the window. A false match at a lower candidate also hides the true signature.
+     - high
+     - A valid signature also needs a plausible launch time, 0 to ``R_LAT_MAX`` before the
+       arrival time in the current epoch, or before the old time line's time at the step word in
+       the previous epoch. A frame failing only that check is a good frame without a signature.
+     - ``rx_false_signature``, ``rx_port`` unit test
+   * - RX2
+     - Snapshot, then a record copies stream 6, then ``R_CLEAR`` clears only the seen flags:
+       stream 6 reads its old figures and stream 7 zero in one snapshot. Reading every row from
+       the snapshot memory also returns an older snapshot for a row not updated since.
+     - medium
+     - ``R_CLEAR`` also clears the copied flags and acts as a snapshot of zeros, the copy is
+       masked by the seen flag, and a row not copied is read from the live row through the
+       update pipeline.
+     - ``rx_clear_copy``, ``rx_snapshot_meets``, ``rx_stream`` unit test
+   * - RX3
+     - Stream 8 ends number 101 on port 2 in one word and 102 on port 1 in the next, while port 0
+       loads the same bank. A round-robin pointer can apply 102 first and report a reorder that
+       did not happen, and no model can predict the pointer.
+     - medium
+     - Records are applied by end word, then port number, through the fixed record latency and
+       an oldest-first choice in each bank.
+     - ``rx_order``, ``rx_stream`` unit test, ``formal/rxq``
+   * - RX4
+     - One stream of 64-byte frames at line rate, all late or all duplicated, fills a 32-bit
+       counter in under two minutes while the generator's own counter keeps counting.
+     - medium
+     - Every per-stream receive counter is 64 bits.
+     - ``rx_wide``, ``rx_stream`` unit test
+   * - RX5
+     - With ``R_LAT_MAX`` at 2^32 - 1, a launch at 100.999 s and an arrival at 105.200 s give a
+       latency in range with a seconds difference of 5, for which the plan had no constant.
+     - low
+     - Constants of 0 to 5 x 10^9, and any other seconds difference is out of range.
+     - ``rx_seconds``, ``rx_port`` unit test

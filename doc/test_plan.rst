@@ -347,10 +347,131 @@ Every test runs on seed 1 unless the table names other seeds.
        change the operation of a modifier slot. A template rewrite retries while its retired copy
        refuses writes.
      - passes
+   * - ``move_late_order``
+     - A TT stream moves from port 0 to port 1. A jumbo frame holds its last old-copy frame about
+       2 us late, so port 1 sends the next two numbers first. The six frames around the change are
+       checked one by one for port, scheduled time and number.
+     - passes
+   * - ``move_late_step``
+     - The case of ``move_late_order`` with a forward step of 5 us fired while the late old-copy
+       frame waits. That frame is flushed as a gap and never sent, no number repeats, and the new
+       copy continues from the number after the last one sent.
+     - passes
+   * - ``move_be_order``
+     - A BE stream on port 0 moves to TT on port 1 while the guard band holds a 1,518-byte
+       background frame with the stream's frames behind it. Old-copy and new-copy frames each rise
+       by one, the new copy starts after the old copy's last number, and old-copy frames leave
+       after the first new-copy frame. The model must set numbers aside for old background frames.
+     - passes
+   * - ``inject_restart_step``
+     - A forward step of 500 ns flushes an old-copy frame with the first frame of a new copy that
+       injects a bad FCS into every third frame. The old copy injects into every second frame. After
+       the restart the new copy injects into exactly its third, sixth and ninth frames sent.
+     - passes
+   * - ``template_busy``
+     - A stream commit marks the template of a background stream whose jobs wait in the lane behind
+       the guard band. The template's ``M_TMPL_BUSY`` bit is set while the commit is pending and
+       after done while a job of the retired copy waits, writes are refused then, and the first
+       write after a read of clear is accepted and goes into force with the next commit.
+     - passes
+   * - ``commit_pending_writes``
+     - While a stream commit that marks one stream and one template is pending, the descriptor of
+       an unmarked stream and the bytes, layout, modifier definitions and lists of an unmarked
+       template are written and accepted, and writes to the marked ones and to the mark registers
+       are refused. Every frame matches the copy the model puts in force, through a second commit
+       that marks the unmarked ones.
+     - passes
+   * - ``rx_self``
+     - The receive reference of the testbench alone. Frames, runts and FCS errors made up by the
+       receive-only source come back from its decoder with the counter, stream, number and latency
+       they were made with.
+     - passes
+   * - ``rx_source_rate`` (seed 1, and seed 2 with ``+long``)
+     - Four ports of frames from all 4,096 streams, 8,192 a port (32,768 with ``+long``), from the
+       receive-only source. 64-byte frames alternate with 67-byte frames, starts are in lanes 0
+       and 4, and every gap is the shortest the lanes allow, which is 8 bytes after a 64-byte frame
+       and 5 bytes after a 67-byte frame. Every frame must be good with a record, every per-port
+       counter and every figure of 256 streams (the frame count of the others) must equal the
+       reference, and the gap histogram is printed. A 64-byte frame cannot have a gap below 8
+       bytes with starts in lanes 0 and 4, so it takes 10 words.
+     - passes
+   * - ``rx_line_rate``
+     - The generator at line rate with 64-byte frames, wired straight back on ports 0 and 1 and
+       through a delay line of 37 and 1,200 words on ports 2 and 3. Straight ports must read a
+       latency of exactly 0 ns and no jitter, and every counter and figure must equal the
+       reference. The generator started every frame in lane 0 in this run, so lane 4 starts come
+       only from the other receive tests.
+     - passes
+   * - ``rx_impaired`` (seed 1, and seed 2 with ``+long``)
+     - Generator traffic on four ports through the link model with every impairment (drop,
+       duplicate, swap, corrupt, foreign frames and false signatures with wrong times, lane 4
+       starts, one-byte gaps with the terminate and the next start in one word, cut frames, error
+       characters, frames past 16,383 bytes and bad preambles), two time steps, ten snapshots with
+       reads under traffic and a clear. Every per-port counter and every figure of every stream
+       must equal the reference. Seed 2 must carry at least 20,000 frames a port through the link
+       model, and carried about 22,600 in a run of three minutes.
+     - passes
+   * - ``rx_false_signature``
+     - Good frames whose candidates hold signatures that fail only the time check, some with a
+       true signature at a higher candidate and some at the latency limit (review RX1).
+     - passes
+   * - ``rx_clear_copy``
+     - A snapshot, a record that copies its row, then ``R_CLEAR``. Rows read zero until the next
+       snapshot, and later records start their streams afresh (review RX2).
+     - passes
+   * - ``rx_order``
+     - Consecutive numbers of one stream end in consecutive words on different ports while another
+       port loads the same bank. The stream must show no loss, reorder or duplicate (review RX3).
+     - passes
+   * - ``rx_wide``
+     - Loss, latency sum and jitter past 2^32, read through the high words. Reads of
+       ``RS_LAT_MIN`` and ``RS_LAT_MAX`` between a low and a high word keep the held high word
+       (review RX4).
+     - passes
+   * - ``rx_seconds``
+     - Launch times 5 and 6 seconds before arrival with ``R_LAT_MAX`` at 2^32 - 1, at and past the
+       32-bit limit (review RX5).
+     - passes
+   * - ``rx_reset_mid``
+     - A core reset in the middle of frames on every port, ``R_CTRL`` written in the first cycle
+       after it, the rest of the cut frame ignored, then fresh figures after the clock is set
+       again.
+     - passes
+   * - ``rx_snapshot_meets``
+     - Snapshots and a clear meet records of one stream from four ports. Every row must equal the
+       reference at a cut that the snapshot rule allows, and two reads without a snapshot must
+       agree.
+     - passes
+   * - ``rx_seq_wrap``
+     - Sequence numbers across 2^32 with a reorder, a duplicate and a number beyond the window.
+     - passes
+   * - ``rx_steps``
+     - Two time steps under traffic on two ports, with frames launched on the old time line and
+       received after the step, one and two epochs back.
+     - passes
+   * - ``rx_injected``
+     - The generator's bad FCS, runt, oversize and skipped-number injections wired straight to
+       the receive side. The counters must match the frames the transmit side saw.
+     - passes
+   * - ``rx_rules``
+     - Directed cases of the reception rules. A frame reaches 16,384 bytes, the next control
+       character (terminate, error or a start in lane 0) is dropped, and a start in lane 4 of
+       that word begins a frame. A cut by an error, idle or start character in lanes 0 to 3 hides
+       a start in lane 4 of the same word. A ``R_MAX_LEN`` write keeps bits [13:0] and ignores
+       bits [31:14], and an out-of-range value answers ``SLVERR``. ``EN`` cleared and set while a
+       long frame arrives applies from the next frame. Registers of ports past the build answer
+       ``SLVERR``.
+     - passes
    * - ``gate_level`` (``make pnr``)
      - The synthesized reduced netlist started from X leaves reset with every control output
        known, and runs ``one_port_one_stream``.
      - see the implementation document
+
+The receive reference of the testbench takes each word at the receive pins 2,048 cycles late,
+because the testbench learns of a set or step only when it reads the event latch back. Every
+receive test therefore fails when it ends before the reference has taken the last busy word of
+each port, and a test that changes a port register under traffic keeps frame starts out of the
+write's window, since the interface specification leaves the old or new value free there.
 
 ``overload_port_step`` steps by a multiple of 64 ns on purpose. A step that is not a multiple of
 64 ns moves the word grid against the fixed offsets of a schedule at full line rate, so some

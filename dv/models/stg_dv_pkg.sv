@@ -145,6 +145,10 @@ package stg_dv_pkg;
     int              version;
     bit              old_copy;
 
+    // captured frames: the word they started in, and whether their fcs came inverted
+    longint          start_word;
+    bit              fcs_inverted;
+
     function string describe();
       return $sformatf("port %0d stream %0d seq %0d len %0d sched %s", port, stream, seq, len,
                        time_str(sched));
@@ -347,6 +351,9 @@ package stg_dv_pkg;
     int          prbs_saved_order;
     logic [31:0] mod_value[MODS];
 
+    // copy whose next frame restarts the injection counters after a step flushed its first frame
+    int          inj_restart;
+
     function stg_stream_state copy();
       copy = new();
       copy.valid = valid;
@@ -359,6 +366,7 @@ package stg_dv_pkg;
       copy.prbs = prbs;
       copy.prbs_saved_order = prbs_saved_order;
       copy.mod_value = mod_value;
+      copy.inj_restart = inj_restart;
     endfunction
   endclass
 
@@ -481,25 +489,29 @@ package stg_dv_pkg;
 
   // piecewise time line of the words at the pins, indexed by clk_core sample
   class stg_timeline;
-    longint seg_word[$];
-    fixed_t seg_time[$];
-    fixed_t seg_inc[$];
+    longint     seg_word[$];
+    fixed_t     seg_time[$];
+    fixed_t     seg_inc[$];
+    logic [3:0] seg_epoch[$];
 
     function void clear();
       seg_word.delete();
       seg_time.delete();
       seg_inc.delete();
+      seg_epoch.delete();
     endfunction
 
-    function void add(longint word, fixed_t at, fixed_t inc);
+    function void add(longint word, fixed_t at, fixed_t inc, logic [3:0] epoch = '0);
       while (seg_word.size() != 0 && seg_word[$] >= word) begin
         void'(seg_word.pop_back());
         void'(seg_time.pop_back());
         void'(seg_inc.pop_back());
+        void'(seg_epoch.pop_back());
       end
       seg_word.push_back(word);
       seg_time.push_back(at);
       seg_inc.push_back(inc);
+      seg_epoch.push_back(epoch);
     endfunction
 
     function bit anchored();
@@ -516,6 +528,13 @@ package stg_dv_pkg;
       i = segment_of_word(word);
       if (i < 0) return '0;
       return seg_time[i] + fixed_t'(word - seg_word[i]) * seg_inc[i];
+    endfunction
+
+    // time-line epoch of a word: sets and steps since the core reset, modulo 16
+    function logic [3:0] epoch_of(longint word);
+      int i;
+      i = segment_of_word(word);
+      return (i < 0) ? 4'd0 : seg_epoch[i];
     endfunction
 
     function fixed_t inc_at(longint word);

@@ -15,6 +15,7 @@ module stg_gm_model (
   stg_timeline timeline = new();
   stg_timeline subscriber[$];
   fixed_t      increment = increment_for_ppb(0);
+  logic [3:0]  epoch = '0;
   int          errors;
 
   logic        pps_last;
@@ -35,8 +36,18 @@ module stg_gm_model (
   end
 
   function automatic void publish(longint at_word, fixed_t at_time, fixed_t inc);
-    timeline.add(at_word, at_time, inc);
-    foreach (subscriber[i]) subscriber[i].add(at_word, at_time, inc);
+    timeline.add(at_word, at_time, inc, epoch);
+    foreach (subscriber[i]) subscriber[i].add(at_word, at_time, inc, epoch);
+  endfunction
+
+  // every set and step starts a new epoch of the time line, and a core reset returns it to zero
+  function automatic void core_reset();
+    epoch = '0;
+  endfunction
+
+  function automatic void publish_new_epoch(longint at_word, fixed_t at_time, fixed_t inc);
+    epoch++;
+    publish(at_word, at_time, inc);
   endfunction
 
   function automatic void forget();
@@ -121,7 +132,7 @@ module stg_gm_model (
     pps_at = pps_word[0];
     k = (boundary - to_fixed(start) + increment - 1) / increment;
     at_pps = to_fixed(start) + k * increment;
-    publish(pps_at, at_pps, increment);
+    publish_new_epoch(pps_at, at_pps, increment);
     $display("grandmaster: clock set to %s, pps_out at word %0d with time %s", time_str(to_fixed(start)),
              pps_at, time_str(at_pps));
   endtask
@@ -194,7 +205,7 @@ module stg_gm_model (
       fixed_t stepped;
       stepped = (offset_ns < 0) ? timeline.time_of(w) - delta : timeline.time_of(w) + delta;
       if ((stepped >> 32) == (to_fixed(event_time) >> 32)) begin
-        publish(w, stepped, increment);
+        publish_new_epoch(w, stepped, increment);
         event_at = w;
         return;
       end
@@ -209,7 +220,7 @@ module stg_gm_model (
     delta = ns_fixed(offset_ns < 0 ? -offset_ns : offset_ns);
     stepped = timeline.time_of(at_word - 1) + increment;
     stepped = (offset_ns < 0) ? stepped - delta : stepped + delta;
-    publish(at_word, stepped, increment);
+    publish_new_epoch(at_word, stepped, increment);
   endfunction
 
   // set under traffic: the set time has pps_out low and the time before it high, so the first low
@@ -233,7 +244,7 @@ module stg_gm_model (
       return;
     end
     event_at = pps_fall_word[0];
-    publish(event_at, to_fixed(t), increment);
+    publish_new_epoch(event_at, to_fixed(t), increment);
   endtask
 
   // pulse pps_in in the first pin word at or after a time

@@ -7,6 +7,11 @@ package stg_ref_pkg;
   import stg_regmap_pkg::*;
   import stg_dv_pkg::*;
 
+  typedef struct {
+    int          stream;
+    logic [31:0] seq;
+  } gap_t;
+
   // a copy that a background frame built before a time step can carry
   typedef struct {
     stg_desc desc;
@@ -49,11 +54,15 @@ package stg_ref_pkg;
     bit              mark_stream[int];
     bit              mark_tmpl[int];
 
+    // flushed frames that became gaps, for the scoreboard to take
+    gap_t            gaps[$];
+
     // background frames of an older copy built before a newer copy's first frame, and still to be
     // seen: the state they run on from, the first number after them and the copies they can carry
     stg_stream_state held_state[int];
     logic [31:0]     held_end[int];
     be_copy_t        held_copies[int][$];
+    int              held_count;
 
     stg_stream_state state[int];
     longint          flushed_count[int];
@@ -92,6 +101,8 @@ package stg_ref_pkg;
       held_state.delete();
       held_end.delete();
       held_copies.delete();
+      held_count = 0;
+      gaps.delete();
       for (int p = 0; p < MAX_PORTS; p++) begin
         be_bytes_since_step[p] = 0;
         engine[p].reset();
@@ -235,10 +246,21 @@ package stg_ref_pkg;
       end
     endfunction
 
-    // frames flushed by a step: their build state stays advanced, and each stream's sequence row
-    // returns to the value its oldest flushed frame started from once all of them are built
-    function void flush(int port, int count, stg_frame held);
+    // number a is above number b when a - b, modulo 2^32, lies in 1 to 2^31 - 1
+    static function bit seq_above(logic [31:0] a, logic [31:0] b);
+      logic [31:0] d;
+      d = a - b;
+      return d != 0 && !d[31];
+    endfunction
+
+    // Frames flushed by a step keep their build state advanced. A flushed frame at or below the
+    // launch mark of its stream (the highest number it sent before the event word) is a gap and is
+    // never sent. Each stream's sequence row returns to the value its oldest other flushed frame
+    // started from, and a stream with only gaps keeps it. A flushed frame that restarted the
+    // injection counters of its copy passes the restart on to the next frame of that copy.
+    function void flush(int port, int count, stg_frame held, const ref logic [31:0] launch_mark[int]);
       stg_frame oldest[int];
+      int restarted[int];
       stg_frame f;
       for (int i = 0; i < count; i++) begin
         if (i == 0 && held != null) f = held;
@@ -247,9 +269,14 @@ package stg_ref_pkg;
           error($sformatf("port %0d: %0d frames flushed, only %0d were emitted", port, count, i));
           break;
         end
-        if (!oldest.exists(f.stream)) oldest[f.stream] = f;
         if (!flushed_count.exists(f.stream)) flushed_count[f.stream] = 0;
         flushed_count[f.stream]++;
+        if (!f.start_state.valid || f.version > f.start_state.version) restarted[f.stream] = f.version;
+        if (launch_mark.exists(f.stream) && !seq_above(f.seq, launch_mark[f.stream])) begin
+          gaps.push_back('{stream: f.stream, seq: f.seq});
+          continue;
+        end
+        if (!oldest.exists(f.stream)) oldest[f.stream] = f;
       end
       foreach (oldest[stream]) begin
         stg_stream_state st;
@@ -258,6 +285,13 @@ package stg_ref_pkg;
         st.seq = oldest[stream].seq_before;
         st.inj_phase = oldest[stream].inj_phase_before;
         st.inj_done = oldest[stream].inj_done_before;
+      end
+
+      // the flushed frames are all built by now, so the restart waits for the next one
+      foreach (restarted[stream]) begin
+        stg_stream_state st;
+        st = stream_state(stream);
+        st.inj_restart = restarted[stream];
       end
     endfunction
 
@@ -494,6 +528,7 @@ package stg_ref_pkg;
       held_state[stream] = st.copy();
       held_end[stream] = st.seq + 32'(count);
       held_copies[stream] = copies;
+      held_count++;
       st.seq += 32'(count);
       return count;
     endfunction
@@ -713,6 +748,12 @@ package stg_ref_pkg;
         for (int k = 0; k < MODS; k++) begin
           st.mod_value[k] = mod_seed(t, stream, k);
         end
+      end
+
+      if (st.inj_restart != 0 && version == st.inj_restart) begin
+        st.inj_phase = 0;
+        st.inj_done = 0;
+        st.inj_restart = 0;
       end
 
       f.seq_before = st.seq;

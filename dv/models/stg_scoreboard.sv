@@ -104,6 +104,10 @@ package stg_sb_pkg;
     bit           wire_moved[int];
     bit           wire_missing[int][logic [31:0]];
 
+    // highest number each stream has carried on the wire, and numbers a step made gaps
+    logic [31:0]  launch_mark[int];
+    bit           wire_gap[int][logic [31:0]];
+
     function new(stg_ref_model model);
       this.model = model;
       ahead_max = model.staged_frames_max;
@@ -136,6 +140,8 @@ package stg_sb_pkg;
       wire_be.delete();
       wire_moved.delete();
       wire_missing.delete();
+      launch_mark.delete();
+      wire_gap.delete();
     endfunction
 
     function void set_slot(int port, int k, slot_cfg_t cfg);
@@ -202,7 +208,7 @@ package stg_sb_pkg;
         o = offsets[i];
         if (o + SIG_BYTES > count) continue;
         flags = 16'(get_be(data, o + SIG_FLAGS_OFF, 2));
-        if (flags[3:0] != SIG_MAGIC || flags[12:4] != 0 || !flags[SIG_FLAG_BE]) continue;
+        if (flags[3:0] != SIG_MAGIC || flags[12:8] != 0 || !flags[SIG_FLAG_BE]) continue;
         stream = int'(get_be(data, o + SIG_STREAM_OFF, 2));
         if (!model.sig_offset_possible(stream, o, 1)) continue;
         offset = o;
@@ -224,7 +230,7 @@ package stg_sb_pkg;
       logic [15:0] flags;
       if (sig_off < 0 || sig_off + SIG_BYTES > body.size()) return;
       flags = 16'(get_be(body, sig_off + SIG_FLAGS_OFF, 2));
-      put_be(body, sig_off + SIG_FLAGS_OFF, 64'(flags & 16'h7FFF), 2);
+      put_be(body, sig_off + SIG_FLAGS_OFF, 64'(flags & 16'h7F0F), 2);
       put_be(body, sig_off + SIG_TIME_OFF, 0, 6);
       put_be(body, sig_off + SIG_TIME_OFF + 6, 0, 4);
       put_be(body, sig_off + SIG_COMP_OFF, 0, 2);
@@ -275,6 +281,7 @@ package stg_sb_pkg;
       bit late_flag;
       bit stamp_ok;
       logic [15:0] flags;
+      logic [3:0] epoch;
       logic [31:0] fcs_seen;
       logic [31:0] fcs_calc;
       byte unsigned body[$];
@@ -293,9 +300,10 @@ package stg_sb_pkg;
       last_word[port] = start_word;
       arrival = timeline[port].time_of(start_word);
       word_stamp = from_fixed(word_time(arrival));
+      epoch = timeline[port].epoch_of(start_word);
       body = raw[0:count-1];
       fcs_seen = {raw[count+3], raw[count+2], raw[count+1], raw[count]};
-      fcs_calc = crc32_bytes(body, count);
+      fcs_calc = stg_dv_pkg::crc32_bytes(body, count);
 
       // gap and deficit idle count
       if (prev_valid[port]) begin
@@ -368,7 +376,7 @@ package stg_sb_pkg;
           flags = 16'(get_be(body, sig_off + SIG_FLAGS_OFF, 2));
           stream = int'(get_be(body, sig_off + SIG_STREAM_OFF, 2));
           has_sig = 1;
-          if (flags[3:0] != SIG_MAGIC || flags[12:4] != 0 || stream != exp.stream) begin
+          if (flags[3:0] != SIG_MAGIC || flags[12:8] != 0 || stream != exp.stream) begin
             fail(port, $sformatf("%s: no signature at offset %0d (flags %04x stream %0d)", exp.describe(), sig_off,
                                  flags, stream));
           end else begin
@@ -394,6 +402,10 @@ package stg_sb_pkg;
         logic [15:0] comp;
         flags = 16'(get_be(body, sig_off + SIG_FLAGS_OFF, 2));
         late_flag = flags[SIG_FLAG_LATE];
+        if (flags[7:4] != epoch) begin
+          fail(port, $sformatf("stream %0d carries epoch %0d, its preamble word %0d is in epoch %0d", stream,
+                               flags[7:4], start_word, epoch));
+        end
         stamp.sec = SEC_W'(get_be(body, sig_off + SIG_TIME_OFF, 6));
         stamp.ns = NS_W'(get_be(body, sig_off + SIG_TIME_OFF + 6, 4));
         stamp_ok = (stamp == word_stamp);
@@ -403,6 +415,7 @@ package stg_sb_pkg;
         end
         sum = csum_add(0, body, sig_off + SIG_TIME_OFF, sig_off + SIG_TIME_OFF + 9);
         if (late_flag) sum += 32'h8000;
+        sum += 32'(epoch) << 4;
         comp = ~csum_fold(sum);
         if (16'(get_be(body, sig_off + SIG_COMP_OFF, 2)) != comp) begin
           fail(port, $sformatf("stream %0d compensation word %04x, expected %04x", stream,
@@ -412,7 +425,7 @@ package stg_sb_pkg;
         unpatch(body, sig_off);
       end else begin
         stamp = word_stamp;
-        if (cut_sig) late_flag = strip_cut_signature(port, exp, body, word_stamp, start_word);
+        if (cut_sig) late_flag = strip_cut_signature(port, exp, body, word_stamp, start_word, epoch);
       end
       write_pcap(port, stamp, raw, count);
       if (trace) begin
@@ -452,9 +465,20 @@ package stg_sb_pkg;
           c.sched = exp.sched;
           c.len = raw.size();
           c.data = body;
+          c.be = be;
+          c.version = exp.version;
+          c.start_word = start_word;
+          c.fcs_inverted = (fcs_seen == ~fcs_calc);
           captured.push_back(c);
         end
         check_sequence(port, exp, has_sig, has_sig ? 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) : 32'h0);
+        begin
+          logic [31:0] number;
+          number = has_sig ? 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) : exp.seq;
+          if (!launch_mark.exists(exp.stream) || stg_ref_model::seq_above(number, launch_mark[exp.stream])) begin
+            launch_mark[exp.stream] = number;
+          end
+        end
         if (exp.bad_fcs && fcs_seen == ~fcs_calc) seen_bad_fcs[port]++;
         if (raw.size() == LEN_RUNT && exp.len == LEN_RUNT) seen_runt[port]++;
         if (raw.size() == LEN_OVERSIZE && exp.len == LEN_OVERSIZE) seen_oversize[port]++;
@@ -552,7 +576,8 @@ package stg_sb_pkg;
         moved_sequence(port, exp.stream, taken, carried);
         return;
       end
-      if (carried - wire_seq[exp.stream] != 32'(wire_unread[exp.stream] + taken)) begin
+      if (carried - wire_seq[exp.stream] != 32'(wire_unread[exp.stream] + taken +
+                                                gaps_between(exp.stream, wire_seq[exp.stream], carried))) begin
         fail(port, $sformatf("stream %0d carries sequence %0d after %0d, a rise of %0d expected", exp.stream, carried,
                              wire_seq[exp.stream], wire_unread[exp.stream] + taken));
       end
@@ -571,7 +596,10 @@ package stg_sb_pkg;
       end
       rise = carried - wire_seq[stream];
       if (rise >= 1 && rise <= ahead_max) begin
-        for (logic [31:0] k = wire_seq[stream] + 1; k != carried; k++) wire_missing[stream][k] = 1;
+        for (logic [31:0] k = wire_seq[stream] + 1; k != carried; k++) begin
+          if (wire_gap.exists(stream) && wire_gap[stream].exists(k)) wire_gap[stream].delete(k);
+          else wire_missing[stream][k] = 1;
+        end
         if (taken == 2 && wire_missing.exists(stream)) wire_missing[stream].delete(carried - 1);
         wire_seq[stream] = carried;
       end else if (wire_missing.exists(stream) && wire_missing[stream].exists(carried)) begin
@@ -583,7 +611,11 @@ package stg_sb_pkg;
       wire_unread[stream] = 0;
 
       // a number passed by more than the window is lost
-      if (wire_missing.exists(stream)) foreach (wire_missing[stream][k]) if (wire_seq[stream] - k > ahead_max) lost.push_back(k);
+      if (wire_missing.exists(stream)) begin
+        bit missing[logic [31:0]];
+        missing = wire_missing[stream];
+        foreach (missing[k]) if (wire_seq[stream] - k > ahead_max) lost.push_back(k);
+      end
       foreach (lost[i]) begin
         fail(port, $sformatf("stream %0d never sent sequence %0d, now at %0d", stream, lost[i], wire_seq[stream]));
         wire_missing[stream].delete(lost[i]);
@@ -593,7 +625,9 @@ package stg_sb_pkg;
     // numbers of moved streams never sent
     function void check_sequence_end();
       foreach (wire_missing[stream]) begin
-        foreach (wire_missing[stream][k]) begin
+        bit missing[logic [31:0]];
+        missing = wire_missing[stream];
+        foreach (missing[k]) begin
           fail(wire_port[stream], $sformatf("stream %0d never sent sequence %0d", stream, k));
         end
       end
@@ -603,7 +637,7 @@ package stg_sb_pkg;
     // compensation word comes from the whole launch time. Check those bytes against the word time
     // of the preamble word, then clear them as for a whole signature; returns the late flag sent.
     function bit strip_cut_signature(int port, stg_frame exp, ref byte unsigned body[$], input stg_time_t stamp,
-                                     input longint start_word);
+                                     input longint start_word, input logic [3:0] epoch);
       byte unsigned patched[$];
       logic [15:0] flags;
       logic [31:0] sum;
@@ -612,11 +646,12 @@ package stg_sb_pkg;
       patched = exp.data;
       flags = 16'(get_be(patched, exp.sig_off + SIG_FLAGS_OFF, 2));
       flags[SIG_FLAG_LATE] = late;
+      flags[7:4] = epoch;
       put_be(patched, exp.sig_off + SIG_FLAGS_OFF, 64'(flags), 2);
       put_be(patched, exp.sig_off + SIG_TIME_OFF, 64'(stamp.sec), 6);
       put_be(patched, exp.sig_off + SIG_TIME_OFF + 6, 64'(stamp.ns), 4);
       sum = 32'(stamp.sec[47:32]) + 32'(stamp.sec[31:16]) + 32'(stamp.sec[15:0]) + 32'(stamp.ns[31:16]) +
-            32'(stamp.ns[15:0]) + (late ? 32'h8000 : 32'h0);
+            32'(stamp.ns[15:0]) + (late ? 32'h8000 : 32'h0) + (32'(epoch) << 4);
       put_be(patched, exp.sig_off + SIG_COMP_OFF, 64'(~csum_fold(sum)), 2);
       for (int i = exp.sig_off; i < body.size() && i < exp.sig_off + SIG_BYTES; i++) begin
         if (body[i] != patched[i]) begin
@@ -626,7 +661,7 @@ package stg_sb_pkg;
         end
       end
       strip_cut_signature = body[exp.sig_off][7];
-      put_be(body, exp.sig_off + SIG_FLAGS_OFF, get_be(body, exp.sig_off + SIG_FLAGS_OFF, 2) & 64'h7FFF, 2);
+      put_be(body, exp.sig_off + SIG_FLAGS_OFF, get_be(body, exp.sig_off + SIG_FLAGS_OFF, 2) & 64'h7F0F, 2);
       put_be(body, exp.sig_off + SIG_TIME_OFF, 0, 6);
       put_be(body, exp.sig_off + SIG_TIME_OFF + 6, 0, 4);
       put_be(body, exp.sig_off + SIG_COMP_OFF, 0, 2);
@@ -639,8 +674,25 @@ package stg_sb_pkg;
 
     // frames a step flushed: their build state stays, their sequence rows rewind
     function void flushed(int port, int count);
-      model.flush(port, count, held[port]);
+      model.flush(port, count, held[port], launch_mark);
       held[port] = null;
+      while (model.gaps.size() != 0) begin
+        stg_ref_pkg::gap_t g;
+        g = model.gaps.pop_front();
+        if (wire_missing.exists(g.stream) && wire_missing[g.stream].exists(g.seq)) wire_missing[g.stream].delete(g.seq);
+        else wire_gap[g.stream][g.seq] = 1;
+      end
+    endfunction
+
+    // gaps between the last number a stream sent and the one it carries now, taken off the list
+    function int gaps_between(int stream, logic [31:0] last, logic [31:0] carried);
+      logic [31:0] found[$];
+      bit numbers[logic [31:0]];
+      if (!wire_gap.exists(stream)) return 0;
+      numbers = wire_gap[stream];
+      foreach (numbers[k]) if (k - last != 0 && carried - k != 0 && k - last < carried - last) found.push_back(k);
+      foreach (found[i]) wire_gap[stream].delete(found[i]);
+      return found.size();
     endfunction
 
     function stg_frame next_tt(int port);

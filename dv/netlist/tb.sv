@@ -39,6 +39,8 @@ module tb;
   logic irq;
   logic [CFG.ports-1:0][63:0] gmii_txd;
   logic [CFG.ports-1:0][7:0] gmii_txc;
+  logic [CFG.ports-1:0][63:0] gmii_rxd = '0;
+  logic [CFG.ports-1:0][7:0] gmii_rxc = '0;
   logic pps_in = 1'b0;
   logic pps_out;
 
@@ -84,9 +86,19 @@ module tb;
       .irq(irq),
       .gmii_txd(gmii_txd),
       .gmii_txc(gmii_txc),
+      .gmii_rxd(gmii_rxd),
+      .gmii_rxc(gmii_rxc),
       .pps_in(pps_in),
       .pps_out(pps_out)
   );
+
+  // the receive pins carry arbitrary known characters, which no state of the port may turn into x
+  always @(posedge clk_core) begin
+    for (int port = 0; port < CFG.ports; port++) begin
+      gmii_rxd[port] <= {$urandom, $urandom};
+      gmii_rxc[port] <= 8'($urandom);
+    end
+  end
 
   // idle payload lines carry arbitrary known values, never x
   always @(posedge clk_host) begin

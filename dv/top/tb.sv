@@ -8,6 +8,9 @@ module tb;
   import stg_dv_pkg::*;
   import stg_ref_pkg::*;
   import stg_sb_pkg::*;
+  import stg_rx_ref_pkg::*;
+  import stg_link_pkg::*;
+  import stg_rx_source_pkg::*;
 
 `ifdef STG_TB_NETLIST
   localparam stg_cfg_t CFG = STG_CFG_REDUCED;

@@ -45,6 +45,8 @@
     repeat ((ns * 1000 + 2 * CORE_HALF_PS - 1) / (2 * CORE_HALF_PS)) @(posedge clk_core);
   endtask
 
+  always @(negedge rst_core_n) gm.core_reset();
+
   task automatic reset_all();
     rst_core_n = 0;
     rst_host_n = 0;
@@ -189,7 +191,7 @@
   endfunction
 
   // ipv4 and udp with the signature at the start of the udp payload
-  function automatic void template_udp(int tmpl, const ref mod_cfg_t mods[$], input bit sig = 1);
+  function automatic void template_udp(int tmpl, const ref mod_cfg_t mods[$], input bit sig = 1, input bit mark = 1);
     byte unsigned header[$];
     byte unsigned ip[$];
     ethernet_header(header, tmpl, 16'h0800);
@@ -198,7 +200,7 @@
            8'h13, 8'h88, 8'h13, 8'h89, 8'h00, 8'h00, 8'h00, 8'h00};
     foreach (ip[i]) header.push_back(ip[i]);
     write_template(tmpl, header, 14, 34, 42,
-                   4'(1 << L_FLAG_IPV4 | 1 << L_FLAG_UDP_LEN | 1 << L_FLAG_UDP_CSUM | sig << L_FLAG_SIG), mods);
+                   4'(1 << L_FLAG_IPV4 | 1 << L_FLAG_UDP_LEN | 1 << L_FLAG_UDP_CSUM | sig << L_FLAG_SIG), mods, mark);
   endfunction
 
   function automatic void write_calendar(int port, fixed_t base, longint cycle_ns, const ref longint offset[$],

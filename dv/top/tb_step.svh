@@ -250,6 +250,8 @@
     expect_true(epoch == 4'(step_epoch_before + events) && !busy,
                 $sformatf("%s: P_STATUS epoch %0d busy %0d, epoch %0d expected", name, epoch, busy,
                           4'(step_epoch_before + events)));
+    expect_true(epoch == gm.epoch, $sformatf("%s: P_STATUS epoch %0d, the grandmaster's time line is in epoch %0d",
+                                             name, epoch, gm.epoch));
 
     // the first time-triggered frame after the events shows where each port restarted
     cycle_max = 0;

@@ -33,15 +33,17 @@
       stamp = word_time(gm.timeline.time_of(start));
       flags = 16'(get_be(f.data, f.sig_off, 2));
       flags[SIG_FLAG_LATE] = late && fault != 2;
+      flags[7:4] = gm.timeline.epoch_of(start);
       put_be(f.data, f.sig_off, 64'(flags), 2);
       put_be(f.data, f.sig_off + SIG_TIME_OFF, 64'(from_fixed(stamp).sec), 6);
       put_be(f.data, f.sig_off + SIG_TIME_OFF + 6, 64'(from_fixed(stamp).ns), 4);
       sum = csum_add(0, f.data, f.sig_off + SIG_TIME_OFF, f.sig_off + SIG_TIME_OFF + 9);
       if (late && fault != 2) sum += 32'h8000;
+      sum += 32'(flags[7:4]) << 4;
       put_be(f.data, f.sig_off + SIG_COMP_OFF, 64'(~csum_fold(sum) ^ (fault == 3 ? 16'h0100 : 16'h0)), 2);
     end
     if (fault == 1) f.data[f.len/2] ^= 8'h10;
-    crc = crc32_bytes(f.data, f.data.size());
+    crc = stg_dv_pkg::crc32_bytes(f.data, f.data.size());
     if (fault == 4) crc = ~crc;
     for (int b = 0; b < 4; b++) f.data.push_back(crc[8*b+:8]);
     loop_wire[port].emit_frame(start, f.data);
@@ -193,9 +195,9 @@
     fixed_t inc;
 
     text = '{"1", "2", "3", "4", "5", "6", "7", "8", "9"};
-    expect_true(crc32_bytes(text, 9) == 32'hCBF4_3926, "crc-32 of 123456789");
-    for (int i = 0; i < 4; i++) text.push_back(crc32_bytes(text, 9) >> (8 * i));
-    expect_true(crc32_bytes(text, 13) == 32'h2144_DF1C, "crc-32 residue over data and fcs");
+    expect_true(stg_dv_pkg::crc32_bytes(text, 9) == 32'hCBF4_3926, "crc-32 of 123456789");
+    for (int i = 0; i < 4; i++) text.push_back(stg_dv_pkg::crc32_bytes(text, 9) >> (8 * i));
+    expect_true(stg_dv_pkg::crc32_bytes(text, 13) == 32'h2144_DF1C, "crc-32 residue over data and fcs");
 
     words = '{8'h00, 8'h01, 8'hF2, 8'h03, 8'hF4, 8'hF5, 8'hF6, 8'hF7};
     expect_true(csum_fold(csum_add(0, words, 0, 7)) == 16'hDDF2, "one's complement sum example");
