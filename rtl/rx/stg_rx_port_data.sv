@@ -16,6 +16,8 @@ module stg_rx_port_data
     output logic                                summary_lo_cut
 );
 
+  localparam int unsigned HALF_W = WIRE_W / 2;
+
   // data share of the crc, a stage ahead of the loop
   stg_rx_word_t                                   word_q;
   stg_rx_capture_t [RX_CANDIDATES-1:0]            capture_q;
@@ -23,7 +25,9 @@ module stg_rx_port_data
   stg_rx_end_t                                    end_how_q;
   stg_rx_frame_t                                  end_frame_q;
   logic                                           lo_cut_q;
-  logic            [             31:0]            data_share_q;
+  logic            [             31:0]            low_share_q;
+  logic            [             31:0]            high_share_q;
+  logic            [             31:0]            data_share;
 
   // crc loop and capture
   logic            [             31:0]            crc_q;
@@ -40,7 +44,8 @@ module stg_rx_port_data
       end_how_q <= '0;
       end_frame_q <= '0;
       lo_cut_q <= 1'b0;
-      data_share_q <= '0;
+      low_share_q <= '0;
+      high_share_q <= '0;
     end else begin
       word_q <= word;
       capture_q <= capture;
@@ -51,22 +56,27 @@ module stg_rx_port_data
         end_frame_q <= end_frame;
       end
       if (word.valid) begin
-        data_share_q <= crc32_bytes('0, word_top, LANES);
+        low_share_q  <= crc32_bytes('0, {HALF_W'(0), word_top[HALF_W-1:0]}, LANES);
+        high_share_q <= crc32_bytes('0, {word_top[WIRE_W-1:HALF_W], HALF_W'(0)}, LANES);
       end
     end
   end
 
   // state share for every byte count of the last word
+  // The crc is linear, so the shares of the two halves of a word add up to the share of the word.
+  // Each half has a shallower tree, and their sum sits beside the deeper register share.
+  assign data_share = low_share_q ^ high_share_q;
+
   // The loop restarts from the last word of a frame, so the register needs no mux at a first word.
   for (genvar n = 0; n <= LANES; n++) begin : g_state_share
     assign state_share[n] = crc32_bytes(crc_q, '0, n);
   end
 
   always_comb begin
-    crc_final = data_share_q;
+    crc_final = data_share;
     for (int n = 0; n <= LANES; n++) begin
       if (word_q.bytes == LANE_W'(n)) begin
-        crc_final = state_share[n] ^ data_share_q;
+        crc_final = state_share[n] ^ data_share;
       end
     end
   end
@@ -94,7 +104,7 @@ module stg_rx_port_data
       summary_lo_cut <= 1'b0;
     end else begin
       if (word_q.valid) begin
-        crc_q <= word_q.last ? CRC32_INIT : (state_share[LANES] ^ data_share_q);
+        crc_q <= word_q.last ? CRC32_INIT : (state_share[LANES] ^ data_share);
       end
       sig_q <= sig_next;
       summary.valid <= end_valid_q;

@@ -285,6 +285,20 @@ module stg_rx_sig
     result.signature |-> (result.valid && result.frame_class.good))
   else $error("stg_rx_sig: signature of a frame that is not good");
 
+  for (genvar k = 0; k < RX_CANDIDATES; k++) begin : g_comp_check
+    comp_split_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      frame_q[TIME_STAGES].valid |-> cand_q[TIME_STAGES][k].comp_ok == $past(
+        sig_comp(
+            fields[k].launch,
+            fields[k].flags[SIG_FLAG_LATE],
+            fields[k].flags[SIG_EPOCH_LSB+:TL_EPOCH_W]
+        ) == fields[k].comp,
+        TIME_STAGES
+    ))
+    else $error("stg_rx_sig: compensation check of candidate %0d differs from sig_comp", k);
+  end
+
   record_stream_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     result.signature |-> (32'(result.rec.stream) < CFG.streams))

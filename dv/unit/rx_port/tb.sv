@@ -55,7 +55,7 @@ module tb;
 
   // time line
   // exact time in ps per cycle, word time rounded up to whole ns
-  longint time_ps = 100 * NS_SEC * 1000 + 999_000_000_123;
+  longint time_ps = 100 * NS_SEC * 1000 + 64'd999_000_000_123;
   int epoch = 0;
   longint mark_old = 0;
   longint mark_new = 0;
@@ -542,7 +542,7 @@ module tb;
         end
         // latencies from 4 s to just past 2^32 - 1 ns, many across five second boundaries
         if (kind == F_FAR4) begin
-          lat = longint'($urandom_range(4_000_000_000, 32'hFFFF_FFFF)) + $urandom_range(0, 1);
+          lat = longint'($urandom_range(32'd4_000_000_000, 32'hFFFF_FFFF)) + $urandom_range(0, 1);
           launch = arrival - lat;
           if (launch < 0) launch = 0;
         end
@@ -1153,7 +1153,7 @@ module tb;
     s.lat_max = 64'hFFFF_FFFF;
     apply_settings(s);
     new_wire();
-    step_to(1_300_000_000_000);
+    step_to(64'd1_300_000_000_000);
     for (int i = 0; i < 16; i++) begin
       add_frame(F_SEC_WRAP, $urandom_range(64, 200), i % 2, $urandom_range(0, 8));
       add_frame(F_SIG, 90, (i + 1) % 2, 0);
@@ -1164,7 +1164,7 @@ module tb;
 
     // five whole seconds apart, within 2^32 - 1 ns, from an arrival early in its second
     new_wire();
-    step_to(10_050_000_000_000);
+    step_to(64'd10_050_000_000_000);
     for (int i = 0; i < 40; i++) add_frame(F_FAR4, $urandom_range(64, 160), i % 2, i % 9);
     run_wire();
     check_counters("five seconds");

@@ -1,8 +1,5 @@
 -f rtl/stg_common.f
-rtl/rx/stg_rx_pkg.sv
-rtl/rx/stg_rx_row_update.sv
-rtl/rx/stg_rx_stream_bank.sv
-rtl/rx/stg_rx_stream.sv
+-f rtl/rx/rx.f
 +incdir+dv/unit/rx_stream
 dv/models/stg_rx_ref.sv
 dv/unit/rx_stream/rx_stream_bench.sv
