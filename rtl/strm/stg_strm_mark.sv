@@ -13,11 +13,14 @@ module stg_strm_mark
 
     // background job made
     input logic                clear_valid,
+    // a build with fewer streams leaves the upper bits of the stream numbers unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [STREAM_W-1:0] clear_stream,
 
     // rewind lookup, answered in the next cycle
     input  logic                check_valid,
     input  logic [STREAM_W-1:0] check_stream,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                check_known,
     output logic [   SEQ_W-1:0] check_mark,
     output logic                busy
