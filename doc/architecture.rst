@@ -61,6 +61,14 @@ Units
    * - ``stg_stat``
      - 1
      - Per-port and per-stream counters with snapshot, transmit timestamp FIFO
+   * - ``stg_rx_port``
+     - 4
+     - 25GMII receive with starts in lanes 0 and 4, frame checks, CRC-32, signature search and
+       checks, arrival time and latency, per-port receive counters, stream records
+   * - ``stg_rx_stream``
+     - 1
+     - Record queues, two banks of per-stream rows with a read-modify-write pipeline each,
+       sequence, latency and jitter figures, snapshot and clear, receive stream window
 
 ``stg_top`` instantiates the units and connects their ports by name. It takes one configuration
 struct parameter (``stg_cfg_t``) holding the numbers of ports, streams, entries, templates and
@@ -93,6 +101,10 @@ Data flow
                                                   launch sequencer
                                                         ▲
                           stg_bg[p] guard band ─────────┘
+
+   25GMII rx[p] ──► stg_rx_port[p] ── record ──► stg_rx_stream ◄── S_SNAPSHOT, R_CLEAR
+                         ▲                         (two banks of rows)
+                         └── pin time, epoch, step marks from stg_ptc
 
 Clocks and resets
 -----------------
@@ -459,6 +471,402 @@ updated one cycle after the events and read live. A low-word read of any counter
 word for the read that follows. The timestamp FIFO takes launch events of streams with the
 timestamp flag.
 
+Receive analyzer
+----------------
+
+The receive analyzer sits beside the generator in the core clock domain and shares its time base,
+register bus and snapshot. Each ``stg_rx_port`` turns its 25GMII receive word into per-port
+counters and one record per good frame with a valid signature, and ``stg_rx_stream`` applies the
+records of all ports to one row per stream. The clock gives the receive side the pin time and its
+epoch, which is the arrival time of the word at the receive pins in the same cycle, and the times
+of the latest set or step on the old and new time lines. A port wired straight from its transmit
+pins to its receive pins therefore measures a latency of 0 ns. The records of all ports arrive at
+the stream analyzer with the same fixed latency, so their order of arrival is the order of the
+words in which their frames ended, with no tag carried from the port.
+
+Receive port
+~~~~~~~~~~~~
+
+Each port has one ``stg_rx_port``. It decodes the 25GMII receive word, checks every frame, finds
+its signature and keeps the per-port counters. Good frames with a valid signature leave as one
+record each, exactly ``RX_REC_LATENCY`` (11) core cycles after the word that holds the frame's
+terminate is at ``gmii_rxd``. The port takes one word every cycle and never stalls, so any pattern
+of characters on the wire is decoded at full rate. It is built from four units: ``stg_rx_port_frame``
+(framing), ``stg_rx_port_data`` (CRC and capture), ``stg_rx_sig`` with three ``stg_rx_sig_diff``
+per candidate (checks) and the register and counter logic of ``stg_rx_port`` itself.
+
+Framing
+^^^^^^^
+
+The framing stage registers the word and keeps the upper half of the word before. It forms two
+views of the current word: the word as received, and the upper half of the previous word followed
+by the lower half of the current one. A frame that starts in lane 0 is read through the first view
+and a frame that starts in lane 4 through the second, so both look like lane-0 frames to the rest
+of the pipeline. In one cycle a lane-4 frame can end in the previous word's upper half while a
+lane-0 frame starts in the current word, because a start word carries no frame bytes. A start word
+cut within its preamble ends a frame in the same cycle, so the preamble error counter can take two
+frames in one cycle.
+
+One flag, set when lane 4 of the current word may begin a frame, carries the end rules of the
+specification. It is set after a terminate in lanes 0 to 3, after a control character in lanes 0
+to 3 that a frame past the limit dropped, and when the lower half of the word lies outside any
+frame. It is clear after a frame cut by any other control character in lanes 0 to 3, because the
+rest of that word is ignored, the lane-4 start included. After 16,384 frame bytes the framing stage
+ends the frame as oversize, waits for the next control character and drops it, whatever it is.
+
+``R_CTRL.EN``, the candidate offsets, ``R_MAX_LEN`` and ``R_LAT_MAX`` are copied into the frame's
+state when its start is accepted. A lane-0 start is decided while its word is in the input
+register, and a lane-4 start one cycle later, with the settings of that cycle. A write during a
+frame therefore applies from a later frame, and ``EN`` only gates the acceptance of a start.
+
+Two registers mark the words seen since the reset. Lanes 0 to 3 of the first word after the
+release may end a frame that the port never saw, so lane 4 of that word is not free and a start
+there is not seen. A start in lane 0 of the same word is seen when ``EN`` is already set.
+
+CRC and capture
+^^^^^^^^^^^^^^^
+
+The CRC-32 is checked by its residue. The framing stage moves the bytes of a frame's last word to
+the top lanes, because leading zero bytes leave a zero CRC unchanged. One tree then serves every
+byte count. It gives the data share of every word a stage ahead of the loop, as the sum of the
+shares of the word's two halves, each registered. The loop holds one fixed 64-bit step of the
+register, and the register returns to its initial value at the last word of each frame, so no
+mux sits in the loop at a frame's first word. The last word takes its register share from a mux of
+the nine partial steps, outside the loop.
+
+Each candidate offset is split into a word number and an even shift of 0 to 6 bytes, and the 20
+signature bytes are captured from the words as they pass. Nothing is searched after the frame
+ends.
+
+Checks
+^^^^^^
+
+The check pipeline takes one frame summary a cycle. Each time difference (arrival less launch,
+old time at the step less launch, and arrival less the new time at the step) is formed by its own
+three-stage unit. The first stage subtracts the seconds in two 24-bit halves, each with its own
+borrow, and the nanoseconds as a signed 33-bit number. The second tests for a seconds difference
+of 0 to 5, which a difference that wraps the 48-bit seconds never passes, and picks its constant
+of 0 to 5 x 10^9. The third adds the two in 35 bits, and the compare against ``R_LAT_MAX``
+follows in the next stage. The compensation word takes three stages beside them: the 19-bit sum
+of the launch time words, the late bit and the epoch, then the one's complement fold, then the
+compare. A nanoseconds field of 10^9 or more fails the field checks of its candidate.
+
+Counters
+^^^^^^^^
+
+The increments of the nine counters are formed from the check result and registered. Each 64-bit
+counter is four 16-bit pieces. The lowest piece adds the increment, and each piece above it takes
+one through a mux when every piece between carries, so no carry chain spans the counter and a read
+never sees a half-updated value. ``R_CLEAR`` zeros the counters in the cycle it reaches the port.
+
+Pipeline
+^^^^^^^^
+
+Cycles are counted from the word at the pins that holds the frame's terminate.
+
+.. list-table:: Receive port pipeline
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - 0
+     - Word at ``gmii_rxd``
+   * - 1
+     - Input register; start detection, preamble check, lane alignment, end and limit detection,
+       last word moved to the top lanes
+   * - 2
+     - Data share of the CRC, capture hits
+   * - 3
+     - CRC loop, final CRC of the last word, signature capture, frame length
+   * - 4
+     - Classification, field checks, compensation sum, seconds and nanosecond differences
+   * - 5
+     - Compensation fold, seconds range and constant
+   * - 6
+     - Compensation compare, time differences complete
+   * - 7
+     - Latency range against ``R_LAT_MAX``, candidate pass bits
+   * - 8
+     - Lowest passing candidate
+   * - 9
+     - Counter increments registered, record formed
+   * - 10
+     - Counters updated; a record whose terminate was in the word at the pins waits here
+   * - 11
+     - Record out (``rec_valid``)
+
+A frame whose start is in lane 4 and whose terminate lies in the upper half of a word is seen by
+the pipeline one cycle later than the others. Its record goes straight out, while the records of
+all other frames pass one extra register, so every record has the same latency from its terminate
+word. Records are at least nine cycles apart, so the two paths never meet. A frame that is cut,
+reaches the limit or fails any check makes no record and only counts.
+
+Registers
+^^^^^^^^^
+
+The port answers every address of its own 0x100-byte window. Offsets that name no register,
+unaligned addresses and writes to counters answer ``SLVERR``.
+
+.. list-table:: Port registers
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - Implementation
+   * - ``R_CTRL``
+     - ``EN`` in one flop, reset clear
+   * - ``R_SIG_OFFk``
+     - Offset [7:0] and enable [15] per candidate. A write with bit 0 set answers ``SLVERR``.
+   * - ``R_MAX_LEN``
+     - Bits [13:0] only. A write whose bits [13:0] are below 64 answers ``SLVERR``, and bits
+       [31:14] are ignored.
+   * - ``R_LAT_MAX``
+     - All 32 bits
+   * - ``R_GOOD_FRAMES`` to ``R_NO_LATENCY``
+     - Nine 64-bit counters, read live, with the held high word below
+
+A low-word read of a counter stores its high word and address. A later high-word read of that
+address returns the stored word. Every port decodes every request on the register bus, so the store
+is dropped by any other low-word read of either receive window: a counter of another port in the
+build, or a 64-bit figure of a stream in the build. ``RS_LAT_MIN`` and ``RS_LAT_MAX`` reads, reads
+that answer ``SLVERR`` and registers of the shared block do not drop it.
+
+Timing
+^^^^^^
+
+The port was synthesized alone at the ASAP7 slow corner against a 2,560 ps clock, with 640 ps of
+input and output delay on its ports, and the register-to-register paths then set the worst slack.
+The first run missed the clock by 6 ps in the counter update. Registering the increments left a
+ripple through both counter halves that missed by 107 ps, which the 16-bit pieces removed. The
+other paths within 300 ps of the clock were the CRC data share with its byte shift, the CRC loop
+with its first-word mux and the compensation sum and fold in one stage. The byte shift moved into
+the framing stage, the data share was split into two halves, the first-word mux left the loop and
+the compensation word was split into three stages, all without changing ``RX_REC_LATENCY``. The
+final run has a worst slack of +204 ps, in the CRC loop, and no path within 100 ps of the clock.
+One port has 24,171 cells, 7,521 of them registers. The synthesis estimate of the layout (wires,
+clock tree and port buffers) leaves 45 ps on the data share. No layout of the port alone was run.
+
+Stream analyzer
+~~~~~~~~~~~~~~~
+
+``stg_rx_stream`` applies the stream records of the receive ports to one row per stream and
+answers the receive stream statistics window and the shared receive registers. The rows are split
+into two banks by the parity of the stream number. Each bank (``stg_rx_stream_bank``) has its own
+live row memory and snapshot memory, both one-port behind ``stg_ram_sp``, and takes one
+read-modify-write every two cycles. Bank 0 issues in the cycles in which a free-running phase bit
+is clear and bank 1 in the others, so the two banks never issue in the same cycle.
+
+A record reaches the analyzer ``RX_REC_LATENCY`` (11) cycles after the word that holds its frame's
+terminate, for one cycle and without back-pressure. It is written into a queue of its port and
+bank (``stg_fifo``, two entries) together with a 6-bit tag of its arrival cycle. Because the record
+latency is the same on every port, arrival order is end-word order. In the cycle before its issue
+slot a bank picks the head with the largest age (arrival cycle subtracted from the current one),
+the lower port on a tie, which is the order of the specification. A host read of the bank takes
+the slot only when no record of the bank is waiting.
+
+Pipeline
+^^^^^^^^
+
+Cycles are counted from the pick of one operation. The next operation of the same bank is picked
+two cycles later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Stage
+     - Cycle
+     - Work
+   * - Pick
+     - p
+     - Oldest queue head or the waiting host read, loaded into the issue register. The row
+       address and enables of both memories are registered for the next cycle.
+   * - Issue
+     - p+1
+     - Live row read, snapshot row read for a host read. Seen and copied flags read and, for an
+       update, set. Row compared with the update now in the second compute stage, and the
+       old-row select registered.
+   * - First compute
+     - p+2
+     - Old row taken from memory, from the write register when the compare matched, or as zeros
+       when the row was not seen. Sequence difference d = s - n, next number s + 1, low 32-bit
+       halves of the frame, byte, late, latency sum, latency count, reordered, duplicate and
+       beyond increments and of the lost decrement, lost high half plus and minus one, latency
+       compares, and the jitter sum for either sign of the latency step as a low part (bits
+       [17:0] with its carry) and a high part without that carry. A host read selects its
+       64-bit word here.
+   * - Second compute
+     - p+3
+     - High halves picked by the low carries, lost + d, jitter high part plus the low carry,
+       window shift by d + 1, window fill, sequence case, lost, reordered, duplicate and
+       beyond, minimum, maximum and jitter. A host read answers.
+   * - Write
+     - p+4
+     - New row written to the live memory. On the first update of a row after a snapshot, its old
+       figures are written to the snapshot memory.
+
+The write falls in a cycle in which the bank does not issue. The operation picked two cycles
+later reads its row in cycle p+3, before the write, and takes the result from the write register
+instead when the row is the same. No other forwarding is needed, so four records of one stream
+from four ports are applied exactly as if applied one at a time.
+
+Timing
+^^^^^^
+
+The unit meets the 2.56 ns core clock at the slow corner, full size and reduced. A 32-bit carry
+chain takes most of a cycle there, so no stage holds a longer one, and the 32-bit ones start at
+a register or right after the one-gate old-row select. The rules below keep the long paths
+inside the clock.
+
+* ``lost + d`` is a carry-select add. The low 16 bits are added once, the upper 16 bits are added
+  with a carry-in of zero and of one, and the low carry picks between them. The carry out of bit
+  31 then picks the high half from the old one and the one incremented in the first stage.
+* The jitter sum J16 - (J16 >> 4) + abs(D) has four terms of 36 bits. The first stage adds bits
+  [17:0] of the four terms into a 20-bit sum and bits [35:18] without a carry-in. The second
+  stage adds the low sum's carry (0 to 3) into the upper part.
+* The count figures are incremented or decremented in two 32-bit halves like the frame counter,
+  so no 64-bit chain is placed in the first stage.
+* The old-row select is a registered one-hot pair (take the memory, take the write register,
+  neither for an unseen row), kept in one register per 16 row bits so that no select net drives
+  more than 16 gates.
+* The address, enable and write enable of each memory come straight from registers loaded a
+  cycle ahead, separate for the live and the snapshot memory, because a macro address net drives
+  up to 21 macros.
+* The overflow count adds the queue losses a cycle after they happen, off the path from the
+  record inputs through the queue full flags.
+
+Rows and memories
+^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Row field
+     - Bits
+     - Use
+   * - Frames, bytes, late, lost, reordered, duplicate, beyond
+     - 7 x 64
+     - Reported figures
+   * - Latency minimum, maximum
+     - 2 x 32
+     - Reported, zero until the first valid latency
+   * - Latency sum, latency count
+     - 2 x 64
+     - Reported figures
+   * - J16
+     - 36
+     - Reported jitter
+   * - Next expected number n
+     - 32
+     - Sequence state
+   * - Window
+     - 64
+     - Bit i set when number n-1-i has arrived
+   * - Fill c
+     - 7
+     - Window positions at or after the first number received, 0 to 64
+   * - Latency seen
+     - 1
+     - A valid latency has been applied since the clear
+   * - Previous latency
+     - 32
+     - Last valid latency, for the jitter step
+
+The reported figures take 676 bits and the whole row 812 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 18 10 40
+
+   * - Memory
+     - Instances
+     - Rows (full, reduced)
+     - Width
+     - Implementation (full, reduced)
+   * - Live rows
+     - 2
+     - 2,048 and 256
+     - 812
+     - 21 macros of 2,048 x 39 bits, 4 macros of 256 x 256 bits, each instance
+   * - Snapshot rows
+     - 2
+     - 2,048 and 256
+     - 676
+     - 18 macros of 2,048 x 39 bits, 3 macros of 256 x 256 bits, each instance
+   * - Seen and copied flags
+     - 2 x 2
+     - 2,048 and 256
+     - 1
+     - Registers
+   * - Port queues
+     - 2 x ports
+     - 2
+     - 98
+     - Record and arrival tag, registers
+
+At full size the row memories hold 6.1 Mbit in 78 macros, and the reduced build uses 14. All
+four sit behind ``stg_ram_sp``, which picks the macro shape.
+
+Snapshot and clear
+^^^^^^^^^^^^^^^^^^
+
+The analyzer decodes the ``S_SNAPSHOT`` write on the register bus without answering it. A
+snapshot clears every copied flag, and a clear (any write to ``R_CLEAR``) clears every copied and
+every seen flag. Both act in the cycle in which the write reaches the core, and an operation
+issued in that cycle is after them. An update that finds its copied flag clear sets it and writes
+its old figures, already zero when the row was not seen, to the snapshot memory. A host read
+returns the snapshot row when the copied flag is set, and otherwise the live row through the
+pipeline, masked by the seen flag and forwarded like an update. The flags are read and written
+at issue, so each record is wholly before or wholly after each snapshot and clear.
+
+A clear also increments ``R_CLEAR_COUNT``, zeroes ``R_OVERFLOWS`` and drives ``clear`` to the
+receive ports in the same cycle. A core reset leaves every flag clear, which reads as a clear.
+
+Queue depth and latency
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A good frame occupies at least 9 words at a receive port (start, preamble, 64 bytes and the
+terminate, with the next start at best in lane 4 of the terminate's word), so a port delivers at
+most one record in any nine cycles, and at most four records reach one bank in any nine
+consecutive cycles. The bank picks in every other cycle. Take a pick at which no record was
+waiting, and count the picks after it. Before the j-th later pick, the records that can have
+arrived number at most 4 for j up to 4 and 8 for j from 5 to 9, while j - 1 picks have been made,
+so at most four records wait at any pick and none wait at the ninth. A record therefore has at
+most three records ahead of it, its first chance to be picked is within two cycles of its arrival,
+and it is picked at most 8 cycles after it arrives. The port's next record for the bank arrives
+no earlier than 9 cycles after the first, so a queue never holds more than one record, and the
+second entry is margin. A record that still met a full queue would be dropped, counted in
+``R_OVERFLOWS`` and flagged in ``R_STATUS``.
+
+A record is thus issued at most 11 + 8 + 1 = 20 cycles after its frame ended, well inside the 64
+cycles that the specification allows before a snapshot or clear must include it. A host read
+issues at the first pick at which no record of its bank waits, which comes within nine picks, so
+it is answered within about 25 cycles of reaching the core.
+
+The assertions of ``stg_rx_stream`` check the input spacing, that no queue holds two records,
+that no head waits more than 8 cycles, that no queue overflows and that reads answer once and in
+time. Those of the bank check oldest-first picking, that a host read never takes a slot a record
+was waiting for, that no write meets an issue on a memory, and that the registered memory
+controls equal the issue and write they stand for.
+
+Registers
+^^^^^^^^^
+
+The analyzer answers the receive stream statistics window, the shared receive registers at
+0x800 to 0xFFF of the receive window, and with ``SLVERR`` the 0x100 bytes of every port past the
+build (0x000 to 0x7FF with a port number of ``CFG.ports`` or more). The per-port registers of the
+ports in the build are left to the ports. Errors, shared registers and the held high word of a
+figure answer in the next cycle, and other figure reads when the bank takes them.
+
+A low-word read of a 64-bit figure holds its high word until the next low-word read of any other
+64-bit counter or figure in either receive window. The analyzer watches every request on the bus
+and drops its hold on a low-word read (offsets 0x40 to 0x87 with bit 2 clear) of a per-port
+counter of a port in the build. A low-word read of another figure of its own window replaces the
+hold when it is answered. ``RS_LAT_MIN`` and ``RS_LAT_MAX`` are single 32-bit registers, so a
+read of either neither holds nor drops anything.
+
 Register bus
 ------------
 
@@ -522,6 +930,12 @@ All memories sit behind ``stg_ram_sp``, single port with registered read, which 
    * - Timestamp FIFO
      - 512 x 127 bits
      - Launch events in, host reads
+   * - Receive live rows
+     - 2 banks x 2,048 x 812 bits
+     - Record updates, host reads of rows not copied
+   * - Receive snapshot rows
+     - 2 banks x 2,048 x 676 bits
+     - Copy on the first update after a snapshot, host reads
 
 Host writes share each memory with the datapath, which has priority. Every datapath user leaves the
 host a free cycle within the register response time.
