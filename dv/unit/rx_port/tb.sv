@@ -1059,14 +1059,17 @@ module tb;
     byte unsigned cuts[4] = '{GMII_TERM, GMII_IDLE, GMII_ERROR, GMII_START};
     apply_settings(directed_settings());
     new_wire();
+    // every kind of dropped character in every lane, a start in lane 4 among them
     for (int lane = 0; lane < 8; lane++) begin
       for (int lane4 = 0; lane4 < 2; lane4++) begin
-        // lane of the end character: (n + 4 x lane4) mod 8 for n frame bytes
-        int len = 16384 + ((lane - 4 * lane4) % 8 + 8) % 8;
-        add_frame(F_LIMIT, len, lane4, 3, cuts[$urandom_range(0, 3)]);
-        add_frame(F_SIG, 80, 1, 0);
-        add_frame(F_LIMIT, len + 8, lane4, 2, cuts[$urandom_range(0, 3)]);
-        add_frame(F_SIG, 90, 0, 0);
+        for (int cut = 0; cut < 4; cut++) begin
+          // lane of the end character: (n + 4 x lane4) mod 8 for n frame bytes
+          int len = 16384 + ((lane - 4 * lane4) % 8 + 8) % 8;
+          add_frame(F_LIMIT, len, lane4, 3, cuts[cut]);
+          add_frame(F_SIG, 80, 1, 0);
+          add_frame(F_LIMIT, len + 8, lane4, 2, cuts[(cut + 1) % 4]);
+          add_frame(F_SIG, 90, 0, 0);
+        end
       end
     end
     for (int lane = 0; lane < 8; lane++) begin
