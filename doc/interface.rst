@@ -803,7 +803,7 @@ Clock
      - [7:4]
      - RO
      - 0
-     - Step epoch, incremented by each set or step
+     - Time-line epoch, incremented by each set or step (see `Time-line epoch`_)
 
 The write rules of this window are given under `Setting and stepping`_.
 

@@ -1,19 +1,14 @@
 Seim-TG known issues
 ====================
 
-Release 1.0 has every feature of the requirements. No test is listed in ``dv/known_failing.txt``,
-and no hang is known. Two cases found by review and not by a test still break the rule that a
-stream's sequence numbers rise by one on the wire: a stream that a commit moves from
-time-triggered on one port to time-triggered on another, whose last old-copy frame is late, and a
-step that flushes such a frame (see the first item on sequence numbers below). The issues below
-are limitations of the design and checks whose reach is limited, each with its reason.
+Release 1.1 has every feature of the requirements and the receive analyzer, the first item of
+their later work. No test is listed in ``dv/known_failing.txt``, and no hang or data corruption is
+known. The issues below are limitations of the design and checks whose reach is limited, each
+with its reason.
 
 Limitations
 -----------
 
-* Writes to descriptors, templates, layouts, modifier definitions and lists are refused while a
-  stream commit is pending, because the template memories know only that a commit is pending and
-  not which templates are marked.
 * The guard band uses the worst-case gap after a background frame rather than the actual deficit
   idle count, and it compares bounds registered one word earlier, so background fill is up to one
   word per frame below the best possible (about 65 % of the wire in ``tt_exact``).
@@ -22,24 +17,26 @@ Limitations
   buffers of 64-byte frames the rewinds take about 2,100 core cycles, so the first frames after
   the re-anchor can leave late, flagged and counted. ``step_full_buffer`` measured none late.
 * Sequence numbers are given in build order. A stream that a commit moves from time-triggered on
-  one port to time-triggered on another can still carry its numbers out of order across the two
-  ports. Its new-copy frames are built in the lookahead before T, so an old-copy frame that turns
-  late afterwards, or an old-copy request scheduled within a few cycles of T that waits in its
-  port's queue, leaves after them. A step that flushes such a late frame rewinds the counter below
-  numbers that new-copy frames have already carried on the wire, so those numbers repeat. A
-  background frame of the old copy that is still staged when the first new-copy frame leaves is
-  sent out of order too, but it is never flushed. These cases were found by reasoning and are not
-  tested. For a move from time-triggered to background, the new copy's requests are dropped until
-  the old copy's frames below T have started or been flushed.
-* A step that flushes the first frame built from a newly committed descriptor, together with older
-  frames of the old copy, rewinds the injection counters to the oldest flushed frame, and the next
-  frame of the new copy does not restart them, because the flushed frame used up the restart. The
-  injection schedule of the new copy is then shifted. This was found by review and is not tested.
+  one port to time-triggered on another can carry its numbers out of order across the two ports.
+  Its new-copy frames are built in the lookahead before T, so an old-copy frame that turns late
+  afterwards, or an old-copy request scheduled within a few cycles of T that waits in its port's
+  queue, leaves after them (``move_late_order``). A background frame of the old copy that is still
+  staged when the first new-copy frame leaves is sent out of order too (``move_be_order``). A step
+  never sends a number twice: a flushed frame at or below the stream's launch mark becomes a gap
+  (``move_late_step``). For a move from time-triggered to background, the new copy's requests are
+  dropped until the old copy's frames below T have started or been flushed.
 * Writes to a retired template copy answer ``SLVERR`` for as long as a background job made from it
-  waits in its lane, which the guard band can make long, and no register shows when that ends.
-  Software retries refused writes, and must not mark a template whose rewrite was refused in part.
-* Counters clear only at core reset, because no clear register is defined. Software works with
-  differences between snapshots.
+  waits in its lane, which the guard band can make long. Software waits for the template's bit in
+  ``M_TMPL_BUSY`` to clear.
+* The generator's counters clear only at core reset, because no clear register is defined for
+  them. Software works with differences between snapshots. ``R_CLEAR`` clears the receive side
+  only.
+* The launch mark of a stream records time-triggered starts only, and building a background job
+  of the stream clears it. The specification counts every start. The two differ only when
+  background frames of a stream are followed by time-triggered frames that a step then flushes,
+  which the commit rules prevent, and no test builds that case.
+* ``stg_strm_job.sv`` holds about 960 lines, past the split that the house style asks for at
+  about 600 lines of logic.
 * Calendar entries are not checked for order in hardware. An unsorted calendar fails an assertion
   in simulation, because sorting is the host's duty.
 * A calendar of one or two entries is emitted at one or two entries every three cycles, because
@@ -83,9 +80,10 @@ Checks with limits
   order but numbers them to match is therefore caught only by their contents. For a stream that
   has changed port or class, the scoreboard checks that every sequence number is sent once within
   a window of 308 numbers, which covers a background staging buffer full of runts, and not their
-  order. Streams that keep their port and class are still checked for a rise of exactly one. No
-  test now reaches the case in which the model sets numbers aside for old background frames, so
-  that part of the model has not been shown to work or to fail.
+  order. Streams that keep their port and class are still checked for a rise of exactly one. The
+  directed tests ``move_late_order``, ``move_late_step`` and ``move_be_order`` check the order of
+  a moved stream frame by frame, and ``move_be_order`` reaches the model's hold of old background
+  frames.
 * ``cut_fields`` uses time-triggered streams only, because the scoreboard cannot match a
   background frame whose signature is cut.
 * ``make ci`` takes far longer than the 30 minutes at which CI aims. Timed step by step on two
@@ -98,3 +96,22 @@ Checks with limits
   guard band proof 6. The whole ``.ci/run`` of the release commit took 54.8 minutes on five cores
   while synthesis and layout ran on the other three, so a two-core run of the release is expected
   to take more than the 62 minutes above. It has not been timed on two cores.
+* The receive top-level tests feed the reference model each receive word 2,048 cycles after it
+  arrives, because the testbench learns the time line of a set or step only when it reads the
+  event latch back. Every receive test ends with a check that the model has taken every word.
+* A receive snapshot or clear is checked stream by stream against the cut rule of the
+  specification, not as one instant across all streams, and each read may be matched to another
+  cut within the 64-cycle band.
+* The rule that a lane-4 start takes the receive settings of the next word, and the free choice
+  of old or new settings for a frame during a write, are tested in the ``rx_port`` unit test only.
+  The top-level tests keep frame starts away from the words of a settings write.
+* The held high word of a receive counter is shown in the ``rx_port`` unit test by forcing the
+  byte counter near 2^32, because 2^32 bytes take about 5 x 10^8 cycles. ``RS_BYTES`` passing
+  2^32 is not shown, and ``rx_wide`` shows the 64-bit figures through ``RS_LOST``,
+  ``RS_LAT_SUM`` and ``RS_JITTER`` instead. ``R_OVERFLOWS`` cannot be made to count, because the
+  design never loses a record.
+* The record queue proof (``formal/rxq``) follows a record from the port to the bank's write
+  register, at four ports and 8 streams. The row update itself, snapshots, clears and reset in
+  mid-traffic are checked by the unit and top-level tests only.
+* No test proves that a start from before a step's event word reaches the launch mark before the
+  first rewind of that step. An assertion in ``stg_strm_job`` checks it in every run.

@@ -183,6 +183,38 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        count within 1 us (390 cycles) of the last event taken, refusal while the flush queue is
        full, reset in mid-burst
      - passes
+   * - ``stg_rx_port``
+     - ``rx_port``
+     - A character model of the wire written from the specification, with its own CRC,
+       compensation sum and time arithmetic. Every record checked for value and exact cycle, and
+       every counter read back after each batch. Terminate and start at every gap from 0 to 11
+       bytes, lengths 56 to 71, starts in lanes 0 and 4, cut frames, error and start characters,
+       preamble faults, frames at 16,383, 16,384 and 16,421 bytes with every kind of dropped
+       character in every lane, false candidates (bad compensation word at each bit, future time,
+       stream past the build, wrong epoch, flag and magic faults, nanoseconds of 10^9 or more),
+       previous-epoch frames after steps, latencies up to 5.99 s and a seconds difference that
+       wraps 2^48, settings and ``EN`` rewritten during long frames, the first word after reset,
+       ``clear`` during traffic, reset in mid-frame, register errors and the held high word
+       across both receive windows
+     - passes
+   * - ``stg_rx_stream``
+     - ``rx_stream``, ``rx_stream_reduced``
+     - Reference model self-check first (every sequence case, window edges at 64, first number,
+       wrap at 2^32 and d = -2^31, jitter steps up to the 36-bit steady state, minimum and maximum
+       with no valid latency, epoch in the compensation word, previous-epoch and out-of-range
+       launch times, lane-4 and back-to-back starts, cut, runt, FCS, oversize and 16,384-byte
+       frames, the cut rule). Records driven as ports drive them, register bus driven directly.
+       Four ports naming one stream in one word and in neighbouring words, all four ports on one
+       bank at one record every 9 cycles for 10,000 records with ``R_STATUS`` and
+       ``R_OVERFLOWS`` zero, every sequence case, latency and jitter figures, a snapshot and a
+       clear swept across records ending 75 cycles before to 12 cycles after the write and
+       checked against every cut the specification allows, first record after a clear, reads of
+       copied and uncopied rows under full traffic within 256 cycles, refused accesses, the
+       held high word across snapshots and clears and after low-word reads of other figures,
+       streams and port counters, ``clear`` once per ``R_CLEAR``, a core reset in mid-traffic
+       with an access and a record in the first cycle after it, random traffic with snapshots
+       and clears. The reduced build runs the same cases with one port and 512 streams.
+     - passes
    * - Library
      - ``lib_fifo``, ``lib_afifo``, ``lib_afifo_reset``, ``lib_ram``, ``lib_ram_macro``,
        ``lib_sync``
@@ -736,6 +768,26 @@ any is missed.
    * - Host
      - Write address before data and after, eight accesses outstanding, response backpressure,
        interrupt event and clear in one cycle, each reset with an access outstanding
+   * - Receive frames
+     - Start in lane 4 (``rx_source_rate``, ``rx_port``), terminate and the next start in one
+       word (``rx_impaired``, ``rx_port``), frame at the 16,384-byte limit and a start in lane 4
+       of the word whose control character it dropped (``rx_rules``), frame cut by a control
+       character and start cut in its preamble word (``rx_impaired``, ``rx_rules``)
+   * - Receive signatures
+     - Previous-epoch frame left out of the latency (``rx_steps``), false candidate rejected by
+       the time check alone (``rx_false_signature``), launch 5 seconds before arrival accepted and
+       6 seconds refused (``rx_seconds``)
+   * - Receive sequence
+     - In order, numbers missing, reordered into a hole, duplicate, beyond the window, below the
+       first number (``rx_stream``, ``rx_seq_wrap``, ``rx_impaired``), numbers across 2^32
+       (``rx_seq_wrap``), first record of a stream after a clear (``rx_clear_copy``,
+       ``rx_stream``)
+   * - Receive rows
+     - Snapshot and clear each in the issue cycle of an update and in the cycle after
+       (``rx_snapshot_meets``, ``rx_stream``), clear while records arrive or wait
+       (``rx_impaired``, ``rx_stream``), read of a copied row (``rx_clear_copy``, ``rx_stream``),
+       records of four ports for one stream in one word, the deepest record queue and a record
+       waiting 7 cycles or more (``rx_snapshot_meets``, ``rx_stream``)
 
 The last coverage run, made before the latest fixes, hit 45 of the 47 plan points. Some points are
 measured with limits (the drop reasons, for one, are counted together). The Seim-TG coverage
