@@ -77,7 +77,7 @@
 #define STG_G_CAL_COMMIT 0xCu
 #define STG_G_CAL_STATUS 0x10u
 #define STG_ID_VALUE 0x53544731u
-#define STG_VERSION_VALUE 0x10000u
+#define STG_VERSION_VALUE 0x10100u
 
 /* irq bits */
 #define STG_IRQ_CAL_DONE 0u

@@ -171,7 +171,9 @@ module tb;
         || in_window(addr, WIN_DESC_BASE, WIN_DESC_SIZE)
         || in_window(addr, WIN_CAL_BANK_BASE, WIN_CAL_BANK_SIZE)
         || in_window(addr, WIN_STAT_STRM_BASE, WIN_STAT_STRM_SIZE)
-        || in_window(addr, WIN_LIST_BASE, WIN_LIST_SIZE);
+        || in_window(addr, WIN_LIST_BASE, WIN_LIST_SIZE)
+        || in_window(addr, WIN_RX_BASE, WIN_RX_SIZE)
+        || in_window(addr, WIN_RX_STRM_BASE, WIN_RX_STRM_SIZE);
   endfunction
 
   function automatic logic [31:0] model_value(logic [21:0] addr);
@@ -1248,7 +1250,7 @@ module tb;
              WIN_MODDEF_BASE + 22'h80, WIN_TMPL_BASE + 22'hFF00, WIN_DESC_BASE + 22'h100,
              WIN_CAL_BANK_BASE + 22'h3_FFF8, WIN_STAT_STRM_BASE + 22'h3_FFC0, SILENT_ADDR,
              22'(G_SCRATCH), 22'(G_IRQ_ENABLE), 22'(G_ID), 22'(G_CFG_SIZE), 22'(G_CFG_PORTS),
-             22'h0FC, 22'h00_7000, 22'h00_2400, 22'h20_0000, 22'h3F_FFFC, WIN_PTC_BASE + 22'h2};
+             22'h0FC, 22'h00_8000, 22'h00_2400, 22'h20_0000, 22'h3F_FFFC, WIN_PTC_BASE + 22'h2};
     quiet_pool = '{WIN_PTC_BASE + 22'h10, WIN_CAL_CTRL_BASE + 22'h44, WIN_BG_BASE + 22'h3F8,
                    WIN_TS_BASE + 22'h08, WIN_LAYOUT_BASE + 22'h40, WIN_DESC_BASE + 22'h100,
                    WIN_STAT_STRM_BASE + 22'h3_FFC0, WIN_PTC_BASE + 22'h44};
