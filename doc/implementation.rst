@@ -388,4 +388,5 @@ and the AXI4-Lite port must accept nothing. After 2,000 core cycles the test rea
 
 The top-level test runs the top-level testbench on ``dv/netlist/stg_top.sv``, which stands in for
 ``stg_top`` and holds the netlist. With ``STG_TB_NETLIST`` defined the testbench takes the reduced
-configuration, and ``make pnr-top-test`` runs ``one_port_one_stream`` on it unchanged.
+configuration, and ``make pnr-top-test`` runs ``one_port_one_stream`` and ``rx_one_port`` on it
+unchanged.

@@ -494,9 +494,16 @@ Every test runs on seed 1 unless the table names other seeds.
        long frame arrives applies from the next frame. Registers of ports past the build answer
        ``SLVERR``.
      - passes
+   * - ``rx_one_port``
+     - Port 0 of the generator wired straight to receive port 0, with four time-triggered streams
+       below 512 (layer 2 and UDP, fixed, incrementing and random lengths), so that the reduced
+       build can run it as well. About 2,300 frames. Every frame must match the transmit model,
+       the per-port counters and every figure of the four streams must equal the receive
+       reference, and every latency must be 0 ns with no jitter, loss or reorder.
+     - passes
    * - ``gate_level`` (``make pnr``)
      - The synthesized reduced netlist started from X leaves reset with every control output
-       known, and runs ``one_port_one_stream``.
+       known, and runs ``one_port_one_stream`` and ``rx_one_port``.
      - see the implementation document
 
 The receive reference of the testbench takes each word at the receive pins 2,048 cycles late,

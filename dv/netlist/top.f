@@ -1,5 +1,6 @@
 rtl/stg_pkg.sv
 rtl/stg_regmap_pkg.sv
+rtl/rx/stg_rx_pkg.sv
 rtl/lib/sim/fakeram7_2048x39.sv
 rtl/lib/sim/fakeram7_256x32.sv
 rtl/lib/sim/fakeram7_256x256.sv

@@ -206,6 +206,7 @@ module tb;
   `include "tb_random.svh"
   `include "tb_fixes.svh"
   `include "tb_rx.svh"
+  `include "tb_rx_net.svh"
 
   // watchdog in core words, lifted by the tests that need longer
   always @(posedge clk_core) begin

@@ -1439,7 +1439,7 @@
       "rx_steps": test_rx_steps();
       "rx_injected": test_rx_injected();
       "rx_rules": test_rx_rules();
-      default: handled = 0;
+      default: run_rx_net_test(name, handled);
     endcase
     if (handled) rx_check_consumed();
   endtask
