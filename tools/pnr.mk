@@ -77,9 +77,13 @@ pnr-reset-check:
 	  [ $$status -eq 0 ] && [ "$$(tail -1 $(PNR_OUT)/sim/reset.log)" = "TEST PASSED" ]
 
 pnr-top-test:
-	@echo "top-level test one_port_one_stream on the synthesized netlist"
 	@mkdir -p $(PNR_OUT)/sim/top
-	@$(PNR_SIM_CMD) -f dv/netlist/top.f +test=one_port_one_stream +out=$(PNR_OUT)/sim/top \
-	  > $(PNR_OUT)/sim/top.log 2>&1; status=$$?; \
-	  tail -1 $(PNR_OUT)/sim/top.log; \
-	  [ $$status -eq 0 ] && [ "$$(tail -1 $(PNR_OUT)/sim/top.log)" = "TEST PASSED" ]
+	@status=0; \
+	for test in one_port_one_stream rx_one_port; do \
+	  echo "top-level test $$test on the synthesized netlist"; \
+	  log=$(PNR_OUT)/sim/top_$$test.log; \
+	  $(PNR_SIM_CMD) -f dv/netlist/top.f +test=$$test +out=$(PNR_OUT)/sim/top > $$log 2>&1 \
+	    && [ "$$(tail -1 $$log)" = "TEST PASSED" ] || status=1; \
+	  tail -1 $$log; \
+	done; \
+	exit $$status
