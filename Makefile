@@ -3,7 +3,7 @@ include tools/pnr.mk
 
 BUILD := build
 SIM_CACHE = $(BUILD)/sim_cache
-UNITS := ptc host cal bg strm hdr pay csum stage mac stat
+UNITS := ptc host cal bg strm hdr pay csum stage mac stat rx
 PRESENT_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/$(unit).f),$(unit)))
 MISSING_UNITS := $(filter-out $(PRESENT_UNITS),$(UNITS))
 LIB_MODULES := stg_sync stg_reset_sync stg_fifo stg_afifo stg_ram_sp
@@ -12,6 +12,15 @@ SEEDS ?= 1 2
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
 MUTANT_TIMEOUT ?= 900
+
+# Top-level runs with full traffic take several times longer in Verilator than in the simulator,
+# and tt_exact with +long passed 600 s on a loaded machine.
+COVERAGE_TIMEOUT ?= 1200
+
+# A sub-make under make -j takes its jobs from the caller's jobserver, so -j is given only to a
+# make run alone.
+PARALLEL = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+CI_STEPS := check-tools coverage formal test mutants lint elab
 
 VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
 SLANG_LINT := slang -Werror --quiet
@@ -23,17 +32,21 @@ FORMAT := verible-verilog-format --flagfile=lint/verible.flags
 .PHONY: lint-format format lint-lib lint-units lint-full lint-reduced elab-full elab-reduced
 .PHONY: full-design mutant-build mutant-test
 
-# Every step runs even after one fails, and the target fails if any did.
+# Every step runs even after one fails, and the target fails if any did. The steps run side by
+# side on one budget of JOBS jobs, the one with the longest chain first, and each step's output
+# is printed in one piece when it ends.
 ci:
-	@status=0; \
-	for step in check-tools lint test elab coverage formal mutants; do \
-	  $(MAKE) --no-print-directory $$step || { echo "make $$step failed"; status=1; }; \
-	done; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=recurse $(addprefix ci-,$(CI_STEPS)) \
+	  || { echo "make ci failed"; exit 1; }
+
+ci-%:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* || { echo "make $* failed after $$(( $$(date +%s) - start )) s"; exit 1; }; \
+	echo "make $* passed in $$(( $$(date +%s) - start )) s"
 
 # the parts run JOBS at a time, and every part runs even after one fails
 lint:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target \
+	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=target \
 	  lint-format lint-lib lint-units lint-full lint-reduced
 
 # every rtl file as the formatter with the committed settings writes it; make format rewrites them
@@ -65,7 +78,7 @@ lint-lib:
 
 # each unit alone, JOBS at a time; a unit without its file list fails
 lint-units:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(addprefix lint-unit-,$(UNITS))
+	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=target $(addprefix lint-unit-,$(UNITS))
 
 lint-unit-%:
 	@if [ ! -f rtl/$*/$*.f ]; then echo "lint stg_$*: rtl/$*/$*.f missing"; exit 1; fi
@@ -130,11 +143,14 @@ elab-reduced: full-design
 	@$(call ELAB_CMD,stg_top_reduced,$(BUILD)/elab/reduced.f) > $(BUILD)/elab/stg_top_reduced.log 2>&1 \
 	  || { cat $(BUILD)/elab/stg_top_reduced.log; exit 1; }
 
+# Under make ci the rows run one at a time, because every row's make would count on a job of its
+# own, and the tests of a row take their extra jobs from the jobserver.
 mutants:
 	@if [ ! -f dv/mutants/table.csv ]; then \
 	  echo "mutants: dv/mutants/table.csv does not exist yet, so no mutant was run"; \
 	else \
-	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_OUT=$(BUILD)/mutants JOBS=$(JOBS) MUTANT_JOBS=$(JOBS) \
+	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_OUT=$(BUILD)/mutants JOBS=$(JOBS) \
+	    MUTANT_JOBS=$(if $(PARALLEL),$(JOBS),1) \
 	    bash dv/mutants/run.sh --active; \
 	fi
 
@@ -146,7 +162,7 @@ synth: full-design
 
 # line and branch coverage and the test plan's cover points, from every testbench in Verilator
 coverage:
-	@python3 dv/coverage/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seeds $(SEEDS) --out $(BUILD)/coverage
+	@python3 dv/coverage/run.py --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) --seeds $(SEEDS) --out $(BUILD)/coverage
 
 # reduced build through layout, equivalence and netlist simulation, outside the per-landing CI
 pnr: full-design

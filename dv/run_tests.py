@@ -5,10 +5,12 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 PASS_LINE = "TEST PASSED"
@@ -34,6 +36,66 @@ class Test:
     @property
     def label(self):
         return self.name if self.seed is None else f"{self.name} seed {self.seed}"
+
+
+class JobSlots:
+    """At most jobs at once, and under make -j every job past the first also holds a jobserver token."""
+
+    def __init__(self, jobs):
+        self.jobs = max(1, jobs)
+        self.running = 0
+        self.own_free = True
+        self.condition = threading.Condition()
+        self.reader = None
+        self.writer = None
+        match = re.search(r"--jobserver-auth=(fifo:(\S+)|(\d+),(\d+))", os.environ.get("MAKEFLAGS", ""))
+        if match:
+            # a descriptor of our own, so that non-blocking reads leave make's descriptor alone
+            path = match.group(2) or f"/proc/self/fd/{match.group(3)}"
+            try:
+                self.reader = os.open(path, os.O_RDONLY | os.O_NONBLOCK)
+                self.writer = os.open(path, os.O_WRONLY) if match.group(2) else int(match.group(4))
+            except OSError:
+                self.reader = self.writer = None
+        self.shared = self.reader is not None
+        self.alone = match is None
+
+    def acquire(self):
+        with self.condition:
+            while self.running >= self.jobs:
+                self.condition.wait()
+            self.running += 1
+            if self.alone:
+                return None
+        while True:
+            with self.condition:
+                if self.own_free:
+                    self.own_free = False
+                    return None
+            if self.shared:
+                try:
+                    token = os.read(self.reader, 1)
+                    if token:
+                        return token
+                except BlockingIOError:
+                    pass
+            time.sleep(0.2)
+
+    def release(self, token):
+        if token is not None:
+            os.write(self.writer, token)
+        with self.condition:
+            if token is None and not self.alone:
+                self.own_free = True
+            self.running -= 1
+            self.condition.notify()
+
+    def call(self, function, *args):
+        token = self.acquire()
+        try:
+            return function(*args)
+        finally:
+            self.release(token)
 
 
 def read_lines(path):
@@ -199,8 +261,9 @@ def main():
         print(f"NOTE   {name} is listed as known failing but no such test exists")
 
     passed = failed = expected = unexpected = 0
+    slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run, test, args.timeout) for test in tests]
+        futures = [pool.submit(slots.call, run, test, args.timeout) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test = future.result()
             timing = f"{test.seconds:.1f} s"

@@ -1,19 +1,28 @@
 #!/usr/bin/env bash
 # SIM_CMD is the simulator command, with {filelist}, {seed} and {plusargs} filled in per twin.
-# FORMAL_JOBS proofs run at once.
+# FORMAL_JOBS proofs run at once, or as many as the jobserver of a calling make -j allows.
 set -u
 
 cd "$(dirname "$0")/.."
 out=${FORMAL_OUT:-build/formal}
 jobs=${FORMAL_JOBS:-1}
 limit=${FORMAL_TIMEOUT:-1800}
-mkdir -p "$out"
-rm -f "$out"/*.result
+
+# assertions that a task's model holds, as the smtbmc or the aiger model names them
+properties() {
+  local model=$out/$1/model
+  if [ -f "$model/design_smt2.smt2" ]; then
+    sed -n 's/^; yosys-smt2-assert [0-9]* \([^ ]*\).*/\1/p' "$model/design_smt2.smt2"
+  elif [ -f "$model/design_aiger.ywa" ]; then
+    python3 -c 'import json, sys; print("\n".join(name[-1] for name in json.load(open(sys.argv[1]))["asserts"]))' \
+      "$model/design_aiger.ywa"
+  fi | sed 's/^\\//' | sort -u | paste -sd ' '
+}
 
 # one proof task or simulation twin, whose result line goes to $out/<label>.result
 run_proof() {
   local sby_file=$1 task=$2 label=$3
-  local start seconds result mode depth how
+  local start seconds result mode depth how held
   [ "$task" = "-" ] && task=""
   start=$(date +%s)
   timeout "$limit" sby -f -d "$out/$label" "$sby_file" $task > "$out/$label.log" 2>&1
@@ -34,11 +43,14 @@ run_proof() {
         "$out/$label.log" | sort -n | paste -sd ' '), depth ${depth:-unknown}" ;;
     *) how="mode ${mode:-unknown}" ;;
   esac
+  held=""
+  [ "$mode" != cover ] && held="
+       properties: $(properties "$label")"
   if [ "$result" = "PASS" ]; then
-    echo "PASS   $label: $how (${seconds} s)" > "$out/$label.result"
+    echo "PASS   $label: $how (${seconds} s)$held" > "$out/$label.result"
   else
     {
-      echo "FAIL   $label: ${result:-no result} (${seconds} s), log $out/$label.log"
+      echo "FAIL   $label: ${result:-no result} (${seconds} s), log $out/$label.log$held"
       grep -h -e "Assert failed" -e "Unreached cover" "$out/$label.log" \
         | sed 's/^.*\(Assert failed in \|Unreached cover statement at \)/       /' | sort -u
     } > "$out/$label.result"
@@ -63,20 +75,22 @@ run_twin() {
   fi
 }
 
-run_job() {
-  if [ "$1" = twin ]; then
-    run_twin "$2" "$4"
+if [ "${1:-}" = --job ]; then
+  if [ "$2" = twin ]; then
+    run_twin "$3" "$5"
   else
-    run_proof "$2" "$3" "$4"
+    run_proof "$3" "$4" "$5"
   fi
-}
-export -f run_proof run_twin run_job
-export out limit SIM_CMD
+  exit 0
+fi
 
 if [ -z "${SIM_CMD:-}" ]; then
   echo "FAIL   simulation twins: SIM_CMD is not set"
   exit 1
 fi
+mkdir -p "$out"
+rm -f "$out"/*.result
+export FORMAL_OUT=$out FORMAL_TIMEOUT=$limit SIM_CMD
 
 # jobs as kind, file, task, label
 for sby_file in formal/*/*.sby; do
@@ -92,7 +106,23 @@ for filelist in formal/*/sim.f; do
   echo "twin $filelist - sim_$(basename "$(dirname "$filelist")")"
 done >> "$out/jobs.list"
 
-xargs -a "$out/jobs.list" -P "$jobs" -n 4 bash -c 'run_job "$0" "$1" "$2" "$3"'
+# the slowest proofs start first, so that none of them is left running alone at the end
+awk -v slowest="swap_all rxq_queue guard swap_pair" '
+  BEGIN { count = split(slowest, names, " "); for (rank = 1; rank <= count; rank++) first[names[rank]] = rank }
+  { print ($4 in first ? first[$4] : count + 1), NR, $0 }' "$out/jobs.list" \
+  | sort -n -k1,1 -k2,2 | cut -d " " -f 3- > "$out/order.list"
+
+# make runs the jobs, so that under make -j they share the caller's jobserver
+{
+  echo ".PHONY: all $(awk '{print $4}' "$out/order.list" | paste -sd ' ')"
+  echo "all: $(awk '{print $4}' "$out/order.list" | paste -sd ' ')"
+  while read -r kind file task label; do
+    printf '%s:\n\t@bash formal/run.sh --job %s %s %s %s\n' "$label" "$kind" "$file" "$task" "$label"
+  done < "$out/order.list"
+} > "$out/jobs.mk"
+parallel="-j $jobs"
+[[ "${MAKEFLAGS:-}" == *--jobserver-auth* ]] && parallel=""
+make --no-print-directory -k $parallel -f "$out/jobs.mk" all > "$out/make.log" 2>&1
 
 status=0
 while read -r kind file task label; do

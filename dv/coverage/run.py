@@ -14,6 +14,9 @@ import subprocess
 import sys
 import time
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
+from run_tests import JobSlots  # noqa: E402
+
 PASS_LINE = "TEST PASSED"
 VERILATOR_MESSAGE = re.compile(r"^- (S i m u l a t i o n|Verilator:|\S+:\d+: Verilog \$finish)")
 COVER_DIR = pathlib.Path("dv/coverage/cover")
@@ -204,7 +207,9 @@ def build(bench, out, config, build_jobs, timeout):
         + ["-f", str(bench.filelist), str(config)]
         + bench.covers
     )
-    make = ["make", "-C", str(obj), "-f", "coverage.mk", "-j", str(build_jobs)]
+    make = ["make", "-C", str(obj), "-f", "coverage.mk"]
+    if build_jobs:
+        make += ["-j", str(build_jobs)]
     if shutil.which("ccache"):
         # every testbench compiles the same simulator runtime, so it is compiled once
         make.append("OBJCACHE=ccache")
@@ -226,7 +231,14 @@ def build(bench, out, config, build_jobs, timeout):
                     goals.append(target)
                     rules += [f"{target}: private OPT_FAST = -O0", f"{target}: private VK_PCH_I_FAST ="]
             (obj / "coverage.mk").write_text("\n".join(rules) + "\n")
-            status = step(make + goals + ["Vtb"], handle)
+
+            # Every fast object waits for the precompiled header, and once it was made, make went on
+            # with the other objects and left the large one to the end. The header is therefore made
+            # in a call of its own.
+            if goals:
+                status = step(make + ["Vtb__pch.h.fast.gch"], handle)
+            if status == 0:
+                status = step(make + goals + ["Vtb"], handle)
     bench.seconds = time.monotonic() - start
     if status is None:
         bench.error = f"build timed out after {timeout} s"
@@ -374,7 +386,7 @@ def main():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--seeds", nargs="+", default=["1", "2"], help="seeds of a unit without a seeds file")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--build-timeout", type=int, default=3600, help="wall-clock limit per build, seconds")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per run, seconds")
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions")
@@ -404,9 +416,13 @@ def main():
     runs.sort(key=lambda item: "+long" not in item.plusargs)
     runnable = []
     run_futures = []
+    slots = JobSlots(args.jobs)
+
+    # under make -j the compiler's make takes its extra jobs from the same jobserver
+    build_jobs = max(1, args.jobs) if slots.alone else None
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as build_pool:
-            futures = [build_pool.submit(build, bench, out, config, max(1, args.jobs), args.build_timeout)
+            futures = [build_pool.submit(slots.call, build, bench, out, config, build_jobs, args.build_timeout)
                        for bench in benches]
             for future in concurrent.futures.as_completed(futures):
                 bench = future.result()
@@ -419,7 +435,7 @@ def main():
                 for item in runs:
                     if item.bench is bench:
                         runnable.append(item)
-                        run_futures.append(run_pool.submit(run, item, out, args.timeout))
+                        run_futures.append(run_pool.submit(slots.call, run, item, out, args.timeout))
         for future in concurrent.futures.as_completed(run_futures):
             item = future.result()
             if item.error and item.name in known:

@@ -1,9 +1,5 @@
 [tasks]
-expected general
-order general
-old general
-new general
-bound general
+all general
 pair fixed
 reach fixed
 
@@ -21,11 +17,6 @@ smtbmc bitwuzla
 general: read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv fv_cal_anchor.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
 fixed: read_slang -DSYNTHESIS -DFORMAL -DREACH stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv fv_cal_anchor.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
 prep -top fv_swap
-expected: chformal -assert -remove c:request_in_order c:old_before_swap c:new_from_swap c:swap_instant c:request_in_time
-order: chformal -assert -remove c:request_expected c:old_before_swap c:new_from_swap c:swap_instant c:request_in_time
-old: chformal -assert -remove c:request_expected c:request_in_order c:new_from_swap c:swap_instant c:request_in_time
-new: chformal -assert -remove c:request_expected c:request_in_order c:old_before_swap c:swap_instant c:request_in_time
-bound: chformal -assert -remove c:request_expected c:request_in_order c:old_before_swap c:new_from_swap
 reach: chformal -assert -remove
 
 [files]
