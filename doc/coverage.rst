@@ -75,8 +75,12 @@ Build
 The top-level test sequence becomes a single Verilator coroutine of several hundred thousand lines
 of C++, which the compiler did not finish optimizing in 15 minutes. Any generated file of more
 than 200,000 lines is therefore compiled without optimization, and the design and the rest of the
-testbench with Verilator's default optimization. The simulator runtime is the same in every
-testbench and is compiled once through ccache where it is installed.
+testbench with Verilator's default optimization. That file is the longest single job of ``make
+ci``, so the top-level testbench is built first and its file is compiled before the others. The
+precompiled header that the other files wait for is made in a make call of its own, because
+otherwise make compiled every other file first. The simulator runtime is the same in every
+testbench and is compiled once through ccache where it is installed. Under ``make ci`` the builds
+and runs take their jobs from the budget that all steps share.
 
 Exclusions
 ----------
@@ -99,6 +103,11 @@ lines without counters.
    * - ``rtl/pay/stg_pay.sv`` 53 to 87
      - Constant functions that build the PRBS matrices for localparams. They are evaluated during
        elaboration only.
+   * - ``rtl/rx/stg_rx_stream.sv`` 108 to 109 and 218 to 219
+     - A record lost to a full port queue, and the overflow flag that it sets. A port sends a bank
+       at most one record in nine cycles and the bank takes one in two, so a queue never holds
+       more than one of its two entries. The record queue proof shows that no queue fills, and
+       the ``queue_never_overflows`` assertion holds in every test.
 
 Results
 -------
@@ -325,3 +334,76 @@ These points are measured with limits:
 * The modifier wrap points are predicted in the job stage from the stored value and the modifier
   definition, as the Seim-TG interface specification states the wrap, and not read from the
   result.
+
+Receive points
+--------------
+
+The receive points are bound into ``stg_rx_port_frame``, ``stg_rx_sig``, ``stg_rx_row_update``,
+``stg_rx_stream_bank`` and ``stg_rx_stream``. The unit testbenches ``rx_port``, ``rx_stream``
+and ``rx_stream_reduced`` read ``rtl/rx/rx.f``, so they carry the points as well as the
+top-level testbench does. They are read as follows:
+
+* A start in lane 4 is the first data word of a frame taken in the shifted view of
+  ``stg_rx_port_frame``. ``receive_terminate_start_one_word`` also needs a word at the pins, in
+  the four cycles before, with a terminate in lanes 0 to 3 and a start in lane 4.
+* The sequence points classify the record against the row at the input of
+  ``stg_rx_row_update``, by the per-stream rules of the Seim-TG interface specification, before
+  the update is made. A number below the first number is less than 64 behind the next expected
+  number but older than the first number received, so that the window is not yet full.
+* ``receive_first_after_clear`` is an update marked first for a row that was updated before.
+  Only ``R_CLEAR`` takes the seen flag of such a row away.
+* ``receive_seconds_five`` and ``receive_seconds_six_refused`` take the launch seconds of each
+  enabled candidate when the frame summary is formed, and carry them to the frame's result.
+* The snapshot and clear points count a write in the issue cycle of an update and in the cycle
+  after it. A snapshot and a clear act on every stream, so the update is always of a stream
+  that they touch.
+* ``receive_queue_deepest`` is one record in each of the four port queues of a bank at once.
+  That is the deepest the tests reach, and no queue ever holds two records, which the
+  ``queue_holds_one`` assertion checks and the record queue proof shows. The fourth of those
+  records waits 7 cycles or more (``receive_record_wait_longest``) against a bound of 8.
+* ``receive_four_ports_one_stream`` and ``receive_queue_deepest`` count only in builds with
+  several ports, because with one port they would hold for every record.
+
+The receive files were last measured by ``dv/coverage/run.py`` over every unit testbench, which is
+what ``make coverage`` runs apart from the top level. The top-level testbench did not finish its
+build within the 30-minute build limit in that measurement, so ``stg_rx.sv`` and the top-level
+receive tests (``rx_*``) were not measured, and ``make coverage`` gives the figures that count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - File
+     - Lines, % (hit/total)
+     - Branches, % (hit/total)
+   * - ``rtl/rx/stg_rx_port.sv``
+     - 100.0 (21/21)
+     - 97.8 (45/46)
+   * - ``rtl/rx/stg_rx_port_data.sv``
+     - 100.0 (8/8)
+     - 100.0 (18/18)
+   * - ``rtl/rx/stg_rx_port_frame.sv``
+     - 100.0 (14/14)
+     - 100.0 (20/20)
+   * - ``rtl/rx/stg_rx_row_update.sv``
+     - 100.0 (12/12)
+     - 100.0 (18/18)
+   * - ``rtl/rx/stg_rx_sig.sv``
+     - 100.0 (21/21)
+     - 100.0 (10/10)
+   * - ``rtl/rx/stg_rx_sig_diff.sv``
+     - 100.0 (4/4)
+     - 100.0 (8/8)
+   * - ``rtl/rx/stg_rx_stream.sv``
+     - 100.0 (19/19)
+     - 100.0 (32/32)
+   * - ``rtl/rx/stg_rx_stream_bank.sv``
+     - 100.0 (30/30)
+     - 100.0 (34/34)
+
+The missed branch of ``stg_rx_port`` is the low-word read of a stream figure past the streams of
+the build. The stream window holds 4,096 streams, so the branch is reached only in a build with
+fewer streams, and no testbench builds the receive port at the reduced size. Every receive point
+but ``receive_seconds_six_refused`` was hit by the unit testbenches. That point is meant for the
+top-level test ``rx_seconds``, because the ``rx_port`` testbench sends launch times no more than
+2^32 ns before arrival.
