@@ -16,9 +16,11 @@ testbench of the same folder that drives the harness with random stimulus inside
 assumptions.
 
 ``make formal`` runs ``formal/run.sh``, which runs ``JOBS`` proofs and simulation twins at once,
-writes every log to ``build/formal/``, and prints one line for each proof task and twin. A proof
+or under ``make ci`` as many as the jobs shared by all steps allow, with the slowest proofs first.
+It writes every log to ``build/formal/`` and prints one line for each proof task and twin. A proof
 line names the method: proved by k-induction or PDR, bounded with its depth, or the steps at which
-the covers were reached. The target fails if any proof fails, ends in an error or a time-out, is
+the covers were reached. The line of a proof task is followed by the assertions that the task
+holds, as named in the solver's model. The target fails if any proof fails, ends in an error or a time-out, is
 left undecided, or leaves a cover unreached, and if any twin fails. The time of each task is given
 under Results.
 
@@ -67,22 +69,15 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
      - cover, depth 28
      - pass
      - ``stage_reach``
-   * - Swap boundary: requests follow the reference walk, none expected is missing
+   * - Swap boundary: requests follow the reference walk (``request_in_order``), none expected is
+       missing (``request_expected``), no old request at or after S (``old_before_swap``), the
+       first new request at or after S (``new_from_swap``), the swap instant equals the first
+       boundary at or after the change time (``swap_instant``), a due request appears within
+       16 cycles (``request_in_time``)
      - ``stg_cal_engine`` (2 entries)
      - bmc, depth 15
      - pass
-     - ``swap_expected``, ``swap_order``
-   * - Swap boundary: no old request at or after S, the first new request at or after S
-     - ``stg_cal_engine`` (2 entries)
-     - bmc, depth 15
-     - pass
-     - ``swap_old``, ``swap_new``
-   * - Swap instant equals the first boundary at or after the change time, a due request appears
-       within 16 cycles
-     - ``stg_cal_engine`` (2 entries)
-     - bmc, depth 15
-     - pass
-     - ``swap_bound``
+     - ``swap_all``
    * - All six swap properties above, under the fixed stimulus of the cover
      - ``stg_cal_engine`` (2 entries)
      - bmc, depth 24
@@ -94,49 +89,77 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
      - cover, depth 24
      - pass
      - ``swap_reach``
+   * - Receive record queues: no queue overflows or holds two records, no head waits more than
+       8 cycles, every record picked is issued in the next slot and written three cycles later,
+       a followed record is issued exactly once, intact and at most 9 cycles after it arrives,
+       records of one bank are issued in end-word then port order
+     - ``stg_rx_stream`` (4 ports, 8 streams)
+     - prove (k-induction, depth 10)
+     - pass
+     - ``rxq_queue``
+   * - Receive queue reach: four records at once (step 1), a host read in a free slot (step 2)
+       and in the slot after a record (step 4), four records of one bank in four cycles of one
+       window (step 4), a pair on one bank in one cycle and in two (step 5), a record issued
+       after the longest wait (step 10)
+     - ``stg_rx_stream`` (4 ports, 8 streams)
+     - cover, depth 24
+     - pass
+     - ``rxq_reach``
 
-The times below were measured by ``make formal JOBS=2`` on six cores of an eight-core machine
-that other jobs shared, with a load average of 4 to 10. The target took 17 minutes and 33.5 minutes
-of processor time, which is over the 10 minutes that CI aims at. Each simulation twin took a
-second or less. ``swap_expected`` and ``swap_order`` take almost half of the processor time. In a
-run before the latest changes to the calendar engine and to the swap harness they took 92 and
-57 s. With the engine as it was before its latest change, step 13 of ``swap_expected`` alone took
-more than a minute, so the increase lies in the harness, but its cause has not been found.
+The times below were measured in ``make ci`` on the release tree, with the swap properties in one
+task, on two cores of an eight-core machine that other jobs shared, with a load average of 15 to
+20. The formal step shared the two jobs with the coverage and test steps, so it ran one task at a
+time and took 26 minutes of wall time and 25 minutes of processor time. Each simulation twin took
+a second or less. Before the swap properties were merged, five tasks each held one of them (the
+last held two), and together they took 20 minutes in the previous measurement. One task with all
+six takes less than half of that, because the harness is unrolled once instead of five times.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Task
-     - Time (s)
+     - Wall time (s)
+     - Processor time (s)
    * - ``afifo``
-     - 8
+     - 10
+     - 9
    * - ``fifo_depth1``
-     - 1
+     - 2
+     - 0
    * - ``fifo_depth3``
+     - 2
      - 1
    * - ``fifo_depth4``
      - 4
+     - 2
    * - ``guard``
-     - 262
-   * - ``stage_integrity``
-     - 152
-   * - ``stage_reach``
-     - 147
-   * - ``swap_expected``
-     - 537
-   * - ``swap_order``
+     - 403
      - 397
-   * - ``swap_old``
-     - 65
-   * - ``swap_new``
-     - 166
-   * - ``swap_bound``
-     - 30
+   * - ``stage_integrity``
+     - 164
+     - 162
+   * - ``stage_reach``
+     - 197
+     - 195
+   * - ``swap_all``
+     - 600
+     - 527
    * - ``swap_pair``
-     - 77
+     - 74
+     - 72
    * - ``swap_reach``
-     - 110
+     - 119
+     - 118
+   * - ``rxq_queue``
+     - 52
+     - 87
+   * - ``rxq_reach``
+     - 30
+     - 30
+
+The receive record queue tasks were timed alone, each with ``sby`` on the shared eight-core
+machine. ``rxq_queue`` runs its base case and its induction step as two processes at once.
 
 The simulation twins pass. The staging twin follows about 400 frames to the wire and 280 flushed
 frames. It first failed on the buffer's own checker ``only_flushed_lines_skipped``, which lost a
@@ -289,8 +312,8 @@ with each request taken from the engine.
    * - A new commit only after the reference walk has reached the previous swap
      - A commit overtaking a pending swap, which the host interface refuses.
 
-The ``swap_pair`` and ``swap_reach`` tasks add assumptions to those of the five general tasks
-(``swap_expected`` to ``swap_bound``), so each of their traces is also a trace of the general
+The ``swap_pair`` and ``swap_reach`` tasks add assumptions to those of the general task
+(``swap_all``), so each of their traces is also a trace of the general
 proofs. They keep reset released after the first
 cycle, the request stage ready and the banks unwritten, and fix one stimulus: a start time of
 1,000 ns, an increment of 700 ns a word, offsets 0 and 100 ns in both banks, and commits of two
@@ -298,9 +321,73 @@ entries with a cycle time of 8,191 ns, the change time at the lookahead limit an
 change time. The commit cycles and the stream numbers stay free. Under this stimulus the cover
 reaches the first request of a calendar at step 13 and a swap between two running calendars at
 step 23, and ``swap_pair`` checks all six properties to depth 24, so its traces hold that swap. The
-general tasks leave the stimulus free and run to depth 15.
+general task leaves the stimulus free and runs to depth 15.
 
 The simulation twin uses the real anchor unit and runs 100,000 cycles with about 300 swaps.
+
+Receive record queues
+~~~~~~~~~~~~~~~~~~~~~
+
+The harness instantiates the whole ``stg_rx_stream`` with 4 ports and 8 streams, so each bank has
+four rows, and reads the port queues, the arbiter and the issue register of each bank through
+hierarchical names. The RAM wrapper keeps the row memories in flops at this size. The row
+memories, the row update and the register answers feed none of the properties and are removed from
+the proof model, which keeps the operation registers and the row flags.
+
+Each port sends a record in any cycle in which its previous record is at least 9 cycles old,
+with any stream number below 8, and several ports can send in one cycle. Reset is asserted in the
+first cycle only. The host reads one figure of any stream at a time, and a new read waits until
+the previous one has been answered. Snapshots and clears are not written, because they act on
+the row flags only and never on the queues or the arbiter.
+
+Two records are followed, each marked by a sequence number that no other record carries. The
+first is marked only while neither is in flight, and the second after the first or in the same
+cycle on a higher port, so the first always comes first in end-word then port order. A mark can
+fall on any record of any port in any cycle, so the two stand for every pair of records. A
+followed record must be issued, as a record and not as a host read, exactly once, with its
+fields unchanged, in the bank of its stream parity and at most 9 cycles after it arrives. It is
+thus picked at most 8 cycles after it arrives and issued at most 20 cycles after its frame's end
+word. When both
+are in the same bank, the second must not be issued while the first still waits. Every pick of
+a bank must be followed by an issue in the next cycle and by a write to the live memory three
+cycles after that, and no queue may be offered a record while full.
+
+The queues and the arbiter never look at a record's fields other than its stream, so the proof
+gives the other fields values only in the two followed records and sets them to zero elsewhere.
+
+The induction is strengthened by these invariants, each also an assertion:
+
+* the write and read pointers of every queue agree with its count;
+* a port has at most one record queued in both banks together, and that record's age equals
+  the cycles since the port's last record plus one;
+* an issue register holds an operation only in its bank's slot;
+* a followed record in flight is found in exactly one place, at the head of its port's queue in
+  its bank with its age equal to the cycles it has waited, or in the issue register of its bank,
+  and a record that is not in flight is found nowhere;
+* when both followed records are in flight, the first has waited longer, or as long on a lower
+  port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stand-in
+     - Hidden from the proof
+   * - Record inputs at the shortest spacing of the receive ports, with any stream and port
+     - Whether ``stg_rx_port`` keeps 9 cycles between records and the record latency of 11
+       cycles. An assertion in ``stg_rx_stream`` checks the spacing in every simulation.
+   * - Host reads of stream figures only, one at a time
+     - Snapshots, clears, the shared registers and the answer data. The row pipeline and its
+       forwarding are checked by the unit testbench of ``stg_rx_stream``, which also reads under
+       full traffic.
+   * - Reset at the start only
+     - A reset in mid-traffic, which the unit testbench drives.
+
+The simulation twin drives the same harness for 40,000 cycles in phases of full rate on one
+bank, full rate on both banks and light random load, with random stream numbers and host reads.
+It follows about 2,400 first and 1,100 second records, 600 pairs of them on one bank, and takes
+a free slot for about 3,300 host reads. In the twin the input constraints are checked by
+concurrent assertions at each clock edge instead of being assumed.
 
 Mutant equivalence proofs
 -------------------------
@@ -332,6 +419,12 @@ A mutant of the mutant table that no test can kill is recorded as equivalent onl
      - Step counts are whole bytes, so the first fold is at most 254 and the second never
        carries. The proof checks first that the design still calls the fold only there, with the
        same argument.
+   * - 49
+     - SymbiYosys k-induction of the record queue harness on the mutated copy of
+       ``stg_rx_stream``
+     - The line only sums the records lost to a full queue. The harness shows on the mutated
+       copy, under the input rule of the receive ports, that no queue ever fills, so the line sums
+       zeros as the original does.
 
 Limits
 ------
@@ -350,7 +443,7 @@ dropped from the prefetch or skipped, but not a frame that is launched after a f
 the wire, which first happens at step 27. That case, and ordering between two frames on the wire,
 are checked by the simulation twin only.
 
-The general swap tasks are bounded at depth 15. Run by k-induction at depth 24, the swap harness
+The general swap task is bounded at depth 15. Run by k-induction at depth 24, the swap harness
 fails ``request_in_order`` from a state that the bounded run from reset does not reach. Closing it
 needs invariants that tie each entry of the five pipeline stages and the four request queue
 places to a position of the reference walk, and these have not been written. PDR on a copy of the
@@ -377,3 +470,11 @@ No proof bounds the step sequence of ``stg_stage``. Its bound of 2,000 core cycl
 an assertion in simulation only. A harness for it needs the whole ``stg_stage`` with its
 512-entry rewind queue, and bounds on how long the stream unit and the lanes hold their old flags,
 and it has not been written.
+
+No queue of the receive analyzer ever holds two records, so no cover reaches a queue with two
+entries, and the second entry of each queue is never used. The proof runs at 8 streams only.
+Past the bank choice the stream number selects only a row, which the queues and the arbiter never
+look at, so the result carries over to the full stream count, but the full configuration was not
+run. The proof follows a record to the write register of its bank and no further. Whether the row
+update applies it correctly, and a reset in mid-traffic, are checked by the unit testbench of
+``stg_rx_stream``.

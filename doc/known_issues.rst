@@ -86,16 +86,22 @@ Checks with limits
   frames.
 * ``cut_fields`` uses time-triggered streams only, because the scoreboard cannot match a
   background frame whose signature is cut.
-* ``make ci`` takes far longer than the 30 minutes at which CI aims. Timed step by step on two
-  cores with two jobs, on the tree before the class change and random tests were added, ``make
-  lint`` took 1 minute, ``make test`` 9.6 minutes, ``make elab`` 3 seconds, ``make coverage``
-  31 minutes, ``make formal`` 17.5 minutes and ``make mutants`` 2.8 minutes, 62 minutes in all.
-  Most of the coverage time goes to the top-level testbench, whose test sequence the compiler
-  takes about 9 minutes of one core to compile even without optimization, and to its runs. In
-  ``make formal``, the five swap boundary proofs at depth 15 take 18 minutes of one core and the
-  guard band proof 6. The whole ``.ci/run`` of the release commit took 54.8 minutes on five cores
-  while synthesis and layout ran on the other three, so a two-core run of the release is expected
-  to take more than the 62 minutes above. It has not been timed on two cores.
+* ``make ci`` takes longer than the 30 minutes at which CI aims. Timed step by step on two cores
+  with two jobs, on the tree before the class change and random tests were added, ``make lint``
+  took 1 minute, ``make test`` 9.6 minutes, ``make elab`` 3 seconds, ``make coverage`` 31 minutes,
+  ``make formal`` 17.5 minutes and ``make mutants`` 2.8 minutes, 62 minutes in all when run one
+  after another. The steps now run side by side on one budget of jobs, so the time approaches the
+  processor time divided by the number of cores, and the swap boundary properties are checked in
+  one task instead of five, which saves about 11 minutes of processor time. The largest single job
+  is the compile of the top-level test sequence for coverage, a generated function of about
+  900,000 lines and 89,000 local variables, which took 9 to 15 minutes of one core without
+  optimization and up to 11 GB of memory, and which grows with every top-level test. Most of its
+  lines come from the register access tasks (``cfg_write`` and the tasks built on it), which
+  Verilator copies into every call because they use module variables. clang++ 19 was stopped on
+  that file after 18 minutes and 13 GB, unfinished. The top-level tests with full traffic run
+  several times longer in Verilator than in the simulator (``line_rate`` 263 s against about
+  55 s, and ``tt_exact`` with ``+long`` over 600 s on a loaded machine), so a coverage run may
+  take 1,200 s before it counts as hung. The whole ``.ci/run`` has not been timed on two cores.
 * The receive top-level tests feed the reference model each receive word 2,048 cycles after it
   arrives, because the testbench learns the time line of a set or step only when it reads the
   event latch back. Every receive test ends with a check that the model has taken every word.
