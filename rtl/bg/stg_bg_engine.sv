@@ -119,7 +119,10 @@ module stg_bg_engine #(
 
   // guard band
   stg_next_t   [ SOURCES-1:0]                sources;
-  stg_next_t   [ SOURCES-1:0]                bounds_q;
+  logic        [ SOURCES-1:0]                bound_valid_q;
+  logic        [ SOURCES-1:0][     NS_W-1:0] bound_ns_q;
+  logic        [ SOURCES-1:0]                sec_below_q;
+  logic        [ SOURCES-1:0]                sec_same_q;
   logic                                      step_q;
   logic        [ SOURCES-1:0]                source_fits;
   logic        [ SOURCES-1:0]                source_first;
@@ -127,7 +130,7 @@ module stg_bg_engine #(
   logic                                      in_time;
   logic        [   DUR_W-1:0]                dur_q;
   stg_time_t                                 end_q;
-  stg_time_t                                 end_hold_q;
+  logic        [    NS_W-1:0]                end_ns_hold_q;
   stg_time_t                                 late_q;
   stg_time_t                                 late_hold_q;
   logic        [ HISTORY-1:0]                head_seen;
@@ -361,7 +364,7 @@ module stg_bg_engine #(
     if (!rst_n) begin
       dur_q <= '0;
       end_q <= '0;
-      end_hold_q <= '0;
+      end_ns_hold_q <= '0;
       late_q <= '0;
       late_hold_q <= '0;
       head_seen <= '0;
@@ -369,7 +372,7 @@ module stg_bg_engine #(
     end else begin
       dur_q <= wire_ns(be_head_len) + DUR_W'(LEAD_NS);
       end_q <= time_add_ns(tl, NS_W'(dur_q));
-      end_hold_q <= end_q;
+      end_ns_hold_q <= end_q.ns;
       late_q <= time_add_ns(tl, NS_W'(LEAD_NS));
       late_hold_q <= late_q;
       head_seen <= {head_seen[HISTORY-2:0], be_head_valid};
@@ -383,28 +386,38 @@ module stg_bg_engine #(
   // or the word after it.
   assign sources = {cal_next, strm_next, lane_next, stage_next};
 
+  // Each source is compared on its own and the first present one picks the result, which keeps
+  // the source select off the compare path. The seconds are compared a word ahead, on the values
+  // that the bound and the frame end take in the grant word, so that only the nanoseconds compare
+  // is left in that word.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bounds_q <= '0;
-      step_q   <= 1'b0;
+      bound_valid_q <= '0;
+      bound_ns_q <= '0;
+      sec_below_q <= '0;
+      sec_same_q <= '1;
+      step_q <= 1'b0;
     end else begin
-      bounds_q <= sources;
-      step_q   <= step_valid;
+      for (int i = 0; i < SOURCES; i++) begin
+        bound_valid_q[i] <= sources[i].valid;
+        bound_ns_q[i] <= sources[i].sched.ns;
+        sec_below_q[i] <= sources[i].sched.sec < end_q.sec;
+        sec_same_q[i] <= sources[i].sched.sec == end_q.sec;
+      end
+      step_q <= step_valid;
     end
   end
 
-  // Each source is compared on its own and the first present one picks the result, which keeps
-  // the source select off the compare path.
   always_comb begin
     for (int i = 0; i < SOURCES; i++) begin
-      source_fits[i] = !time_lt(bounds_q[i].sched, end_hold_q);
+      source_fits[i] = !(sec_below_q[i] || (sec_same_q[i] && (bound_ns_q[i] < end_ns_hold_q)));
     end
   end
 
   always_comb begin
     logic [SOURCES-1:0] present;
     for (int i = 0; i < SOURCES; i++) begin
-      present[i] = bounds_q[i].valid;
+      present[i] = bound_valid_q[i];
     end
     source_first = next_first(present);
   end
@@ -438,6 +451,27 @@ module stg_bg_engine #(
 
   always_ff @(posedge clk) req_last <= be_req;
 
+  // the whole bounds and frame end, as registered before the compare was split
+  stg_next_t [SOURCES-1:0] bounds_q;
+  stg_time_t               end_hold_q;
+  logic      [SOURCES-1:0] whole_fits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bounds_q   <= '0;
+      end_hold_q <= '0;
+    end else begin
+      bounds_q   <= sources;
+      end_hold_q <= end_q;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < SOURCES; i++) begin
+      whole_fits[i] = !time_lt(bounds_q[i].sched, end_hold_q);
+    end
+  end
+
   // the next time-triggered frame as the first present source reported it a word earlier,
   // which is a lower bound of the next frame in this word unless a step came between
   always_comb begin
@@ -454,6 +488,12 @@ module stg_bg_engine #(
   assign grant_fits = !next_now.valid || !time_lt(
       next_now.sched, time_add_ns(tl, NS_W'(wire_ns(be_head_len)))
   );
+
+  // sources that are not present may hold any time, unknown ones included
+  split_compare_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((source_fits ^ whole_fits) & bound_valid_q) == '0)
+  else $error("stg_bg_engine: the split guard band compare differs from the whole one");
 
   request_stable :
   assert property (@(posedge clk) disable iff (!rst_n) req_waits |=> req_kept)
