@@ -99,53 +99,70 @@ Full build
 threshold) and writes its reports to ``build/synth/``. Synthesis gives two setup figures. The
 estimate of the layout counts the buffers, wires and clock tree that layout will add. The static
 timing report takes ideal clocks and wires by fan-out alone, before any buffer is placed, so it is
-the pessimistic one. The table gives both for the release RTL of commit cd4d1ed, for the RTL of
-commit d08f2e3 before the step sequence was built, and for commit ccc9e0b, before the calendar and
-stream paths were pipelined.
+the pessimistic one. The table gives both for the RTL of release 1.1 (commit 501af8c, with the
+receive analyzer), for the release 1.0 RTL of commit cd4d1ed, for the RTL of commit d08f2e3
+before the step sequence was built, and for commit ccc9e0b, before the calendar and stream paths
+were pipelined.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - 501af8c
      - cd4d1ed
      - d08f2e3
      - ccc9e0b
      - Target
    * - Cells
+     - 1,114,122
      - 928,427
      - 653,111
      - 643,834
      - ``synth``
    * - Registers
+     - 270,495
      - 221,140
      - 151,480
      - 149,791
      - ``synth``
    * - Area, all cells (um\ :sup:`2`)
+     - 1,410,642
      - 1,109,977
      - 948,111
      - 946,639
      - ``synth``
    * - Worst setup slack at the slow corner, layout estimate (ps)
+     - +81
      - +153
      - +97
      - +85
      - ``synth``
    * - Worst setup slack at the slow corner, ideal clocks and no buffers (ps)
+     - +46.25
      - +89.9
      - -55.4
      - -107.2
      - ``synth``
    * - Total negative setup slack, ideal clocks and no buffers (ps)
      - 0
+     - 0
      - -378
      - -2,381
      - ``synth``
    * - Worst crossing path, ``clk_host`` to ``clk_core`` and back (ps, against 2,560)
+     - +1,086, +2,160
      - +1,153, +2,183
      - not bounded
      - not bounded
      - ``synth``
+
+The receive analyzer adds 78 memory macros of 2,048 x 39 bits to the full build (the live and
+snapshot rows of ``stg_rx_stream``, 21 and 18 a bank) and about 30,000 registers in its four ports,
+and the launch marks add two more such macros. Its worst paths at 501af8c are the update stage of
+``stg_rx_stream`` and the CRC of ``stg_rx_port``, both with positive slack. On the RTL before the
+guard band compare was split (commit 769e62d), the same synthesis gave -25.7 ps with ideal clocks
+(TNS -64 ps) on the path from the guard band's frame end through the 80-bit bound compare and the
+grant into the background sequencer of ``stg_stage``. Its seconds compare now runs a word ahead.
 
 Of the 69,660 registers added since d08f2e3, about 46,000 are in ``stg_stat``: 13,164 in the
 per-port flush queues and 32,768 written and copied flags of the per-port flush counter banks.
@@ -293,62 +310,83 @@ Results
 ~~~~~~~
 
 ``make pnr`` runs the steps below in order, and fails if any of them fails. The figures are those
-of commit cd4d1ed.
+of release 1.1 (commit 501af8c, whose reduced build has one receive port beside its transmit
+port) and of release 1.0 (commit cd4d1ed).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - 501af8c
+     - cd4d1ed
      - Target
    * - Cells after synthesis
+     - 351,275, of them 85,148 registers
      - 286,306, of them 68,679 registers
      - ``pnr-synth``
    * - Memory macros
+     - 268 (80 fakeram7_2048x39, 36 fakeram7_256x256, 152 fakeram7_256x32)
      - 250 (80 fakeram7_2048x39, 22 fakeram7_256x256, 148 fakeram7_256x32)
      - ``pnr-synth``
    * - Setup slack by the synthesis estimate (ps)
+     - +5
      - +18
      - ``pnr-synth``
    * - Design area after layout, utilization
+     - 487,452 um\ :sup:`2`, 56 %
      - 434,437 um\ :sup:`2`, 56 %
      - ``pnr-layout``
    * - Signal nets, unrouted nets
+     - 448,231, 0
      - 359,306, 0
      - ``pnr-layout``
    * - Router DRC violations
      - 0
+     - 0
      - ``pnr-layout``
    * - Worst setup slack, WC and BC (ps)
+     - +233.37, +1,222.04
      - +292.74, +1,198.87
      - ``pnr-layout``
    * - Worst hold slack, WC and BC (ps)
+     - +35.68, +12.48
      - +41.89, +4.47
      - ``pnr-layout``
    * - Total negative slack, setup and hold, both corners (ps)
      - 0
+     - 0
      - ``pnr-layout``
    * - Ports without both a minimum and a maximum delay
+     - 0
      - 0
      - ``pnr-layout``
    * - Routed netlist against synthesized netlist
      - equivalent, register by register
+     - equivalent, register by register
      - ``pnr-equivalence``
    * - Routed netlist against RTL
+     - equivalent
      - equivalent
      - ``pnr-equivalence``
    * - Synthesized netlist from X through both resets
      - passed
+     - passed
      - ``pnr-reset-check``
    * - Top-level test ``one_port_one_stream`` on the synthesized netlist
      - passed
+     - passed
+     - ``pnr-top-test``
+   * - Top-level test ``rx_one_port`` on the synthesized netlist
+     - passed
+     - not built then
      - ``pnr-top-test``
 
 On commit afde5b0 the worst crossing path at WC ran from the storage of the request FIFO of
 ``stg_host`` to a response register of the core side and arrived at 1,420 ps, against its bound of
 2,560 ps. Hold is repaired to the margin of ``HOLD_SLACK_MARGIN`` and is met at both corners.
-``make pnr`` took 26 minutes with three threads on commit cd4d1ed, on a machine that ran the CI
-steps on its other cores. The worst path of the synthesis estimate runs from a descriptor memory
+``make pnr`` took 41 minutes with six threads on commit 501af8c, on six cores that the CI steps
+shared, and 26 minutes with three threads on commit cd4d1ed, on a machine that ran the CI steps on
+its other cores. The worst path of the synthesis estimate runs from a descriptor memory
 read of ``stg_strm`` to the request stage's drop decision, which now reads both descriptor copies.
 Earlier commits also passed ``make pnr``: afde5b0 with setup slacks of +128.03 and +1,232.76 ps
 and hold slacks of +34.09 and +12.48 ps, and d2fe0f1 and d56f037 with setup slacks of +286.17 and

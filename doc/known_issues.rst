@@ -99,9 +99,14 @@ Checks with limits
   lines come from the register access tasks (``cfg_write`` and the tasks built on it), which
   Verilator copies into every call because they use module variables. clang++ 19 was stopped on
   that file after 18 minutes and 13 GB, unfinished. The top-level tests with full traffic run
-  several times longer in Verilator than in the simulator (``line_rate`` 263 s against about
-  55 s, and ``tt_exact`` with ``+long`` over 600 s on a loaded machine), so a coverage run may
-  take 1,200 s before it counts as hung. The whole ``.ci/run`` has not been timed on two cores.
+  several times longer in Verilator than in the simulator (``line_rate`` 263 s against about 55 s,
+  and ``tt_exact`` with ``+long`` over 600 s on a loaded machine), so a coverage run may take
+  1,200 s before it counts as hung. A whole ``.ci/run`` on two pinned cores, with the receive
+  analyzer's tests, was started on commit 5f96bd3 and stopped after 35 minutes: ``make formal``
+  had passed in 25 minutes beside the coverage build, and the compile of the top-level test
+  sequence for coverage had run more than 30 minutes of one core without finishing, so the
+  two-core time of the whole run is over the 45 minutes sought and was not measured to its end.
+  The estimate from the steps' processor times is about 70 minutes.
 * The receive top-level tests feed the reference model each receive word 2,048 cycles after it
   arrives, because the testbench learns the time line of a set or step only when it reads the
   event latch back. Every receive test ends with a check that the model has taken every word.
