@@ -85,7 +85,12 @@ Checks with limits
   a moved stream frame by frame, and ``move_be_order`` reaches the model's hold of old background
   frames.
 * ``cut_fields`` uses time-triggered streams only, because the scoreboard cannot match a
-  background frame whose signature is cut.
+  background frame whose signature is cut. Some of its frames send the flags of the signature
+  but not its compensation word. After the first set of the clock their flags carry a time-line
+  epoch that the unsent word would offset, so their UDP checksums are invalid, as the
+  specification states for a signature sent in part. The capture check of this test therefore
+  expects bad frames and does not tell which frames they are. The scoreboard still checks every
+  byte of every frame.
 * ``make ci`` takes longer than the 30 minutes at which CI aims. Timed step by step on two cores
   with two jobs, on the tree before the class change and random tests were added, ``make lint``
   took 1 minute, ``make test`` 9.6 minutes, ``make elab`` 3 seconds, ``make coverage`` 31 minutes,
