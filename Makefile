@@ -17,6 +17,10 @@ MUTANT_TIMEOUT ?= 900
 # and tt_exact with +long passed 600 s on a loaded machine.
 COVERAGE_TIMEOUT ?= 1200
 
+# The compile of the top-level test sequence for coverage ran over 42 minutes of one core with
+# the receive tests in, so a build may take 80 minutes before it counts as hung.
+COVERAGE_BUILD_TIMEOUT ?= 4800
+
 # A sub-make under make -j takes its jobs from the caller's jobserver, so -j is given only to a
 # make run alone.
 PARALLEL = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
@@ -162,7 +166,8 @@ synth: full-design
 
 # line and branch coverage and the test plan's cover points, from every testbench in Verilator
 coverage:
-	@python3 dv/coverage/run.py --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) --seeds $(SEEDS) --out $(BUILD)/coverage
+	@python3 dv/coverage/run.py --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) \
+	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) --seeds $(SEEDS) --out $(BUILD)/coverage
 
 # reduced build through layout, equivalence and netlist simulation, outside the per-landing CI
 pnr: full-design
