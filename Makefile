@@ -14,8 +14,8 @@ TEST_TIMEOUT ?= 600
 MUTANT_TIMEOUT ?= 900
 
 # Top-level runs with full traffic take several times longer in Verilator than in the simulator,
-# and tt_exact with +long passed 600 s on a loaded machine.
-COVERAGE_TIMEOUT ?= 1200
+# and tt_exact and rx_impaired with +long each passed 12 minutes beside the other runs.
+COVERAGE_TIMEOUT ?= 2400
 
 # The compile of the top-level test sequence for coverage ran over 42 minutes of one core with
 # the receive tests in, so a build may take 80 minutes before it counts as hung.
