@@ -976,7 +976,7 @@
     // latency sum passes 2^32 and the jitter its low 32 bits
     for (int i = 0; i < 12; i++) begin
       rx_source_wait(0);
-      void'(source[0].send(64, 14, 21, rx_take_seq(21), i % 2 == 0 ? 4_200_000_000 : 1_000));
+      void'(source[0].send(64, 14, 21, rx_take_seq(21), i % 2 == 0 ? 64'd4_200_000_000 : 64'd1_000));
     end
     rx_wait_quiet();
     rx_snapshot();
@@ -996,7 +996,7 @@
       foreach (mask[f]) mask[f] = f == RX_FIG_LAT_SUM;
       rx_read_row(21, mask, held);
       rx_read_word(WIN_RX_STRM_BASE + 21 * RX_STRM_STRIDE + RX_FIG_OFFSET[RX_FIG_LAT_SUM], low);
-      for (int i = 0; i < 4; i++) void'(source[0].send(64, 14, 21, rx_take_seq(21), 4_200_000_000));
+      for (int i = 0; i < 4; i++) void'(source[0].send(64, 14, 21, rx_take_seq(21), 64'd4_200_000_000));
       rx_wait_quiet();
       rx_snapshot();
       rx_read_word(WIN_RX_STRM_BASE + 21 * RX_STRM_STRIDE + RX_FIG_OFFSET[RX_FIG_LAT_MIN], high);
