@@ -111,7 +111,10 @@ Checks with limits
   had passed in 25 minutes beside the coverage build, and the compile of the top-level test
   sequence for coverage had run more than 30 minutes of one core without finishing, so the
   two-core time of the whole run is over the 45 minutes sought and was not measured to its end.
-  The estimate from the steps' processor times is about 70 minutes.
+  The whole run on six cores of the same machine (commit 12134e6) took 91 minutes and 427 minutes
+  of processor time, so a two-core run would take about 3.5 hours, past the 120 minutes that CI
+  allows. Most of it is the coverage compile (over 45 minutes of one core), the top-level runs in
+  Verilator (``tt_exact`` with ``+long`` alone took 20 minutes) and ``make test``.
 * The receive top-level tests feed the reference model each receive word 2,048 cycles after it
   arrives, because the testbench learns the time line of a set or step only when it reads the
   event latch back. Every receive test ends with a check that the model has taken every word.

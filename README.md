@@ -5,9 +5,10 @@ Each port replays a cyclic emission calendar against a PTP hardware clock, build
 ahead of time into a staging buffer and starts it on its 64-bit 25GMII in the 2.56 ns word that
 contains its scheduled time, stamped with that word's time. Best-effort streams fill the gaps under
 a guard band. A host configures the block through AXI4-Lite and changes calendars, streams and
-templates while traffic runs. This is release 1.0. Its known issues (doc/known_issues.rst) include
-two cases, found by review, in which a stream that a commit moves between ports carries its
-sequence numbers out of order or repeats them after a step.
+templates while traffic runs. A receive analyzer beside the generator checks the frames that
+arrive on four 25GMII receive ports and keeps per-stream loss, reorder, duplicate, latency and
+jitter figures from their signatures. This is release 1.1. Its limitations are listed in
+doc/known_issues.rst.
 
 ```
  AXI4-Lite ──► stg_host ──► register bus, commits, IRQ_STEP_DONE ──────────┐
@@ -19,8 +20,11 @@ sequence numbers out of order or repeats them after a step.
                              ▼                                         │    │
               stg_strm request stage ─► job stage ─► TT/BE job FIFO[p] │    │
                              ▲ rewinds                                 │    │
- lane[p]: stg_hdr ─► stg_pay ─► stg_csum ─► stg_stage[p] ─► stg_mac[p] ─► 25GMII[p]
+ lane[p]: stg_hdr ─► stg_pay ─► stg_csum ─► stg_stage[p] ─► stg_mac[p] ─► 25GMII tx[p]
                                              (launch, flush)   (patch, FCS)
+
+ 25GMII rx[p] ─► stg_rx_port[p] ── records ──► stg_rx_stream ◄── S_SNAPSHOT, R_CLEAR
+                      ▲ pin time, epoch, step marks from stg_ptc
 ```
 
 ## Features
@@ -40,8 +44,11 @@ sequence numbers out of order or repeats them after a step.
 - Frames late because the wire was busy leave as soon as it frees, flagged and counted, in order.
 - Time steps and sets: staged and queued time-triggered frames of the old time line are flushed
   and counted once, sequence numbers and injection counters are rewound to the oldest flushed
-  frame, and every calendar re-anchors a lookahead after the end of its port's rewind, within
-  2,000 core cycles of the step. Frequency adjustments need no flush.
+  frame above the stream's launch mark, so no number is ever sent twice, and every calendar
+  re-anchors a lookahead after the end of its port's rewind, within 2,000 core cycles of the step.
+  A new descriptor copy's injection schedule starts afresh at its first frame sent. Frequency
+  adjustments need no flush. Each set and step advances a 4-bit time-line epoch that the
+  signature carries.
 - Eight background slots per port, paced by token bucket or random gap, started only where they
   end before the next time-triggered launch.
 - Error injection per stream (bad FCS, runt, oversize, skipped sequence) every Nth frame up to a
@@ -49,6 +56,14 @@ sequence numbers out of order or repeats them after a step.
 - Per-stream and per-port 64-bit counters (frames, bytes, late, flushed) with an atomic snapshot,
   and a 512-entry transmit timestamp FIFO.
 - PTP clock with fractional increment, ppb adjustment, set, step, PPS out and PPS-in capture.
+- While a stream commit waits, only writes to the marked streams and templates are refused, and a
+  busy bit per template shows when its retired copy can be written again.
+- Receive analyzer on four 25GMII receive ports: starts in lane 0 or 4 and any gap, preamble,
+  length, code and FCS checks, four candidate signature offsets checked by pattern, stream,
+  compensation word and a plausible launch time, arrival time taken as the launch time is stamped
+  (a straight loopback measures 0 ns), per-port 64-bit counters, and per-stream 64-bit frames,
+  bytes, late, lost, reordered, duplicate and beyond-window counts, latency minimum, maximum, sum
+  and count, and RFC 3550 jitter, with a snapshot shared with the generator's counters and a clear.
 
 The known issues document lists the limitations and the checks whose reach is limited.
 
@@ -80,32 +95,38 @@ the units, the full build and the reduced build), `make test` (every unit and to
 fixed seeds, with assertions on), `make elab` (synthesis reads the whole design and finds no
 latch, loop, undriven or multiply driven net), `make coverage` (line, branch and cover-point
 coverage of every testbench in Verilator), `make formal` (the proofs, their covers and their
-simulation twins) and `make mutants`. `make format` rewrites the RTL in the committed format.
+simulation twins) and `make mutants`, side by side on one budget of jobs. `make format` rewrites
+the RTL in the committed format.
 Outside CI, `make synth` synthesizes the full build and `make pnr` takes the reduced build (one
 port, 512 streams, 1,024 entries, syn/stg_top_reduced.sv) through layout, equivalence and netlist
 simulation.
 
 ## Measured results
 
-Each figure was measured by the make target named beside it, on commit cd4d1ed, whose RTL is
-that of the release: the test, coverage, formal and mutant figures by `.ci/run` in a fresh clone
-on five cores, the others by `make synth` and `make pnr`. Since then the testbench has changed
-only where the strm unit testbench calls one task for its repeated quick commit, after which the
-strm unit test and its mutant rows were run again and pass or are killed as before.
+Each figure was measured by the make target named beside it. The test, formal and mutant figures
+come from one `.ci/run` in a fresh clone with an empty HOME on six cores of an eight-core machine,
+on commit 12134e6, whose RTL is that of release 1.1 (commit 501af8c). In that run `cut_fields`
+failed its capture check, which now expects the bad UDP checksums of its partly sent signatures
+(doc/known_issues.rst) and passes alone, and `rx_wide` failed in Verilator only, because
+Verilator took an unsized latency of 4,200,000,000 ns as negative. Its latencies are now sized,
+and it passes in the simulator, but it has not been run under coverage again. Synthesis and
+layout ran on commit 501af8c.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
 | Line rate, 64-byte frames from all 4,096 streams, 4 ports | 100 %, 12-byte average gap | 100.00 %, 11.998-byte average gap, 0 late, every port | `make test` (`line_rate`) |
 | TT frames in their scheduled word under full background load | 20,000 a port, all exact | 20,114 a port, 0 late, 20,114 exact, every port | `make test` (`tt_exact`, `+long` line) |
 | 50 reconfigurations and two time steps under traffic | no loss, duplicate or wrong configuration | 50 changes (20 calendar, 30 stream) and 2 steps, 0 errors, sequence gaps only where injected | `make test` (`reconfig`) |
-| Step sequence, event word to IRQ_STEP_DONE | 2,000 core cycles | longest 794 cycles in the top-level tests (`overload_port_step`), 524 with four full TT buffers (`step_full_buffer`) | `make test` (step tests) |
-| Unit and top-level tests | all pass | 97 test runs and checks pass, among them `random_mix` on six seeds, none listed as known failing | `make test` |
-| Line and branch coverage | 90 % | 97.5 % of lines, 98.8 % of branches, 47 of 47 cover points hit, 95 runs in Verilator | `make coverage` |
-| Formal proofs | proved | every property passes: FIFO order and guard band proved, crossing FIFO, staging integrity and swap boundary bounded (depths 24, 20, 15, and 24 for a swap between two running calendars under one fixed stimulus), covers reached | `make formal` |
-| Mutants | all killed, at most two waived | 39 rows, 35 killed, 4 proved equivalent, none waived | `make mutants` |
-| Full build, cells and registers | | 928,427 cells, 221,140 registers | `make synth` |
-| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +89.9 ps with ideal clocks before repair, +153 ps by the layout estimate | `make synth` |
-| Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +292.74 ps (WC), +1,198.87 ps (BC); hold +41.89 ps (WC), +4.47 ps (BC) | `make pnr` |
-| Reduced build, equivalence and netlist | proved, outputs known after reset, one test passes | routed netlist equal to the synthesized netlist and to the RTL; every control output known after reset from X; `one_port_one_stream` passes on the netlist | `make pnr` |
-| CI run, all steps | 30 minutes on two cores | 54.8 minutes on five cores (`.ci/run`, beside synthesis and layout); 62 minutes on two cores, step by step on an earlier tree | `.ci/run`, `make ci` |
-
+| Step sequence, event word to IRQ_STEP_DONE | 2,000 core cycles | longest 794 cycles (`overload_port_step`), 524 with four full TT buffers (`step_full_buffer`) | `make test` (step tests) |
+| Receive, four ports at the shortest gaps, all 4,096 streams | every frame analyzed, no record lost, every figure equal to the model | 32,768 frames a port (64-byte frames at 8-byte gaps and 67-byte frames at the 5-byte minimum, half of them starting in lane 4), 32,768 records a port, 0 lost, every read figure equal | `make test` (`rx_source_rate`, `+long` line) |
+| Receive, transmit ports wired to receive ports at line rate | latency exactly 0 ns, jitter 0; through a delay of k words, the model's latency | ports 0 and 1 wired straight: 1,416 and 1,453 frames, every latency 0 ns; ports 2 and 3 through 37 and 1,200 words: 94 to 95 ns and 3,072 ns, equal to the model | `make test` (`rx_line_rate`) |
+| Receive, every impairment, two steps, snapshots and a clear | 20,000 frames a port, every figure equal to the model | 22,908 to 23,038 frames a port on the wire, each impairment 82 to 155 times a port, 2 steps, 11 snapshots, 1 clear, every per-port counter and every figure of 64 streams equal | `make test` (`rx_impaired`, `+long` line) |
+| Unit and top-level tests | all pass | 127 test runs and checks, 126 passed in `.ci/run` and `cut_fields` as above, none listed as known failing | `make test` |
+| Line and branch coverage | 90 % | 97.8 % of lines (907/927), 98.9 % of branches (1,282/1,296), 72 of 72 cover points hit, every run in Verilator but `rx_wide` passing | `make coverage` |
+| Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity and swap boundary bounded (depths 24, 20, 15, and 24 for a swap between two running calendars under one fixed stimulus), covers reached | `make formal` |
+| Mutants | all killed, at most two waived | 51 rows, 46 killed, 5 proved equivalent, none waived | `make mutants` |
+| Full build, cells and registers | | 1,114,122 cells, 270,495 registers | `make synth` |
+| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +46.25 ps with ideal clocks before repair, +81 ps by the layout estimate | `make synth` |
+| Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +233.37 ps (WC), +1,222.04 ps (BC); hold +35.68 ps (WC), +12.48 ps (BC) | `make pnr` |
+| Reduced build, equivalence and netlist | proved, outputs known after reset, one test passes | routed netlist equal to the synthesized netlist and to the RTL; every control output known after reset from X; `one_port_one_stream` and `rx_one_port` pass on the netlist | `make pnr` |
+| CI run, all steps | 30 minutes on two cores | 91 minutes on six cores, with 427 minutes of processor time, so about 3.5 hours on two cores; a two-pinned-core run was stopped after 35 minutes (doc/known_issues.rst) | `.ci/run`, `make ci` |
