@@ -364,10 +364,13 @@ top-level testbench does. They are read as follows:
 * ``receive_four_ports_one_stream`` and ``receive_queue_deepest`` count only in builds with
   several ports, because with one port they would hold for every record.
 
-The receive files were last measured by ``dv/coverage/run.py`` over every unit testbench, which is
-what ``make coverage`` runs apart from the top level. The top-level testbench did not finish its
-build within the 30-minute build limit in that measurement, so ``stg_rx.sv`` and the top-level
-receive tests (``rx_*``) were not measured, and ``make coverage`` gives the figures that count.
+The table below was measured by ``dv/coverage/run.py`` over the unit testbenches alone. ``make
+coverage`` in a ``.ci/run`` on commit 12134e6, with every testbench, the top level included, gave
+97.8 % of the RTL's lines (907 of 927) and 98.9 % of its branches (1,282 of 1,296), with the same
+figures for the receive files and every one of the 72 test plan points hit. In that run the
+top-level test ``rx_wide`` failed in Verilator alone, on an unsized latency literal that Verilator
+took as negative, and its data was not merged. The literal is now sized, and the test has not
+been run under coverage since.
 
 .. list-table::
    :header-rows: 1
