@@ -367,7 +367,8 @@ top-level testbench does. They are read as follows:
 The table below was measured by ``dv/coverage/run.py`` over the unit testbenches alone. ``make
 coverage`` in a ``.ci/run`` on commit 12134e6, with every testbench, the top level included, gave
 97.8 % of the RTL's lines (907 of 927) and 98.9 % of its branches (1,282 of 1,296), with the same
-figures for the receive files and every one of the 72 test plan points hit. In that run the
+figures for the receive files below, both line points of ``stg_rx.sv`` reached, and every one of
+the 72 test plan points hit. In that run the
 top-level test ``rx_wide`` failed in Verilator alone, on an unsized latency literal that Verilator
 took as negative, and its data was not merged. The literal is now sized, and the test has not
 been run under coverage since.
