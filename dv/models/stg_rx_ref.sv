@@ -103,12 +103,11 @@ package stg_rx_ref_pkg;
     return value >= 0 && longint'(value) <= longint'(lat_max);
   endfunction
 
-  // frame bytes from destination address through fcs, with the fcs appended
+  // frame bytes from destination address through fcs, with the fcs appended; the crc is the
+  // testbench's own, not the design package's
   function automatic void append_fcs(ref byte unsigned bytes[$]);
     logic [31:0] crc;
-    crc = CRC32_INIT;
-    foreach (bytes[i]) crc = crc32_bytes(crc, 64'(bytes[i]), 1);
-    crc = ~crc;
+    crc = stg_dv_pkg::crc32_bytes(bytes, bytes.size());
     for (int i = 0; i < 4; i++) bytes.push_back(crc[8*i+:8]);
   endfunction
 
@@ -249,9 +248,7 @@ package stg_rx_ref_pkg;
       else if (f.at_limit || length > f.settings.max_len) f.counter = RX_CNT_OVERSIZE;
       else if (length < 64) f.counter = RX_CNT_RUNTS;
       else begin
-        crc = CRC32_INIT;
-        for (int i = 0; i < length - 4; i++) crc = crc32_bytes(crc, 64'(f.bytes[i]), 1);
-        crc = ~crc;
+        crc = stg_dv_pkg::crc32_bytes(f.bytes, length - 4);
         if ({f.bytes[length-1], f.bytes[length-2], f.bytes[length-3], f.bytes[length-4]} != crc)
           f.counter = RX_CNT_FCS_ERRORS;
         else f.counter = RX_CNT_GOOD_FRAMES;
