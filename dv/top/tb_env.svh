@@ -21,14 +21,6 @@
     pending_data.delete();
   endtask
 
-  function automatic void cfg_time(int unsigned addr, fixed_t t);
-    stg_time_t v;
-    v = from_fixed(t);
-    cfg_write(addr, 32'(v.sec[47:32]));
-    cfg_write(addr + 4, v.sec[31:0]);
-    cfg_write(addr + 8, v.ns);
-  endfunction
-
   function automatic fixed_t after(fixed_t t, longint delta_ns);
     return (delta_ns < 0) ? t - ns_fixed(-delta_ns) : t + ns_fixed(delta_ns);
   endfunction
@@ -96,45 +88,6 @@
     int            inj_count;
   } stream_cfg_t;
 
-  function automatic stream_cfg_t stream_default(int stream, int port, int tmpl, int len);
-    stream_cfg_t s;
-    s.stream = stream;
-    s.port = port;
-    s.be = 0;
-    s.ts = 0;
-    s.tmpl = tmpl;
-    s.len_mode = LEN_FIXED;
-    s.len_min = len;
-    s.len_max = len;
-    s.pay_mode = PAY_PRBS31;
-    s.pay_word = 32'hA5C3_0F96;
-    s.start = '0;
-    s.stop = '0;
-    s.disabled = 0;
-    s.inj = INJ_NONE;
-    s.inj_n = 1;
-    s.inj_count = 0;
-    return s;
-  endfunction
-
-  function automatic void write_stream_desc(stream_cfg_t s, bit mark = 1);
-    int unsigned base;
-    base = WIN_DESC_BASE + s.stream * DESC_STRIDE;
-    cfg_write(base + D_CTRL, 32'(!s.disabled << D_CTRL_EN | s.be << D_CTRL_BE | s.port << D_CTRL_PORT_LSB |
-                                 s.ts << D_CTRL_TS | s.tmpl << D_CTRL_TMPL_LSB));
-    cfg_write(base + D_LEN_MODE, 32'(s.len_mode));
-    cfg_write(base + D_LEN_MIN, 32'(s.len_min));
-    cfg_write(base + D_LEN_MAX, 32'(s.len_max));
-    cfg_write(base + D_PAY_MODE, 32'(s.pay_mode));
-    cfg_write(base + D_PAY_WORD, s.pay_word);
-    cfg_time(base + D_START_SEC_HI, s.start);
-    cfg_time(base + D_STOP_SEC_HI, s.stop);
-    cfg_write(base + D_INJ_CTRL, 32'(s.inj));
-    cfg_write(base + D_INJ_N, 32'(s.inj_n));
-    cfg_write(base + D_INJ_COUNT, 32'(s.inj_count));
-    if (mark) cfg_write(WIN_STRM_CTRL_BASE + M_MARK_STREAM, 32'(s.stream));
-  endfunction
-
   // templates: header bytes, layout and modifiers
   typedef struct {
     logic [2:0]  op;
@@ -146,186 +99,10 @@
     int          list_last;
   } mod_cfg_t;
 
-  function automatic void write_template(int tmpl, const ref byte unsigned header[$], input int ipv4_off,
-                                         input int udp_off, input int sig_off, input logic [3:0] flags,
-                                         const ref mod_cfg_t mods[$], input bit mark = 1);
-    for (int w = 0; w < 32; w++) begin
-      logic [31:0] value;
-      for (int b = 0; b < 4; b++) value[8*b+:8] = (4 * w + b < header.size()) ? header[4*w+b] : 8'h00;
-      cfg_write(WIN_TMPL_BASE + tmpl * TMPL_STRIDE + 4 * w, value);
-    end
-    cfg_write(WIN_LAYOUT_BASE + tmpl * LAYOUT_STRIDE + L_LAYOUT,
-              {8'(sig_off), 8'(udp_off), 8'(ipv4_off), 8'(header.size())});
-    cfg_write(WIN_LAYOUT_BASE + tmpl * LAYOUT_STRIDE + L_FLAGS, 32'(flags));
-    for (int k = 0; k < MODS; k++) begin
-      mod_cfg_t m;
-      int unsigned def;
-      m = (k < mods.size()) ? mods[k] : '{op: MOD_NONE, offset: 0, width: 1, step: 0, min: 0, max: 0,
-                                           list_last: 0};
-      cfg_write(WIN_LAYOUT_BASE + tmpl * LAYOUT_STRIDE + L_MOD_POS + 4 * k,
-                32'((m.op != MOD_NONE) << L_MOD_POS_EN | (m.width - 1) << 8 | m.offset));
-      def = WIN_MODDEF_BASE + tmpl * MODDEF_STRIDE + k * MODDEF_SLOT_STRIDE;
-      cfg_write(def + F_OP, 32'(m.op) | 32'(m.list_last << F_OP_LIST_LSB));
-      cfg_write(def + F_STEP, m.step);
-      cfg_write(def + F_MIN, m.min);
-      cfg_write(def + F_MAX, m.max);
-      if (m.op == MOD_LIST) begin
-        for (int i = 0; i < LIST_LEN; i++) begin
-          cfg_write(WIN_LIST_BASE + tmpl * LIST_STRIDE + k * LIST_SLOT_STRIDE + 4 * i, 32'(8'h30 + 7 * i));
-        end
-      end
-    end
-    if (mark) cfg_write(WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE, 32'(tmpl));
-  endfunction
-
   function automatic void ethernet_header(ref byte unsigned header[$], input int tmpl, input logic [15:0] type_field);
     header = '{8'h02, 8'h00, 8'h5E, 8'h10, 8'h00, 8'(tmpl), 8'h02, 8'h00, 8'h5E, 8'h20, 8'h00, 8'(tmpl),
                type_field[15:8], type_field[7:0]};
   endfunction
-
-  // layer 2 with the signature right after the type field
-  function automatic void template_l2(int tmpl, const ref mod_cfg_t mods[$]);
-    byte unsigned header[$];
-    ethernet_header(header, tmpl, 16'h88B5);
-    write_template(tmpl, header, 0, 0, 14, 4'(1 << L_FLAG_SIG), mods);
-  endfunction
-
-  // ipv4 and udp with the signature at the start of the udp payload
-  function automatic void template_udp(int tmpl, const ref mod_cfg_t mods[$], input bit sig = 1, input bit mark = 1);
-    byte unsigned header[$];
-    byte unsigned ip[$];
-    ethernet_header(header, tmpl, 16'h0800);
-    ip = '{8'h45, 8'h00, 8'h00, 8'h00, 8'h12, 8'h34, 8'h40, 8'h00, 8'h40, 8'h11, 8'h00, 8'h00,
-           8'd10, 8'd0, 8'd0, 8'(tmpl), 8'd10, 8'd1, 8'd0, 8'd2,
-           8'h13, 8'h88, 8'h13, 8'h89, 8'h00, 8'h00, 8'h00, 8'h00};
-    foreach (ip[i]) header.push_back(ip[i]);
-    write_template(tmpl, header, 14, 34, 42,
-                   4'(1 << L_FLAG_IPV4 | 1 << L_FLAG_UDP_LEN | 1 << L_FLAG_UDP_CSUM | sig << L_FLAG_SIG), mods, mark);
-  endfunction
-
-  function automatic void write_calendar(int port, fixed_t base, longint cycle_ns, const ref longint offset[$],
-                                         const ref int stream[$]);
-    int unsigned ctrl;
-    ctrl = WIN_CAL_CTRL_BASE + port * CAL_CTRL_STRIDE;
-    cfg_time(ctrl + C_ADMIN_BASE_SEC_HI, base);
-    cfg_write(ctrl + C_ADMIN_CYCLE_NS, 32'(cycle_ns));
-    cfg_write(ctrl + C_ADMIN_COUNT, 32'(offset.size()));
-    foreach (offset[i]) begin
-      cfg_write(WIN_CAL_BANK_BASE + port * CAL_BANK_STRIDE + i * CAL_ENTRY_STRIDE + E_OFFSET_NS, 32'(offset[i]));
-      cfg_write(WIN_CAL_BANK_BASE + port * CAL_BANK_STRIDE + i * CAL_ENTRY_STRIDE + E_STREAM, 32'(stream[i]));
-    end
-  endfunction
-
-  task automatic write_time_host(int unsigned addr, fixed_t t);
-    stg_time_t v;
-    v = from_fixed(t);
-    host.write_ok(22'(addr), 32'(v.sec[47:32]));
-    host.write_ok(22'(addr + 4), v.sec[31:0]);
-    host.write_ok(22'(addr + 8), v.ns);
-  endtask
-
-  task automatic read_status(int unsigned addr, output logic [1:0] state, output logic [2:0] reason);
-    logic [31:0] data;
-    logic [1:0] resp;
-    host.read(22'(addr), data, resp);
-    state = data[1:0];
-    reason = data[6:4];
-  endtask
-
-  // calendar commit; returns the swap instant the model expects
-  task automatic commit_calendar(int port, longint delta_ns, bit expect_refused = 0,
-                                 logic [2:0] reason_expected = CR_TIME, output fixed_t swap);
-    int unsigned base;
-    logic [1:0] state;
-    logic [2:0] reason;
-    logic [31:0] data;
-    logic [1:0] resp;
-    stg_time_t s_read;
-    fixed_t change;
-    cfg_flush();
-    change = after(word_time(now()), delta_ns);
-    swap = '0;
-    if (loopback) begin
-      swap = model.cal_commit(port, change);
-      void'(loop_model.cal_commit(port, change));
-      return;
-    end
-    base = WIN_GLOBAL_BASE + G_CAL_COMMIT_BASE + port * G_CAL_COMMIT_STRIDE;
-    write_time_host(base + G_CAL_CHANGE_SEC_HI, change);
-    host.write_ok(22'(base + G_CAL_COMMIT), 32'd1);
-    read_status(base + G_CAL_STATUS, state, reason);
-    if (expect_refused) begin
-      if (state == CS_PENDING && reason == reason_expected) return;
-      if (state != CS_REFUSED || reason != reason_expected) begin
-        host.fail($sformatf("calendar commit of port %0d at %s: state %0d reason %0d, expected refusal %0d",
-                            port, time_str(change), state, reason, reason_expected));
-      end
-      return;
-    end
-    if (state != CS_PENDING && state != CS_DONE) begin
-      host.fail($sformatf("calendar commit of port %0d at %s: state %0d reason %0d", port, time_str(change),
-                          state, reason));
-      return;
-    end
-    swap = model.cal_commit(port, change);
-
-    // swap instant as the engine computed it, once the commit phase is past computing
-    for (int i = 0; i < 50; i++) begin
-      host.read(22'(WIN_CAL_CTRL_BASE + port * CAL_CTRL_STRIDE + C_STATE), data, resp);
-      if (data[5:4] != 2'd1) break;
-    end
-    if (data[5:4] == 2'd1) begin
-      host.fail($sformatf("port %0d: swap instant never known, C_STATE %08x", port, data));
-      return;
-    end
-    host.read(22'(WIN_CAL_CTRL_BASE + port * CAL_CTRL_STRIDE + C_SWAP_SEC_HI), data, resp);
-    s_read.sec[47:32] = data[15:0];
-    host.read(22'(WIN_CAL_CTRL_BASE + port * CAL_CTRL_STRIDE + C_SWAP_SEC_LO), data, resp);
-    s_read.sec[31:0] = data;
-    host.read(22'(WIN_CAL_CTRL_BASE + port * CAL_CTRL_STRIDE + C_SWAP_NS), data, resp);
-    s_read.ns = data;
-    if (to_fixed(s_read) != swap) begin
-      host.fail($sformatf("port %0d: swap instant %s, expected %s", port, time_str(to_fixed(s_read)),
-                          time_str(swap)));
-    end
-  endtask
-
-  // change time relative to the time at the request, after pending writes are flushed
-  task automatic commit_streams(longint delta_ns, bit expect_refused = 0, bit wait_done = 1);
-    int unsigned base;
-    logic [1:0] state;
-    logic [2:0] reason;
-    fixed_t change;
-    cfg_flush();
-    change = after(word_time(now()), delta_ns);
-    if (loopback) begin
-      model.strm_commit(change);
-      loop_model.strm_commit(change);
-      return;
-    end
-    base = WIN_GLOBAL_BASE;
-    write_time_host(base + G_STRM_CHANGE_SEC_HI, change);
-    host.write_ok(22'(base + G_STRM_COMMIT), 32'd1);
-    read_status(base + G_STRM_STATUS, state, reason);
-    if (expect_refused) begin
-      if (state != CS_REFUSED && !(state == CS_PENDING && reason != CR_NONE)) begin
-        host.fail($sformatf("stream commit at %s accepted, expected a refusal", time_str(change)));
-      end
-      return;
-    end
-    if (state != CS_PENDING && state != CS_DONE) begin
-      host.fail($sformatf("stream commit at %s: state %0d reason %0d", time_str(change), state, reason));
-      return;
-    end
-    model.strm_commit(change);
-    if (!wait_done) return;
-    wait_until(change);
-    for (int i = 0; i < 200 && state != CS_DONE; i++) begin
-      wait_ns(200);
-      read_status(base + G_STRM_STATUS, state, reason);
-    end
-    if (state != CS_DONE) host.fail($sformatf("stream commit at %s never done", time_str(change)));
-  endtask
 
   // check every frame received so far, in arrival order per port
   longint frame_start[PORTS][$];
@@ -574,4 +351,283 @@
       end
       default: ok = 0;
     endcase
+  endtask
+
+  // The longer configuration steps are class methods, which Verilator compiles once, where a module
+  // task would be inlined at every call. The tasks after the class keep the names that the tests call.
+  class env_steps;
+
+    function automatic stream_cfg_t stream_default(int stream, int port, int tmpl, int len);
+      stream_cfg_t s;
+      s.stream = stream;
+      s.port = port;
+      s.be = 0;
+      s.ts = 0;
+      s.tmpl = tmpl;
+      s.len_mode = LEN_FIXED;
+      s.len_min = len;
+      s.len_max = len;
+      s.pay_mode = PAY_PRBS31;
+      s.pay_word = 32'hA5C3_0F96;
+      s.start = '0;
+      s.stop = '0;
+      s.disabled = 0;
+      s.inj = INJ_NONE;
+      s.inj_n = 1;
+      s.inj_count = 0;
+      return s;
+    endfunction
+
+    function automatic void cfg_time(int unsigned addr, fixed_t t);
+      stg_time_t v;
+      v = from_fixed(t);
+      cfg_write(addr, 32'(v.sec[47:32]));
+      cfg_write(addr + 4, v.sec[31:0]);
+      cfg_write(addr + 8, v.ns);
+    endfunction
+
+    function automatic void write_stream_desc(stream_cfg_t s, bit mark = 1);
+      int unsigned base;
+      base = WIN_DESC_BASE + s.stream * DESC_STRIDE;
+      cfg_write(base + D_CTRL, 32'(!s.disabled << D_CTRL_EN | s.be << D_CTRL_BE | s.port << D_CTRL_PORT_LSB |
+                                   s.ts << D_CTRL_TS | s.tmpl << D_CTRL_TMPL_LSB));
+      cfg_write(base + D_LEN_MODE, 32'(s.len_mode));
+      cfg_write(base + D_LEN_MIN, 32'(s.len_min));
+      cfg_write(base + D_LEN_MAX, 32'(s.len_max));
+      cfg_write(base + D_PAY_MODE, 32'(s.pay_mode));
+      cfg_write(base + D_PAY_WORD, s.pay_word);
+      cfg_time(base + D_START_SEC_HI, s.start);
+      cfg_time(base + D_STOP_SEC_HI, s.stop);
+      cfg_write(base + D_INJ_CTRL, 32'(s.inj));
+      cfg_write(base + D_INJ_N, 32'(s.inj_n));
+      cfg_write(base + D_INJ_COUNT, 32'(s.inj_count));
+      if (mark) cfg_write(WIN_STRM_CTRL_BASE + M_MARK_STREAM, 32'(s.stream));
+    endfunction
+
+    function automatic void write_template(int tmpl, const ref byte unsigned header[$], input int ipv4_off,
+                                           input int udp_off, input int sig_off, input logic [3:0] flags,
+                                           const ref mod_cfg_t mods[$], input bit mark = 1);
+      for (int w = 0; w < 32; w++) begin
+        logic [31:0] value;
+        for (int b = 0; b < 4; b++) value[8*b+:8] = (4 * w + b < header.size()) ? header[4*w+b] : 8'h00;
+        cfg_write(WIN_TMPL_BASE + tmpl * TMPL_STRIDE + 4 * w, value);
+      end
+      cfg_write(WIN_LAYOUT_BASE + tmpl * LAYOUT_STRIDE + L_LAYOUT,
+                {8'(sig_off), 8'(udp_off), 8'(ipv4_off), 8'(header.size())});
+      cfg_write(WIN_LAYOUT_BASE + tmpl * LAYOUT_STRIDE + L_FLAGS, 32'(flags));
+      for (int k = 0; k < MODS; k++) begin
+        mod_cfg_t m;
+        int unsigned def;
+        m = (k < mods.size()) ? mods[k] : '{op: MOD_NONE, offset: 0, width: 1, step: 0, min: 0, max: 0,
+                                             list_last: 0};
+        cfg_write(WIN_LAYOUT_BASE + tmpl * LAYOUT_STRIDE + L_MOD_POS + 4 * k,
+                  32'((m.op != MOD_NONE) << L_MOD_POS_EN | (m.width - 1) << 8 | m.offset));
+        def = WIN_MODDEF_BASE + tmpl * MODDEF_STRIDE + k * MODDEF_SLOT_STRIDE;
+        cfg_write(def + F_OP, 32'(m.op) | 32'(m.list_last << F_OP_LIST_LSB));
+        cfg_write(def + F_STEP, m.step);
+        cfg_write(def + F_MIN, m.min);
+        cfg_write(def + F_MAX, m.max);
+        if (m.op == MOD_LIST) begin
+          for (int i = 0; i < LIST_LEN; i++) begin
+            cfg_write(WIN_LIST_BASE + tmpl * LIST_STRIDE + k * LIST_SLOT_STRIDE + 4 * i, 32'(8'h30 + 7 * i));
+          end
+        end
+      end
+      if (mark) cfg_write(WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE, 32'(tmpl));
+    endfunction
+
+    // layer 2 with the signature right after the type field
+    function automatic void template_l2(int tmpl, const ref mod_cfg_t mods[$]);
+      byte unsigned header[$];
+      ethernet_header(header, tmpl, 16'h88B5);
+      write_template(tmpl, header, 0, 0, 14, 4'(1 << L_FLAG_SIG), mods);
+    endfunction
+
+    // ipv4 and udp with the signature at the start of the udp payload
+    function automatic void template_udp(int tmpl, const ref mod_cfg_t mods[$], input bit sig = 1, input bit mark = 1);
+      byte unsigned header[$];
+      byte unsigned ip[$];
+      ethernet_header(header, tmpl, 16'h0800);
+      ip = '{8'h45, 8'h00, 8'h00, 8'h00, 8'h12, 8'h34, 8'h40, 8'h00, 8'h40, 8'h11, 8'h00, 8'h00,
+             8'd10, 8'd0, 8'd0, 8'(tmpl), 8'd10, 8'd1, 8'd0, 8'd2,
+             8'h13, 8'h88, 8'h13, 8'h89, 8'h00, 8'h00, 8'h00, 8'h00};
+      foreach (ip[i]) header.push_back(ip[i]);
+      write_template(tmpl, header, 14, 34, 42,
+                     4'(1 << L_FLAG_IPV4 | 1 << L_FLAG_UDP_LEN | 1 << L_FLAG_UDP_CSUM | sig << L_FLAG_SIG), mods, mark);
+    endfunction
+
+    function automatic void write_calendar(int port, fixed_t base, longint cycle_ns, const ref longint offset[$],
+                                           const ref int stream[$]);
+      int unsigned ctrl;
+      ctrl = WIN_CAL_CTRL_BASE + port * CAL_CTRL_STRIDE;
+      cfg_time(ctrl + C_ADMIN_BASE_SEC_HI, base);
+      cfg_write(ctrl + C_ADMIN_CYCLE_NS, 32'(cycle_ns));
+      cfg_write(ctrl + C_ADMIN_COUNT, 32'(offset.size()));
+      foreach (offset[i]) begin
+        cfg_write(WIN_CAL_BANK_BASE + port * CAL_BANK_STRIDE + i * CAL_ENTRY_STRIDE + E_OFFSET_NS, 32'(offset[i]));
+        cfg_write(WIN_CAL_BANK_BASE + port * CAL_BANK_STRIDE + i * CAL_ENTRY_STRIDE + E_STREAM, 32'(stream[i]));
+      end
+    endfunction
+
+    task automatic write_time_host(int unsigned addr, fixed_t t);
+      stg_time_t v;
+      v = from_fixed(t);
+      host.write_ok(22'(addr), 32'(v.sec[47:32]));
+      host.write_ok(22'(addr + 4), v.sec[31:0]);
+      host.write_ok(22'(addr + 8), v.ns);
+    endtask
+
+    task automatic read_status(int unsigned addr, output logic [1:0] state, output logic [2:0] reason);
+      logic [31:0] data;
+      logic [1:0] resp;
+      host.read(22'(addr), data, resp);
+      state = data[1:0];
+      reason = data[6:4];
+    endtask
+
+    // calendar commit; returns the swap instant the model expects
+    task automatic commit_calendar(int port, longint delta_ns, bit expect_refused = 0,
+                                   logic [2:0] reason_expected = CR_TIME, output fixed_t swap);
+      int unsigned base;
+      logic [1:0] state;
+      logic [2:0] reason;
+      logic [31:0] data;
+      logic [1:0] resp;
+      stg_time_t s_read;
+      fixed_t change;
+      cfg_flush();
+      change = after(word_time(now()), delta_ns);
+      swap = '0;
+      if (loopback) begin
+        swap = model.cal_commit(port, change);
+        void'(loop_model.cal_commit(port, change));
+        return;
+      end
+      base = WIN_GLOBAL_BASE + G_CAL_COMMIT_BASE + port * G_CAL_COMMIT_STRIDE;
+      write_time_host(base + G_CAL_CHANGE_SEC_HI, change);
+      host.write_ok(22'(base + G_CAL_COMMIT), 32'd1);
+      read_status(base + G_CAL_STATUS, state, reason);
+      if (expect_refused) begin
+        if (state == CS_PENDING && reason == reason_expected) return;
+        if (state != CS_REFUSED || reason != reason_expected) begin
+          host.fail($sformatf("calendar commit of port %0d at %s: state %0d reason %0d, expected refusal %0d",
+                              port, time_str(change), state, reason, reason_expected));
+        end
+        return;
+      end
+      if (state != CS_PENDING && state != CS_DONE) begin
+        host.fail($sformatf("calendar commit of port %0d at %s: state %0d reason %0d", port, time_str(change),
+                            state, reason));
+        return;
+      end
+      swap = model.cal_commit(port, change);
+
+      // swap instant as the engine computed it, once the commit phase is past computing
+      for (int i = 0; i < 50; i++) begin
+        host.read(22'(WIN_CAL_CTRL_BASE + port * CAL_CTRL_STRIDE + C_STATE), data, resp);
+        if (data[5:4] != 2'd1) break;
+      end
+      if (data[5:4] == 2'd1) begin
+        host.fail($sformatf("port %0d: swap instant never known, C_STATE %08x", port, data));
+        return;
+      end
+      host.read(22'(WIN_CAL_CTRL_BASE + port * CAL_CTRL_STRIDE + C_SWAP_SEC_HI), data, resp);
+      s_read.sec[47:32] = data[15:0];
+      host.read(22'(WIN_CAL_CTRL_BASE + port * CAL_CTRL_STRIDE + C_SWAP_SEC_LO), data, resp);
+      s_read.sec[31:0] = data;
+      host.read(22'(WIN_CAL_CTRL_BASE + port * CAL_CTRL_STRIDE + C_SWAP_NS), data, resp);
+      s_read.ns = data;
+      if (to_fixed(s_read) != swap) begin
+        host.fail($sformatf("port %0d: swap instant %s, expected %s", port, time_str(to_fixed(s_read)),
+                            time_str(swap)));
+      end
+    endtask
+
+    // change time relative to the time at the request, after pending writes are flushed
+    task automatic commit_streams(longint delta_ns, bit expect_refused = 0, bit wait_done = 1);
+      int unsigned base;
+      logic [1:0] state;
+      logic [2:0] reason;
+      fixed_t change;
+      cfg_flush();
+      change = after(word_time(now()), delta_ns);
+      if (loopback) begin
+        model.strm_commit(change);
+        loop_model.strm_commit(change);
+        return;
+      end
+      base = WIN_GLOBAL_BASE;
+      write_time_host(base + G_STRM_CHANGE_SEC_HI, change);
+      host.write_ok(22'(base + G_STRM_COMMIT), 32'd1);
+      read_status(base + G_STRM_STATUS, state, reason);
+      if (expect_refused) begin
+        if (state != CS_REFUSED && !(state == CS_PENDING && reason != CR_NONE)) begin
+          host.fail($sformatf("stream commit at %s accepted, expected a refusal", time_str(change)));
+        end
+        return;
+      end
+      if (state != CS_PENDING && state != CS_DONE) begin
+        host.fail($sformatf("stream commit at %s: state %0d reason %0d", time_str(change), state, reason));
+        return;
+      end
+      model.strm_commit(change);
+      if (!wait_done) return;
+      wait_until(change);
+      for (int i = 0; i < 200 && state != CS_DONE; i++) begin
+        wait_ns(200);
+        read_status(base + G_STRM_STATUS, state, reason);
+      end
+      if (state != CS_DONE) host.fail($sformatf("stream commit at %s never done", time_str(change)));
+    endtask
+
+  endclass
+
+  env_steps steps = new;
+
+  function automatic stream_cfg_t stream_default(int stream, int port, int tmpl, int len);
+    return steps.stream_default(stream, port, tmpl, len);
+  endfunction
+
+  function automatic void cfg_time(int unsigned addr, fixed_t t);
+    steps.cfg_time(addr, t);
+  endfunction
+
+  function automatic void write_stream_desc(stream_cfg_t s, bit mark = 1);
+    steps.write_stream_desc(s, mark);
+  endfunction
+
+  function automatic void write_template(int tmpl, const ref byte unsigned header[$], input int ipv4_off,
+                                         input int udp_off, input int sig_off, input logic [3:0] flags,
+                                         const ref mod_cfg_t mods[$], input bit mark = 1);
+    steps.write_template(tmpl, header, ipv4_off, udp_off, sig_off, flags, mods, mark);
+  endfunction
+
+  function automatic void template_l2(int tmpl, const ref mod_cfg_t mods[$]);
+    steps.template_l2(tmpl, mods);
+  endfunction
+
+  function automatic void template_udp(int tmpl, const ref mod_cfg_t mods[$], input bit sig = 1, input bit mark = 1);
+    steps.template_udp(tmpl, mods, sig, mark);
+  endfunction
+
+  function automatic void write_calendar(int port, fixed_t base, longint cycle_ns, const ref longint offset[$],
+                                         const ref int stream[$]);
+    steps.write_calendar(port, base, cycle_ns, offset, stream);
+  endfunction
+
+  task automatic write_time_host(int unsigned addr, fixed_t t);
+    steps.write_time_host(addr, t);
+  endtask
+
+  task automatic read_status(int unsigned addr, output logic [1:0] state, output logic [2:0] reason);
+    steps.read_status(addr, state, reason);
+  endtask
+
+  task automatic commit_calendar(int port, longint delta_ns, bit expect_refused = 0,
+                                 logic [2:0] reason_expected = CR_TIME, output fixed_t swap);
+    steps.commit_calendar(port, delta_ns, expect_refused, reason_expected, swap);
+  endtask
+
+  task automatic commit_streams(longint delta_ns, bit expect_refused = 0, bit wait_done = 1);
+    steps.commit_streams(delta_ns, expect_refused, wait_done);
   endtask

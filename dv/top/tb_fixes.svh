@@ -1,15 +1,13 @@
   // tests of the fixes made after the release review
-  task automatic run_fix_test(string name, output bit handled);
-    handled = 1;
-    case (name)
-      "move_late_order": test_move_late(0);
-      "move_late_step": test_move_late(1);
-      "move_be_order": test_move_be_order();
-      "inject_restart_step": test_inject_restart_step();
-      "template_busy": test_template_busy();
-      "commit_pending_writes": test_commit_pending_writes();
-      default: handled = 0;
-    endcase
+  task automatic run_fix_test(string name);
+    fork
+      if (chosen(name, "move_late_order")) test_move_late(0);
+      if (chosen(name, "move_late_step")) test_move_late(1);
+      if (chosen(name, "move_be_order")) test_move_be_order();
+      if (chosen(name, "inject_restart_step")) test_inject_restart_step();
+      if (chosen(name, "template_busy")) test_template_busy();
+      if (chosen(name, "commit_pending_writes")) test_commit_pending_writes();
+    join
   endtask
 
   // frames of one stream captured on the wire, in the order they started

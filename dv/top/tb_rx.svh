@@ -373,43 +373,6 @@
     end
   endtask
 
-  // live per-port counter against every prefix that a read between these words allows
-  function automatic bit rx_counter_allowed(int p, int counter, longint issued, longint answered,
-                                            longint unsigned value, output string why);
-    int clear_low;
-    int clear_high;
-    int read_low;
-    int read_high;
-    longint unsigned sums[$];
-    longint unsigned total;
-    clear_low = 0;
-    clear_high = 0;
-    read_low = 0;
-    read_high = 0;
-    for (int i = 0; i < rx_ref.outcomes[p].size(); i++) begin
-      longint end_word;
-      end_word = rx_ref.outcomes[p][i].end_word;
-      if (rx_ref.cleared && end_word <= rx_clear_issued - RX_CUT_BAND) clear_low = i + 1;
-      if (rx_ref.cleared && end_word <= rx_clear_answered) clear_high = i + 1;
-      if (end_word <= issued - RX_CUT_BAND) read_low = i + 1;
-      if (end_word <= answered) read_high = i + 1;
-    end
-    total = 0;
-    sums.push_back(0);
-    for (int i = 0; i < rx_ref.outcomes[p].size(); i++) begin
-      total += rx_ref.outcomes[p][i].delta[counter];
-      sums.push_back(total);
-    end
-    for (int first = clear_low; first <= clear_high; first++) begin
-      for (int last = (read_low > first ? read_low : first); last <= read_high; last++) begin
-        if (sums[last] - sums[first] == value) return 1;
-      end
-    end
-    why = $sformatf("port %0d counter 0x%02x read %0d, expected %0d to %0d", p, R_GOOD_FRAMES + 8 * counter, value,
-                    sums[read_low] - sums[clear_high], sums[read_high] - sums[clear_low]);
-    return 0;
-  endfunction
-
   longint rx_read_good[PORTS];
 
   task automatic rx_check_port(int p);
@@ -1421,27 +1384,26 @@
     rx_report("rx_rules");
   endtask
 
-  task automatic run_rx_test(string name, output bit handled);
-    handled = 1;
-    case (name)
-      "rx_self": test_rx_self();
-      "rx_source_rate": test_rx_source_rate();
-      "rx_line_rate": test_rx_line_rate();
-      "rx_impaired": test_rx_impaired();
-      "rx_false_signature": test_rx_false_signature();
-      "rx_clear_copy": test_rx_clear_copy();
-      "rx_order": test_rx_order();
-      "rx_wide": test_rx_wide();
-      "rx_seconds": test_rx_seconds();
-      "rx_reset_mid": test_rx_reset_mid();
-      "rx_snapshot_meets": test_rx_snapshot_meets();
-      "rx_seq_wrap": test_rx_seq_wrap();
-      "rx_steps": test_rx_steps();
-      "rx_injected": test_rx_injected();
-      "rx_rules": test_rx_rules();
-      default: run_rx_net_test(name, handled);
-    endcase
-    if (handled) rx_check_consumed();
+  task automatic run_rx_test(string name);
+    fork
+      if (chosen(name, "rx_self")) test_rx_self();
+      if (chosen(name, "rx_source_rate")) test_rx_source_rate();
+      if (chosen(name, "rx_line_rate")) test_rx_line_rate();
+      if (chosen(name, "rx_impaired")) test_rx_impaired();
+      if (chosen(name, "rx_false_signature")) test_rx_false_signature();
+      if (chosen(name, "rx_clear_copy")) test_rx_clear_copy();
+      if (chosen(name, "rx_order")) test_rx_order();
+      if (chosen(name, "rx_wide")) test_rx_wide();
+      if (chosen(name, "rx_seconds")) test_rx_seconds();
+      if (chosen(name, "rx_reset_mid")) test_rx_reset_mid();
+      if (chosen(name, "rx_snapshot_meets")) test_rx_snapshot_meets();
+      if (chosen(name, "rx_seq_wrap")) test_rx_seq_wrap();
+      if (chosen(name, "rx_steps")) test_rx_steps();
+      if (chosen(name, "rx_injected")) test_rx_injected();
+      if (chosen(name, "rx_rules")) test_rx_rules();
+    join
+    if (!test_found) run_rx_net_test(name);
+    if (test_found) rx_check_consumed();
   endtask
 
   // no test ends with busy words at the pins that the reference has not taken
@@ -1456,4 +1418,53 @@
     end
     $display("tb: rx reference took every busy word, last busy words %0d %0d %0d %0d", rx_busy_word[0],
              rx_busy_word[1 % PORTS], rx_busy_word[2 % PORTS], rx_busy_word[3 % PORTS]);
+  endfunction
+
+  // counter check compiled once, as the configuration steps
+  class rx_checks;
+
+    // live per-port counter against every prefix that a read between these words allows
+    function automatic bit rx_counter_allowed(int p, int counter, longint issued, longint answered,
+                                              longint unsigned value, output string why);
+      int clear_low;
+      int clear_high;
+      int read_low;
+      int read_high;
+      longint unsigned sums[$];
+      longint unsigned total;
+      clear_low = 0;
+      clear_high = 0;
+      read_low = 0;
+      read_high = 0;
+      for (int i = 0; i < rx_ref.outcomes[p].size(); i++) begin
+        longint end_word;
+        end_word = rx_ref.outcomes[p][i].end_word;
+        if (rx_ref.cleared && end_word <= rx_clear_issued - RX_CUT_BAND) clear_low = i + 1;
+        if (rx_ref.cleared && end_word <= rx_clear_answered) clear_high = i + 1;
+        if (end_word <= issued - RX_CUT_BAND) read_low = i + 1;
+        if (end_word <= answered) read_high = i + 1;
+      end
+      total = 0;
+      sums.push_back(0);
+      for (int i = 0; i < rx_ref.outcomes[p].size(); i++) begin
+        total += rx_ref.outcomes[p][i].delta[counter];
+        sums.push_back(total);
+      end
+      for (int first = clear_low; first <= clear_high; first++) begin
+        for (int last = (read_low > first ? read_low : first); last <= read_high; last++) begin
+          if (sums[last] - sums[first] == value) return 1;
+        end
+      end
+      why = $sformatf("port %0d counter 0x%02x read %0d, expected %0d to %0d", p, R_GOOD_FRAMES + 8 * counter, value,
+                      sums[read_low] - sums[clear_high], sums[read_high] - sums[clear_low]);
+      return 0;
+    endfunction
+
+  endclass
+
+  rx_checks rx_check = new;
+
+  function automatic bit rx_counter_allowed(int p, int counter, longint issued, longint answered,
+                                            longint unsigned value, output string why);
+    return rx_check.rx_counter_allowed(p, counter, issued, answered, value, why);
   endfunction

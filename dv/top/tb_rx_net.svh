@@ -86,10 +86,8 @@
     end
   endtask
 
-  task automatic run_rx_net_test(string name, output bit handled);
-    handled = 1;
-    case (name)
-      "rx_one_port": test_rx_one_port();
-      default: handled = 0;
-    endcase
+  task automatic run_rx_net_test(string name);
+    fork
+      if (chosen(name, "rx_one_port")) test_rx_one_port();
+    join
   endtask

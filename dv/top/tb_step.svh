@@ -156,149 +156,6 @@
     $display("tb: port %0d restarts at a point from %s, first frame in word %0d", p, time_str(chosen), r.start_word);
   endtask
 
-  // everything after the event words: sequence length, flushed counts against the model's range,
-  // per-stream counters, interrupt and epoch, then the restart of every port
-  task automatic step_finish(string name, longint event_first, longint event_last, int events);
-    fixed_t old_time;
-    fixed_t emit_limit;
-    fixed_t due_limit;
-    fixed_t earliest;
-    fixed_t latest;
-    fixed_t horizon;
-    longint latest_word;
-    longint length;
-    longint flushed[PORTS];
-    int lower[PORTS];
-    int upper[PORTS];
-    longint model_before[int];
-    longint stream_after[int];
-    longint cycle_max;
-    logic [31:0] data;
-    logic [1:0] resp;
-    logic [3:0] epoch;
-    bit busy;
-
-    // frames that started before the first event word were sent, and the longest ends 1,210 words later
-    while (word < event_first + (LEN_OVERSIZE + 8 + 12) / 8 + 8) @(posedge clk_core);
-    for (int p = 0; p < PORTS; p++) begin
-      while (rx_records[p].size() != 0 && rx_records[p][0].start_word < event_first) check_record(p, rx_records[p].pop_front());
-    end
-
-    // range of the flushed count: frames due by the event word on a port that keeps time, up to every
-    // frame emitted before it and not sent
-    old_time = word_time(gm.timeline.time_of(event_first - 1) + gm.timeline.inc_at(event_first - 1));
-    emit_limit = word_time(gm.timeline.time_of(event_first - 1)) + ns_fixed(CFG.lookahead_ns);
-    due_limit = word_time(gm.timeline.time_of(event_first - 1) + 2 * gm.timeline.inc_at(event_first - 1));
-    for (int p = 0; p < PORTS; p++) begin
-      upper[p] = model.tt_frames_before(p, sb.held[p], emit_limit);
-      lower[p] = (sb.strict_on_time && !sb.lenient_port[p]) ? model.tt_frames_before(p, sb.held[p], due_limit) : 0;
-    end
-
-    // sequence length from the decision of the last event word to irq at the pin
-    while (step_irq_word < 0 && word < event_last + 20 * STEP_CYCLES_MAX) @(posedge clk_core);
-    length = (step_irq_word < 0) ? -1 : step_irq_word - (event_last - LAUNCH_LATENCY);
-    step_sequence_cycles.push_back(length);
-    $display("FIGURE step_sequence %s events %0d cycles %0d bound %0d", name, events, length,
-             STEP_CYCLES_MAX + IRQ_CROSSING_CYCLES);
-    expect_true(length >= 0 && length <= STEP_CYCLES_MAX + IRQ_CROSSING_CYCLES,
-                $sformatf("%s: irq for IRQ_STEP_DONE %s", name, length < 0 ? "never rose" :
-                          $sformatf("rose %0d core cycles after the event word, bound %0d", length,
-                                    STEP_CYCLES_MAX + IRQ_CROSSING_CYCLES)));
-
-    // every rewind ended before irq rose and within the bound
-    latest_word = event_last + STEP_CYCLES_MAX;
-    if (step_irq_word >= event_last && step_irq_word + LAUNCH_LATENCY < latest_word) latest_word = step_irq_word + LAUNCH_LATENCY;
-    earliest = word_time(gm.timeline.time_of(event_last)) + ns_fixed(CFG.lookahead_ns);
-    latest = word_time(gm.timeline.time_of(latest_word)) + ns_fixed(CFG.lookahead_ns);
-    $display("tb: %s restart allowed from %s to %s", name, time_str(earliest), time_str(latest));
-
-    // counters are final 1 us after the last rewind
-    while (word < latest_word + STAT_DELAY_WORDS + 16) @(posedge clk_core);
-    model_before = model.flushed_count;
-    for (int p = 0; p < PORTS; p++) begin
-      longint after_count;
-      port_counter(p, S_FLUSHED, after_count);
-      flushed[p] = after_count - step_flushed_before[p];
-      $display("FIGURE step_flushed %s port %0d flushed %0d range %0d to %0d", name, p, flushed[p], lower[p], upper[p]);
-      expect_true(flushed[p] >= lower[p] && flushed[p] <= upper[p],
-                  $sformatf("%s: port %0d counted %0d frames flushed, %0d to %0d allowed", name, p, flushed[p], lower[p],
-                            upper[p]));
-      sb.flushed(p, int'(flushed[p] < 0 ? 0 : flushed[p] > upper[p] ? upper[p] : flushed[p]));
-    end
-    model.settle(old_time);
-
-    // per-stream counters follow the frames the model flushed
-    read_stream_flushed(stream_after);
-    foreach (stream_after[stream]) begin
-      longint expected;
-      longint earlier;
-      expected = (model.flushed_count.exists(stream) ? model.flushed_count[stream] : 0) -
-                 (model_before.exists(stream) ? model_before[stream] : 0);
-      earlier = step_stream_flushed_before.exists(stream) ? step_stream_flushed_before[stream] : 0;
-      expect_true(stream_after[stream] - earlier == expected,
-                  $sformatf("%s: stream %0d counted %0d frames flushed, the model flushed %0d", name, stream,
-                            stream_after[stream] - earlier, expected));
-    end
-
-    // interrupt status, then the previous enables
-    host.read(22'(WIN_GLOBAL_BASE + G_IRQ_STATUS), data, resp);
-    expect_true(data[IRQ_STEP_DONE], $sformatf("%s: IRQ_STEP_DONE clear after the step, status %03x", name, data));
-    host.write_ok(22'(WIN_GLOBAL_BASE + G_IRQ_STATUS), 32'(1 << IRQ_STEP_DONE));
-    host.write_ok(22'(WIN_GLOBAL_BASE + G_IRQ_ENABLE), step_irq_enable);
-    step_irq_armed = 0;
-    read_epoch(epoch, busy);
-    expect_true(epoch == 4'(step_epoch_before + events) && !busy,
-                $sformatf("%s: P_STATUS epoch %0d busy %0d, epoch %0d expected", name, epoch, busy,
-                          4'(step_epoch_before + events)));
-    expect_true(epoch == gm.epoch, $sformatf("%s: P_STATUS epoch %0d, the grandmaster's time line is in epoch %0d",
-                                             name, epoch, gm.epoch));
-
-    // the first time-triggered frame after the events shows where each port restarted
-    cycle_max = 0;
-    for (int p = 0; p < PORTS; p++) begin
-      foreach (model.engine[p].history[i]) begin
-        if (model.engine[p].history[i].cal != null && model.engine[p].history[i].cal.cycle_ns > cycle_max) cycle_max = model.engine[p].history[i].cal.cycle_ns;
-      end
-    end
-    horizon = latest + ns_fixed(cycle_max + 3_000);
-
-    // a calendar whose base lies past A, or dropped requests, can put the first frame more than a cycle
-    // after A. A later restart point only removes entries from the front, so the latest one bounds the wait.
-    for (int p = 0; p < PORTS; p++) begin
-      int stream;
-      fixed_t sched;
-      fixed_t anchor;
-      fixed_t limit;
-      limit = restart_search_limit(p, latest, cycle_max);
-      if (model.restart_probe(p, latest, old_time, limit, stream, sched, anchor) && sched >= horizon) horizon = sched + NS_ONE;
-    end
-    while (now() < horizon + ns_fixed(3_000)) @(posedge clk_core);
-    for (int p = 0; p < PORTS; p++) begin
-      bit restarted;
-      restarted = 0;
-      while (rx_records[p].size() != 0) begin
-        stg_rx_record r;
-        r = rx_records[p].pop_front();
-        if (!restarted && !is_background(p, r)) begin
-          step_restart_port(p, r, event_first, old_time, earliest, latest, horizon);
-          restarted = 1;
-        end
-        check_record(p, r);
-      end
-      if (!restarted) begin
-        int stream;
-        fixed_t sched;
-        fixed_t anchor;
-        expect_true(!model.restart_probe(p, latest, old_time, horizon, stream, sched, anchor),
-                    $sformatf("%s: port %0d sent no time-triggered frame by %s, stream %0d was due at %s", name, p,
-                              time_str(now()), stream, time_str(sched)));
-        model.restart_engine(p, earliest, old_time);
-        sb.restart_port(p);
-      end
-    end
-    checking = 1;
-  endtask
-
   // one step with its checks
   task automatic step_checked(string name, longint offset_ns);
     longint event_at;
@@ -899,4 +756,158 @@
                   $sformatf("step_injected: port %0d showed %0d bad FCS and %0d skipped numbers", p,
                             sb.seen_bad_fcs[p], sb.seen_skip[p]));
     end
+  endtask
+
+  // step checks compiled once, as the configuration steps
+  class step_checks;
+
+    // everything after the event words: sequence length, flushed counts against the model's range,
+    // per-stream counters, interrupt and epoch, then the restart of every port
+    task automatic step_finish(string name, longint event_first, longint event_last, int events);
+      fixed_t old_time;
+      fixed_t emit_limit;
+      fixed_t due_limit;
+      fixed_t earliest;
+      fixed_t latest;
+      fixed_t horizon;
+      longint latest_word;
+      longint length;
+      longint flushed[PORTS];
+      int lower[PORTS];
+      int upper[PORTS];
+      longint model_before[int];
+      longint stream_after[int];
+      longint cycle_max;
+      logic [31:0] data;
+      logic [1:0] resp;
+      logic [3:0] epoch;
+      bit busy;
+
+      // frames that started before the first event word were sent, and the longest ends 1,210 words later
+      while (word < event_first + (LEN_OVERSIZE + 8 + 12) / 8 + 8) @(posedge clk_core);
+      for (int p = 0; p < PORTS; p++) begin
+        while (rx_records[p].size() != 0 && rx_records[p][0].start_word < event_first) check_record(p, rx_records[p].pop_front());
+      end
+
+      // range of the flushed count: frames due by the event word on a port that keeps time, up to every
+      // frame emitted before it and not sent
+      old_time = word_time(gm.timeline.time_of(event_first - 1) + gm.timeline.inc_at(event_first - 1));
+      emit_limit = word_time(gm.timeline.time_of(event_first - 1)) + ns_fixed(CFG.lookahead_ns);
+      due_limit = word_time(gm.timeline.time_of(event_first - 1) + 2 * gm.timeline.inc_at(event_first - 1));
+      for (int p = 0; p < PORTS; p++) begin
+        upper[p] = model.tt_frames_before(p, sb.held[p], emit_limit);
+        lower[p] = (sb.strict_on_time && !sb.lenient_port[p]) ? model.tt_frames_before(p, sb.held[p], due_limit) : 0;
+      end
+
+      // sequence length from the decision of the last event word to irq at the pin
+      while (step_irq_word < 0 && word < event_last + 20 * STEP_CYCLES_MAX) @(posedge clk_core);
+      length = (step_irq_word < 0) ? -1 : step_irq_word - (event_last - LAUNCH_LATENCY);
+      step_sequence_cycles.push_back(length);
+      $display("FIGURE step_sequence %s events %0d cycles %0d bound %0d", name, events, length,
+               STEP_CYCLES_MAX + IRQ_CROSSING_CYCLES);
+      expect_true(length >= 0 && length <= STEP_CYCLES_MAX + IRQ_CROSSING_CYCLES,
+                  $sformatf("%s: irq for IRQ_STEP_DONE %s", name, length < 0 ? "never rose" :
+                            $sformatf("rose %0d core cycles after the event word, bound %0d", length,
+                                      STEP_CYCLES_MAX + IRQ_CROSSING_CYCLES)));
+
+      // every rewind ended before irq rose and within the bound
+      latest_word = event_last + STEP_CYCLES_MAX;
+      if (step_irq_word >= event_last && step_irq_word + LAUNCH_LATENCY < latest_word) latest_word = step_irq_word + LAUNCH_LATENCY;
+      earliest = word_time(gm.timeline.time_of(event_last)) + ns_fixed(CFG.lookahead_ns);
+      latest = word_time(gm.timeline.time_of(latest_word)) + ns_fixed(CFG.lookahead_ns);
+      $display("tb: %s restart allowed from %s to %s", name, time_str(earliest), time_str(latest));
+
+      // counters are final 1 us after the last rewind
+      while (word < latest_word + STAT_DELAY_WORDS + 16) @(posedge clk_core);
+      model_before = model.flushed_count;
+      for (int p = 0; p < PORTS; p++) begin
+        longint after_count;
+        port_counter(p, S_FLUSHED, after_count);
+        flushed[p] = after_count - step_flushed_before[p];
+        $display("FIGURE step_flushed %s port %0d flushed %0d range %0d to %0d", name, p, flushed[p], lower[p], upper[p]);
+        expect_true(flushed[p] >= lower[p] && flushed[p] <= upper[p],
+                    $sformatf("%s: port %0d counted %0d frames flushed, %0d to %0d allowed", name, p, flushed[p], lower[p],
+                              upper[p]));
+        sb.flushed(p, int'(flushed[p] < 0 ? 0 : flushed[p] > upper[p] ? upper[p] : flushed[p]));
+      end
+      model.settle(old_time);
+
+      // per-stream counters follow the frames the model flushed
+      read_stream_flushed(stream_after);
+      foreach (stream_after[stream]) begin
+        longint expected;
+        longint earlier;
+        expected = (model.flushed_count.exists(stream) ? model.flushed_count[stream] : 0) -
+                   (model_before.exists(stream) ? model_before[stream] : 0);
+        earlier = step_stream_flushed_before.exists(stream) ? step_stream_flushed_before[stream] : 0;
+        expect_true(stream_after[stream] - earlier == expected,
+                    $sformatf("%s: stream %0d counted %0d frames flushed, the model flushed %0d", name, stream,
+                              stream_after[stream] - earlier, expected));
+      end
+
+      // interrupt status, then the previous enables
+      host.read(22'(WIN_GLOBAL_BASE + G_IRQ_STATUS), data, resp);
+      expect_true(data[IRQ_STEP_DONE], $sformatf("%s: IRQ_STEP_DONE clear after the step, status %03x", name, data));
+      host.write_ok(22'(WIN_GLOBAL_BASE + G_IRQ_STATUS), 32'(1 << IRQ_STEP_DONE));
+      host.write_ok(22'(WIN_GLOBAL_BASE + G_IRQ_ENABLE), step_irq_enable);
+      step_irq_armed = 0;
+      read_epoch(epoch, busy);
+      expect_true(epoch == 4'(step_epoch_before + events) && !busy,
+                  $sformatf("%s: P_STATUS epoch %0d busy %0d, epoch %0d expected", name, epoch, busy,
+                            4'(step_epoch_before + events)));
+      expect_true(epoch == gm.epoch, $sformatf("%s: P_STATUS epoch %0d, the grandmaster's time line is in epoch %0d",
+                                               name, epoch, gm.epoch));
+
+      // the first time-triggered frame after the events shows where each port restarted
+      cycle_max = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        foreach (model.engine[p].history[i]) begin
+          if (model.engine[p].history[i].cal != null && model.engine[p].history[i].cal.cycle_ns > cycle_max) cycle_max = model.engine[p].history[i].cal.cycle_ns;
+        end
+      end
+      horizon = latest + ns_fixed(cycle_max + 3_000);
+
+      // a calendar whose base lies past A, or dropped requests, can put the first frame more than a cycle
+      // after A. A later restart point only removes entries from the front, so the latest one bounds the wait.
+      for (int p = 0; p < PORTS; p++) begin
+        int stream;
+        fixed_t sched;
+        fixed_t anchor;
+        fixed_t limit;
+        limit = restart_search_limit(p, latest, cycle_max);
+        if (model.restart_probe(p, latest, old_time, limit, stream, sched, anchor) && sched >= horizon) horizon = sched + NS_ONE;
+      end
+      while (now() < horizon + ns_fixed(3_000)) @(posedge clk_core);
+      for (int p = 0; p < PORTS; p++) begin
+        bit restarted;
+        restarted = 0;
+        while (rx_records[p].size() != 0) begin
+          stg_rx_record r;
+          r = rx_records[p].pop_front();
+          if (!restarted && !is_background(p, r)) begin
+            step_restart_port(p, r, event_first, old_time, earliest, latest, horizon);
+            restarted = 1;
+          end
+          check_record(p, r);
+        end
+        if (!restarted) begin
+          int stream;
+          fixed_t sched;
+          fixed_t anchor;
+          expect_true(!model.restart_probe(p, latest, old_time, horizon, stream, sched, anchor),
+                      $sformatf("%s: port %0d sent no time-triggered frame by %s, stream %0d was due at %s", name, p,
+                                time_str(now()), stream, time_str(sched)));
+          model.restart_engine(p, earliest, old_time);
+          sb.restart_port(p);
+        end
+      end
+      checking = 1;
+    endtask
+
+  endclass
+
+  step_checks step_check = new;
+
+  task automatic step_finish(string name, longint event_first, longint event_last, int events);
+    step_check.step_finish(name, event_first, event_last, events);
   endtask

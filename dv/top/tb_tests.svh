@@ -672,57 +672,74 @@
     print_step_summary("time_step");
   endtask
 
+  // Each test runs in a fork branch of its own, so that Verilator builds it as a function of its
+  // own instead of inlining every test into one. The simulator seeds a fork branch from its parent,
+  // so the chosen branch takes back the dispatcher's random state and the test draws the numbers it
+  // drew before. Verilator draws from one generator for every process, which a fork leaves alone.
+  bit    test_found;
+  string test_randstate;
+
+  function automatic bit chosen(string name, string test);
+    if (name != test) return 0;
+    test_found = 1;
+`ifndef VERILATOR
+    process::self().set_randstate(test_randstate);
+`endif
+    return 1;
+  endfunction
+
   task automatic run_test(string name);
-    case (name)
-      "self_crc": test_self_crc();
-      "self_loopback": test_self_loopback(0);
-      "self_loopback_fault": test_self_loopback(1);
-      "one_port_one_stream": test_one_port_one_stream();
-      "four_port_many": test_four_port_many();
-      "line_rate": test_line_rate();
-      "be_fill": test_be_fill();
-      "cal_commit": test_cal_commit();
-      "reset_host_mid": test_reset_host_mid();
-      "reset_core_mid": test_reset_core_mid();
-      "script": test_script();
-      "clock_slew": test_clock_slew();
-      "time_step": test_time_step();
-      "tt_exact": test_tt_exact();
-      "reconfig": test_reconfig(1);
-      "reconfig_nostep": test_reconfig(0);
-      "inject": test_inject();
-      "stats": test_stats();
-      "rev2_case1": test_rev2_case1();
-      "rev2_case2": test_rev2_case2();
-      "rev2_case3": test_rev2_case3();
-      "rev2_case4": test_rev2_case4();
-      "rev2_case5": test_rev2_case5();
-      "rev2_case6": test_rev2_case6();
-      "cycle_overrun": test_cycle_overrun();
-      "change_in_lookahead": test_change_in_lookahead();
-      "delete_staged": test_delete_staged();
-      "adjust_short_cycle": test_adjust_short_cycle();
-      "cut_fields": test_cut_fields();
-      "step_back_multi_cycle": test_step_back_multi_cycle();
-      "step_forward": test_step_forward();
-      "step_restart": test_step_restart();
-      "step_set": test_step_set();
-      "step_commits": test_step_commits();
-      "overload_port_step": test_overload_port_step();
-      "step_full_buffer": test_step_full_buffer();
-      "step_injected": test_step_injected();
-      "class_change": test_class_change();
-      "class_change_step": test_class_change_step();
-      "port_move_prbs": test_port_move_prbs();
-      "random_mix": test_random_mix();
-      default: begin
-        bit handled;
-        run_fix_test(name, handled);
-        if (!handled) run_rx_test(name, handled);
-        if (!handled) begin
-          failures++;
-          $error("unknown test %s", name);
-        end
-      end
-    endcase
+    test_found = 0;
+`ifndef VERILATOR
+    test_randstate = process::self().get_randstate();
+`endif
+    fork
+      if (chosen(name, "self_crc")) test_self_crc();
+      if (chosen(name, "self_loopback")) test_self_loopback(0);
+      if (chosen(name, "self_loopback_fault")) test_self_loopback(1);
+      if (chosen(name, "one_port_one_stream")) test_one_port_one_stream();
+      if (chosen(name, "four_port_many")) test_four_port_many();
+      if (chosen(name, "line_rate")) test_line_rate();
+      if (chosen(name, "be_fill")) test_be_fill();
+      if (chosen(name, "cal_commit")) test_cal_commit();
+      if (chosen(name, "reset_host_mid")) test_reset_host_mid();
+      if (chosen(name, "reset_core_mid")) test_reset_core_mid();
+      if (chosen(name, "script")) test_script();
+      if (chosen(name, "clock_slew")) test_clock_slew();
+      if (chosen(name, "time_step")) test_time_step();
+      if (chosen(name, "tt_exact")) test_tt_exact();
+      if (chosen(name, "reconfig")) test_reconfig(1);
+      if (chosen(name, "reconfig_nostep")) test_reconfig(0);
+      if (chosen(name, "inject")) test_inject();
+      if (chosen(name, "stats")) test_stats();
+      if (chosen(name, "rev2_case1")) test_rev2_case1();
+      if (chosen(name, "rev2_case2")) test_rev2_case2();
+      if (chosen(name, "rev2_case3")) test_rev2_case3();
+      if (chosen(name, "rev2_case4")) test_rev2_case4();
+      if (chosen(name, "rev2_case5")) test_rev2_case5();
+      if (chosen(name, "rev2_case6")) test_rev2_case6();
+      if (chosen(name, "cycle_overrun")) test_cycle_overrun();
+      if (chosen(name, "change_in_lookahead")) test_change_in_lookahead();
+      if (chosen(name, "delete_staged")) test_delete_staged();
+      if (chosen(name, "adjust_short_cycle")) test_adjust_short_cycle();
+      if (chosen(name, "cut_fields")) test_cut_fields();
+      if (chosen(name, "step_back_multi_cycle")) test_step_back_multi_cycle();
+      if (chosen(name, "step_forward")) test_step_forward();
+      if (chosen(name, "step_restart")) test_step_restart();
+      if (chosen(name, "step_set")) test_step_set();
+      if (chosen(name, "step_commits")) test_step_commits();
+      if (chosen(name, "overload_port_step")) test_overload_port_step();
+      if (chosen(name, "step_full_buffer")) test_step_full_buffer();
+      if (chosen(name, "step_injected")) test_step_injected();
+      if (chosen(name, "class_change")) test_class_change();
+      if (chosen(name, "class_change_step")) test_class_change_step();
+      if (chosen(name, "port_move_prbs")) test_port_move_prbs();
+      if (chosen(name, "random_mix")) test_random_mix();
+    join
+    if (!test_found) run_fix_test(name);
+    if (!test_found) run_rx_test(name);
+    if (!test_found) begin
+      failures++;
+      $error("unknown test %s", name);
+    end
   endtask
