@@ -203,7 +203,7 @@ package stg_dv_pkg;
     endfunction
 
     function void word_at(longint w, output logic [63:0] d, output logic [7:0] c);
-      if (word_d.exists(w)) begin
+      if (word_d.size() != 0 && word_d.exists(w)) begin
         d = word_d[w];
         c = word_c[w];
       end else begin

@@ -172,6 +172,14 @@ package stg_link_pkg;
 
     // word w as driven, consumed once
     function void word_at(longint w, output logic [63:0] d, output logic [7:0] c);
+      longint next_pos;
+
+      // a word that ends before the lowest placed position is idle, found without a lookup per lane
+      if (lane_char.first(next_pos) == 0 || next_pos >= 8 * w + 8) begin
+        c = 8'hFF;
+        d = {8{GMII_IDLE}};
+        return;
+      end
       for (int j = 0; j < 8; j++) begin
         longint pos;
         pos = 8 * w + j;
@@ -286,7 +294,9 @@ package stg_link_pkg;
       read_transmit(w, txd, txc);
       if (delay_line()) begin
         longint from;
-        tx_word[w] = {txc, txd};
+
+        // idle words are not kept, because a word not found reads as idle
+        if ({txc, txd} !== {8'hFF, {8{GMII_IDLE}}}) tx_word[w] = {txc, txd};
         from = w + 1 - delay_words;
         if (tx_word.exists(from)) begin
           {rxc, rxd} = tx_word[from];

@@ -409,14 +409,15 @@ package stg_ref_pkg;
 
     // every signature offset in use by templates committed so far
     function void sig_offsets(ref int offsets[$]);
-      int seen[int];
+      bit seen[256];
       offsets.delete();
+      foreach (seen[o]) seen[o] = 0;
       foreach (tmpl_hist[t]) begin
         for (int i = 0; i < tmpl_hist[t].size(); i++) begin
           if (tmpl_hist[t][i].tmpl.flag(L_FLAG_SIG)) seen[tmpl_hist[t][i].tmpl.sig_off()] = 1;
         end
       end
-      foreach (seen[o]) offsets.push_back(o);
+      foreach (seen[o]) if (seen[o]) offsets.push_back(o);
     endfunction
 
     function stg_stream_state stream_state(int stream);
@@ -449,7 +450,7 @@ package stg_ref_pkg;
           continue;
         end
         built[port]++;
-        if (prebuilt.exists(prebuilt_key(port, stream, sched))) begin
+        if (prebuilt.size() != 0 && prebuilt.exists(prebuilt_key(port, stream, sched))) begin
           stg_frame f;
           f = prebuilt[prebuilt_key(port, stream, sched)];
           prebuilt.delete(prebuilt_key(port, stream, sched));
@@ -814,7 +815,9 @@ package stg_ref_pkg;
       if (order != 0) begin
         logic [31:0] s;
         logic [31:0] mask;
+        int tap;
         mask = (32'h1 << order) - 1;
+        tap = prbs_tap(order);
         // a state saved by a frame of another order is not used
         s = (st.prbs_saved_order == order) ? st.prbs & mask : mask;
         if (s == 0) s = mask;
@@ -823,7 +826,7 @@ package stg_ref_pkg;
           value = 0;
           for (int b = 0; b < 8; b++) begin
             logic bit_new;
-            bit_new = s[order-1] ^ s[prbs_tap(order)-1];
+            bit_new = s[order-1] ^ s[tap-1];
             s = ((s << 1) | 32'(bit_new)) & mask;
             value[b] = bit_new;
           end

@@ -289,6 +289,10 @@ package stg_rx_ref_pkg;
                             ref stg_rx_frame ended[$]);
       bit ended_here;
       bit terminate_low;
+
+      // an idle decoder has nothing to do in a word without a start character in lane 0 or 4
+      if (state == IDLE && (!settings.en || ((!ctrl[0] || data[7:0] != GMII_START)
+                                             && (!ctrl[4] || data[39:32] != GMII_START)))) return;
       ended_here = 0;
       terminate_low = 0;
       for (int lane = 0; lane < 8; lane++) begin
@@ -545,12 +549,14 @@ package stg_rx_ref_pkg;
     function void push_word(int port, longint word, logic [63:0] data, logic [7:0] ctrl,
                             stg_time_t word_time, int epoch, stg_step_mark_t marks,
                             ref stg_rx_frame ended[$]);
-      stg_rx_frame frames[$];
-      decoder[port].push_word(word, data, ctrl, word_time, epoch, marks, frames);
-      foreach (frames[i]) begin
-        count_frame(frames[i]);
-        if (frames[i].has_record) apply_record(port, frames[i].end_word, frames[i].rec);
-        ended.push_back(frames[i]);
+      int first;
+
+      // frames go straight into the caller's queue to avoid making a queue for every word
+      first = ended.size();
+      decoder[port].push_word(word, data, ctrl, word_time, epoch, marks, ended);
+      for (int i = first; i < ended.size(); i++) begin
+        count_frame(ended[i]);
+        if (ended[i].has_record) apply_record(port, ended[i].end_word, ended[i].rec);
       end
     endfunction
 
