@@ -19,14 +19,16 @@ for capture in "$@"; do
     status=1
     continue
   fi
-  if ! frames=$(tshark $options -r "$capture" 2>/dev/null | wc -l) ||
-     ! tshark $options -r "$capture" >/dev/null 2>&1; then
+
+  # one line a frame, its number and its udp checksum status, where 1 is good
+  if ! checks=$(tshark $options -r "$capture" -T fields -e frame.number -e udp.checksum.status 2>/dev/null); then
     echo "$capture: tshark cannot read it"
     status=1
     continue
   fi
+  frames=$(printf '%s' "$checks" | grep -c '^[0-9]')
+  good=$(printf '%s\n' "$checks" | grep -c '	1\(,1\)*$')
   bad=$(tshark $options -r "$capture" -Y "$bad_filter" 2>/dev/null)
-  good=$(tshark $options -r "$capture" -Y 'udp.checksum.status == "Good"' 2>/dev/null | wc -l)
   if [ -n "$bad" ]; then
     echo "$capture: bad frames"
     echo "$bad"
