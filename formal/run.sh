@@ -8,11 +8,13 @@ out=${FORMAL_OUT:-build/formal}
 jobs=${FORMAL_JOBS:-1}
 limit=${FORMAL_TIMEOUT:-1800}
 
-# assertions that a task's model holds, as the smtbmc or the aiger model names them
+# assertions that a task's model holds, as the smtbmc model (design_smt2.smt2, or a variant of
+# it such as design_smt2_nomem.smt2) or the aiger model names them
 properties() {
-  local model=$out/$1/model
-  if [ -f "$model/design_smt2.smt2" ]; then
-    sed -n 's/^; yosys-smt2-assert [0-9]* \([^ ]*\).*/\1/p' "$model/design_smt2.smt2"
+  local model=$out/$1/model smt2
+  smt2=$(ls "$model"/design_smt2*.smt2 2>/dev/null | head -n 1)
+  if [ -n "$smt2" ]; then
+    sed -n 's/^; yosys-smt2-assert [0-9]* \([^ ]*\).*/\1/p' "$smt2"
   elif [ -f "$model/design_aiger.ywa" ]; then
     python3 -c 'import json, sys; print("\n".join(name[-1] for name in json.load(open(sys.argv[1]))["asserts"]))' \
       "$model/design_aiger.ywa"
@@ -22,7 +24,7 @@ properties() {
 # one proof task or simulation twin, whose result line goes to $out/<label>.result
 run_proof() {
   local sby_file=$1 task=$2 label=$3
-  local start seconds result mode depth how held
+  local start seconds result mode depth how held names
   [ "$task" = "-" ] && task=""
   start=$(date +%s)
   timeout "$limit" sby -f -d "$out/$label" "$sby_file" $task > "$out/$label.log" 2>&1
@@ -39,13 +41,22 @@ run_proof() {
       fi ;;
     bmc) how="bounded, depth ${depth:-unknown}" ;;
     cover)
-      how="covers reached at steps $(sed -n 's/.*reached cover statement .* step \([0-9]*\)$/\1/p' \
+      # the step at which the engine first reached each cover, one per cover
+      how="covers reached at steps $(sed -n 's/.* Reached cover statement in step \([0-9]*\) at .*/\1/p' \
         "$out/$label.log" | sort -n | paste -sd ' '), depth ${depth:-unknown}" ;;
     *) how="mode ${mode:-unknown}" ;;
   esac
   held=""
-  [ "$mode" != cover ] && held="
-       properties: $(properties "$label")"
+  names=""
+  if [ "$mode" != cover ]; then
+    names=$(properties "$label")
+    held="
+       properties: ${names:-none found in the model}"
+  fi
+  # a proof whose properties can't be read from its model did not check what it should
+  if [ "$result" = "PASS" ] && [ "$mode" != cover ] && [ -z "$names" ]; then
+    result="NO PROPERTIES"
+  fi
   if [ "$result" = "PASS" ]; then
     echo "PASS   $label: $how (${seconds} s)$held" > "$out/$label.result"
   else
@@ -107,7 +118,7 @@ for filelist in formal/*/sim.f; do
 done >> "$out/jobs.list"
 
 # the slowest proofs start first, so that none of them is left running alone at the end
-awk -v slowest="swap_all rxq_queue guard swap_pair" '
+awk -v slowest="swap_all guard stage_integrity rxq_queue swap_reach swap_pair" '
   BEGIN { count = split(slowest, names, " "); for (rank = 1; rank <= count; rank++) first[names[rank]] = rank }
   { print ($4 in first ? first[$4] : count + 1), NR, $0 }' "$out/jobs.list" \
   | sort -n -k1,1 -k2,2 | cut -d " " -f 3- > "$out/order.list"

@@ -3,7 +3,9 @@ mode prove
 depth 5
 
 [engines]
-smtbmc bitwuzla
+# bitwuzla without its abstraction module, which by default treats the multipliers of 33 bits and
+# up (here the 36-bit budget products) lazily: measured about a tenth faster (311 s against 344 s)
+smtbmc bitwuzla --abstraction=false
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_bg_engine.sv fv_guard.sv --top fv_guard

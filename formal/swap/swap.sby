@@ -8,10 +8,17 @@ reach fixed
 general: depth 15
 pair: depth 24
 reach: mode cover
+# each cover trace gets its VCD from yosys sim replaying the witness, not from asking the solver
+# for every signal at every step, which took most of the cover time
+reach: vcd_sim on
 reach: depth 24
 
 [engines]
-smtbmc bitwuzla
+# memories as flip-flops (memory_map -formal) rather than SMT arrays: the same model, solved
+# in a fraction of the time for the fixed stimulus. The general task keeps its arrays: flops
+# measured no faster through step 13 there, and its last step was not measured either way
+all: smtbmc bitwuzla
+fixed: smtbmc --nomem bitwuzla
 
 [script]
 general: read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv fv_cal_anchor.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
