@@ -44,14 +44,16 @@ fi
 jobs=${MUTANT_JOBS:-1}
 row_jobs=$(( ${JOBS:-1} / jobs ))
 [ "$row_jobs" -ge 1 ] || row_jobs=1
-export root table limit row_jobs out
+# the clean tree's images may come from the cache of the other test runs, which stays in place
+baseline_cache=${MUTANT_SIM_CACHE:-$out/baseline_cache}
+export root table limit row_jobs out baseline_cache
 
 # each test must pass on the clean tree first, or its kills mean nothing
 mkdir -p "$out/results"
 rm -f "$out"/results/*
 run_baseline() {
   if make --no-print-directory mutant-test TEST="$1" TEST_TIMEOUT="$limit" JOBS="$row_jobs" \
-      BUILD="$out/baseline_$1" SIM_CACHE="$out/baseline_cache" \
+      BUILD="$out/baseline_$1" SIM_CACHE="$baseline_cache" \
       >"$out/baseline_$1.log" 2>&1; then
     touch "$out/results/baseline_$1"
   else
@@ -59,9 +61,6 @@ run_baseline() {
   fi
 }
 export -f run_baseline
-awk -F '\t' '$5 != "-" && $6 != "waived" && $6 != "equivalent" {print $5}' <<<"$rows" | sort -u \
-  | xargs -P "$jobs" -I{} bash -c 'run_baseline "$@"' run_baseline {}
-rm -rf "$out/baseline_cache"
 
 # a log kept after its copy is gone, cut to its head and tail when large
 keep_log() {
@@ -84,7 +83,8 @@ run_row() {
   local id=$1 unit=$2 file=$3 line=$4 test=$5 active=$6 note=$7
   local where="mutant $id ($unit)" at="at $file:$line" copy=$out/$id
   local result=$out/results/$id logs=$out/logs/$id
-  local failed verdicts timeouts
+  local failed verdicts timeouts seeds_file seeds seed runs
+  local verdict_line='^FAIL .*: (exit status 1|last line is not TEST PASSED|capture check failed), log '
   rm -rf "$copy" "$logs"
   mkdir -p "$logs"
   if [ "$active" = "waived" ]; then
@@ -134,10 +134,34 @@ run_row() {
     rm -rf "$copy"
     return
   fi
+  # the build check writes a log per seed, which a seed left unrun would otherwise keep
+  rm -f "$copy"/build/mutant/*.log
 
-  # the testbench's own cycle watchdog fails the test and counts as a kill, the wall clock does not
-  make -C "$copy" --no-print-directory mutant-test TEST="$test" TEST_TIMEOUT="$limit" \
-    JOBS="$row_jobs" >"$logs/test.log" 2>&1
+  # The seeds run one at a time from the copy's seeds file, and a row stops at its first seed
+  # that fails with a verdict while no seed before it ran out of time or ended without one. A
+  # test without a seeds file runs all its seeds in one call.
+  seeds_file=$copy/dv/unit/$test/seeds
+  seeds=()
+  if [ -f "$seeds_file" ]; then
+    mapfile -t seeds < <(sed -e 's/#.*//' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' "$seeds_file" \
+      | grep -v '^$')
+  fi
+  [ "${#seeds[@]}" -gt 0 ] || seeds=("")
+  : > "$logs/test.log"
+  runs=0
+  for seed in "${seeds[@]}"; do
+    [ -z "$seed" ] || printf '%s\n' "$seed" > "$seeds_file"
+
+    # the testbench's own cycle watchdog fails the test and counts as a kill, the wall clock does not
+    make -C "$copy" --no-print-directory mutant-test TEST="$test" TEST_TIMEOUT="$limit" \
+      JOBS="$row_jobs" >"$logs/seed.log" 2>&1
+    cat "$logs/seed.log" >> "$logs/test.log"
+    runs=$((runs + 1))
+    failed=$(grep -c '^FAIL ' "$logs/test.log")
+    verdicts=$(grep -c -E "$verdict_line" "$logs/test.log")
+    [ "$failed" -gt 0 ] && [ "$failed" -eq "$verdicts" ] && break
+  done
+  rm -f "$logs/seed.log"
   for log in "$copy"/build/mutant/*.log; do
     [ -f "$log" ] && keep_log "$log" "$logs/$(basename "$log")"
   done
@@ -146,8 +170,7 @@ run_row() {
   # A failure counts only when the test gave a verdict. A simulator killed by a signal or the
   # wall clock gave none, so such a row stays not killed.
   failed=$(grep -c '^FAIL ' "$logs/test.log")
-  verdicts=$(grep -c -E '^FAIL .*: (exit status 1|last line is not TEST PASSED|capture check failed), log ' \
-    "$logs/test.log")
+  verdicts=$(grep -c -E "$verdict_line" "$logs/test.log")
   timeouts=$(grep -E '^FAIL .*: timed out after' "$logs/test.log" | sed 's/^FAIL *\(.*\): timed out after \([0-9]*\) s.*/\1/' \
     | paste -sd ',' | sed 's/,/, /g')
   if [ -n "$timeouts" ]; then
@@ -158,7 +181,7 @@ run_row() {
   elif [ "$failed" -gt 0 ]; then
     printf 'other\t%s: not killed (no result), %s ended without a verdict, %s, logs in %s\n' \
       "$where" "$test" "$at" "$logs" > "$result"
-  elif grep -q "^[1-9][0-9]* passed, 0 failed$" "$logs/test.log"; then
+  elif [ "$(grep -c "^[1-9][0-9]* passed, 0 failed$" "$logs/test.log")" -eq "$runs" ]; then
     printf 'other\t%s: not killed (survived), %s passes with the mutant, %s\n' \
       "$where" "$test" "$at" > "$result"
   else
@@ -166,9 +189,28 @@ run_row() {
       "$where" "$test" "$at" "$logs" > "$result"
   fi
 }
-export -f keep_log run_row
+run_job() {
+  if [ "$1" = "baseline" ]; then
+    run_baseline "$2"
+  else
+    run_row "$@"
+  fi
+}
+export -f keep_log run_row run_job
 
-tr '\t' '\n' <<<"$rows" | xargs -d '\n' -n 7 -P "$jobs" bash -c 'run_row "$@"' run_row
+# The proofs need no baseline, so they share the first pass with the baselines and start first,
+# being the longest jobs. The rows with a test wait for every baseline.
+proof_rows=$(awk -F '\t' '$6 == "equivalent" || $6 == "waived"' <<<"$rows")
+test_rows=$(awk -F '\t' '$6 != "equivalent" && $6 != "waived"' <<<"$rows")
+{
+  [ -z "$proof_rows" ] || tr '\t' '\n' <<<"$proof_rows"
+  awk -F '\t' '$5 != "-" && $6 != "waived" && $6 != "equivalent" {print $5}' <<<"$rows" | sort -u \
+    | sed 's/^/baseline\n/; s/$/\n-\n-\n-\n-\n-/'
+} | xargs -r -d '\n' -n 7 -P "$jobs" bash -c 'run_job "$@"' run_job
+[ -n "${MUTANT_SIM_CACHE:-}" ] || rm -rf "$baseline_cache"
+
+[ -z "$test_rows" ] || tr '\t' '\n' <<<"$test_rows" \
+  | xargs -r -d '\n' -n 7 -P "$jobs" bash -c 'run_job "$@"' run_job
 
 killed=0
 equivalent=0
