@@ -34,6 +34,8 @@ FORMAT := verible-verilog-format --flagfile=lint/verible.flags
 
 .PHONY: ci lint test elab mutants formal coverage synth pnr regs versions check-tools clean
 .PHONY: lint-format format lint-lib lint-units lint-full lint-reduced elab-full elab-reduced
+.PHONY: lint-lib-macros lint-full-assert lint-full-synthesis lint-full-slang
+.PHONY: lint-reduced-assert lint-reduced-synthesis lint-reduced-slang
 .PHONY: full-design mutant-build mutant-test
 
 # Every step runs even after one fails, and the target fails if any did. The steps run side by
@@ -48,10 +50,12 @@ ci-%:
 	$(MAKE) --no-print-directory $* || { echo "make $* failed after $$(( $$(date +%s) - start )) s"; exit 1; }; \
 	echo "make $* passed in $$(( $$(date +%s) - start )) s"
 
-# the parts run JOBS at a time, and every part runs even after one fails
+# The parts run JOBS at a time, and every part runs even after one fails. The four Verilator
+# runs of the whole design take most of the time, so they are listed first and the short unit
+# and wrapper runs fill the gaps behind them.
 lint:
 	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=target \
-	  lint-format lint-lib lint-units lint-full lint-reduced
+	  lint-full lint-reduced lint-units lint-lib lint-format
 
 # every rtl file as the formatter with the committed settings writes it; make format rewrites them
 lint-format:
@@ -65,19 +69,23 @@ format:
 	@$(FORMAT) --inplace $(RTL_FILES)
 
 # wrappers alone, in both memory builds
-lint-lib:
+lint-lib: $(addprefix lint-lib-,$(LIB_MODULES)) lint-lib-macros
+
+lint-lib-macros:
+	@echo "lint stg_ram_sp with macros"
 	@status=0; \
-	for module in $(LIB_MODULES); do \
-	  echo "lint $$module"; \
-	  $(VERILATOR_LINT) lint/verilator_assert.vlt -f rtl/stg_common.f --top-module $$module || status=1; \
-	  $(VERILATOR_LINT) -DSYNTHESIS -f rtl/stg_common.f --top-module $$module || status=1; \
-	  $(SLANG_LINT) -Wnonstandard-generate -f rtl/stg_common.f --top $$module || status=1; \
-	done; \
-	echo "lint stg_ram_sp with macros"; \
 	$(VERILATOR_LINT) lint/verilator_assert.vlt +define+STG_ASAP7_MACROS -f rtl/stg_common.f \
 	  -f rtl/stg_macros_sim.f --top-module stg_ram_sp -GWIDTH=42 -GDEPTH=8192 || status=1; \
 	$(SLANG_LINT) +define+STG_ASAP7_MACROS -f rtl/stg_common.f -f rtl/stg_macros_sim.f \
 	  --top stg_ram_sp -GWIDTH=42 -GDEPTH=8192 || status=1; \
+	exit $$status
+
+lint-lib-%:
+	@echo "lint $*"
+	@status=0; \
+	$(VERILATOR_LINT) lint/verilator_assert.vlt -f rtl/stg_common.f --top-module $* || status=1; \
+	$(VERILATOR_LINT) -DSYNTHESIS -f rtl/stg_common.f --top-module $* || status=1; \
+	$(SLANG_LINT) -Wnonstandard-generate -f rtl/stg_common.f --top $* || status=1; \
 	exit $$status
 
 # each unit alone, JOBS at a time; a unit without its file list fails
@@ -100,17 +108,34 @@ full-design:
 	  exit 1; \
 	fi
 
-lint-full: full-design
-	@echo "lint stg_top, full build"
+# each linter of the whole design is a part of its own, so that the long runs share the jobs
+lint-full: lint-full-assert lint-full-synthesis lint-full-slang
+
+lint-full-assert: full-design
+	@echo "lint stg_top, full build, with assertions"
 	@$(VERILATOR_LINT) lint/verilator_assert.vlt -f rtl/stg.f --top-module stg_top
+
+lint-full-synthesis: full-design
+	@echo "lint stg_top, full build, for synthesis"
 	@$(VERILATOR_LINT) -DSYNTHESIS -f rtl/stg.f --top-module stg_top
+
+lint-full-slang: full-design
+	@echo "lint stg_top, full build, slang"
 	@$(SLANG_LINT) -f rtl/stg.f --top stg_top
 
-lint-reduced: full-design
-	@echo "lint stg_top_reduced"
+lint-reduced: lint-reduced-assert lint-reduced-synthesis lint-reduced-slang
+
+lint-reduced-assert: full-design
+	@echo "lint stg_top_reduced, with assertions"
 	@$(VERILATOR_LINT) lint/verilator_assert.vlt -f rtl/stg.f syn/stg_top_reduced.sv \
 	  --top-module stg_top_reduced
+
+lint-reduced-synthesis: full-design
+	@echo "lint stg_top_reduced, for synthesis"
 	@$(VERILATOR_LINT) -DSYNTHESIS -f rtl/stg.f syn/stg_top_reduced.sv --top-module stg_top_reduced
+
+lint-reduced-slang: full-design
+	@echo "lint stg_top_reduced, slang"
 	@$(SLANG_LINT) -f rtl/stg.f syn/stg_top_reduced.sv --top stg_top_reduced
 
 test:

@@ -2,9 +2,9 @@
 """Run the unit and top-level tests and the extra checks, and print one line a test."""
 
 import argparse
-import concurrent.futures
 import os
 import pathlib
+import queue
 import re
 import shlex
 import signal
@@ -31,7 +31,7 @@ class Test:
         self.post = None
         self.post_expect_fail = False
         self.top = False
-        self.long = False
+        self.bench = None
 
     @property
     def label(self):
@@ -132,6 +132,7 @@ def collect(args, out):
             command = sim_command(args.sim, filelist, seed, [])
             tests.append(Test(name, seed, command, out / f"{name}_{seed}.log"))
             tests[-1].build_args = (filelist, seed, [])
+            tests[-1].bench = str(filelist)
 
     top_list = pathlib.Path("dv/top/tests.list")
     if top_list.exists():
@@ -159,7 +160,7 @@ def collect(args, out):
             ]
             tests[-1].post_expect_fail = expect_bad
             tests[-1].top = True
-            tests[-1].long = "+long" in plusargs
+            tests[-1].bench = str(top_filelist)
 
     for check in args.check:
         name, _, command = check.partition("=")
@@ -176,9 +177,9 @@ def collect(args, out):
             test.needs_pass_line = False
             test.post = None
 
-    # top-level runs start first, the long ones before the rest, and the short unit runs fill
-    # the last gaps, so that no core waits behind one long run at the end
-    tests.sort(key=lambda test: (not test.long, not test.top))
+    # top-level runs start first, in the order of tests.list, which lists the longest first, and
+    # the short unit runs fill the last gaps, so that no core waits behind one long run at the end
+    tests.sort(key=lambda test: not test.top)
 
     labels = [test.label for test in tests]
     for label in set(labels):
@@ -238,6 +239,59 @@ def run(test, timeout):
     return test
 
 
+def dispatch(tests, slots, timeout, report):
+    # The last run of each testbench in the order, a short one since the longest come first, fills
+    # the compile cache alone, and the other runs of that testbench start once it has ended. Two
+    # runs that start on an empty cache would each compile the same image.
+    primers = {}
+    for test in tests:
+        if test.bench is not None and not test.missing:
+            primers[test.bench] = test
+    compiled = set()
+    ended = queue.Queue()
+    pending = list(tests)
+    running = 0
+
+    def ready(test):
+        return test.bench not in primers or primers[test.bench] is test or test.bench in compiled
+
+    def finish(test):
+        nonlocal running
+        running -= 1
+        if test.bench in primers and primers[test.bench] is test:
+            compiled.add(test.bench)
+        report(test)
+
+    def work(test, token):
+        try:
+            run(test, timeout)
+        except Exception as error:
+            test.passed = False
+            test.reason = f"runner error: {error}"
+        finally:
+            slots.release(token)
+            ended.put(test)
+
+    while pending:
+        # a slot is held only while a test is ready for it, so that make's jobserver keeps its
+        # tokens for other steps while runs wait for a compile
+        while not any(ready(test) for test in pending):
+            finish(ended.get())
+        token = slots.acquire()
+        while True:
+            try:
+                finish(ended.get_nowait())
+            except queue.Empty:
+                break
+        test = next(test for test in pending if ready(test))
+        pending.remove(test)
+        running += 1
+        threading.Thread(target=work, args=(test, token), daemon=True).start()
+
+    while running:
+        finish(ended.get())
+
+
 def main():
     parser = argparse.ArgumentParser(description="run every test and report")
     parser.add_argument("--sim", required=True, help="simulator command with {filelist} {seed} {plusargs}")
@@ -261,26 +315,26 @@ def main():
         print(f"NOTE   {name} is listed as known failing but no such test exists")
 
     passed = failed = expected = unexpected = 0
-    slots = JobSlots(args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(slots.call, run, test, args.timeout) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            test = future.result()
-            timing = f"{test.seconds:.1f} s"
-            if test.name in known:
-                if test.passed:
-                    unexpected += 1
-                    passed += 1
-                    print(f"XPASS  {test.label} ({timing}), listed as known failing", flush=True)
-                else:
-                    expected += 1
-                    print(f"XFAIL  {test.label}: {test.reason}; known: {known[test.name]}", flush=True)
-            elif test.passed:
+
+    def report(test):
+        nonlocal passed, failed, expected, unexpected
+        timing = f"{test.seconds:.1f} s"
+        if test.name in known:
+            if test.passed:
+                unexpected += 1
                 passed += 1
-                print(f"PASS   {test.label} ({timing})", flush=True)
+                print(f"XPASS  {test.label} ({timing}), listed as known failing", flush=True)
             else:
-                failed += 1
-                print(f"FAIL   {test.label}: {test.reason}, log {test.log}", flush=True)
+                expected += 1
+                print(f"XFAIL  {test.label}: {test.reason}; known: {known[test.name]}", flush=True)
+        elif test.passed:
+            passed += 1
+            print(f"PASS   {test.label} ({timing})", flush=True)
+        else:
+            failed += 1
+            print(f"FAIL   {test.label}: {test.reason}, log {test.log}", flush=True)
+
+    dispatch(tests, JobSlots(args.jobs), args.timeout, report)
 
     if expected:
         print(f"{expected} known failing (XFAIL), not counted below")
