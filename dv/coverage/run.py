@@ -23,6 +23,11 @@ COVER_DIR = pathlib.Path("dv/coverage/cover")
 POINT_FIELDS = re.compile("\x01([^\x02]+)\x02([^\x01']*)")
 HUGE_SOURCE_LINES = 200_000
 
+# A unit's seeds run for seconds at most, so its model is compiled without optimization, which takes
+# about a third of the compile time at -Os. A unit whose runs are long names its own level in its
+# coverage_opt file.
+UNIT_OPT_FAST = "-O0"
+
 BUILD_OPTIONS = [
     "--cc",
     "--exe",
@@ -44,6 +49,8 @@ class Bench:
         self.name = name
         self.filelist = filelist
         self.covers = cover_files(filelist)
+        self.opt_fast = None
+        self.size = sum(os.path.getsize(path) for path in listed_files(filelist) if os.path.isfile(path))
         self.error = ""
         self.sources = set()
         self.seconds = 0.0
@@ -131,6 +138,8 @@ def collect(args):
     runs = []
     for filelist in sorted(pathlib.Path("dv/unit").glob("*/sim.f")):
         bench = Bench(filelist.parent.name, filelist)
+        opt_file = filelist.parent / "coverage_opt"
+        bench.opt_fast = " ".join(read_lines(opt_file)) if opt_file.exists() else UNIT_OPT_FAST
         benches.append(bench)
         seeds_file = filelist.parent / "seeds"
         seeds = read_lines(seeds_file) if seeds_file.exists() else args.seeds
@@ -222,6 +231,8 @@ def build(bench, out, config, build_jobs, timeout):
         # first so that it starts at once and the other files are compiled beside it.
         goals = []
         rules = ["include Vtb.mk"]
+        if bench.opt_fast is not None:
+            rules.append(f"OPT_FAST = {bench.opt_fast}")
         if status == 0:
             for source in sorted(obj.glob("*.cpp")):
                 with open(source, errors="replace") as text:
@@ -230,6 +241,22 @@ def build(bench, out, config, build_jobs, timeout):
                     target = source.with_suffix(".o").name
                     goals.append(target)
                     rules += [f"{target}: private OPT_FAST = -O0", f"{target}: private VK_PCH_I_FAST ="]
+
+            # The slow objects and any file compiled without optimization carry their own copies of
+            # the runtime's inline helpers (wide-word inserts among them), and the linker keeps the
+            # first copy it meets. Linked through the archive, the unoptimized copies won, and the
+            # top-level runs took half as long again, so the optimized objects are named first.
+            late = " ".join(goals)
+            rules += [
+                ".PHONY: coverage_binary",
+                "ifeq ($(VM_PARALLEL_BUILDS),1)",
+                f"coverage_binary: $(VK_USER_OBJS) $(VK_GLOBAL_OBJS) $(filter-out {late},$(VK_OBJS_FAST)) "
+                f"{late} $(VK_OBJS_SLOW)",
+                "\t$(LINK) $(LDFLAGS) $^ $(LOADLIBES) $(LDLIBS) $(LIBS) $(SC_LIBS) -o Vtb",
+                "else",
+                "coverage_binary: Vtb",
+                "endif",
+            ]
             (obj / "coverage.mk").write_text("\n".join(rules) + "\n")
 
             # Every fast object waits for the precompiled header, and once it was made, make went on
@@ -238,7 +265,7 @@ def build(bench, out, config, build_jobs, timeout):
             if goals:
                 status = step(make + ["Vtb__pch.h.fast.gch"], handle)
             if status == 0:
-                status = step(make + goals + ["Vtb"], handle)
+                status = step(make + goals + ["coverage_binary"], handle)
     bench.seconds = time.monotonic() - start
     if status is None:
         bench.error = f"build timed out after {timeout} s"
@@ -412,7 +439,7 @@ def main():
     expected = []
 
     # the top level is built first with every job and its long runs start first, as the longest chain
-    benches.sort(key=lambda bench: bench.name != "top")
+    benches.sort(key=lambda bench: (bench.name != "top", -bench.size))
     runs.sort(key=lambda item: "+long" not in item.plusargs)
     runnable = []
     run_futures = []
