@@ -72,15 +72,31 @@ edge of the clock of the side they reset, and start a reset high so that it fall
 Build
 -----
 
-The top-level test sequence becomes a single Verilator coroutine of several hundred thousand lines
-of C++, which the compiler did not finish optimizing in 15 minutes. Any generated file of more
-than 200,000 lines is therefore compiled without optimization, and the design and the rest of the
-testbench with Verilator's default optimization. That file is the longest single job of ``make
-ci``, so the top-level testbench is built first and its file is compiled before the others. The
-precompiled header that the other files wait for is made in a make call of its own, because
-otherwise make compiled every other file first. The simulator runtime is the same in every
-testbench and is compiled once through ccache where it is installed. Under ``make ci`` the builds
-and runs take their jobs from the budget that all steps share.
+Verilator copies a module task into every call, and a class method it compiles once. The host
+model's bus accesses and the larger configuration and check helpers of the top-level testbench are
+therefore class methods behind module tasks of the same names, and each top-level test runs in a
+fork branch of its own, which Verilator turns into a function of its own. Before this the whole
+test sequence was one coroutine of 1.25 million lines of C++, compiled without optimization in up
+to 12 GB, and the top-level build took 55 minutes in the six-core CI run of commit 12134e6. The
+generated code is now about 790,000 lines in 191 files with no function over 25,000 lines, and its
+compile with Verilator's default optimization took 1,045 seconds of processor time, measured alone
+with one job. A generated file of more than 200,000 lines would still be
+compiled without optimization.
+
+The seeds of most unit testbenches run for seconds, so their models are compiled without
+optimization, which takes about a third of the compile time at the default level. A unit
+testbench whose seeds run longer names its level in a ``coverage_opt`` file in its folder (``bg``
+and ``strm`` use ``-O1``). The simulator runtime keeps the default level in every testbench and is
+compiled once through ccache where it is installed.
+
+The objects compiled without optimization hold their own copies of the runtime's inline helpers,
+and the linker keeps the first copy it meets. Linked through Verilator's archive, those unoptimized
+copies were kept, and a top-level run took about 45 % longer (``rx_source_rate`` 370 s against
+255 s of one core). The objects compiled with optimization are therefore linked first.
+
+The top-level testbench is built first and the unit testbenches after it, largest first, and the
+runs with ``+long`` start first. Under ``make ci`` the builds and runs take their jobs from the
+budget that all steps share.
 
 Exclusions
 ----------

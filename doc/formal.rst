@@ -97,7 +97,8 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
      - prove (k-induction, depth 10)
      - pass
      - ``rxq_queue``
-   * - Receive queue reach: four records at once (step 1), a host read in a free slot (step 2)
+   * - Receive queue reach: four records at once and four records for one bank in one cycle (step
+       1), a host read in a free slot (step 2)
        and in the slot after a record (step 4), four records of one bank in four cycles of one
        window (step 4), a pair on one bank in one cycle and in two (step 5), a record issued
        after the longest wait (step 10)
@@ -106,60 +107,48 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
      - pass
      - ``rxq_reach``
 
-The times below were measured in ``make ci`` on the release tree, with the swap properties in one
-task, on two cores of an eight-core machine that other jobs shared, with a load average of 15 to
-20. The formal step shared the two jobs with the coverage and test steps, so it ran one task at a
-time and took 26 minutes of wall time and 25 minutes of processor time. Each simulation twin took
-a second or less. Before the swap properties were merged, five tasks each held one of them (the
-last held two), and together they took 20 minutes in the previous measurement. One task with all
-six takes less than half of that, because the harness is unrolled once instead of five times.
+All tasks use the smtbmc engine with bitwuzla. The bounded staging and swap-pair tasks and the
+three cover tasks model memories as registers (``--nomem``) instead of solver arrays, which is the
+same model and solved two to three times faster, and the cover tasks write each trace's waveform by
+replaying it in Yosys (``vcd_sim``) instead of reading every signal back from the solver, which had
+taken most of their time. The guard proof runs bitwuzla without its abstraction of wide
+multipliers, which saved about a tenth. ``swap_all`` and the record queue proof keep solver arrays,
+because registers were not faster there.
+
+The times below were measured by ``make formal`` in one ``.ci/run`` on two pinned cores (commit
+01910b7), where the step shared the two jobs with the coverage step and took 1,068 seconds of wall
+time. Each simulation twin took a second or less.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 50
 
    * - Task
      - Wall time (s)
-     - Processor time (s)
    * - ``afifo``
-     - 10
-     - 9
+     - 12
    * - ``fifo_depth1``
-     - 2
      - 0
    * - ``fifo_depth3``
      - 2
-     - 1
    * - ``fifo_depth4``
      - 4
-     - 2
    * - ``guard``
-     - 403
-     - 397
-   * - ``stage_integrity``
-     - 164
-     - 162
-   * - ``stage_reach``
-     - 197
-     - 195
-   * - ``swap_all``
-     - 600
-     - 527
-   * - ``swap_pair``
-     - 74
-     - 72
-   * - ``swap_reach``
-     - 119
-     - 118
+     - 335
    * - ``rxq_queue``
-     - 52
-     - 87
+     - 79
    * - ``rxq_reach``
-     - 30
-     - 30
-
-The receive record queue tasks were timed alone, each with ``sby`` on the shared eight-core
-machine. ``rxq_queue`` runs its base case and its induction step as two processes at once.
+     - 10
+   * - ``stage_integrity``
+     - 96
+   * - ``stage_reach``
+     - 21
+   * - ``swap_all``
+     - 441
+   * - ``swap_pair``
+     - 36
+   * - ``swap_reach``
+     - 27
 
 The simulation twins pass. The staging twin follows about 400 frames to the wire and 280 flushed
 frames. It first failed on the buffer's own checker ``only_flushed_lines_skipped``, which lost a

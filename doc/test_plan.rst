@@ -14,7 +14,10 @@ random initial state, with assertions on, and with backpressure, errors and rese
 where the test says so.
 
 ``make test`` runs every unit test on the seeds of its folder and every line of
-``dv/top/tests.list``. The status columns below give the outcome of ``make test``. Every unit and
+``dv/top/tests.list``, the top-level runs first in the order of that list, which names the longest
+first. One run of each testbench fills the simulator's compile cache before its other runs start,
+and runs of other testbenches use the free jobs meanwhile. The status columns below give the
+outcome of ``make test``. Every unit and
 top-level test passes, and ``dv/known_failing.txt`` lists none. ``make ci`` runs ``lint``,
 ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``, and each step runs even when an
 earlier one fails.
@@ -888,4 +891,7 @@ these results.
      - none
 
 The equivalence proofs are described in the Seim-TG formal properties document, and ``make
-mutants`` runs them again on every run.
+mutants`` runs them again on every run. The seeds of a row run one at a time, and a row is killed
+at its first seed that fails with a verdict, so its later seeds do not run. A row survives only
+when every seed passes, and a seed that runs out of time or ends without a verdict does not count
+as a kill.
