@@ -128,9 +128,9 @@ lines without counters.
 Results
 -------
 
-The figures below were measured by ``make coverage`` in ``.ci/run`` on commit cd4d1ed, in a fresh
-clone on five cores with five jobs, while synthesis and layout ran on the other three. The step
-took 31 minutes 46 seconds of wall time.
+The figures below were measured by ``make coverage`` in one ``.ci/run`` on two pinned cores with
+two jobs (commit 01910b7), a fresh clone with an empty HOME. The step ran beside the other steps
+and took 124 minutes 16 seconds of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -141,22 +141,19 @@ took 31 minutes 46 seconds of wall time.
      - Result
    * - RTL lines
      - 90 %
-     - 97.5 % (755 of 774)
+     - 97.8 % (907 of 927)
    * - RTL branches
      - 90 %
-     - 98.8 % (1,061 of 1,074)
+     - 98.9 % (1,282 of 1,296)
    * - Test plan cover points
-     - 47 hit
-     - 47 hit
+     - all hit
+     - 72 of 72 hit
    * - Top-level runs
      - all pass
-     - 53 of 53 pass
+     - 77 of 77 pass
    * - Unit runs
      - all pass
-     - 42 of 42 pass
-
-Measured alone on two cores with two jobs on an earlier tree, the step took 31 minutes (see the
-test plan).
+     - 48 of 48 pass
 
 The figures per file are these.
 
@@ -171,7 +168,7 @@ The figures per file are these.
      - 100.0 (4/4)
      - 100.0 (8/8)
    * - ``rtl/bg/stg_bg_engine.sv``
-     - 100.0 (44/44)
+     - 100.0 (49/49)
      - 100.0 (44/44)
    * - ``rtl/cal/stg_cal.sv``
      - 100.0 (4/4)
@@ -203,18 +200,6 @@ The figures per file are these.
    * - ``rtl/host/stg_host_core.sv``
      - 98.5 (65/66)
      - 100.0 (44/44)
-   * - ``rtl/lib/sim/fakeram7_128x64.sv``
-     - excluded
-     - excluded
-   * - ``rtl/lib/sim/fakeram7_2048x39.sv``
-     - excluded
-     - excluded
-   * - ``rtl/lib/sim/fakeram7_256x256.sv``
-     - excluded
-     - excluded
-   * - ``rtl/lib/sim/fakeram7_256x32.sv``
-     - excluded
-     - excluded
    * - ``rtl/lib/stg_afifo.sv``
      - 100.0 (6/6)
      - 100.0 (10/10)
@@ -234,14 +219,41 @@ The figures per file are these.
      - 100.0 (1/1)
      - 100.0 (2/2)
    * - ``rtl/mac/stg_mac.sv``
-     - 93.8 (45/48)
+     - 91.7 (44/48)
      - 98.3 (59/60)
    * - ``rtl/pay/stg_pay.sv``
      - 94.1 (16/17)
      - 100.0 (12/12)
    * - ``rtl/ptc/stg_ptc.sv``
-     - 91.2 (83/91)
-     - 98.5 (65/66)
+     - 91.4 (85/93)
+     - 98.6 (73/74)
+   * - ``rtl/rx/stg_rx.sv``
+     - 100.0 (2/2)
+     - --
+   * - ``rtl/rx/stg_rx_port.sv``
+     - 100.0 (21/21)
+     - 97.8 (45/46)
+   * - ``rtl/rx/stg_rx_port_data.sv``
+     - 100.0 (8/8)
+     - 100.0 (18/18)
+   * - ``rtl/rx/stg_rx_port_frame.sv``
+     - 100.0 (14/14)
+     - 100.0 (20/20)
+   * - ``rtl/rx/stg_rx_row_update.sv``
+     - 100.0 (12/12)
+     - 100.0 (18/18)
+   * - ``rtl/rx/stg_rx_sig.sv``
+     - 100.0 (21/21)
+     - 100.0 (10/10)
+   * - ``rtl/rx/stg_rx_sig_diff.sv``
+     - 100.0 (4/4)
+     - 100.0 (8/8)
+   * - ``rtl/rx/stg_rx_stream.sv``
+     - 100.0 (19/19)
+     - 100.0 (32/32)
+   * - ``rtl/rx/stg_rx_stream_bank.sv``
+     - 100.0 (30/30)
+     - 100.0 (34/34)
    * - ``rtl/stage/stg_stage.sv``
      - 100.0 (12/12)
      - 100.0 (30/30)
@@ -265,25 +277,28 @@ The figures per file are these.
      - 100.0 (10/10)
    * - ``rtl/strm/stg_strm_job.sv``
      - 100.0 (46/46)
-     - 98.4 (63/64)
+     - 98.5 (65/66)
    * - ``rtl/strm/stg_strm_jump.sv``
      - 50.0 (4/8)
      - 100.0 (4/4)
+   * - ``rtl/strm/stg_strm_mark.sv``
+     - 100.0 (10/10)
+     - 100.0 (22/22)
    * - ``rtl/strm/stg_strm_next.sv``
      - 100.0 (25/25)
-     - 96.4 (27/28)
+     - 96.7 (29/30)
    * - ``rtl/strm/stg_strm_rand.sv``
      - 100.0 (11/11)
      - 100.0 (6/6)
    * - ``rtl/strm/stg_strm_regs.sv``
-     - 100.0 (59/59)
-     - 100.0 (76/76)
+     - 100.0 (62/62)
+     - 100.0 (78/78)
    * - ``rtl/strm/stg_strm_req.sv``
-     - 100.0 (35/35)
+     - 100.0 (37/37)
      - 100.0 (56/56)
    * - Total
-     - 97.5 (755/774)
-     - 98.8 (1061/1074)
+     - 97.8 (907/927)
+     - 98.9 (1282/1296)
 
 The files without points (``stg_top.sv``, the packages and the PRBS jump table) are left out of
 the table.
@@ -291,7 +306,7 @@ the table.
 Uncovered code
 --------------
 
-``$(BUILD)/coverage/misses.txt`` lists every point that no run reached. The 19 lines and 13
+``$(BUILD)/coverage/misses.txt`` lists every point that no run reached. The 20 lines and 14
 branches fall in these files. The reasons have not been traced one by one in this measurement.
 
 .. list-table::
@@ -304,25 +319,48 @@ branches fall in these files. The reasons have not been traced one by one in thi
    * - ``rtl/ptc/stg_ptc.sv``
      - 8
      - 1
-   * - ``rtl/strm/stg_strm_jump.sv``
-     - 4
-     - 0
    * - ``rtl/mac/stg_mac.sv``
-     - 3
+     - 4
      - 1
    * - ``rtl/stat/stg_stat.sv``
      - 1
      - 3
-   * - ``rtl/cal/stg_cal_anchor.sv``, ``rtl/host/stg_host_core.sv``, ``rtl/pay/stg_pay.sv``
-     - 1 each
+   * - ``rtl/strm/stg_strm_jump.sv``
+     - 4
      - 0
    * - ``rtl/hdr/stg_hdr_lane.sv``
      - 0
      - 2
-   * - ``rtl/cal/stg_cal.sv``, ``rtl/cal/stg_cal_engine.sv``, ``rtl/hdr/stg_hdr.sv``,
-       ``rtl/stage/stg_stage_buf.sv``, ``rtl/strm/stg_strm_job.sv``, ``rtl/strm/stg_strm_next.sv``
+   * - ``rtl/cal/stg_cal.sv``
      - 0
-     - 1 each
+     - 1
+   * - ``rtl/cal/stg_cal_anchor.sv``
+     - 1
+     - 0
+   * - ``rtl/cal/stg_cal_engine.sv``
+     - 0
+     - 1
+   * - ``rtl/hdr/stg_hdr.sv``
+     - 0
+     - 1
+   * - ``rtl/host/stg_host_core.sv``
+     - 1
+     - 0
+   * - ``rtl/pay/stg_pay.sv``
+     - 1
+     - 0
+   * - ``rtl/rx/stg_rx_port.sv``
+     - 0
+     - 1
+   * - ``rtl/stage/stg_stage_buf.sv``
+     - 0
+     - 1
+   * - ``rtl/strm/stg_strm_job.sv``
+     - 0
+     - 1
+   * - ``rtl/strm/stg_strm_next.sv``
+     - 0
+     - 1
 
 The missed lines of ``stg_mac`` (``patch_kind``) and ``stg_strm_jump`` (``seed``) lie in functions
 that are called with constants, which Verilator may fold during the build so that they are never
@@ -333,8 +371,8 @@ Cover points
 
 Each test plan point is measured by the cover points that ``dv/coverage/plan_points`` names.
 Points that need state from two units are read at the unit that holds the decision, and the step
-points read the step sequence signals of the staging, lane, stream and calendar units. All 47 are
-hit. The 1 s cycle is committed by a directed case of the ``cal`` unit testbench, and the flushed
+points read the step sequence signals of the staging, lane, stream and calendar units. 72 of
+the 72 are hit. The 1 s cycle is committed by a directed case of the ``cal`` unit testbench, and the flushed
 injected frame by the top-level test ``step_injected``, which steps the clock forward and back
 while frames with a bad FCS, from a stream that injects into every frame, are staged.
 
@@ -381,13 +419,10 @@ top-level testbench does. They are read as follows:
   several ports, because with one port they would hold for every record.
 
 The table below was measured by ``dv/coverage/run.py`` over the unit testbenches alone. ``make
-coverage`` in a ``.ci/run`` on commit 12134e6, with every testbench, the top level included, gave
-97.8 % of the RTL's lines (907 of 927) and 98.9 % of its branches (1,282 of 1,296), with the same
-figures for the receive files below, both line points of ``stg_rx.sv`` reached, and every one of
-the 72 test plan points hit. In that run the
-top-level test ``rx_wide`` failed in Verilator alone, on an unsized latency literal that Verilator
-took as negative, and its data was not merged. The literal is now sized, and the test has not
-been run under coverage since.
+coverage`` in the two-core ``.ci/run`` of commit 01910b7, with every testbench, the top level
+included, gave 97.8 % of the RTL's lines (907 of 927) and 98.9 % of its branches (1,282 of 1,296),
+with the same figures for the receive files below, both line points of ``stg_rx.sv`` reached, and
+every one of the 72 test plan points hit. Every run passed, ``rx_wide`` among them.
 
 .. list-table::
    :header-rows: 1

@@ -91,30 +91,25 @@ Checks with limits
   specification states for a signature sent in part. The capture check of this test therefore
   expects bad frames and does not tell which frames they are. The scoreboard still checks every
   byte of every frame.
-* ``make ci`` takes longer than the 30 minutes at which CI aims. Timed step by step on two cores
-  with two jobs, on the tree before the class change and random tests were added, ``make lint``
-  took 1 minute, ``make test`` 9.6 minutes, ``make elab`` 3 seconds, ``make coverage`` 31 minutes,
-  ``make formal`` 17.5 minutes and ``make mutants`` 2.8 minutes, 62 minutes in all when run one
-  after another. The steps now run side by side on one budget of jobs, so the time approaches the
-  processor time divided by the number of cores, and the swap boundary properties are checked in
-  one task instead of five, which saves about 11 minutes of processor time. The largest single job
-  is the compile of the top-level test sequence for coverage, a generated function of about
-  900,000 lines and 89,000 local variables, which took 9 to 15 minutes of one core without
-  optimization and up to 11 GB of memory, and which grows with every top-level test. Most of its
-  lines come from the register access tasks (``cfg_write`` and the tasks built on it), which
-  Verilator copies into every call because they use module variables. clang++ 19 was stopped on
-  that file after 18 minutes and 13 GB, unfinished. The top-level tests with full traffic run
-  several times longer in Verilator than in the simulator (``line_rate`` 263 s against about 55 s,
-  and ``tt_exact`` with ``+long`` over 600 s on a loaded machine), so a coverage run may take
-  1,200 s before it counts as hung. A whole ``.ci/run`` on two pinned cores, with the receive
-  analyzer's tests, was started on commit 5f96bd3 and stopped after 35 minutes: ``make formal``
-  had passed in 25 minutes beside the coverage build, and the compile of the top-level test
-  sequence for coverage had run more than 30 minutes of one core without finishing, so the
-  two-core time of the whole run is over the 45 minutes sought and was not measured to its end.
-  The whole run on six cores of the same machine (commit 12134e6) took 91 minutes and 427 minutes
-  of processor time, so a two-core run would take about 3.5 hours, past the 120 minutes that CI
-  allows. Most of it is the coverage compile (over 45 minutes of one core), the top-level runs in
-  Verilator (``tt_exact`` with ``+long`` alone took 20 minutes) and ``make test``.
+* ``make ci`` takes longer than the 30 minutes at which CI aims, and longer than 45 minutes. One
+  ``.ci/run`` in a fresh clone with an empty HOME, on two pinned cores with two jobs (commit
+  01910b7), took 124 minutes and 247 minutes of processor time, which is also past the 120 minutes that CI
+  allows on a two-core machine. The tree before would have
+  needed about 3.5 hours there (91 minutes and 427 minutes of processor time on six cores). The
+  top-level coverage build took 1,180 seconds in this run, against 55 minutes on six cores before,
+  and the top-level runs in Verilator take about half their former time. The proofs, the mutant
+  rows, the capture check and the order of the tests were made cheaper as well, and no test, seed,
+  check, cover point or proof depth was dropped. Most of what remains is the top-level runs in
+  Verilator, which repeat every top-level test of ``make test`` with coverage counters and take
+  about 5,700 seconds of one core, twice the simulator's time for the same runs. About 40 % of such
+  a run goes to Verilator's wide-word helpers and a third to the design's own evaluation. One of the
+  larger costs is the 3,072-bit ``job_released`` vector of ``stg_strm_regs``, rebuilt with
+  variable part-selects on every evaluation, which was left as it is because the RTL of the release
+  is kept as synthesized. ``make coverage`` also let ``tt_exact`` with ``+long``, its longest run,
+  wait for a job behind the unit builds, so that it ran near the end. The other costs are ``make
+  test`` (3554 seconds of wall time on about one job), the proofs (``swap_all`` at depth 15 alone took 441 seconds) and the builds of
+  the unit testbenches. On a loaded machine ``swap_all`` can come near the 30-minute limit of a
+  proof task.
 * The receive top-level tests feed the reference model each receive word 2,048 cycles after it
   arrives, because the testbench learns the time line of a set or step only when it reads the
   event latch back. Every receive test ends with a check that the model has taken every word.

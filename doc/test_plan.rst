@@ -22,27 +22,29 @@ top-level test passes, and ``dv/known_failing.txt`` lists none. ``make ci`` runs
 ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``, and each step runs even when an
 earlier one fails.
 
-Each step was timed alone on two cores with ``JOBS=2``, on a machine whose other cores ran other
-work. CI aims at 30 minutes for all of them.
+The steps run side by side on one budget of jobs, the one with the longest chain first. One
+``.ci/run`` on two pinned cores with two jobs (commit 01910b7), in a fresh clone with an empty HOME,
+took 124 minutes and 247 minutes of processor time. CI aims at 30 minutes. The wall time of each step
+in that run is given below. The steps overlap, so the times do not add up to the whole.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 30
 
    * - Make target
-     - Time on two cores
+     - Wall time (s)
    * - ``lint``
-     - 1 minute
+     - 142
    * - ``test``
-     - 9.6 minutes
+     - 3,554
    * - ``elab``
-     - 3 seconds
+     - 6
    * - ``coverage``
-     - 31 minutes
+     - 7,456
    * - ``formal``
-     - 17.5 minutes
+     - 1,068
    * - ``mutants``
-     - 2.8 minutes
+     - 586
 
 Testbench
 ---------

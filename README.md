@@ -103,14 +103,13 @@ simulation.
 
 ## Measured results
 
-Each figure was measured by the make target named beside it. The test, formal and mutant figures
-come from one `.ci/run` in a fresh clone with an empty HOME on six cores of an eight-core machine,
-on commit 12134e6, whose RTL is that of release 1.1 (commit 501af8c). In that run `cut_fields`
-failed its capture check, which now expects the bad UDP checksums of its partly sent signatures
-(doc/known_issues.rst) and passes alone, and `rx_wide` failed in Verilator only, because
-Verilator took an unsized latency of 4,200,000,000 ns as negative. Its latencies are now sized,
-and it passes in the simulator, but it has not been run under coverage again. Synthesis and
-layout ran on commit 501af8c.
+Each figure was measured by the make target named beside it. The test, coverage, formal and mutant
+figures come from one `.ci/run` in a fresh clone with an empty HOME on two pinned cores of an
+eight-core machine, with two jobs, on commit 01910b7. Its RTL is that of release 1.1 (commit
+501af8c), and the commits after it change documents only. Every figure that `make test` printed there
+equals the one printed by the same test in the six-core run of commit 12134e6, before the top-level
+testbench was restructured for a faster coverage build. Synthesis and layout ran
+on commit 501af8c.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
@@ -121,12 +120,12 @@ layout ran on commit 501af8c.
 | Receive, four ports at the shortest gaps, all 4,096 streams | every frame analyzed, no record lost, every figure equal to the model | 32,768 frames a port (64-byte frames at 8-byte gaps and 67-byte frames at the 5-byte minimum, half of them starting in lane 4), 32,768 records a port, 0 lost, every read figure equal | `make test` (`rx_source_rate`, `+long` line) |
 | Receive, transmit ports wired to receive ports at line rate | latency exactly 0 ns, jitter 0; through a delay of k words, the model's latency | ports 0 and 1 wired straight: 1,416 and 1,453 frames, every latency 0 ns; ports 2 and 3 through 37 and 1,200 words: 94 to 95 ns and 3,072 ns, equal to the model | `make test` (`rx_line_rate`) |
 | Receive, every impairment, two steps, snapshots and a clear | 20,000 frames a port, every figure equal to the model | 22,908 to 23,038 frames a port on the wire, each impairment 82 to 155 times a port, 2 steps, 11 snapshots, 1 clear, every per-port counter and every figure of 64 streams equal | `make test` (`rx_impaired`, `+long` line) |
-| Unit and top-level tests | all pass | 127 test runs and checks, 126 passed in `.ci/run` and `cut_fields` as above, none listed as known failing | `make test` |
-| Line and branch coverage | 90 % | 97.8 % of lines (907/927), 98.9 % of branches (1,282/1,296), 72 of 72 cover points hit, every run in Verilator but `rx_wide` passing | `make coverage` |
+| Unit and top-level tests | all pass | 127 test runs and checks, all passed, none listed as known failing | `make test` |
+| Line and branch coverage | 90 % | 97.8 % of lines (907/927), 98.9 % of branches (1,282/1,296), 72 of 72 cover points hit, every run in Verilator passing | `make coverage` |
 | Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity and swap boundary bounded (depths 24, 20, 15, and 24 for a swap between two running calendars under one fixed stimulus), covers reached | `make formal` |
 | Mutants | all killed, at most two waived | 51 rows, 46 killed, 5 proved equivalent, none waived | `make mutants` |
 | Full build, cells and registers | | 1,114,122 cells, 270,495 registers | `make synth` |
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +46.25 ps with ideal clocks before repair, +81 ps by the layout estimate | `make synth` |
 | Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +233.37 ps (WC), +1,222.04 ps (BC); hold +35.68 ps (WC), +12.48 ps (BC) | `make pnr` |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one test passes | routed netlist equal to the synthesized netlist and to the RTL; every control output known after reset from X; `one_port_one_stream` and `rx_one_port` pass on the netlist | `make pnr` |
-| CI run, all steps | 30 minutes on two cores | 91 minutes on six cores, with 427 minutes of processor time, so about 3.5 hours on two cores; a two-pinned-core run was stopped after 35 minutes (doc/known_issues.rst) | `.ci/run`, `make ci` |
+| CI run, all steps | 30 minutes on two cores | 124 minutes on two pinned cores with two jobs, 247 minutes of processor time, over the 45 minutes sought and the 120 minutes that CI allows on two cores (doc/known_issues.rst) | `.ci/run`, `make ci` |
