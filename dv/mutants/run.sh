@@ -168,9 +168,8 @@ run_row() {
   rm -rf "$copy"
 
   # A failure counts only when the test gave a verdict. A simulator killed by a signal or the
-  # wall clock gave none, so such a row stays not killed.
-  failed=$(grep -c '^FAIL ' "$logs/test.log")
-  verdicts=$(grep -c -E "$verdict_line" "$logs/test.log")
+  # wall clock gave none, so such a row stays not killed. The counts are those of the last seed
+  # run, over the whole log.
   timeouts=$(grep -E '^FAIL .*: timed out after' "$logs/test.log" | sed 's/^FAIL *\(.*\): timed out after \([0-9]*\) s.*/\1/' \
     | paste -sd ',' | sed 's/,/, /g')
   if [ -n "$timeouts" ]; then
