@@ -225,10 +225,10 @@ def build(bench, out, config, build_jobs, timeout):
     with open(log, "w") as handle:
         status = step(verilate, handle)
 
-        # The top-level test sequence becomes one coroutine of several hundred thousand lines, which
-        # the compiler did not finish optimizing in 15 minutes. Such a file is compiled without
-        # optimization and without the precompiled header, whose options differ, and it is named
-        # first so that it starts at once and the other files are compiled beside it.
+        # A file of several hundred thousand lines, as the top-level test sequence once became, was
+        # not optimized by the compiler in 15 minutes. Such a file is compiled without optimization
+        # and without the precompiled header, whose options differ, and it is named first so that it
+        # starts at once and the other files are compiled beside it.
         goals = []
         rules = ["include Vtb.mk"]
         if bench.opt_fast is not None:
