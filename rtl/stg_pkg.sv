@@ -10,6 +10,9 @@ package stg_pkg;
     int unsigned be_slots;
     int unsigned ts_depth;
     int unsigned lookahead_ns;
+    int unsigned replay_buf_bytes;
+    int unsigned replay_addr_w;
+    int unsigned replay_burst;
   } stg_cfg_t;
 
   localparam stg_cfg_t STG_CFG_FULL = '{
@@ -20,7 +23,10 @@ package stg_pkg;
       stage_bytes: 16384,
       be_slots: 8,
       ts_depth: 512,
-      lookahead_ns: 4000
+      lookahead_ns: 4000,
+      replay_buf_bytes: 32768,
+      replay_addr_w: 48,
+      replay_burst: 16
   };
 
   localparam stg_cfg_t STG_CFG_REDUCED = '{
@@ -31,7 +37,10 @@ package stg_pkg;
       stage_bytes: 16384,
       be_slots: 8,
       ts_depth: 512,
-      lookahead_ns: 4000
+      lookahead_ns: 4000,
+      replay_buf_bytes: 32768,
+      replay_addr_w: 48,
+      replay_burst: 16
   };
 
   // field widths, sized for the full build
@@ -50,6 +59,7 @@ package stg_pkg;
   localparam int unsigned LIST_LEN = 16;
   localparam int unsigned PRBS_W = 31;
   localparam int unsigned SEQ_STATE_W = 64;
+  localparam int unsigned SIG_OFF_W = 8;
 
   // frame lengths in bytes, destination address through fcs
   localparam int unsigned LEN_MIN = 64;
@@ -186,11 +196,31 @@ package stg_pkg;
     stg_time_t sched;
   } stg_next_t;
 
-  // calendar to request stage
+  // capture replay: axi4 read port, records and their fields
+  localparam int unsigned RP_ADDR_W_MAX = 48;
+  localparam int unsigned RP_DATA_W = 512;
+  localparam int unsigned RP_ID_W = PORT_W;
+  localparam int unsigned RP_HDR_BYTES = 16;
+  localparam int unsigned RP_LEN_MIN = 60;
+  localparam int unsigned RP_LEN_MAX = 9600;
+  localparam int unsigned RP_TAG_W = 32;
+
+  typedef struct packed {
+    logic                 bad_fcs;
+    logic                 ts_flag;
+    logic                 sig_en;
+    logic [SIG_OFF_W-1:0] sig_off;
+    logic [LEN_W-1:0]     len;
+    logic [RP_TAG_W-1:0]  tag;
+  } stg_rp_attr_t;
+
+  // calendar or replay to request stage; rp is zero for a calendar request
   typedef struct packed {
     logic [STREAM_W-1:0] stream;
     stg_time_t           sched;
     logic [EPOCH_W-1:0]  epoch;
+    logic                replay;
+    stg_rp_attr_t        rp;
   } stg_tt_req_t;
 
   // background engine to request stage
@@ -258,6 +288,9 @@ package stg_pkg;
     logic                  bad_fcs;
     logic                  ts_flag;
     logic [SLOT_W-1:0]     slot;
+    logic                  replay;
+    logic                  sig_en;
+    logic [SIG_OFF_W-1:0]  sig_off;
   } stg_job_t;
 
   // lane to staging: space, lines and records
@@ -281,11 +314,12 @@ package stg_pkg;
     logic [SEQ_W-1:0]     seq;
     stg_seq_state_t       seq_state;
     logic                 sig_en;
-    logic [HDR_OFF_W-1:0] sig_off;
+    logic [SIG_OFF_W-1:0] sig_off;
     logic [EPOCH_W-1:0]   epoch;
     logic                 bad_fcs;
     logic                 ts_flag;
     logic [SLOT_W-1:0]    slot;
+    logic                 replay;
   } stg_rec_t;
 
   // staging to mac, in the decision cycle of the preamble word
@@ -305,6 +339,7 @@ package stg_pkg;
     logic                ts_flag;
     logic [SEQ_W-1:0]    seq;
     stg_time_t           launch;
+    logic                replay;
   } stg_launch_evt_t;
 
   // staging to statistics and request stage, one per flushed frame
@@ -312,6 +347,7 @@ package stg_pkg;
     logic [STREAM_W-1:0] stream;
     logic [LEN_W-1:0]    len;
     stg_seq_state_t      seq_state;
+    logic                replay;
   } stg_flush_evt_t;
 
   // signature, at an even template offset, big-endian on the wire

@@ -35,6 +35,8 @@ package stg_regmap_pkg;
   localparam logic [ADDR_W-1:0] WIN_RX_SIZE = 22'h00_1000;
   localparam logic [ADDR_W-1:0] WIN_RX_STRM_BASE = 22'h18_0000;
   localparam logic [ADDR_W-1:0] WIN_RX_STRM_SIZE = 22'h08_0000;
+  localparam logic [ADDR_W-1:0] WIN_REPLAY_BASE = 22'h00_8000;
+  localparam logic [ADDR_W-1:0] WIN_REPLAY_SIZE = 22'h00_1000;
 
   // strides
   localparam int unsigned CAL_CTRL_STRIDE = 'h100;
@@ -53,6 +55,7 @@ package stg_regmap_pkg;
   localparam int unsigned LIST_SLOT_STRIDE = 'h40;
   localparam int unsigned RX_PORT_STRIDE = 'h100;
   localparam int unsigned RX_STRM_STRIDE = 'h80;
+  localparam int unsigned REPLAY_PORT_STRIDE = 'h100;
 
   // global registers (host)
   localparam int unsigned G_ID = 'h000;
@@ -85,6 +88,10 @@ package stg_regmap_pkg;
   localparam int unsigned IRQ_STRM_REFUSED = 9;
   localparam int unsigned IRQ_TS = 10;
   localparam int unsigned IRQ_STEP_DONE = 11;
+  localparam int unsigned IRQ_RP_DONE = 12;
+  localparam int unsigned IRQ_RP_STOPPED = 16;
+  localparam int unsigned IRQ_RP_ERROR = 20;
+  localparam int unsigned IRQ_BITS = 24;
 
   // commit status: state in [1:0], reason in [6:4]
   localparam logic [1:0] CS_IDLE = 2'd0;
@@ -95,6 +102,7 @@ package stg_regmap_pkg;
   localparam logic [2:0] CR_TIME = 3'd1;
   localparam logic [2:0] CR_BUSY = 3'd2;
   localparam logic [2:0] CR_PARAM = 3'd3;
+  localparam logic [2:0] CR_REPLAY = 3'd4;
 
   // clock (ptc)
   localparam int unsigned P_CTRL = 'h000;
@@ -171,6 +179,10 @@ package stg_regmap_pkg;
   localparam int unsigned S_SKIPPED = 'h28;
   localparam int unsigned S_DROPPED = 'h30;
   localparam int unsigned S_TS_OVERFLOW = 'h38;
+  localparam int unsigned S_RP_FRAMES = 'h40;
+  localparam int unsigned S_RP_BYTES = 'h48;
+  localparam int unsigned S_RP_LATE = 'h50;
+  localparam int unsigned S_RP_FLUSHED = 'h58;
   localparam int unsigned S_SNAPSHOT = 'h400;
   localparam int unsigned S_SNAPSHOT_STATUS = 'h404;
 
@@ -188,6 +200,9 @@ package stg_regmap_pkg;
   localparam int unsigned T_SEC_HI = 'h10;
   localparam int unsigned T_SEC_LO = 'h14;
   localparam int unsigned T_NS = 'h18;
+  localparam int unsigned T_ID_PORT_LSB = 16;
+  localparam int unsigned T_ID_REPLAY = 30;
+  localparam int unsigned T_ID_LATE = 31;
 
   // stream control
   localparam int unsigned M_MARK_STREAM = 'h00;
@@ -281,5 +296,60 @@ package stg_regmap_pkg;
   localparam int unsigned RS_LAT_SUM = 'h40;
   localparam int unsigned RS_LAT_COUNT = 'h48;
   localparam int unsigned RS_JITTER = 'h50;
+
+  // capture replay, per port
+  localparam int unsigned RP_BASE_LO = 'h00;
+  localparam int unsigned RP_BASE_HI = 'h04;
+  localparam int unsigned RP_SIZE = 'h08;
+  localparam int unsigned RP_START_SEC_HI = 'h0C;
+  localparam int unsigned RP_START_SEC_LO = 'h10;
+  localparam int unsigned RP_START_NS = 'h14;
+  localparam int unsigned RP_LOOPS = 'h18;
+  localparam int unsigned RP_PERIOD_SEC = 'h1C;
+  localparam int unsigned RP_PERIOD_NS = 'h20;
+  localparam int unsigned RP_CTRL = 'h24;
+  localparam int unsigned RP_STATE = 'h28;
+  localparam int unsigned RP_REFUSAL = 'h2C;
+  localparam int unsigned RP_ERR_ADDR_LO = 'h30;
+  localparam int unsigned RP_ERR_ADDR_HI = 'h34;
+  localparam int unsigned RP_LOOPS_DONE = 'h38;
+
+  // capture replay, shared
+  localparam int unsigned RP_AXI_ATTR = 'h800;
+  localparam int unsigned RP_AXI_CACHE_LSB = 0;
+  localparam int unsigned RP_AXI_PROT_LSB = 4;
+  localparam int unsigned RP_AXI_QOS_LSB = 8;
+
+  // replay control bits, written as one-shot commands
+  localparam int unsigned RP_CTRL_ARM = 0;
+  localparam int unsigned RP_CTRL_STOP = 1;
+
+  // replay states
+  localparam logic [2:0] RPS_IDLE = 3'd0;
+  localparam logic [2:0] RPS_ARMED = 3'd1;
+  localparam logic [2:0] RPS_RUNNING = 3'd2;
+  localparam logic [2:0] RPS_DRAINING = 3'd3;
+  localparam logic [2:0] RPS_DONE = 3'd4;
+  localparam logic [2:0] RPS_STOPPED = 3'd5;
+  localparam logic [2:0] RPS_FORMAT_ERROR = 3'd6;
+  localparam logic [2:0] RPS_BUS_ERROR = 3'd7;
+
+  // reasons of a refused arm
+  localparam logic [2:0] RPR_NONE = 3'd0;
+  localparam logic [2:0] RPR_TIME = 3'd1;
+  localparam logic [2:0] RPR_CALENDAR = 3'd2;
+  localparam logic [2:0] RPR_BUSY = 3'd3;
+  localparam logic [2:0] RPR_PARAM = 3'd4;
+
+  // capture record header, bytes in memory order
+  localparam int unsigned RH_SEC = 0;
+  localparam int unsigned RH_NS = 4;
+  localparam int unsigned RH_LEN = 8;
+  localparam int unsigned RH_FLAGS = 10;
+  localparam int unsigned RH_SIG_OFF = 11;
+  localparam int unsigned RH_TAG = 12;
+  localparam int unsigned RH_FLAG_BAD_FCS = 0;
+  localparam int unsigned RH_FLAG_TS = 1;
+  localparam int unsigned RH_FLAG_SIG = 2;
 
 endpackage

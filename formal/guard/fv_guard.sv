@@ -38,7 +38,10 @@ module fv_guard #(
     stage_bytes: 16384,
     be_slots: SLOTS,
     ts_depth: 512,
-    lookahead_ns: 4000
+    lookahead_ns: 4000,
+    replay_buf_bytes: 32768,
+    replay_addr_w: 48,
+    replay_burst: 16
   };
 
   // increment bound, in sixteenths of a ns a word

@@ -35,7 +35,10 @@ module fv_swap #(
     stage_bytes: 16384,
     be_slots: 8,
     ts_depth: 512,
-    lookahead_ns: 4000
+    lookahead_ns: 4000,
+    replay_buf_bytes: 32768,
+    replay_addr_w: 48,
+    replay_burst: 16
   };
 
   localparam int unsigned LOOKAHEAD_NS = 4000;

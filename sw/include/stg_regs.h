@@ -37,6 +37,8 @@
 #define STG_WIN_RX_SIZE 0x1000u
 #define STG_WIN_RX_STRM_BASE 0x180000u
 #define STG_WIN_RX_STRM_SIZE 0x80000u
+#define STG_WIN_REPLAY_BASE 0x8000u
+#define STG_WIN_REPLAY_SIZE 0x1000u
 
 /* strides */
 #define STG_CAL_CTRL_STRIDE 0x100u
@@ -55,6 +57,7 @@
 #define STG_LIST_SLOT_STRIDE 0x40u
 #define STG_RX_PORT_STRIDE 0x100u
 #define STG_RX_STRM_STRIDE 0x80u
+#define STG_REPLAY_PORT_STRIDE 0x100u
 
 /* global registers (host) */
 #define STG_G_ID 0x0u
@@ -86,6 +89,10 @@
 #define STG_IRQ_STRM_REFUSED 9u
 #define STG_IRQ_TS 10u
 #define STG_IRQ_STEP_DONE 11u
+#define STG_IRQ_RP_DONE 12u
+#define STG_IRQ_RP_STOPPED 16u
+#define STG_IRQ_RP_ERROR 20u
+#define STG_IRQ_BITS 24u
 
 /* commit status: state in [1:0], reason in [6:4] */
 #define STG_CS_IDLE 0u
@@ -96,6 +103,7 @@
 #define STG_CR_TIME 1u
 #define STG_CR_BUSY 2u
 #define STG_CR_PARAM 3u
+#define STG_CR_REPLAY 4u
 
 /* clock (ptc) */
 #define STG_P_CTRL 0x0u
@@ -171,6 +179,10 @@
 #define STG_S_SKIPPED 0x28u
 #define STG_S_DROPPED 0x30u
 #define STG_S_TS_OVERFLOW 0x38u
+#define STG_S_RP_FRAMES 0x40u
+#define STG_S_RP_BYTES 0x48u
+#define STG_S_RP_LATE 0x50u
+#define STG_S_RP_FLUSHED 0x58u
 #define STG_S_SNAPSHOT 0x400u
 #define STG_S_SNAPSHOT_STATUS 0x404u
 
@@ -188,6 +200,9 @@
 #define STG_T_SEC_HI 0x10u
 #define STG_T_SEC_LO 0x14u
 #define STG_T_NS 0x18u
+#define STG_T_ID_PORT_LSB 16u
+#define STG_T_ID_REPLAY 30u
+#define STG_T_ID_LATE 31u
 
 /* stream control */
 #define STG_M_MARK_STREAM 0x0u
@@ -279,5 +294,60 @@
 #define STG_RS_LAT_SUM 0x40u
 #define STG_RS_LAT_COUNT 0x48u
 #define STG_RS_JITTER 0x50u
+
+/* capture replay, per port */
+#define STG_RP_BASE_LO 0x0u
+#define STG_RP_BASE_HI 0x4u
+#define STG_RP_SIZE 0x8u
+#define STG_RP_START_SEC_HI 0xCu
+#define STG_RP_START_SEC_LO 0x10u
+#define STG_RP_START_NS 0x14u
+#define STG_RP_LOOPS 0x18u
+#define STG_RP_PERIOD_SEC 0x1Cu
+#define STG_RP_PERIOD_NS 0x20u
+#define STG_RP_CTRL 0x24u
+#define STG_RP_STATE 0x28u
+#define STG_RP_REFUSAL 0x2Cu
+#define STG_RP_ERR_ADDR_LO 0x30u
+#define STG_RP_ERR_ADDR_HI 0x34u
+#define STG_RP_LOOPS_DONE 0x38u
+
+/* capture replay, shared */
+#define STG_RP_AXI_ATTR 0x800u
+#define STG_RP_AXI_CACHE_LSB 0u
+#define STG_RP_AXI_PROT_LSB 4u
+#define STG_RP_AXI_QOS_LSB 8u
+
+/* replay control bits, written as one-shot commands */
+#define STG_RP_CTRL_ARM 0u
+#define STG_RP_CTRL_STOP 1u
+
+/* replay states */
+#define STG_RPS_IDLE 0u
+#define STG_RPS_ARMED 1u
+#define STG_RPS_RUNNING 2u
+#define STG_RPS_DRAINING 3u
+#define STG_RPS_DONE 4u
+#define STG_RPS_STOPPED 5u
+#define STG_RPS_FORMAT_ERROR 6u
+#define STG_RPS_BUS_ERROR 7u
+
+/* reasons of a refused arm */
+#define STG_RPR_NONE 0u
+#define STG_RPR_TIME 1u
+#define STG_RPR_CALENDAR 2u
+#define STG_RPR_BUSY 3u
+#define STG_RPR_PARAM 4u
+
+/* capture record header, bytes in memory order */
+#define STG_RH_SEC 0u
+#define STG_RH_NS 4u
+#define STG_RH_LEN 8u
+#define STG_RH_FLAGS 10u
+#define STG_RH_SIG_OFF 11u
+#define STG_RH_TAG 12u
+#define STG_RH_FLAG_BAD_FCS 0u
+#define STG_RH_FLAG_TS 1u
+#define STG_RH_FLAG_SIG 2u
 
 #endif

@@ -11,7 +11,10 @@ module tb;
       stage_bytes: 16384,
       be_slots: 8,
       ts_depth: 512,
-      lookahead_ns: 4000
+      lookahead_ns: 4000,
+      replay_buf_bytes: 32768,
+      replay_addr_w: 48,
+      replay_burst: 16
   };
   localparam int unsigned P = CFG.ports;
   localparam int unsigned WATCHDOG = 2_000_000;
