@@ -527,13 +527,13 @@ Calendar commit registers of port p are at 0x100 + 0x20 x p.
      - Ports
    * - 0x010
      - ``G_IRQ_STATUS``
-     - [11:0]
+     - [23:0]
      - W1C
      - 0
      - Interrupt status, see `Interrupt`_
    * - 0x014
      - ``G_IRQ_ENABLE``
-     - [11:0]
+     - [23:0]
      - RW
      - 0
      - Interrupt enable, same bits
@@ -659,6 +659,10 @@ Calendar commit registers of port p are at 0x100 + 0x20 x p.
    * -
      - 3 (``CR_PARAM``)
      - Parameter, the administrative calendar parameters are out of range
+   * -
+     - 4 (``CR_REPLAY``)
+     - Replay, the port's replay is armed, running or draining and the administrative count is
+       not 0 (calendar commits only)
 
 The state shows the outcome of the latest request, or done when the pending commit completes, and
 the reason is that of the latest refusal, cleared by an accepted request or a completion. Bit 8
@@ -1008,6 +1012,18 @@ Counters of port p are at 0x00_4000 + 0x100 x p. Each is 64 bits and read-only.
    * - 0x38
      - ``S_TS_OVERFLOW``
      - Timestamp entries lost because the FIFO was full
+   * - 0x40
+     - ``S_RP_FRAMES``
+     - Replay frames sent
+   * - 0x48
+     - ``S_RP_BYTES``
+     - Bytes of the replay frames sent, by frame length
+   * - 0x50
+     - ``S_RP_LATE``
+     - Replay frames sent late
+   * - 0x58
+     - ``S_RP_FLUSHED``
+     - Replay frames flushed by a time step
 
 .. list-table::
    :header-rows: 1
@@ -1061,6 +1077,10 @@ Timestamp FIFO
      - [17:16]
      - RO
      - Port
+   * -
+     - [30]
+     - RO
+     - Replay frame, with the stream field 0 and the tag in ``T_SEQ``
    * -
      -
      - [31]
@@ -2247,6 +2267,399 @@ force for that word, and ``P_STATUS`` [7:4] shows it once a set or step has been
 egress writes the epoch of a frame's preamble word into its signature (see `Signature`_), and
 the receive side compares it with the epoch of the arrival word.
 
+Capture replay
+--------------
+
+Each port can replay a capture from external memory in place of its calendar. A capture is a list
+of frames with their send times relative to the start of a loop. The block reads it through one
+AXI4 read master and sends every frame in the 2.56 ns word of its scheduled time, exactly as a
+time-triggered frame of the calendar, once or in loops. Replay frames take the time-triggered path
+of their port, so they are staged, launched, stamped, flagged late and flushed like calendar frames.
+
+AXI4 read master
+~~~~~~~~~~~~~~~~
+
+The master runs in the core domain and resets with it. It has the read channels only.
+
+.. list-table:: AXI4 read master (``clk_core``)
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``m_axi_araddr``
+     - out
+     - 48
+     - Byte address of the burst, a multiple of 64
+   * - ``m_axi_arid``
+     - out
+     - 2
+     - Port whose capture is read
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - Beats minus one, 0 to 15
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - Always 6 (64 bytes a beat)
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - Always ``INCR`` (1)
+   * - ``m_axi_arcache``, ``m_axi_arprot``, ``m_axi_arqos``
+     - out
+     - 4, 3, 4
+     - From ``RP_AXI_ATTR``
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - Read data handshake. ``m_axi_rready`` is high in every cycle outside reset.
+   * - ``m_axi_rdata``
+     - in
+     - 512
+     - Read data, the byte at address a of the beat in bits [8k+7:8k] with k = a mod 64
+   * - ``m_axi_rid``
+     - in
+     - 2
+     - Port of the beat
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - ``OKAY`` (0), ``EXOKAY`` (1) taken as ``OKAY``, ``SLVERR`` (2) or ``DECERR`` (3)
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Last beat of a burst
+
+A burst has 1 to 16 beats and never crosses a 1 KB boundary. At most one burst is requested a
+cycle, and the ports that have bytes left to read and free buffer space take turns. The master
+requests a burst only when the port's buffer has room for all its beats, so it takes every beat in
+the cycle it is offered. Beats of different IDs may interleave and bursts of different IDs may
+complete in any order. Beats of one ID must arrive in the order of their bursts, as AXI4 requires.
+``m_axi_araddr``, ``m_axi_arid`` and the other request fields are stable while ``m_axi_arvalid``
+is high and ``m_axi_arready`` is low.
+
+The memory side of the port must be reset together with the core domain. A beat of a burst
+requested before a core reset cannot be told from a new one, so the master gives no defined result
+when such a beat arrives after the reset. ``m_axi_arvalid`` is low and ``m_axi_rready`` is low
+while the core domain is in reset.
+
+Capture format
+~~~~~~~~~~~~~~
+
+A capture occupies the bytes [base, base + size) of memory. The base is a multiple of 64 and the
+size a multiple of 16. The capture is a sequence of records in the order they are sent. A record is
+a 16-byte header followed by the bytes of the frame from the destination address up to, but not
+including, the FCS, padded with any bytes to a multiple of 16. The block appends the FCS. Header
+fields are little-endian.
+
+.. list-table:: Record header
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0 to 3
+     - sec
+     - Seconds of the send time relative to the start of the loop
+   * - 4 to 7
+     - ns
+     - Nanoseconds of the relative send time, below 10^9
+   * - 8 to 9
+     - len
+     - Frame length in bytes including the FCS, 60 to 9,600
+   * - 10
+     - flags
+     - Bit 0 sends the frame with an inverted FCS. Bit 1 pushes a timestamp FIFO entry at the
+       launch. Bit 2 stamps the signature at the signature offset. Other bits are ignored.
+   * - 11
+     - sig_off
+     - Byte offset of the signature in the frame. Bit 0 is ignored, so the offset is even.
+   * - 12 to 15
+     - tag
+     - Reported in the timestamp FIFO in place of the sequence number
+
+A record with len bytes therefore takes 16 + 16 x ceil((len - 4) / 16) bytes. A stamped frame must
+carry the signature placeholder that the generator builds (flags word with the magic value and
+epoch 0, any stream and sequence number, zero launch time and zero compensation word) with a UDP
+checksum computed over it. The block writes the launch time, the late flag, the time-line epoch and
+the compensation word at the launch as for a generated frame (see `Signature`_), so the UDP checksum
+stays valid. The block checks neither the placeholder nor the checksum. A signature that does not
+end before the FCS is stamped only in the bytes sent, as for a generator frame.
+
+Replay registers
+~~~~~~~~~~~~~~~~
+
+The registers of port p are at 0x00_8000 + 0x100 x p. Time fields follow the layout of the
+calendar registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 8 8 44
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x00
+     - ``RP_BASE_LO``
+     - [31:6]
+     - RW
+     - 0
+     - Base address bits [31:6], bits [5:0] read 0
+   * - 0x04
+     - ``RP_BASE_HI``
+     - [15:0]
+     - RW
+     - 0
+     - Base address bits [47:32]
+   * - 0x08
+     - ``RP_SIZE``
+     - [31:4]
+     - RW
+     - 0
+     - Capture size in bytes, bits [3:0] read 0
+   * - 0x0C to 0x14
+     - ``RP_START_SEC_HI``, ``RP_START_SEC_LO``, ``RP_START_NS``
+     - time
+     - RW
+     - 0
+     - Start time S of the first loop, ns in [29:0]
+   * - 0x18
+     - ``RP_LOOPS``
+     - [31:0]
+     - RW
+     - 0
+     - Loops to send, 0 sends until stopped
+   * - 0x1C
+     - ``RP_PERIOD_SEC``
+     - [31:0]
+     - RW
+     - 0
+     - Seconds of the loop period P
+   * - 0x20
+     - ``RP_PERIOD_NS``
+     - [29:0]
+     - RW
+     - 0
+     - Nanoseconds of P
+   * - 0x24
+     - ``RP_CTRL``
+     - [1:0]
+     - CMD
+     - 0
+     - Writing bit 0 arms the replay, bit 1 stops it. Bit 0 is taken first when both are set.
+   * - 0x28
+     - ``RP_STATE``
+     - [2:0]
+     - RO
+     - 0
+     - State, see the table below
+   * - 0x2C
+     - ``RP_REFUSAL``
+     - [2:0]
+     - RO
+     - 0
+     - Reason of the latest refused arm: 1 time, 2 calendar, 3 busy, 4 parameter
+   * - 0x30
+     - ``RP_ERR_ADDR_LO``
+     - [31:0]
+     - RO
+     - 0
+     - Address of the error, bits [31:0]
+   * - 0x34
+     - ``RP_ERR_ADDR_HI``
+     - [15:0]
+     - RO
+     - 0
+     - Address of the error, bits [47:32]
+   * - 0x38
+     - ``RP_LOOPS_DONE``
+     - [31:0]
+     - RO
+     - 0
+     - Loops of which every record was emitted since the latest arm, wrapping
+
+The register ``RP_AXI_ATTR`` at 0x00_8800 holds ``m_axi_arcache`` in [3:0], ``m_axi_arprot`` in
+[6:4] and ``m_axi_arqos`` in [11:8], RW, reset 0x002 (normal non-cacheable, unprivileged, secure,
+QoS 0). A write to the base, size, start, loop or period registers of a port whose replay is armed,
+running or draining answers ``SLVERR`` and changes nothing.
+
+.. list-table:: Replay states
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Value
+     - State
+     - Meaning
+   * - 0
+     - idle
+     - Never armed since the core reset
+   * - 1
+     - armed
+     - Armed, no record emitted yet
+   * - 2
+     - running
+     - Records are being emitted
+   * - 3
+     - draining
+     - Emission has ended, and frames or reads of the replay are still in the block
+   * - 4
+     - done
+     - Every loop was sent and nothing of the replay is left in the block
+   * - 5
+     - stopped
+     - Ended by a stop, and nothing of the replay is left in the block
+   * - 6
+     - format error
+     - Ended by a format error, and nothing of the replay is left in the block
+   * - 7
+     - bus error
+     - Ended by a bus error, and nothing of the replay is left in the block
+
+The ports' statistics windows hold the replay counters ``S_RP_FRAMES``, ``S_RP_BYTES``,
+``S_RP_LATE`` and ``S_RP_FLUSHED`` (see `Port statistics`_).
+
+Arming
+~~~~~~
+
+An arm is refused, answers ``SLVERR`` and changes nothing but ``RP_REFUSAL`` when any of these
+holds at the cycle in which the write reaches the core, checked in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Reason
+     - Condition
+   * - busy (3)
+     - The replay is armed, running or draining
+   * - parameter (4)
+     - The size is 0, base + size is above 2^48, ``RP_PERIOD_NS`` is 10^9 or more, or the loop
+       count is not 1 and the period is 0
+   * - calendar (2)
+     - ``C_OPER_COUNT`` of the port is not 0, or a calendar commit of the port is pending
+   * - time (1)
+     - S is below TL + 4,000 ns, where TL is the time of the current core word
+
+A calendar commit of a port is refused with reason 4 (replay) while the port's replay is armed,
+running or draining and ``C_ADMIN_COUNT`` of the port is not 0. A commit with a count of 0 is
+accepted. Calendar and replay therefore never feed one port at once, and every calendar frame of
+the port is scheduled before every replay frame.
+
+An accepted arm sets ``RP_STATE`` to armed, clears ``RP_LOOPS_DONE``, ``RP_ERR_ADDR_LO`` and
+``RP_ERR_ADDR_HI``, and starts reading the capture at once.
+
+Scheduled time and emission
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Loop k, counted from 0, starts at L_k = S + k x P. The record with relative time r in loop k is
+scheduled at L_k + r, in normalized seconds and nanoseconds. A record is emitted into the port's
+time-triggered path when the whole record is in the prefetch buffer and its scheduled time is below
+TL + 4,000 ns, at most one record a cycle. The replay state turns from armed to running with the
+first record emitted.
+
+A replay frame starts in the word that contains its scheduled time when the wire is free and it
+was staged in time, as for a calendar frame. Otherwise it leaves as soon as the wire and its bytes
+allow, in record order, flagged late and counted in ``S_LATE`` and ``S_RP_LATE``. A record that
+arrives from memory too late to be emitted a lookahead ahead is emitted at once and leaves late. A
+record whose time is below that of the record before it is sent right after its predecessor and is
+late if it leaves after its word. No replay frame is dropped.
+
+The last record of the capture is the record that ends at base + size. When a loop's last record is
+emitted the loop counts in ``RP_LOOPS_DONE``, and the next loop starts from the base. The capture
+is read again from the base for the next loop without a pause. With a loop count of n, emission
+ends after the last record of loop n - 1. With a count of 0 it ends only at a stop or an error.
+
+When emission has ended, the state turns to draining. Frames already emitted still leave, and
+reads still in flight complete and their data is discarded. The state turns to done, stopped or
+an error, and the interrupt bit of that outcome is set, when every frame of the replay has left or
+been flushed and no read is outstanding.
+
+Stop
+~~~~
+
+A write of bit 1 of ``RP_CTRL`` ends emission of an armed or running replay in the cycle in which
+it reaches the core. Records emitted before it still leave. The replay then drains and ends in the
+stopped state. A stop of an armed replay sends nothing. A stop in any other state does nothing and
+answers ``OKAY``.
+
+Errors
+~~~~~~
+
+An error ends emission like a stop, and the replay drains and ends in the error state, with the
+address of the error in ``RP_ERR_ADDR_LO`` and ``RP_ERR_ADDR_HI``. Only the first error of a
+replay is kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Error
+     - Cause and latched address
+     - Records sent
+   * - format
+     - A header with len outside 60 to 9,600 or ns of 10^9 or more, or a record that runs past
+       base + size. The address is that of the header.
+     - Every record before the bad one
+   * - bus
+     - A beat with ``SLVERR`` or ``DECERR``. The address is that of the beat, a multiple of 64.
+     - Every record before the first one that holds a byte of that beat
+
+A record is checked when the parser reaches its header, and the bus error of a beat is taken when
+the parser reaches the first record that holds a byte of it. An error in a loop after the first is
+found in that loop, so the loops before it are sent whole.
+
+Guard band
+~~~~~~~~~~
+
+While a port's replay is armed or running, the guard band of the port takes as the next
+time-triggered launch the scheduled time of the next record that is not yet emitted. While its
+header is not yet in the buffer that time is unknown, and no background frame starts on the port.
+A slow memory can therefore hold background traffic back but never delays a replay frame. In the
+draining state the guard band sees only the frames already emitted.
+
+Time step
+~~~~~~~~~
+
+A set or step runs the port's step sequence as for a calendar (see `Time step`_). A replay frame
+that has been built or is being built is flushed and counts once in ``S_FLUSHED`` and
+``S_RP_FLUSHED``, and in no stream counter. A record that was emitted but whose copy into the
+staging buffer had not started is discarded without a count. When the port's rewind ends, at word
+time W_r, emission restarts at the oldest record not copied, with R = W_r + 4,000 ns. If that
+record's scheduled time L + r is below R, the start of its loop and of every later loop moves
+forward by R - (L + r), so the record is scheduled at R and the rest of the capture keeps its
+spacing. Otherwise every time stays as it was, in the new time line. An armed replay that has
+emitted nothing keeps S. After a stop, an error or the end of the last loop, the restart emits
+records only up to the last one emitted before, and the replay then drains as before. A stop or
+an error during the step sequence takes effect at once, and the records discarded by the step are
+not emitted again. Replay frames carry no stream state, so the rewind writes nothing for them.
+
+Statistics and timestamps
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Replay frames count in the port counters ``S_FRAMES``, ``S_BYTES``, ``S_LATE`` and ``S_FLUSHED``
+like calendar frames, and also in ``S_RP_FRAMES``, ``S_RP_BYTES``, ``S_RP_LATE`` and
+``S_RP_FLUSHED``. They count in no per-stream counter and never touch a stream's launch mark. A
+launched replay frame with the timestamp flag pushes one timestamp FIFO entry with ``T_ID`` bit 30
+set, the stream field 0, the tag in ``T_SEQ``, and its launch time and late flag.
+
+Resets
+~~~~~~
+
+A core reset ends every replay, clears the replay registers and the replay counters, and returns
+every port to idle. A host reset alone leaves replays running, as it does for the generator.
+
 Interrupt
 ---------
 
@@ -2279,6 +2692,15 @@ cycle and three host cycles.
    * - 11
      - ``IRQ_STEP_DONE``
      - The step sequences of all ports have ended
+   * - [15:12]
+     - ``IRQ_RP_DONE``
+     - The replay of port p (bit 12 + p) has ended in the done state
+   * - [19:16]
+     - ``IRQ_RP_STOPPED``
+     - The replay of port p (bit 16 + p) has ended in the stopped state
+   * - [23:20]
+     - ``IRQ_RP_ERROR``
+     - The replay of port p (bit 20 + p) has ended in an error state
 
 Bits other than ``IRQ_TS`` stay set until written with 1. When an event and a clear meet in one
 cycle the bit stays set.
@@ -2377,6 +2799,21 @@ Concurrent requests
      - The guard band bound still holds, no time-triggered frame is delayed
    * - Stream commit that disables a stream with frames staged
      - Frames scheduled below T leave, later requests are dropped
+   * - Replay arm and calendar commit of the same port
+     - The one that reaches the core first is taken by the rules above, so the later one is refused
+       when the calendar has entries. Their order is that of the host writes.
+   * - Write to a replay's base, size, start, loop or period register while it is armed, running
+       or draining
+     - ``SLVERR``, no change
+   * - Replay stop and a time step
+     - The stop takes effect in the cycle it reaches the core. Records discarded by the step are
+       not emitted again, and the replay ends stopped after the port's rewind.
+   * - Replay error and a stop, or an error after emission has ended
+     - The first to reach its cycle ends emission and sets the final state. No error is taken
+       after a stop or after the last loop, and beats read after it are discarded.
+   * - Replay error during a step sequence
+     - Taken as usual. Emission does not restart after the rewind, and the replay ends in the
+       error state.
    * - Host reset with a write outstanding
      - The write may or may not take effect, and its response is lost
    * - Core reset with accesses outstanding
