@@ -35,6 +35,68 @@ package stg_dv_pkg;
     return $sformatf("%0d.%09d", t.sec, t.ns);
   endfunction
 
+  // time as a count of nanoseconds, seconds x 10^9 + ns
+  localparam int unsigned NS_COUNT_W = 80;
+  typedef logic [NS_COUNT_W-1:0] ns_count_t;
+
+  localparam ns_count_t NS_COUNT_SEC = 80'd1_000_000_000;
+
+  function automatic ns_count_t ns_count(stg_time_t t);
+    return ns_count_t'(t.sec) * NS_COUNT_SEC + ns_count_t'(t.ns);
+  endfunction
+
+  function automatic stg_time_t from_ns_count(ns_count_t count);
+    stg_time_t t;
+    if ((count / NS_COUNT_SEC) >> SEC_W != 0) begin
+      $fatal(1, "time of %0d ns is past the seconds field", count);
+    end
+    t.sec = SEC_W'(count / NS_COUNT_SEC);
+    t.ns  = NS_W'(count % NS_COUNT_SEC);
+    return t;
+  endfunction
+
+  function automatic stg_time_t time_plus(stg_time_t t, longint unsigned ns);
+    return from_ns_count(ns_count(t) + ns_count_t'(ns));
+  endfunction
+
+  function automatic stg_time_t time_minus(stg_time_t t, longint unsigned ns);
+    if (ns_count(t) < ns_count_t'(ns)) begin
+      $fatal(1, "time %0d.%09d minus %0d ns is negative", t.sec, t.ns, ns);
+    end
+    return from_ns_count(ns_count(t) - ns_count_t'(ns));
+  endfunction
+
+  // Seconds decide first and nanoseconds only on equal seconds, because start and stop times are
+  // not checked for nanoseconds of 10^9 or more and order as {seconds, nanoseconds}.
+  function automatic bit time_before(stg_time_t a, stg_time_t b);
+    if (a.sec != b.sec) return a.sec < b.sec;
+    return a.ns < b.ns;
+  endfunction
+
+  function automatic bit time_at_or_after(stg_time_t a, stg_time_t b);
+    return !time_before(a, b);
+  endfunction
+
+  // 16-bit one's complement addition, carry wrapped around
+  function automatic logic [15:0] ones_add(logic [15:0] a, logic [15:0] b);
+    logic [16:0] sum;
+    sum = 17'(a) + 17'(b);
+    return sum[15:0] + 16'(sum[16]);
+  endfunction
+
+  // signature compensation word over the five launch time words, the late flag and the epoch
+  function automatic logic [15:0] signature_compensation(stg_time_t launch, bit late,
+                                                         logic [3:0] epoch);
+    logic [79:0] stamp;
+    logic [15:0] sum;
+    stamp = {launch.sec, launch.ns};
+    sum = '0;
+    for (int i = 0; i < 5; i++) sum = ones_add(sum, stamp[79-16*i-:16]);
+    sum = ones_add(sum, late ? 16'h8000 : 16'h0000);
+    sum = ones_add(sum, {8'h00, epoch, 4'h0});
+    return ~sum;
+  endfunction
+
   // increment for a frequency offset in ppb, per the clock's own fixed-point rule
   function automatic fixed_t increment_for_ppb(int ppb);
     longint nominal;

@@ -119,7 +119,8 @@ package stg_rx_ref_pkg;
     logic [159:0] sig;
     logic [15:0] flags;
     flags = 16'h0005 | (16'(epoch) << 4) | (late ? 16'h8000 : 16'h0000);
-    sig = {flags, 16'(stream), seq, launch.sec, launch.ns, sig_comp(launch, late, epoch)};
+    sig = {flags, 16'(stream), seq, launch.sec, launch.ns,
+           stg_dv_pkg::signature_compensation(launch, late, epoch)};
     for (int i = 0; i < 20; i++) begin
       if (offset + i < bytes.size()) bytes[offset+i] = sig[159-8*i-:8];
     end
@@ -212,7 +213,7 @@ package stg_rx_ref_pkg;
       if (stream >= streams) return 0;
       if (launch.ns >= NS_PER_SEC) return 0;
       e = flags[7:4];
-      if (sig[15:0] != sig_comp(launch, flags[15], e)) return 0;
+      if (sig[15:0] != stg_dv_pkg::signature_compensation(launch, flags[15], e)) return 0;
       arrival_epoch = 4'(f.epoch);
       if (e == arrival_epoch) begin
         diff = time_diff(f.arrival, launch);

@@ -1,4 +1,5 @@
 -f rtl/stg_common.f
 -f rtl/bg/bg.f
 -f rtl/mac/mac.f
+dv/models/stg_dv_pkg.sv
 dv/unit/bg/tb.sv

@@ -2,6 +2,7 @@ module tb;
 
   import stg_pkg::*;
   import stg_regmap_pkg::*;
+  import stg_dv_pkg::time_at_or_after;
 
   localparam stg_cfg_t CFG = '{
       ports: 2,
@@ -152,7 +153,7 @@ module tb;
       want_fits = 1'b1;
       for (int i = 0; i < 4; i++) begin
         if (want_pick[i]) begin
-          want_fits = !time_lt(bounds_seen_q[i].sched, dut.g_port[0].u_engine.end_hold_q);
+          want_fits = time_at_or_after(bounds_seen_q[i].sched, dut.g_port[0].u_engine.end_hold_q);
         end
       end
       if (dut.g_port[0].u_engine.source_first !== want_pick ||

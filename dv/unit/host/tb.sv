@@ -1,6 +1,8 @@
 module tb;
   import stg_pkg::*;
   import stg_regmap_pkg::*;
+  import stg_dv_pkg::time_plus;
+  import stg_dv_pkg::time_minus;
 
   localparam stg_cfg_t CFG = STG_CFG_FULL;
   localparam int P = CFG.ports;
@@ -485,7 +487,7 @@ module tb;
       if (time_load) begin
         tl_next <= time_load_value;
       end else if (time_run) begin
-        tl_next <= time_add_ns(tl_next, 3);
+        tl_next <= time_plus(tl_next, 3);
       end
     end
   end
@@ -947,10 +949,10 @@ module tb;
     // held at 999,998,000 ns so the floor carries into the next second
     now = '{sec: 48'h0000_0001_0002, ns: 999_998_000};
     hold_time(now);
-    floor = time_add_ns(now, CFG.lookahead_ns);
-    below = time_sub_ns(floor, 1);
-    above = time_add_ns(floor, 1);
-    past = time_sub_ns(now, 500_000_000);
+    floor = time_plus(now, CFG.lookahead_ns);
+    below = time_minus(floor, 1);
+    above = time_plus(floor, 1);
+    past = time_minus(now, 500_000_000);
     write_ok(22'(G_IRQ_STATUS), 32'hFFF);
     write_ok(22'(G_IRQ_ENABLE), 32'hFFF);
 
@@ -1196,7 +1198,7 @@ module tb;
 
     now = '{sec: 48'h0000_0002_0000, ns: 500_000_000};
     hold_time(now);
-    change = time_add_ns(now, CFG.lookahead_ns + 1_000);
+    change = time_plus(now, CFG.lookahead_ns + 1_000);
     cal_admin_ok = '1;
     write_ok(22'(G_IRQ_ENABLE), 32'hFFF);
     for (int kind = 0; kind <= P; kind++) begin

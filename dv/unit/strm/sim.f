@@ -1,3 +1,4 @@
 -f rtl/stg_common.f
 -f rtl/strm/strm.f
+dv/models/stg_dv_pkg.sv
 dv/unit/strm/tb.sv

@@ -2,6 +2,10 @@ module tb;
   import stg_pkg::*;
   import stg_regmap_pkg::*;
   import stg_strm_pkg::*;
+  import stg_dv_pkg::time_plus;
+  import stg_dv_pkg::time_minus;
+  import stg_dv_pkg::time_before;
+  import stg_dv_pkg::time_at_or_after;
 
   localparam stg_cfg_t CFG = STG_CFG_FULL;
   localparam int unsigned PORTS = CFG.ports;
@@ -540,7 +544,7 @@ module tb;
     if (exp_tt[port].size() > 0) first = '{valid: 1'b1, sched: exp_tt[port][0].sched};
     if (lane_next[port].valid) first = lane_next[port];
     if (stage_next[port].valid) first = stage_next[port];
-    return first.valid && time_lt(first.sched, m_change);
+    return first.valid && time_before(first.sched, m_change);
   endfunction
 
   function automatic bit is_prbs(logic [2:0] mode);
@@ -572,19 +576,19 @@ module tb;
 
     s = int'(stream);
     ref_time = be ? tl : sched;
-    after = m_active && time_ge(ref_time, m_change);
+    after = m_active && time_at_or_after(ref_time, m_change);
     copy = m_version[s] ^ (m_mark[s] && after);
     d = m_desc[s][copy];
     taken_total++;
     taken_port[port]++;
 
-    drop = !d.en || (int'(d.port) != port) || (d.be != be) || time_lt(ref_time, d.start) ||
-      ((d.stop != '0) && time_ge(ref_time, d.stop));
+    drop = !d.en || (int'(d.port) != port) || (d.be != be) || time_before(ref_time, d.start) ||
+      ((d.stop != '0) && time_at_or_after(ref_time, d.stop));
 
     // in the lookahead before the change time, a background stream that the new copy moves off
     // this port's background class is dropped
     if (be && m_active && m_mark[s] && !after &&
-        time_ge(time_add_ns(tl, NS_W'(CFG.lookahead_ns)), m_change)) begin
+        time_at_or_after(time_plus(tl, NS_W'(CFG.lookahead_ns)), m_change)) begin
       strm_desc_t d_new;
       d_new = m_desc[s][!m_version[s]];
       if (d_new.en && (!d_new.be || int'(d_new.port) != port)) begin
@@ -844,7 +848,7 @@ module tb;
       tl <= '{sec: 48'd5, ns: 32'd0};
     end else begin
       cycle++;
-      tl <= time_add_ns(tl, tl_inc);
+      tl <= time_plus(tl, tl_inc);
       if (u_dut.u_job.s1_valid && u_dut.u_job.s1_bypass && !u_dut.u_job.s1_rewind) begin
         cover_state_bypass++;
       end
@@ -922,7 +926,7 @@ module tb;
         end
         for (int p = 0; p < PORTS; p++) begin
           for (int i = 0; i < tt_queue[p].size(); i++) begin
-            if (time_lt(tt_queue[p][i].sched, m_change)) begin
+            if (time_before(tt_queue[p][i].sched, m_change)) begin
               fail($sformatf(
                    "commit done with port %0d request at %0d.%09d queued",
                    p,
@@ -1189,7 +1193,7 @@ module tb;
   // commit 10 ns ahead, with the time base sped up so that the change time is soon reached
   task automatic commit_soon();
     tl_inc = 32'd1000;
-    commit(time_add_ns(tl, 32'd10));
+    commit(time_plus(tl, 32'd10));
     tl_inc = 32'd3;
   endtask
 
@@ -1301,7 +1305,7 @@ module tb;
 
   function automatic stg_tt_req_t tt_request(int p, int s, int gap_max);
     stg_tt_req_t r;
-    sched_next[p] = time_add_ns(sched_next[p], NS_W'($urandom_range(1, gap_max)));
+    sched_next[p] = time_plus(sched_next[p], NS_W'($urandom_range(1, gap_max)));
     r.stream = STREAM_W'(s);
     r.sched = sched_next[p];
     r.epoch = m_epoch;
@@ -1408,8 +1412,8 @@ module tb;
     s_tt = 2;
     s_be = 15;
     d = m_desc[s_tt][m_version[s_tt]];
-    d.start = time_add_ns(tl, 32'd100_000);
-    d.stop = time_add_ns(tl, 32'd200_000);
+    d.start = time_plus(tl, 32'd100_000);
+    d.stop = time_plus(tl, 32'd200_000);
     write_desc(s_tt, d);
     mark_stream(s_tt);
     d = m_desc[s_be][m_version[s_be]];
@@ -1616,7 +1620,7 @@ module tb;
     for (int i = 0; i < 40; i++) begin
       tt_queue[2].push_back(tt_request(2, s, 60));
     end
-    change = time_add_ns(sched_next[2], 32'd1);
+    change = time_plus(sched_next[2], 32'd1);
     repeat (200) @(posedge clk);
 
     d = m_desc[s][m_version[s]];
@@ -1656,10 +1660,10 @@ module tb;
         if (done_seen) begin
           fail("commit finished while requests before the change time were queued");
         end
-        if (tt_queue[2].size() > 0 && time_lt(tt_queue[2][0].sched, change)) begin
+        if (tt_queue[2].size() > 0 && time_before(tt_queue[2][0].sched, change)) begin
           cover_done_held++;
         end
-        if (!time_ge(tl, time_add_ns(change, 32'(CFG.lookahead_ns)))) begin
+        if (time_before(tl, time_plus(change, 32'(CFG.lookahead_ns)))) begin
           fail("commit test did not move the time past the lookahead");
         end
         for (int i = 0; i < 20; i++) begin
@@ -1689,7 +1693,7 @@ module tb;
     d.len_mode = 2'd0;
     write_desc(s_be, d);
     mark_stream(s_be);
-    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 300));
+    change = time_plus(tl, 32'(CFG.lookahead_ns + 300));
     for (int i = 0; i < 2000; i++) begin
       be_queue[3].push_back(be_request(s_be));
     end
@@ -1699,7 +1703,7 @@ module tb;
         // requests after the change time exist only once the commit is known
         wait (m_active);
         for (int p = 0; p < PORTS; p++) begin
-          sched_next[p] = time_add_ns(change, 32'd10);
+          sched_next[p] = time_plus(change, 32'd10);
           for (int i = 0; i < 400; i++) begin
             tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 20));
           end
@@ -1726,19 +1730,19 @@ module tb;
       d.pay_word = d.pay_word + 1;
       write_desc(s_be, d);
       mark_stream(s_be);
-      change = time_add_ns(tl, 32'(CFG.lookahead_ns + 300));
+      change = time_plus(tl, 32'(CFG.lookahead_ns + 300));
       for (int p = 0; p < PORTS; p++) tt_ready_percent[p] = 0;
       fork
         commit(change, 20_000);
         begin
           wait (m_active);
           for (int p = 0; p < PORTS; p++) begin
-            sched_next[p] = time_add_ns(change, 32'd10);
+            sched_next[p] = time_plus(change, 32'd10);
             for (int i = 0; i < TT_JOB_DEPTH + 4; i++) begin
               tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 20));
             end
           end
-          while (!time_ge(time_add_ns(tl, tl_inc * 32'(k + 1)), change)) @(posedge clk);
+          while (time_before(time_plus(tl, tl_inc * 32'(k + 1)), change)) @(posedge clk);
           be_queue[3].push_back(be_request(s_be));
           be_queue[3].push_back(be_request(s_be));
         end
@@ -1781,7 +1785,7 @@ module tb;
     d.pay_word = ~d.pay_word;
     write_desc(s_tt, d);
     mark_stream(s_tt);
-    commit(time_add_ns(tl, 32'(CFG.lookahead_ns + 300)), 20_000);
+    commit(time_plus(tl, 32'(CFG.lookahead_ns + 300)), 20_000);
 
     // a commit held past the limit ends once the lane reads the jobs
     be_ready_percent[3] = 100;
@@ -1847,10 +1851,10 @@ module tb;
     write_moddef(t, 2, random_moddef());
     write_list(t, 2, 3, $urandom());
     mark_template(t);
-    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 300));
-    limit = time_add_ns(change, 32'(CFG.lookahead_ns + 300));
+    change = time_plus(tl, 32'(CFG.lookahead_ns + 300));
+    limit = time_plus(change, 32'(CFG.lookahead_ns + 300));
     commit(change, 20_000);
-    if (time_ge(tl, limit)) begin
+    if (time_at_or_after(tl, limit)) begin
       fail($sformatf("held template: commit done at %0d.%09d, change time %0d.%09d", tl.sec, tl.ns,
                      change.sec, change.ns));
     end
@@ -2013,7 +2017,7 @@ module tb;
     for (int i = 0; i < 8; i++) begin
       tt_queue[2].push_back(tt_request(2, pick_stream(2, 1'b0), 60));
     end
-    change = time_add_ns(sched_next[2], 32'd1);
+    change = time_plus(sched_next[2], 32'd1);
     for (int i = 0; i < 6; i++) begin
       tt_queue[p_other].push_back(tt_request(p_other, s_other, 60));
     end
@@ -2062,7 +2066,7 @@ module tb;
     mark_template(t_other);
     commit_soon();
     seen = tt_jobs_seen[p_other];
-    if (time_lt(sched_next[p_other], tl)) sched_next[p_other] = tl;
+    if (time_before(sched_next[p_other], tl)) sched_next[p_other] = tl;
     for (int i = 0; i < 10; i++) begin
       tt_queue[p_other].push_back(tt_request(p_other, s_other, 60));
     end
@@ -2077,7 +2081,7 @@ module tb;
   task automatic commit_idle(stg_time_t change);
     stg_time_t limit;
     int waited;
-    limit = time_add_ns(change, 32'(CFG.lookahead_ns));
+    limit = time_plus(change, 32'(CFG.lookahead_ns));
     write_desc(5, m_desc[5][m_version[5]]);
     mark_stream(5);
     fork
@@ -2088,11 +2092,11 @@ module tb;
         while (m_active) begin
           @(posedge clk);
           waited++;
-          if (strm_commit_done && time_lt(tl, limit)) begin
+          if (strm_commit_done && time_before(tl, limit)) begin
             fail("commit finished before the lookahead passed the change time");
           end
         end
-        if (time_lt(tl, limit) || time_ge(tl, time_add_ns(limit, 32'd300))) begin
+        if (time_before(tl, limit) || time_at_or_after(tl, time_plus(limit, 32'd300))) begin
           fail($sformatf(
                "idle commit finished at %0d.%09d, lookahead limit %0d.%09d",
                tl.sec,
@@ -2619,7 +2623,7 @@ module tb;
     d.port = PORT_W'(1);
     write_desc(MOVE_STREAM, d);
     mark_stream(MOVE_STREAM);
-    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 300));
+    change = time_plus(tl, 32'(CFG.lookahead_ns + 300));
     watching = 1'b1;
     watch_stream = '{MOVE_STREAM, -1};
     watched[0].delete();
@@ -2636,7 +2640,7 @@ module tb;
         m_loose = 1'b0;
         m_seq[MOVE_STREAM] = expect_row;
         rewind_after_done[0] = 1'b1;
-        sched_next[1] = time_add_ns(change, 32'd10);
+        sched_next[1] = time_plus(change, 32'd10);
         for (int i = 0; i < 4; i++) tt_queue[1].push_back(tt_request(1, MOVE_STREAM, 20));
         repeat (150) @(posedge clk);
         if (tt_take_cycle[1] != 0) fail("moved stream: port 1 taken while port 0 held old jobs");
@@ -2824,12 +2828,12 @@ module tb;
     d.port = PORT_W'(new_port);
     write_desc(s, d);
     mark_stream(s);
-    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 20_000));
+    change = time_plus(tl, 32'(CFG.lookahead_ns + 20_000));
     fork
       commit(change, 60_000);
       begin
         wait (m_active);
-        sched_next[new_port] = time_add_ns(change, 32'd10);
+        sched_next[new_port] = time_plus(change, 32'd10);
         for (int i = 0; i < 4; i++) tt_queue[new_port].push_back(tt_request(new_port, s, 20));
         while (watched[0].size() < 8) @(posedge clk);
         for (int i = 4; i < 8; i++) new_jobs.push_back(watched[0][i]);
@@ -2918,14 +2922,14 @@ module tb;
     d.inj_count = 16'd1;
     write_desc(s, d);
     mark_stream(s);
-    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 20_000));
+    change = time_plus(tl, 32'(CFG.lookahead_ns + 20_000));
     fork
       commit(change, 60_000);
       begin
         wait (m_active);
-        sched_next[2] = time_add_ns(tl, 32'(CFG.lookahead_ns));
+        sched_next[2] = time_plus(tl, 32'(CFG.lookahead_ns));
         for (int i = 0; i < 2; i++) tt_queue[2].push_back(tt_request(2, s, 20));
-        sched_next[2] = time_add_ns(change, 32'd10);
+        sched_next[2] = time_plus(change, 32'd10);
         for (int i = 0; i < 2; i++) tt_queue[2].push_back(tt_request(2, s, 20));
         while (watched[0].size() < 8) @(posedge clk);
         start_job(2, watched[0][4]);
@@ -2944,10 +2948,10 @@ module tb;
         end
         m_seq[s] = row;
         if (old_after) begin
-          sched_next[2] = time_add_ns(tl, 32'(CFG.lookahead_ns));
+          sched_next[2] = time_plus(tl, 32'(CFG.lookahead_ns));
           tt_queue[2].push_back(tt_request(2, s, 20));
         end
-        sched_next[2] = time_add_ns(change, 32'd10);
+        sched_next[2] = time_plus(change, 32'd10);
         for (int i = 0; i < 4; i++) tt_queue[2].push_back(tt_request(2, s, 20));
         rewinds_in_sequence(4'b0100);
         while (watched[0].size() < (old_after ? 13 : 12)) @(posedge clk);
@@ -3030,8 +3034,8 @@ module tb;
       drain("state before the start moves");
 
       // start time ahead of the change time
-      change = time_add_ns(tl, 32'd1000);
-      start = time_add_ns(change, 32'd2000);
+      change = time_plus(tl, 32'd1000);
+      start = time_plus(change, 32'd2000);
       d.start = start;
       write_desc(s, d);
       mark_stream(s);
@@ -3052,7 +3056,7 @@ module tb;
       write_desc(s, d);
       mark_stream(s);
       sched_next[0] = start;
-      change = time_add_ns(start, 32'd3000);
+      change = time_plus(start, 32'd3000);
       seeds_before = cover_seed;
       if (k < 8) begin
         tt_queue[0].push_back(tt_request(0, s, 50));
@@ -3111,7 +3115,7 @@ module tb;
     moved.pay_mode = 3'd4;
     write_desc(s, moved);
     mark_stream(s);
-    change = time_add_ns(tl, 32'd3000);
+    change = time_plus(tl, 32'd3000);
     fork
       commit(change);
       begin
@@ -3168,7 +3172,7 @@ module tb;
     moved.pay_mode = 3'd1;
     write_desc(s, moved);
     mark_stream(s);
-    change = time_add_ns(tl, 32'd3000);
+    change = time_plus(tl, 32'd3000);
     seeds_before = cover_seed;
     watching = 1'b1;
     watch_stream[0] = s;
@@ -3272,7 +3276,7 @@ module tb;
     moved.pay_mode = 3'd4;
     write_desc(s, moved);
     mark_stream(s);
-    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 900));
+    change = time_plus(tl, 32'(CFG.lookahead_ns + 900));
     drops_before = cover_leaving_drop;
     watching = 1'b1;
     watch_stream[0] = s;
@@ -3282,7 +3286,7 @@ module tb;
       commit(change);
       begin
         // the slot of port 2 asks from before the lookahead until past the change time
-        while (time_lt(tl, time_add_ns(change, 32'd400))) begin
+        while (time_before(tl, time_plus(change, 32'd400))) begin
           if (be_queue[2].size() < 2) be_queue[2].push_back(be_request(s));
           @(posedge clk);
         end
@@ -3290,8 +3294,8 @@ module tb;
       begin
         wait (m_active);
         if (new_be) begin
-          while (time_lt(tl, time_sub_ns(change, 32'd200))) @(posedge clk);
-          while (time_lt(tl, time_add_ns(change, 32'd400))) begin
+          while (time_before(tl, time_minus(change, 32'd200))) @(posedge clk);
+          while (time_before(tl, time_plus(change, 32'd400))) begin
             if (be_queue[new_port].size() < 2) be_queue[new_port].push_back(be_request(s));
             @(posedge clk);
           end
@@ -3299,9 +3303,9 @@ module tb;
           // as the calendar does, a request leaves once the lookahead passes its time
           sched = change;
           for (int i = 0; i < 8; i++) begin
-            while (time_lt(time_add_ns(tl, 32'(CFG.lookahead_ns)), sched)) @(posedge clk);
+            while (time_before(time_plus(tl, 32'(CFG.lookahead_ns)), sched)) @(posedge clk);
             tt_queue[new_port].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch});
-            sched = time_add_ns(sched, 32'd60);
+            sched = time_plus(sched, 32'd60);
           end
           if (with_step) leave_background_step(s, new_port, change);
         end
@@ -3366,7 +3370,7 @@ module tb;
     moved.pay_mode = 3'd4;
     write_desc(s, moved);
     mark_stream(s);
-    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 900));
+    change = time_plus(tl, 32'(CFG.lookahead_ns + 900));
     watching = 1'b1;
     watch_stream = '{s, -1};
     watched[0].delete();
@@ -3376,10 +3380,10 @@ module tb;
         wait (m_active);
 
         // old-copy frames below the change time, the last of them left waiting to start
-        sched = time_sub_ns(change, 32'd600);
+        sched = time_minus(change, 32'd600);
         for (int i = 0; i < 4; i++) begin
           tt_queue[OLD_PORT].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch});
-          sched = time_add_ns(sched, 32'd100);
+          sched = time_plus(sched, 32'd100);
         end
         while (tt_queue[OLD_PORT].size() > 0 || tt_req_valid[OLD_PORT] ||
                exp_tt[OLD_PORT].size() > 0) begin
@@ -3388,10 +3392,10 @@ module tb;
         waiting = '{valid: 1'b1, sched: sched};
         if (new_port == OLD_PORT) stage_next[OLD_PORT] <= waiting;
         else lane_next[OLD_PORT] <= waiting;
-        cal_next[OLD_PORT] <= '{valid: 1'b1, sched: time_add_ns(change, 32'(CFG.lookahead_ns))};
+        cal_next[OLD_PORT] <= '{valid: 1'b1, sched: time_plus(change, 32'(CFG.lookahead_ns))};
 
         // new-copy requests once the time passes the change time
-        while (time_lt(tl, time_add_ns(change, 32'd30))) @(posedge clk);
+        while (time_before(tl, time_plus(change, 32'd30))) @(posedge clk);
         drops_before = got_drops[new_port];
         for (int i = 0; i < REQUESTS; i++) be_queue[new_port].push_back(be_request(s));
         while (be_queue[new_port].size() > 0 || be_req_valid[new_port]) @(posedge clk);
@@ -3402,14 +3406,14 @@ module tb;
         end
 
         // every other condition of the commit holds well before this point
-        while (time_lt(tl, time_add_ns(change, 32'(CFG.lookahead_ns + 300)))) @(posedge clk);
+        while (time_before(tl, time_plus(change, 32'(CFG.lookahead_ns + 300)))) @(posedge clk);
         if (!m_active) begin
           fail($sformatf("%s: commit done while an old frame below the change time waited",
                          phase));
         end
 
         // the old frame starts, and a frame of another port waits below the change time
-        stage_next[OTHER_PORT] <= '{valid: 1'b1, sched: time_sub_ns(change, 32'd50)};
+        stage_next[OTHER_PORT] <= '{valid: 1'b1, sched: time_minus(change, 32'd50)};
         stage_next[OLD_PORT] <= '0;
         lane_next[OLD_PORT] <= '0;
         repeat (8) @(posedge clk);
@@ -3488,13 +3492,13 @@ module tb;
     while (rewind_queue[port].size() > 0 || rewind_valid[port]) @(posedge clk);
     repeat (REWIND_WRITE_CYCLES + 2) @(posedge clk);
     step_busy[port] <= 1'b0;
-    if (!time_lt(tl, change)) begin
+    if (time_at_or_after(tl, change)) begin
       fail("background to tt with a step: the step came after the change time");
     end
     sched = change;
     for (int i = 0; i < 8; i++) begin
       tt_queue[port].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch});
-      sched = time_add_ns(sched, 32'd60);
+      sched = time_plus(sched, 32'd60);
     end
   endtask
 
@@ -3830,7 +3834,7 @@ module tb;
     commit_on_held_template();
     commit_unmarked_writes();
     busy_watch = 1'b0;
-    commit_idle(time_add_ns(tl, 32'd2000));
+    commit_idle(time_plus(tl, 32'd2000));
     commit_idle_at_second();
     rewind_check();
     injection_restart();
