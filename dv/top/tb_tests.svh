@@ -205,6 +205,77 @@
            8'hC0, 8'hA8, 8'h00, 8'h01, 8'hC0, 8'hA8, 8'h00, 8'hC7};
     expect_true(~csum_fold(csum_add(0, ip, 0, 19)) == 16'hB861, "ipv4 header checksum example");
 
+    // compensation words
+    expect_true(signature_compensation('0, 0, 0) == 16'hFFFF, "compensation of time zero");
+    expect_true(signature_compensation('{sec: 48'h0001_0002_0003, ns: 32'h0004_0005}, 1, 4'd3) ==
+                16'h7FC0, "compensation of small words, late, epoch 3");
+    expect_true(signature_compensation('{sec: 48'd1, ns: 32'd999_999_999}, 1, 4'd15) == 16'h7974,
+                "compensation of a carry, epoch 15");
+    expect_true(signature_compensation('{sec: 48'hFFFF_FFFF_0001, ns: 32'd0}, 0, 4'd0) == 16'hFFFE,
+                "compensation of two carries");
+    for (int i = 0; i < 200; i++) begin
+      stg_time_t launch;
+      bit late;
+      logic [3:0] epoch;
+      logic [15:0] comp;
+      launch = '{sec: 48'({$urandom(), $urandom()}), ns: $urandom_range(999_999_999)};
+      late = 1'($urandom());
+      epoch = 4'($urandom());
+      comp = signature_compensation(launch, late, epoch);
+      words = '{8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00,
+                8'h00, 8'h00};
+      put_be(words, 0, {late, 7'd0, epoch, 4'd0}, 2);
+      put_be(words, 2, 64'(launch.sec), 6);
+      put_be(words, 8, 64'(launch.ns), 4);
+      put_be(words, 12, 64'(comp), 2);
+      expect_true(csum_fold(csum_add(0, words, 0, 13)) == 16'hFFFF,
+                  $sformatf("patched words of %0d.%09d sum to zero", launch.sec, launch.ns));
+    end
+
+    // time arithmetic on seconds and nanoseconds
+    expect_true(time_plus('{sec: 48'd5, ns: 32'd999_999_999}, 1) == {48'd6, 32'd0},
+                "add carries into the seconds");
+    expect_true(time_plus('{sec: 48'h1_0002, ns: 32'd999_998_000}, 4_000) ==
+                {48'h1_0003, 32'd2_000}, "add of the lookahead across a second");
+    expect_true(time_plus('{sec: 48'd0, ns: 32'd999_999_999}, 64'd3_000_000_001) ==
+                {48'd4, 32'd0}, "add of more than one second");
+    expect_true(time_plus('{sec: 48'hFFFF_FFFF_FFFD, ns: 32'd999_999_999}, 64'd1_000_000_001) ==
+                {48'hFFFF_FFFF_FFFF, 32'd0}, "add up to the last second");
+    expect_true(time_minus('{sec: 48'd6, ns: 32'd0}, 1) == {48'd5, 32'd999_999_999},
+                "subtract borrows from the seconds");
+    expect_true(time_minus('{sec: 48'd2, ns: 32'd500_000_000}, 500_000_001) ==
+                {48'd1, 32'd999_999_999}, "subtract of half a second and one");
+    expect_true(time_minus('{sec: 48'h1_0000_0000, ns: 32'd0}, 1) ==
+                {48'hFFFF_FFFF, 32'd999_999_999}, "subtract borrows across seconds bit 32");
+    expect_true(time_minus('{sec: 48'd3, ns: 32'd7}, 64'd3_000_000_007) == '0,
+                "subtract down to zero");
+    expect_true(time_before('{sec: 48'd0, ns: 32'd999_999_999}, '{sec: 48'd1, ns: 32'd0}),
+                "last nanosecond before the next second");
+    expect_true(!time_before('{sec: 48'd1, ns: 32'd0}, '{sec: 48'd0, ns: 32'd999_999_999}),
+                "next second not before the last nanosecond");
+    expect_true(!time_before('{sec: 48'd9, ns: 32'd9}, '{sec: 48'd9, ns: 32'd9}),
+                "equal times are not before");
+    expect_true(time_at_or_after('{sec: 48'd9, ns: 32'd9}, '{sec: 48'd9, ns: 32'd9}),
+                "equal times are at or after");
+    expect_true(time_before('{sec: 48'hFFFF_FFFF, ns: 32'd999_999_999},
+                            '{sec: 48'h1_0000_0000, ns: 32'd0}), "seconds bit 32 decides");
+    expect_true(time_before('{sec: 48'd0, ns: 32'hFFFF_FFFF}, '{sec: 48'd1, ns: 32'd0}),
+                "unchecked nanoseconds order below the next second");
+    expect_true(!time_at_or_after('{sec: 48'd0, ns: 32'hFFFF_FFFF}, '{sec: 48'd1, ns: 32'd0}),
+                "unchecked nanoseconds are not at or after the next second");
+    for (int i = 0; i < 200; i++) begin
+      stg_time_t t;
+      stg_time_t later;
+      longint unsigned delta;
+      t = '{sec: 48'($urandom()), ns: $urandom_range(999_999_999)};
+      delta = longint'($urandom()) * 3;
+      later = time_plus(t, delta);
+      expect_true(time_minus(later, delta) == t,
+                  $sformatf("add and subtract of %0d ns at %0d.%09d", delta, t.sec, t.ns));
+      expect_true(later.ns < NS_PER_SEC, "add keeps nanoseconds below one second");
+      expect_true(time_before(t, time_plus(later, 1)), "a time is before a later one");
+    end
+
     x = 1;
     x = xorshift32(x);
     expect_true(x == 32'd270369, "xorshift32 first value");
