@@ -90,7 +90,7 @@ package stg_dv_pkg;
     logic [79:0] stamp;
     logic [15:0] sum;
     stamp = {launch.sec, launch.ns};
-    sum = '0;
+    sum   = '0;
     for (int i = 0; i < 5; i++) sum = ones_add(sum, stamp[79-16*i-:16]);
     sum = ones_add(sum, late ? 16'h8000 : 16'h0000);
     sum = ones_add(sum, {8'h00, epoch, 4'h0});
