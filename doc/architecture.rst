@@ -252,6 +252,9 @@ Job stage
 The job stage makes one job every two cycles over all ports. It reads and writes the sequence
 memory and the build-state memory once per job, with a bypass for back-to-back jobs of one stream.
 It reads the modifier definitions and all eight list values of the template copy in one access.
+``stg_strm_job`` holds the issue slot, the state memories and stages 1 and 2, ``stg_strm_draw``
+the list reads, random draws and job assembly of stages 3 to 6, and ``stg_strm_out`` the PRBS
+offset, the jump-ahead and the job FIFOs of stages 7 to 9.
 
 It assigns the sequence number, decides injection from the injection counters, computes the frame
 length, the eight field values and the PRBS start state, and computes the PRBS state saved for the

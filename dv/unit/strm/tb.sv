@@ -848,8 +848,8 @@ module tb;
       if (u_dut.u_job.s1_valid && u_dut.u_job.s1_bypass && !u_dut.u_job.s1_rewind) begin
         cover_state_bypass++;
       end
-      if (u_dut.u_job.s7_valid && u_dut.u_job.s9_valid &&
-          u_dut.u_job.s9_stream == u_dut.u_job.s7_stream) begin
+      if (u_dut.u_job.u_out.s7_valid && u_dut.u_job.u_out.s9_valid &&
+          u_dut.u_job.u_out.s9_stream == u_dut.u_job.u_out.s7_stream) begin
         cover_prbs_bypass++;
       end
       if (u_dut.u_job.s1_valid && u_dut.u_job.s1_bypass) begin
@@ -1004,6 +1004,7 @@ module tb;
               f.stream = tt_job[p].stream;
               f.len = tt_job[p].len;
               f.seq_state = tt_job[p].seq_state;
+              f.replay = 1'b0;
               rewind_queue[p].push_back(f);
             end
           end
@@ -1305,6 +1306,8 @@ module tb;
     r.stream = STREAM_W'(s);
     r.sched = sched_next[p];
     r.epoch = m_epoch;
+    r.replay = 1'b0;
+    r.rp = '0;
     return r;
   endfunction
 
@@ -2248,13 +2251,13 @@ module tb;
     value.inj_phase = 16'($urandom());
     value.inj_done = 16'($urandom());
     value.restart = '0;
-    rewind_queue[3].push_back('{stream: STREAM_W'(s), len: '0, seq_state: value});
+    rewind_queue[3].push_back('{stream: STREAM_W'(s), len: '0, seq_state: value, replay: 1'b0});
     drain("later rewind");
     tt_queue[3].push_back(tt_request(3, s, 10));
     drain("after a later rewind");
     stored = m_seq[s];
     value.seq = stored.seq - 32'($urandom_range(1, 32'h7FFF_FFFF));
-    rewind_queue[3].push_back('{stream: STREAM_W'(s), len: '0, seq_state: value});
+    rewind_queue[3].push_back('{stream: STREAM_W'(s), len: '0, seq_state: value, replay: 1'b0});
     drain("earlier rewind");
     m_seq[s] = value;
     for (int i = 0; i < 3; i++) begin
@@ -2375,7 +2378,7 @@ module tb;
       end
       for (int i = cut; i < n; i++) begin
         rewind_queue[s % PORTS].push_back(
-          '{stream: STREAM_W'(s), len: '0, seq_state: history[s][i]});
+          '{stream: STREAM_W'(s), len: '0, seq_state: history[s][i], replay: 1'b0});
       end
     end
     rewind_percent = '{default: 0};
@@ -2422,7 +2425,7 @@ module tb;
     expect_row = history[SOLO_STREAM][n-4];
     for (int i = n - 4; i < n; i++) begin
       rewind_queue[3].push_back('{stream: STREAM_W'(SOLO_STREAM), len: '0,
-                                  seq_state: history[SOLO_STREAM][i]});
+                                  seq_state: history[SOLO_STREAM][i], replay: 1'b0});
     end
     rewind_percent = '{default: 0};
     m_loose = 1'b1;
@@ -2455,7 +2458,7 @@ module tb;
       row.inj_done = 16'd0;
       row.restart = '0;
       rewind_after_done[p] = 1'b1;
-      rewind_queue[p].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row});
+      rewind_queue[p].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row, replay: 1'b0});
       drain("wrap preset");
       rewind_after_done[p] = 1'b0;
       m_seq[s] = row;
@@ -2491,7 +2494,7 @@ module tb;
       oldest.inj_phase = 16'($urandom());
       oldest.inj_done = 16'($urandom());
       oldest.restart = '0;
-      rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest});
+      rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest, replay: 1'b0});
     end
     rewind_after_done[0] = 1'b1;
     do @(posedge clk); while (!rewind_valid[0]);
@@ -2559,7 +2562,7 @@ module tb;
       oldest.inj_phase = 16'($urandom());
       oldest.inj_done = 16'($urandom());
       oldest.restart = '0;
-      rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest});
+      rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest, replay: 1'b0});
     end
     rewind_percent[0] = 0;
     m_seq[HOLD_STREAM] = oldest;
@@ -2612,7 +2615,7 @@ module tb;
       expect_row = history[MOVE_STREAM][n-3];
       for (int i = n - 3; i < n; i++) begin
         rewind_queue[0].push_back('{stream: STREAM_W'(MOVE_STREAM), len: '0,
-                                    seq_state: history[MOVE_STREAM][i]});
+                                    seq_state: history[MOVE_STREAM][i], replay: 1'b0});
       end
     end
 
@@ -2688,7 +2691,7 @@ module tb;
         oldest[p].inj_done = 16'($urandom());
         oldest[p].restart = '0;
         rewind_queue[p].push_back('{stream: STREAM_W'(step_stream(p, 2)), len: '0,
-                                    seq_state: oldest[p]});
+                                    seq_state: oldest[p], replay: 1'b0});
       end
     end
     rewind_percent = '{default: 0};
@@ -2806,7 +2809,7 @@ module tb;
       row = '0;
       row.seq = 32'hFFFF_FFFC;
       rewind_after_done[old_port] = 1'b1;
-      rewind_queue[old_port].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row});
+      rewind_queue[old_port].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row, replay: 1'b0});
       drain({name, ", preset"});
       rewind_after_done[old_port] = 1'b0;
       m_seq[s] = row;
@@ -2857,7 +2860,7 @@ module tb;
         end
         foreach (flushed[i]) begin
           rewind_queue[(i < 4 - old_started) ? old_port : new_port].push_back(
-            '{stream: STREAM_W'(s), len: '0, seq_state: flushed[i].seq_state});
+            '{stream: STREAM_W'(s), len: '0, seq_state: flushed[i].seq_state, replay: 1'b0});
         end
         m_seq[s] = row;
         for (int i = 0; i < 3; i++) tt_queue[new_port].push_back(tt_request(new_port, s, 20));
@@ -2940,7 +2943,7 @@ module tb;
         row = rewound_row(s, flushed);
         foreach (flushed[i]) begin
           rewind_queue[2].push_back('{stream: STREAM_W'(s), len: '0,
-                                      seq_state: flushed[i].seq_state});
+                                      seq_state: flushed[i].seq_state, replay: 1'b0});
         end
         m_seq[s] = row;
         if (old_after) begin
@@ -3300,7 +3303,7 @@ module tb;
           sched = change;
           for (int i = 0; i < 8; i++) begin
             while (time_lt(time_add_ns(tl, 32'(CFG.lookahead_ns)), sched)) @(posedge clk);
-            tt_queue[new_port].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch});
+            tt_queue[new_port].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch, replay: 1'b0, rp: '0});
             sched = time_add_ns(sched, 32'd60);
           end
           if (with_step) leave_background_step(s, new_port, change);
@@ -3378,7 +3381,7 @@ module tb;
         // old-copy frames below the change time, the last of them left waiting to start
         sched = time_sub_ns(change, 32'd600);
         for (int i = 0; i < 4; i++) begin
-          tt_queue[OLD_PORT].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch});
+          tt_queue[OLD_PORT].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch, replay: 1'b0, rp: '0});
           sched = time_add_ns(sched, 32'd100);
         end
         while (tt_queue[OLD_PORT].size() > 0 || tt_req_valid[OLD_PORT] ||
@@ -3474,7 +3477,7 @@ module tb;
     for (int i = 0; i < watched[0].size(); i++) begin
       if (!watched[0][i].be) begin
         flushed.push_back('{stream: STREAM_W'(s), len: watched[0][i].len,
-                            seq_state: watched[0][i].seq_state});
+                            seq_state: watched[0][i].seq_state, replay: 1'b0});
       end
     end
     if (flushed.size() == 0) begin
@@ -3493,7 +3496,7 @@ module tb;
     end
     sched = change;
     for (int i = 0; i < 8; i++) begin
-      tt_queue[port].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch});
+      tt_queue[port].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch, replay: 1'b0, rp: '0});
       sched = time_add_ns(sched, 32'd60);
     end
   endtask

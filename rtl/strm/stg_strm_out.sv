@@ -1,0 +1,231 @@
+module stg_strm_out
+  import stg_pkg::*;
+  import stg_strm_pkg::*;
+#(
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter int unsigned TT_JOB_DEPTH = 6,
+    parameter int unsigned BE_JOB_DEPTH = 4,
+    parameter int unsigned JUMP_BITS_PER_CYCLE = 3,
+    localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // assembled job from stage 6
+    input logic                  in_valid,
+    input stg_job_t              in_job,
+    input logic     [PORT_W-1:0] in_port,
+    input logic                  in_seed,
+
+    // jobs
+    output logic     [CFG.ports-1:0]             tt_job_valid,
+    output stg_job_t [CFG.ports-1:0]             tt_job,
+    input  logic     [CFG.ports-1:0]             tt_job_ready,
+    output logic     [CFG.ports-1:0]             be_job_valid,
+    output stg_job_t [CFG.ports-1:0]             be_job,
+    input  logic     [CFG.ports-1:0]             be_job_ready,
+    output logic     [CFG.ports-1:0]             tt_job_push,
+    output logic     [CFG.ports-1:0]             be_job_made,
+    output logic     [CFG.ports-1:0][ LEN_W-1:0] be_job_len,
+    output logic     [CFG.ports-1:0][SLOT_W-1:0] be_job_slot
+);
+
+  localparam int unsigned JUMP_CYCLES = (PRBS_W + JUMP_BITS_PER_CYCLE - 1) / JUMP_BITS_PER_CYCLE;
+  localparam int unsigned LINE_STAGES = 1 + JUMP_CYCLES;
+
+  strm_prbs_t                prbs_rdata;
+
+  // The prbs memory holds the steps taken since the seed, modulo the register period, instead of
+  // the register itself. Back-to-back jobs of one stream then chain only an adder, and the jump
+  // to the start state runs after it. It is read two cycles behind the other state, once the
+  // length is known. A step count means nothing to a register of another order, so a frame of
+  // another order than the one that saved the count starts from the seed.
+  logic                      s7_valid;
+  logic                      s7_seed;
+  logic                      s8_valid;
+  logic                      s8_seed;
+  logic       [  PRBS_W-1:0] s8_offset;
+  logic       [         1:0] s8_order;
+  logic                      s8_prbs;
+  logic       [  PRBS_W-1:0] s8_steps;
+  logic       [STREAM_W-1:0] s8_stream;
+  logic                      s9_valid;
+  logic       [STREAM_W-1:0] s9_stream;
+  strm_prbs_t                s9_saved;
+
+  stg_ram_sp #(
+      .WIDTH($bits(strm_prbs_t)),
+      .DEPTH(CFG.streams)
+  ) u_prbs_ram (
+      .clk  (clk),
+      .en   (in_valid || s9_valid),
+      .we   (s9_valid),
+      .addr (s9_valid ? s9_stream[STREAM_IDX_W-1:0] : in_job.stream[STREAM_IDX_W-1:0]),
+      .wdata(s9_saved),
+      .rdata(prbs_rdata)
+  );
+
+  // job line from stage 7 to the jump output
+  logic     [LINE_STAGES:0]             line_valid;
+  stg_job_t [LINE_STAGES:0]             line_job;
+  logic     [LINE_STAGES:0][PORT_W-1:0] line_port;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid <= '0;
+      s7_valid   <= 1'b0;
+      s8_valid   <= 1'b0;
+      s9_valid   <= 1'b0;
+    end else begin
+      line_valid <= {line_valid[LINE_STAGES-1:0], in_valid};
+      s7_valid   <= in_valid;
+      s8_valid   <= s7_valid;
+      s9_valid   <= s8_valid && (s8_prbs || s8_seed);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    line_job  <= {line_job[LINE_STAGES-1:0], in_job};
+    line_port <= {line_port[LINE_STAGES-1:0], in_port};
+    s7_seed   <= in_seed;
+  end
+
+  // stage 7: offset bypass and steps of this frame
+  logic          [STREAM_W-1:0] s7_stream;
+  stg_pay_mode_e                s7_pay_mode;
+  logic                         s7_prbs;
+  logic          [   LEN_W-1:0] s7_payload_bytes;
+
+  assign s7_stream = line_job[0].stream;
+  assign s7_pay_mode = line_job[0].pay_mode;
+  assign s7_prbs = (s7_pay_mode == PAY_PRBS7) || (s7_pay_mode == PAY_PRBS15) ||
+                   (s7_pay_mode == PAY_PRBS23) || (s7_pay_mode == PAY_PRBS31);
+  assign s7_payload_bytes = line_job[0].len - LEN_W'(4);
+
+  strm_prbs_t s7_saved;
+
+  assign s7_saved = (s9_valid && s9_stream == s7_stream) ? s9_saved : prbs_rdata;
+
+  always_ff @(posedge clk) begin
+    s8_order  <= s7_pay_mode[1:0];
+    s8_prbs   <= s7_prbs;
+    s8_seed   <= s7_seed;
+    s8_stream <= s7_stream;
+    s8_steps  <= steps_mod({s7_payload_bytes, 3'b000}, s7_pay_mode[1:0]);
+    if (s7_seed || (s7_saved.order != s7_pay_mode[1:0])) begin
+      s8_offset <= '0;
+    end else begin
+      s8_offset <= s7_saved.offset;
+    end
+  end
+
+  // stage 8: saved offset and jump to the start state
+  logic              jump_valid;
+  logic [PRBS_W-1:0] jump_state;
+
+  // a seeded job of another payload mode still restarts the saved register
+  always_ff @(posedge clk) begin
+    s9_stream <= s8_stream;
+    s9_saved.order <= s8_order;
+    s9_saved.offset <= s8_prbs ? add_mod(s8_offset, s8_steps, s8_order) : '0;
+  end
+
+  stg_strm_jump #(
+      .BITS_PER_CYCLE(JUMP_BITS_PER_CYCLE)
+  ) u_jump (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s8_valid && s8_prbs),
+      .order    (s8_order),
+      .offset   (s8_offset),
+      .out_valid(jump_valid),
+      .state    (jump_state)
+  );
+
+  // job out
+  logic                  out_valid;
+  stg_job_t              out_job;
+  logic     [PORT_W-1:0] out_port;
+
+  assign out_valid = line_valid[LINE_STAGES];
+  assign out_port  = line_port[LINE_STAGES];
+
+  always_comb begin
+    out_job = line_job[LINE_STAGES];
+    if (jump_valid) begin
+      out_job.prbs = jump_state;
+    end
+  end
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_port
+    logic                                tt_push;
+    logic                                be_push;
+    logic                                tt_in_ready;
+    logic                                be_in_ready;
+    logic [$clog2(TT_JOB_DEPTH + 1)-1:0] tt_count;
+    logic [$clog2(BE_JOB_DEPTH + 1)-1:0] be_count;
+
+    logic                                unused_counts;
+
+    assign unused_counts = ^{tt_count, be_count, tt_in_ready, be_in_ready};
+    assign tt_push = out_valid && (out_port == p) && !out_job.be;
+    assign be_push = out_valid && (out_port == p) && out_job.be;
+    assign tt_job_push[p] = tt_push;
+    assign be_job_made[p] = be_push;
+    assign be_job_len[p] = out_job.len;
+    assign be_job_slot[p] = out_job.slot;
+
+    stg_fifo #(
+        .T(stg_job_t),
+        .DEPTH(TT_JOB_DEPTH)
+    ) u_tt_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (tt_push),
+        .in_ready (tt_in_ready),
+        .in_data  (out_job),
+        .out_valid(tt_job_valid[p]),
+        .out_ready(tt_job_ready[p]),
+        .out_data (tt_job[p]),
+        .count    (tt_count)
+    );
+
+    stg_fifo #(
+        .T(stg_job_t),
+        .DEPTH(BE_JOB_DEPTH)
+    ) u_be_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (be_push),
+        .in_ready (be_in_ready),
+        .in_data  (out_job),
+        .out_valid(be_job_valid[p]),
+        .out_ready(be_job_ready[p]),
+        .out_data (be_job[p]),
+        .count    (be_count)
+    );
+
+`ifndef SYNTHESIS
+    tt_fifo_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) tt_push |-> tt_in_ready)
+    else $error("stg_strm_out: port %0d tt job fifo overflow", p);
+
+    be_fifo_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) be_push |-> be_in_ready)
+    else $error("stg_strm_out: port %0d be job fifo overflow", p);
+`endif
+  end
+
+`ifndef SYNTHESIS
+  prbs_read_and_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(in_valid && s9_valid))
+  else $error("stg_strm_out: prbs state read and write in one cycle");
+
+  jump_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) jump_valid |-> out_valid)
+  else $error("stg_strm_out: jump result without its job");
+`endif
+
+endmodule
