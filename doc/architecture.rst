@@ -290,6 +290,8 @@ From acceptance of a stream commit with change time T, the request stage chooses
 marked stream or template when the TT scheduled time, or TL for a BE request, is at or after T.
 ``stg_strm`` counts jobs per template and template copy, from the request stage until the lane
 reports ``tmpl_release`` with the job's template and copy after reading its last template line.
+Each of the 1,024 counters compares its own template and copy with the take and the four releases
+of the cycle.
 The counts are at most 60, the jobs that four ports can hold in their TT and BE job FIFOs (six and
 four places) and their lanes (five jobs). The commit completes when every calendar has emitted past
 T, no TT request scheduled below T remains in a request FIFO, the request stage or the FIFO between

@@ -604,35 +604,27 @@ module stg_strm_regs
     end
   end
 
-  // jobs per template copy, from the take to the lane release
-  logic [CFG.templates-1:0][              1:0][  JOB_COUNT_W-1:0] job_count;
-  logic [CFG.templates-1:0][              1:0][              2:0] job_released;
-  logic [              1:0][CFG.templates-1:0]                    take_hit;
-  logic [    CFG.ports-1:0][              1:0][CFG.templates-1:0] release_hit;
+  // Jobs per template copy, from the take to the lane release. Each counter compares its own
+  // template and copy with the take and the releases, so no decoded vector of every copy is built.
+  logic [CFG.templates-1:0][         1:0][JOB_COUNT_W-1:0] job_count;
+  logic [    CFG.ports-1:0][TMPL_IDX_W:0]                  release_key;
+  logic [     TMPL_IDX_W:0]                                take_key;
 
-  always_comb begin
-    take_hit = '0;
-    if (tmpl_take_valid) begin
-      take_hit[tmpl_take_copy][tmpl_take_index[TMPL_IDX_W-1:0]] = 1'b1;
-    end
-    release_hit = '0;
+  assign take_key = {tmpl_take_index[TMPL_IDX_W-1:0], tmpl_take_copy};
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_release_key
+    assign release_key[p] = {tmpl_release_index[p][TMPL_IDX_W-1:0], tmpl_release_copy[p]};
+  end
+
+  // releases of one template copy in this cycle
+  function automatic logic [2:0] releases_of(logic [TMPL_IDX_W:0] key);
+    logic [2:0] count;
+    count = '0;
     for (int p = 0; p < CFG.ports; p++) begin
-      if (tmpl_release_valid[p]) begin
-        release_hit[p][tmpl_release_copy[p]][tmpl_release_index[p][TMPL_IDX_W-1:0]] = 1'b1;
-      end
+      count = count + 3'(tmpl_release_valid[p] && (release_key[p] == key));
     end
-  end
-
-  always_comb begin
-    for (int t = 0; t < CFG.templates; t++) begin
-      for (int c = 0; c < 2; c++) begin
-        job_released[t][c] = '0;
-        for (int p = 0; p < CFG.ports; p++) begin
-          job_released[t][c] = job_released[t][c] + 3'(release_hit[p][c][t]);
-        end
-      end
-    end
-  end
+    return count;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -640,8 +632,9 @@ module stg_strm_regs
     end else begin
       for (int t = 0; t < CFG.templates; t++) begin
         for (int c = 0; c < 2; c++) begin
-          job_count[t][c] <= job_count[t][c] + JOB_COUNT_W'(take_hit[c][t]) -
-                             JOB_COUNT_W'(job_released[t][c]);
+          job_count[t][c] <= job_count[t][c] +
+                             JOB_COUNT_W'(tmpl_take_valid && (take_key == {TMPL_IDX_W'(t), 1'(c)})) -
+                             JOB_COUNT_W'(releases_of({TMPL_IDX_W'(t), 1'(c)}));
         end
       end
     end
@@ -677,7 +670,9 @@ module stg_strm_regs
   job_count_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     tmpl_take_valid |-> 32'(job_count[take_tmpl][tmpl_take_copy]) + 1 <=
-                        JOBS_MAX + 32'(job_released[take_tmpl][tmpl_take_copy]))
+                        JOBS_MAX + 32'(releases_of(
+      take_key
+  )))
   else $error("stg_strm_regs: template %0d copy %0d job count overflow", take_tmpl, tmpl_take_copy);
 
   for (genvar p = 0; p < CFG.ports; p++) begin : g_release_check
@@ -689,8 +684,9 @@ module stg_strm_regs
     assert property (@(posedge clk) disable iff (!rst_n)
       tmpl_release_valid[p] |->
       32'(job_count[release_tmpl][tmpl_release_copy[p]]) +
-      32'(take_hit[tmpl_release_copy[p]][release_tmpl]) >=
-      32'(job_released[release_tmpl][tmpl_release_copy[p]]))
+      32'(tmpl_take_valid && (take_key == release_key[p])) >= 32'(releases_of(
+        release_key[p]
+    )))
     else
       $error(
           "stg_strm_regs: port %0d released template %0d copy %0d with no job",
