@@ -430,7 +430,9 @@ cycles from the wire. Background starts are not recorded. Instead, every backgro
 stream clears its valid bit in stage 1 of the job stage, so a mark never falls 2^31 or more behind
 its counter while a stream runs in the background. The commit rules build no background job of a
 stream while a TT frame of its old copy waits to start, and a stream that returns to TT carries
-numbers above every background frame, so no gap is lost.
+numbers above every background frame, so no gap is lost. The interface specification states this
+rule. A simulation model of the specified mark in ``stg_strm_job``, fed with every start, checks
+at each rewind that it finds the same gap as the recorded mark.
 
 A rewind issues only while the mark memory has no start in flight, and the mark is read in the
 rewind's issue slot. The gap test then compares the mark with the number in the rewind's row, 32

@@ -2051,6 +2051,14 @@ flushed frames is a gap. Gaps occur
 only when a commit has moved a stream to another port, so that later numbers left on the new port
 while an older frame of the old copy was late.
 
+The commit rules also keep the classes of a stream apart in its numbers. No background frame of a
+stream is built while a time-triggered frame of its old copy waits to start below the change time,
+nor while the rewinds of a step are applied. A frame that a step flushes therefore carries a number
+above that of every background frame of its stream that started, and above that of every frame
+that started before the latest background frame of the stream was built. Only the time-triggered
+starts since that frame was built can make a flushed frame a gap, and a model may record those
+alone.
+
 The sequence number and injection counters of each stream with flushed frames that are not gaps are
 rewound to the values the oldest of those frames started from, so the next frame of the stream
 carries the number of that frame and the injection schedule runs as if those frames had not been

@@ -559,6 +559,83 @@ module stg_strm_job
   );
 
 `ifndef SYNTHESIS
+  // The specification counts every start in the launch mark. The recorded mark leaves out the
+  // background starts and forgets the others at each background job. The commit rules hide the
+  // difference, so every rewind must find the same gap in this model of the specified mark.
+  logic [CFG.streams-1:0]            spec_known;
+  logic [      SEQ_W-1:0]            spec_mark         [CFG.streams];
+  logic [  CFG.ports-1:0]            spec_start;
+  logic [  CFG.ports-1:0]            spec_next_known;
+  logic [  CFG.ports-1:0][SEQ_W-1:0] spec_next_mark;
+  logic                              s1_spec_known;
+  logic [      SEQ_W-1:0]            s1_spec_mark;
+  logic                              s2_spec_known;
+  logic [      SEQ_W-1:0]            s2_spec_mark;
+  logic [      SEQ_W-1:0]            spec_distance;
+  logic [      SEQ_W-1:0]            recorded_distance;
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_spec_start
+    assign spec_start[p] = launch_valid[p];
+  end
+
+  always_comb begin
+    for (int p = 0; p < CFG.ports; p++) begin
+      logic [STREAM_IDX_W-1:0] index;
+      logic [       SEQ_W-1:0] distance;
+      index = launch[p].stream[STREAM_IDX_W-1:0];
+      spec_next_known[p] = spec_known[index];
+      spec_next_mark[p] = spec_mark[index];
+      for (int q = 0; q < CFG.ports; q++) begin
+        distance = launch[q].seq - spec_next_mark[p];
+        if (spec_start[q] && (launch[q].stream == launch[p].stream) &&
+            (!spec_next_known[p] || ((distance != '0) && !distance[SEQ_W-1]))) begin
+          spec_next_known[p] = 1'b1;
+          spec_next_mark[p]  = launch[q].seq;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_known <= '0;
+    end else begin
+      for (int p = 0; p < CFG.ports; p++) begin
+        if (spec_start[p]) begin
+          spec_known[launch[p].stream[STREAM_IDX_W-1:0]] <= 1'b1;
+          spec_mark[launch[p].stream[STREAM_IDX_W-1:0]]  <= spec_next_mark[p];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_rewind) begin
+      s1_spec_known <= spec_known[rewind[rewind_port].stream[STREAM_IDX_W-1:0]];
+      s1_spec_mark  <= spec_mark[rewind[rewind_port].stream[STREAM_IDX_W-1:0]];
+    end
+    if (s1_valid) begin
+      s2_spec_known <= s1_spec_known;
+      s2_spec_mark  <= s1_spec_mark;
+    end
+  end
+
+  assign spec_distance = s2_spec_mark - s2_rewind_state.seq;
+  assign recorded_distance = s2_mark - s2_rewind_state.seq;
+
+  gap_as_specified :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_valid && s2_rewind |->
+    (s2_spec_known && !spec_distance[SEQ_W-1]) == (s2_mark_known && !recorded_distance[SEQ_W-1]))
+  else
+    $error(
+        "stg_strm_job: stream %0d row %0d, specified mark %0d, recorded mark %0d",
+        s2_work.stream,
+        s2_rewind_state.seq,
+        s2_spec_mark,
+        s2_mark
+    );
+
   for (genvar p = 0; p < CFG.ports; p++) begin : g_port
     rewind_served :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -3244,8 +3244,10 @@ module tb;
   // requests of the old copy in the lookahead before the change time are dropped. A change that
   // keeps the stream in port 2's background class drops nothing. With a step, every time-triggered
   // job of the new copy made by then is flushed, the counter is rewound to the first of them, and
-  // the calendar sends the requests again.
-  task automatic leave_background(int new_port, bit new_be, bit with_step = 1'b0);
+  // the calendar sends the requests again. With starts, the background frames and the first
+  // time-triggered frame start before the step.
+  task automatic leave_background(int new_port, bit new_be, bit with_step = 1'b0,
+                                  bit with_starts = 1'b0);
     strm_desc_t d;
     strm_desc_t moved;
     stg_time_t change;
@@ -3306,7 +3308,7 @@ module tb;
             tt_queue[new_port].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch, replay: 1'b0, rp: '0});
             sched = time_add_ns(sched, 32'd60);
           end
-          if (with_step) leave_background_step(s, new_port, change);
+          if (with_step) leave_background_step(s, new_port, change, with_starts);
         end
       end
     join
@@ -3465,17 +3467,39 @@ module tb;
 
   // Flush every time-triggered job of the stream made so far, as a step does, and send the
   // requests again once the rewinds are written.
-  task automatic leave_background_step(int s, int port, stg_time_t change);
+  // The specification counts background starts in the launch mark as well. Every background
+  // frame of the stream was built before its time-triggered ones, so with starts the flushed
+  // frames are no gaps and the stream goes on from the first time-triggered frame not started.
+  task automatic leave_background_step(int s, int port, stg_time_t change, bit with_starts);
     stg_flush_evt_t flushed[$];
-    stg_seq_state_t oldest;
+    stg_job_t flushed_jobs[$];
+    stg_seq_state_t row;
     stg_time_t sched;
+    int started;
     while (tt_queue[port].size() > 0 || tt_req_valid[port] || exp_tt[port].size() > 0) begin
       @(posedge clk);
+    end
+    started = -1;
+    if (with_starts) begin
+      for (int i = 0; i < watched[0].size(); i++) begin
+        if (watched[0][i].be) begin
+          start_job(2, watched[0][i]);
+        end else if (started < 0) begin
+          started = i;
+          start_job(port, watched[0][i]);
+        end
+      end
+      wait_starts();
+      if (started < 0 || !watched[0][0].be || !m_start_known[s]) begin
+        fail("background to tt with starts: no background and time-triggered starts");
+        return;
+      end
     end
     step_busy[port] <= 1'b1;
     step_event();
     for (int i = 0; i < watched[0].size(); i++) begin
-      if (!watched[0][i].be) begin
+      if (!watched[0][i].be && i != started) begin
+        flushed_jobs.push_back(watched[0][i]);
         flushed.push_back('{stream: STREAM_W'(s), len: watched[0][i].len,
                             seq_state: watched[0][i].seq_state, replay: 1'b0});
       end
@@ -3484,8 +3508,15 @@ module tb;
       fail("background to tt with a step: no job of the new copy before the step");
       return;
     end
-    oldest = flushed[0].seq_state;
-    m_seq[s] = oldest;
+    row = rewound_row(s, flushed_jobs);
+    if (row.seq !== flushed[0].seq_state.seq) begin
+      fail($sformatf("background to tt with a step: model goes on from %0d, not %0d", row.seq,
+                     flushed[0].seq_state.seq));
+    end
+    m_seq[s] = flushed[0].seq_state;
+
+    // the frame that started stays in the stream's order
+    if (started >= 0) watched[0][started].epoch = m_epoch;
     flushed.shuffle();
     foreach (flushed[i]) rewind_queue[port].push_back(flushed[i]);
     while (rewind_queue[port].size() > 0 || rewind_valid[port]) @(posedge clk);
@@ -3496,7 +3527,10 @@ module tb;
     end
     sched = change;
     for (int i = 0; i < 8; i++) begin
-      tt_queue[port].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch, replay: 1'b0, rp: '0});
+      if (!with_starts || i > 0) begin
+        tt_queue[port].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch,
+                                   replay: 1'b0, rp: '0});
+      end
       sched = time_add_ns(sched, 32'd60);
     end
   endtask
@@ -3870,6 +3904,10 @@ module tb;
     random_traffic(100);
     step_reset(20);
     reset_in_traffic();
+
+    // cases added later run last, so the random draws of the cases above stay as they were
+    leave_background(2, 1'b0, 1'b1, 1'b1);
+    leave_background(3, 1'b0, 1'b1, 1'b1);
 
     $display("requests %0d, jobs %0d, drops %0d %0d %0d %0d", taken_total, jobs_total,
              got_drops[0], got_drops[1], got_drops[2], got_drops[3]);
