@@ -246,6 +246,16 @@ bounds the guard band uses (stage, lane, request and calendar), compared with T 
 a background frame of the new copy never overtakes a late frame of the old one. The host's
 descriptor window reaches either memory through the copy bit of its address.
 
+A replay request (``replay`` set) takes the same slot and stages, in order with the calendar
+requests of its port, and holds a TT job FIFO place like them. It reads no descriptor, is never
+dropped and takes no template job count. It carries its record attributes (``rp``) in place of the
+descriptor fields.
+
+The unknown next time of a replaying port (``cal_next`` valid with time 0) is below every change
+time, so a stream commit waits while that port's next record header is missing, and a background
+request of a stream whose old copy is time-triggered on that port is dropped meanwhile. Both end
+when the header arrives or the replay drains.
+
 Job stage
 ~~~~~~~~~
 
@@ -282,6 +292,13 @@ together with the register order they count for. A job of another order starts f
 
 For a background job the stage reports ``be_done`` with the actual frame length to the slot's token
 bucket.
+
+A replay job takes one issue slot like any job and leaves the sequence, build-state, PRBS and
+modifier memories, the valid and fresh bits and the list banks alone, and no bypass is taken from
+it. Stage 6 forms it from the request (sequence number from the tag, length, bad FCS, timestamp
+and signature flags and offset, scheduled time and epoch) with every other field zero, and it
+enters the port's TT job FIFO in order. A rewind whose ``replay`` bit is set is acknowledged in the
+cycle it is offered and never issues.
 
 Stream commit
 ~~~~~~~~~~~~~
@@ -432,7 +449,8 @@ its counter while a stream runs in the background. The commit rules build no bac
 stream while a TT frame of its old copy waits to start, and a stream that returns to TT carries
 numbers above every background frame, so no gap is lost. The interface specification states this
 rule. A simulation model of the specified mark in ``stg_strm_job``, fed with every start, checks
-at each rewind that it finds the same gap as the recorded mark.
+at each rewind that it finds the same gap as the recorded mark. Starts and rewinds of replay frames
+touch no mark.
 
 A rewind issues only while the mark memory has no start in flight, and the mark is read in the
 rewind's issue slot. The gap test then compares the mark with the number in the rewind's row, 32

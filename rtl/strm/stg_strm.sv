@@ -326,15 +326,20 @@ module stg_strm
     end
   end
 
-  // rewinds taken in the last three cycles, whose rows are not yet written
-  logic [2:0] rewind_taken;
-  logic       rewinds_open;
+  // stream rewinds taken in the last three cycles, whose rows are not yet written
+  logic [          2:0] rewind_taken;
+  logic                 rewinds_open;
+  logic [CFG.ports-1:0] rewind_replay;
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_rewind_replay
+    assign rewind_replay[p] = rewind[p].replay;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rewind_taken <= '0;
     end else begin
-      rewind_taken <= {rewind_taken[1:0], |(rewind_valid & rewind_ready)};
+      rewind_taken <= {rewind_taken[1:0], |(rewind_valid & rewind_ready & ~rewind_replay)};
     end
   end
 

@@ -35,6 +35,7 @@ module stg_strm_draw
     output logic                          s3_valid,
     output logic                          s3_rewind,
     output logic           [STREAM_W-1:0] s3_stream,
+    output logic                          s3_replay,
     output stg_seq_state_t                s3_next_seq,
     output strm_build_t                   s3_next_build,
 
@@ -107,12 +108,15 @@ module stg_strm_draw
 
   // stage 3: list reads and random draws
   logic                  s3_job;
+  logic                  s3_build;
   logic [MODS-1:0][31:0] list_rdata;
   logic [MODS-1:0][31:0] rand_value;
   logic [    31:0]       len_rand_value;
 
   assign s3_job = s3_valid && !s3_rewind;
   assign s3_stream = s3_work.stream;
+  assign s3_replay = s3_work.replay;
+  assign s3_build = s3_job && !s3_work.replay;
   assign list_host_rdata = list_rdata[list_host_bank];
 
   // list accesses are set up a cycle ahead, so the wide banks are driven by flops alone
@@ -133,7 +137,7 @@ module stg_strm_draw
           list_en[k] <= list_host_valid && (list_host_bank == MOD_IDX_W'(k));
           list_we[k] <= list_host_valid && (list_host_bank == MOD_IDX_W'(k)) && list_host_write;
         end else begin
-          list_en[k] <= s2_valid && !s2_rewind;
+          list_en[k] <= s2_valid && !s2_rewind && !s2_work.replay;
           list_we[k] <= 1'b0;
         end
       end
@@ -164,7 +168,7 @@ module stg_strm_draw
     stg_strm_rand u_rand (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(s3_job && s3_op[k] == MOD_RAND),
+        .in_valid(s3_build && s3_op[k] == MOD_RAND),
         .x       (s3_mod_x[k]),
         .min     (s3_mod_min[k]),
         .range   (s3_mod_range[k]),
@@ -180,7 +184,7 @@ module stg_strm_draw
   stg_strm_rand u_len_rand (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(s3_job && s3_len_random),
+      .in_valid(s3_build && s3_len_random),
       .x       (s3_len_x),
       .min     (32'(s3_work.len_min)),
       .range   (s3_len_range),
@@ -239,7 +243,7 @@ module stg_strm_draw
   assign s6_valid = held_valid[2];
   assign s6 = held[2];
   assign s6_port = s6.work.port;
-  assign s6_seed = s6.seed;
+  assign s6_seed = s6.seed && !s6.work.replay;
 
   always_ff @(posedge clk) begin
     s6_list_value <= s5_list_value;
@@ -281,6 +285,20 @@ module stg_strm_draw
     s6_job.replay = 1'b0;
     s6_job.sig_en = 1'b0;
     s6_job.sig_off = '0;
+
+    // a replay job takes its fields from the request and leaves the others zero
+    if (s6.work.replay) begin
+      s6_job = '0;
+      s6_job.sched = s6.work.sched;
+      s6_job.epoch = s6.work.epoch;
+      s6_job.len = s6.work.rp.len;
+      s6_job.seq = s6.work.rp.tag;
+      s6_job.bad_fcs = s6.work.rp.bad_fcs;
+      s6_job.ts_flag = s6.work.rp.ts_flag;
+      s6_job.replay = 1'b1;
+      s6_job.sig_en = s6.work.rp.sig_en;
+      s6_job.sig_off = s6.work.rp.sig_off;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -90,6 +90,14 @@ module stg_strm_job
   logic [PORT_SEL_W-1:0] rewind_port;
   logic [PORT_SEL_W-1:0] rewind_last;
   logic [  STREAM_W-1:0] s0_stream;
+  logic [ CFG.ports-1:0] replay_rewind;
+  logic [ CFG.ports-1:0] stream_rewind;
+
+  // a rewind of a replay frame has no stream state and is taken at once
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_rewind_kind
+    assign replay_rewind[p] = rewind_valid[p] && rewind[p].replay;
+    assign stream_rewind[p] = rewind_valid[p] && !rewind[p].replay;
+  end
 
   // rewinds round robin across ports, so one port's long rewind keeps no other waiting
   always_comb begin
@@ -97,13 +105,13 @@ module stg_strm_job
     rewind_port = '0;
     found = 1'b0;
     for (int p = 0; p < CFG.ports; p++) begin
-      if (rewind_valid[p] && (p > 32'(rewind_last)) && !found) begin
+      if (stream_rewind[p] && (p > 32'(rewind_last)) && !found) begin
         rewind_port = PORT_SEL_W'(p);
         found = 1'b1;
       end
     end
     for (int p = 0; p < CFG.ports; p++) begin
-      if (rewind_valid[p] && !found) begin
+      if (stream_rewind[p] && !found) begin
         rewind_port = PORT_SEL_W'(p);
         found = 1'b1;
       end
@@ -119,7 +127,7 @@ module stg_strm_job
   logic work_turn;
 
   assign work_current = work.be || ((work.epoch == epoch_cur) && !step_valid);
-  assign work_hold = work_current && (|rewind_valid) && !old_held;
+  assign work_hold = work_current && (|stream_rewind) && !old_held;
   assign work_open = work_valid && !work_hold;
 
   // The modifier definitions of the work at the queue head are read in the cycle before it
@@ -128,7 +136,7 @@ module stg_strm_job
   logic moddef_read;
   logic moddef_ready;
 
-  assign moddef_read = running && phase && work_open && (!(|rewind_valid) || work_turn);
+  assign moddef_read = running && phase && work_open && (!(|stream_rewind) || work_turn);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,13 +155,13 @@ module stg_strm_job
   end
 
   assign take_work   = running && !phase && work_open && moddef_ready;
-  assign take_rewind = running && !phase && (|rewind_valid) && !take_work && !mark_busy;
+  assign take_rewind = running && !phase && (|stream_rewind) && !take_work && !mark_busy;
   assign work_ready  = take_work;
   assign s0_stream   = take_rewind ? rewind[rewind_port].stream : work.stream;
 
   always_comb begin
-    rewind_ready = '0;
-    rewind_ready[rewind_port] = take_rewind;
+    rewind_ready = replay_rewind;
+    rewind_ready[rewind_port] = rewind_ready[rewind_port] || take_rewind;
   end
 
   // pipeline registers
@@ -186,6 +194,7 @@ module stg_strm_job
   logic                                  s3_valid;
   logic                                  s3_rewind;
   logic             [STREAM_W-1:0]       s3_stream;
+  logic                                  s3_replay;
   stg_seq_state_t                        s3_next_seq;
   strm_build_t                           s3_next_build;
 
@@ -193,19 +202,24 @@ module stg_strm_job
   assign rewind_pending = (|rewind_valid) || (s1_valid && s1_rewind) || (s2_valid && s2_rewind) ||
                           (s3_valid && s3_rewind);
 
-  // memories
+  // memories, left alone by replay work
   stg_seq_state_t   seq_rdata;
   strm_build_t      build_rdata;
   strm_moddef_row_t moddef_rdata;
+  logic             take_stream_work;
+  logic             s3_write;
+
+  assign take_stream_work = take_work && !work.replay;
+  assign s3_write = s3_valid && !s3_replay;
 
   stg_ram_sp #(
       .WIDTH($bits(stg_seq_state_t)),
       .DEPTH(CFG.streams)
   ) u_seq_ram (
       .clk  (clk),
-      .en   (take_work || take_rewind || s3_valid),
-      .we   (s3_valid),
-      .addr (s3_valid ? s3_stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0]),
+      .en   (take_stream_work || take_rewind || s3_write),
+      .we   (s3_write),
+      .addr (s3_write ? s3_stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0]),
       .wdata(s3_next_seq),
       .rdata(seq_rdata)
   );
@@ -215,9 +229,9 @@ module stg_strm_job
       .DEPTH(CFG.streams)
   ) u_build_ram (
       .clk  (clk),
-      .en   (take_work || (s3_valid && !s3_rewind)),
-      .we   (s3_valid),
-      .addr (s3_valid ? s3_stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0]),
+      .en   (take_stream_work || (s3_write && !s3_rewind)),
+      .we   (s3_write),
+      .addr (s3_write ? s3_stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0]),
       .wdata(s3_next_build),
       .rdata(build_rdata)
   );
@@ -230,7 +244,7 @@ module stg_strm_job
       .DEPTH(2 * CFG.templates)
   ) u_moddef_ram (
       .clk  (clk),
-      .en   (moddef_read || moddef_host_grant),
+      .en   ((moddef_read && !work.replay) || moddef_host_grant),
       .we   (moddef_host_grant && moddef_host_write),
       .addr (moddef_read ? {work.tmpl[TMPL_IDX_W-1:0], work.tmpl_copy} : moddef_host_addr),
       .wdata(moddef_host_wdata),
@@ -307,7 +321,7 @@ module stg_strm_job
     if (!rst_n) begin
       s1_bypass <= 1'b0;
     end else begin
-      s1_bypass <= s2_valid && (s2_work.stream == s0_stream);
+      s1_bypass <= s2_valid && !s2_work.replay && (s2_work.stream == s0_stream);
     end
   end
 
@@ -324,7 +338,7 @@ module stg_strm_job
         fresh[0] <= fresh[0] | (stream_mark & stream_version);
         fresh[1] <= fresh[1] | (stream_mark & ~stream_version);
       end
-      if (s1_valid) begin
+      if (s1_valid && !s1_work.replay) begin
         seq_valid[s1_index] <= 1'b1;
         if (!s1_rewind) begin
           build_valid[s1_index] <= 1'b1;
@@ -448,7 +462,7 @@ module stg_strm_job
   stg_strm_next u_next (
       .clk         (clk),
       .rst_n       (rst_n),
-      .check       (s2_valid && !s2_rewind),
+      .check       (s2_valid && !s2_rewind && !s2_work.replay),
       .work        (s2_work),
       .rewind      (s2_rewind),
       .rewind_state(s2_rewind_state),
@@ -518,6 +532,7 @@ module stg_strm_job
       .s3_valid       (s3_valid),
       .s3_rewind      (s3_rewind),
       .s3_stream      (s3_stream),
+      .s3_replay      (s3_replay),
       .s3_next_seq    (s3_next_seq),
       .s3_next_build  (s3_next_build),
       .list_host_valid(list_host_valid),
@@ -575,7 +590,7 @@ module stg_strm_job
   logic [      SEQ_W-1:0]            recorded_distance;
 
   for (genvar p = 0; p < CFG.ports; p++) begin : g_spec_start
-    assign spec_start[p] = launch_valid[p];
+    assign spec_start[p] = launch_valid[p] && !launch[p].replay;
   end
 
   always_comb begin
@@ -642,6 +657,10 @@ module stg_strm_job
       rewind_valid[p] |-> ##[0:8*CFG.ports] rewind_ready[p])
     else $error("stg_strm_job: port %0d rewind waited too long", p);
 
+    replay_rewind_at_once :
+    assert property (@(posedge clk) disable iff (!rst_n) replay_rewind[p] |-> rewind_ready[p])
+    else $error("stg_strm_job: port %0d replay rewind kept waiting", p);
+
     rewind_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       rewind_valid[p] && !rewind_ready[p] |=> rewind_valid[p] && $stable(
@@ -667,7 +686,7 @@ module stg_strm_job
 
   current_work_after_rewinds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_work && work_current |-> !(|rewind_valid) || old_held)
+    take_work && work_current |-> !(|stream_rewind) || old_held)
   else $error("stg_strm_job: current work of port %0d taken with rewinds queued", work.port);
 
   old_work_served :

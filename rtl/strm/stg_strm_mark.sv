@@ -53,8 +53,9 @@ module stg_strm_mark
   logic [CFG.streams-1:0]               known;
   logic [      SEQ_W-1:0]               mark_rdata;
 
+  // replay frames carry no stream number
   for (genvar p = 0; p < CFG.ports; p++) begin : g_arrive
-    assign arrive[p] = launch_valid[p] && !launch[p].be;
+    assign arrive[p] = launch_valid[p] && !launch[p].be && !launch[p].replay;
   end
 
   // The read slot is taken only while no write is due, so two starts share four cycles and a

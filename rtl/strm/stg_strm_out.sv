@@ -58,7 +58,7 @@ module stg_strm_out
       .DEPTH(CFG.streams)
   ) u_prbs_ram (
       .clk  (clk),
-      .en   (in_valid || s9_valid),
+      .en   ((in_valid && !in_job.replay) || s9_valid),
       .we   (s9_valid),
       .addr (s9_valid ? s9_stream[STREAM_IDX_W-1:0] : in_job.stream[STREAM_IDX_W-1:0]),
       .wdata(s9_saved),
@@ -98,8 +98,9 @@ module stg_strm_out
 
   assign s7_stream = line_job[0].stream;
   assign s7_pay_mode = line_job[0].pay_mode;
-  assign s7_prbs = (s7_pay_mode == PAY_PRBS7) || (s7_pay_mode == PAY_PRBS15) ||
-                   (s7_pay_mode == PAY_PRBS23) || (s7_pay_mode == PAY_PRBS31);
+  assign s7_prbs = !line_job[0].replay && ((s7_pay_mode == PAY_PRBS7) ||
+                   (s7_pay_mode == PAY_PRBS15) || (s7_pay_mode == PAY_PRBS23) ||
+                   (s7_pay_mode == PAY_PRBS31));
   assign s7_payload_bytes = line_job[0].len - LEN_W'(4);
 
   strm_prbs_t s7_saved;
@@ -219,6 +220,12 @@ module stg_strm_out
   end
 
 `ifndef SYNTHESIS
+  // a replay job reaches its fifo as it was assembled
+  replay_untouched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && out_job.replay |-> !out_job.be && (out_job.prbs == '0) && !jump_valid)
+  else $error("stg_strm_out: replay job of port %0d changed on its way out", out_port);
+
   prbs_read_and_write_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(in_valid && s9_valid))
   else $error("stg_strm_out: prbs state read and write in one cycle");

@@ -84,6 +84,8 @@ package stg_strm_pkg;
     logic [2:0]          inj_kind;
     logic [INJ_W-1:0]    inj_n;
     logic [INJ_W-1:0]    inj_count;
+    logic                replay;
+    stg_rp_attr_t        rp;
   } strm_work_t;
 
   function automatic logic [31:0] xorshift32(logic [31:0] x);

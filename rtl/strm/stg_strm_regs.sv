@@ -440,7 +440,9 @@ module stg_strm_regs
 
   // Time-triggered frames below the change time that have not started, per port. The first
   // present source, in guard band order, is a lower bound of the next frame to start, so the
-  // flag clears for good once every such frame has started or been flushed, until a step.
+  // flag clears for good once every such frame has started or been flushed, until a step. A
+  // replaying port whose next header is missing shows time 0 and sets the flag again until the
+  // header arrives, which delays the commit and breaks nothing.
   stg_next_t        [CFG.ports-1:0][SOURCES-1:0] tt_bound;
   logic             [CFG.ports-1:0][SOURCES-1:0] bound_valid_q;
   strm_time_split_t [CFG.ports-1:0][SOURCES-1:0] bound_split;

@@ -80,6 +80,8 @@ module stg_strm_req
     stg_time_t           sched;
     logic [EPOCH_W-1:0]  epoch;
     logic [SLOT_W-1:0]   slot;
+    logic                replay;
+    stg_rp_attr_t        rp;
   } take_t;
 
   typedef struct packed {
@@ -202,6 +204,8 @@ module stg_strm_req
         taken.stream |= tt_req[p].stream;
         taken.sched |= tt_req[p].sched;
         taken.epoch |= tt_req[p].epoch;
+        taken.replay |= tt_req[p].replay;
+        taken.rp |= tt_req[p].rp;
       end
       if (be_req_ready[p]) begin
         taken.stream |= be_req[p].stream;
@@ -278,8 +282,9 @@ module stg_strm_req
   assign desc_addr = r2_valid ? r2.take.stream[STREAM_IDX_W-1:0] : desc_host_addr[STREAM_IDX_W:1];
 
   for (genvar c = 0; c < 2; c++) begin : g_desc_bank
-    assign desc_en[c] = r2_valid ? ((r2.copy == 1'(c)) || r2.leaving || r2.arriving) :
-                                   (desc_host_grant && (host_copy == 1'(c)));
+    assign desc_en[c] = r2_valid ?
+        (!r2.take.replay && ((r2.copy == 1'(c)) || r2.leaving || r2.arriving)) :
+        (desc_host_grant && (host_copy == 1'(c)));
     assign desc_we[c] = !r2_valid && desc_host_write && (host_copy == 1'(c));
 
     stg_ram_sp #(
@@ -358,9 +363,9 @@ module stg_strm_req
     port_waiting[CFG.ports-1:0] = tt_below_change;
     r3_moving = r3.leaving && other_en && (!other_be || (other_port != r3.take.port));
     r3_overtaking = r3.arriving && other_en && !other_be && port_waiting[other_port];
-    r3_drop = !desc_rdata.en || (desc_rdata.port != r3.take.port) ||
+    r3_drop = !r3.take.replay && (!desc_rdata.en || (desc_rdata.port != r3.take.port) ||
               (desc_rdata.be != r3.take.be) || r3_before_start || r3_after_stop || r3_moving ||
-              r3_overtaking;
+              r3_overtaking);
     r3_tmpl_copy = tmpl_version[desc_rdata.tmpl[TMPL_IDX_W-1:0]] ^
                    (tmpl_mark[desc_rdata.tmpl[TMPL_IDX_W-1:0]] && commit_active &&
                     r3.after_change);
@@ -383,6 +388,18 @@ module stg_strm_req
     r3_work.inj_kind = desc_rdata.inj_kind;
     r3_work.inj_n = desc_rdata.inj_n;
     r3_work.inj_count = desc_rdata.inj_count;
+    r3_work.replay = 1'b0;
+    r3_work.rp = '0;
+
+    // a replay request passes with its own attributes and no descriptor field
+    if (r3.take.replay) begin
+      r3_work = '0;
+      r3_work.port = r3.take.port;
+      r3_work.sched = r3.ref_time;
+      r3_work.epoch = r3.take.epoch;
+      r3_work.replay = 1'b1;
+      r3_work.rp = r3.take.rp;
+    end
   end
 
   // stage 4: drop or pass
@@ -408,7 +425,7 @@ module stg_strm_req
   end
 
   assign r4_pass = r4_valid && !r4_drop;
-  assign tmpl_take_valid = r4_pass;
+  assign tmpl_take_valid = r4_pass && !r4_work.replay;
   assign tmpl_take_index = r4_work.tmpl;
   assign tmpl_take_copy = r4_work.tmpl_copy;
 
@@ -624,6 +641,11 @@ module stg_strm_req
       tt_take[p] && !tt_req_old[p] |-> !old_tt[p])
     else $error("stg_strm_req: port %0d current tt request taken while old ones are held", p);
 
+    calendar_request_plain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tt_req_valid[p] && !tt_req[p].replay |-> tt_req[p].rp == '0)
+    else $error("stg_strm_req: port %0d calendar request with replay attributes", p);
+
     be_request_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       be_req_valid[p] && !be_req_ready[p] |=> be_req_valid[p] && $stable(
@@ -698,6 +720,15 @@ module stg_strm_req
   assert property (@(posedge clk) disable iff (!rst_n)
     r2_valid && r2.arriving |-> r2.take.be && r2.after_change && (&desc_en))
   else $error("stg_strm_req: both copies not read for a background request after the change");
+
+  replay_reads_no_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) r2_valid && r2.take.replay |-> desc_en == '0)
+  else $error("stg_strm_req: descriptor read for a replay request");
+
+  replay_never_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r4_valid && r4_work.replay |-> !r4_drop && !r4_work.be)
+  else $error("stg_strm_req: replay request of port %0d dropped", r4_work.port);
 
   host_access_served :
   assert property (@(posedge clk) disable iff (!rst_n)

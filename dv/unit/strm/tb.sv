@@ -187,6 +187,9 @@ module tb;
   int taken_total;
   int taken_port[PORTS];
   int jobs_total;
+  int replay_jobs_seen;
+  int replay_old_jobs_seen;
+  int replay_rewinds_taken;
 
   // cover points
   int cover_state_bypass;
@@ -224,6 +227,13 @@ module tb;
   longint tt_take_cycle[PORTS];
   longint be_take_cycle[PORTS];
   bit rewinds_open;
+
+  // rewinds of stream frames; the rewind of a replay frame holds nothing
+  logic [PORTS-1:0] stream_rewinds;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_stream_rewinds
+    assign stream_rewinds[p] = rewind_valid[p] && !rewind[p].replay;
+  end
 
   // jobs of two streams kept for the directed injection checks
   bit watching;
@@ -267,10 +277,12 @@ module tb;
           launch_evt_valid[p] <= 1'b1;
           launch_evt[p] <= e;
           start_wait[p] <= START_SPACING - 1;
-          if (!m_start_known[s] || seq_above(e.seq, m_start_mark[s])) begin
-            m_start_mark[s] = e.seq;
+          if (!e.replay) begin
+            if (!m_start_known[s] || seq_above(e.seq, m_start_mark[s])) begin
+              m_start_mark[s] = e.seq;
+            end
+            m_start_known[s] = 1'b1;
           end
-          m_start_known[s] = 1'b1;
           starts_sent++;
           count++;
         end
@@ -776,6 +788,26 @@ module tb;
     end
   endtask
 
+  // A replay request becomes a job with the request's own attributes and touches no stream,
+  // descriptor or template.
+  task automatic model_replay_take(int port, stg_tt_req_t r);
+    stg_job_t job;
+    taken_total++;
+    taken_port[port]++;
+    job = '0;
+    job.sched = r.sched;
+    job.epoch = r.epoch;
+    job.len = r.rp.len;
+    job.seq = r.rp.tag;
+    job.bad_fcs = r.rp.bad_fcs;
+    job.ts_flag = r.rp.ts_flag;
+    job.replay = 1'b1;
+    job.sig_en = r.rp.sig_en;
+    job.sig_off = r.rp.sig_off;
+    exp_tt[port].push_back(job);
+    exp_tt_loose[port].push_back(m_loose);
+  endtask
+
   task automatic compare_job(int port, bit be, stg_job_t got);
     stg_job_t want;
     string where;
@@ -791,7 +823,7 @@ module tb;
         return;
       end
       want = exp_tt[port].pop_front();
-      if (exp_tt_loose[port].pop_front()) begin
+      if (exp_tt_loose[port].pop_front() && !want.replay) begin
         want.seq = got.seq;
         want.seq_state = got.seq_state;
         want.bad_fcs = got.bad_fcs;
@@ -819,6 +851,8 @@ module tb;
         where = {where, " payload"};
       if (got.ts_flag !== want.ts_flag || got.slot !== want.slot || got.tmpl !== want.tmpl)
         where = {where, " flags"};
+      if (got.replay !== want.replay || got.sig_en !== want.sig_en || got.sig_off !== want.sig_off)
+        where = {where, " replay"};
       fail(where);
     end
   endtask
@@ -871,8 +905,12 @@ module tb;
       begin
         cover_request_hold++;
       end
-      if (|(rewind_valid & rewind_ready)) begin
+      if (|(stream_rewinds & rewind_ready)) begin
         last_rewind_take = longint'(cycle);
+      end
+      if (u_dut.tmpl_take_valid && u_dut.u_req.r4_work.replay) begin
+        fail($sformatf("port %0d: replay request counted as a template job",
+                       u_dut.u_req.r4_work.port));
       end
 
       // old tt items: flagged exactly while held, and never shown in strm_next
@@ -900,7 +938,7 @@ module tb;
       // there for queued rewinds, unless old tt work may be queued behind it.
       if (u_dut.u_job.take_work && (u_dut.u_job.work.be ||
           (u_dut.u_job.work.epoch == m_epoch && !step.valid)) &&
-          (|rewind_valid) && !(|strm_old_tt)) begin
+          (|stream_rewinds) && !(|strm_old_tt)) begin
         fail($sformatf("port %0d: current work taken by the job stage with rewinds queued",
                        u_dut.u_job.work.port));
       end
@@ -959,7 +997,11 @@ module tb;
             end
             if (tt_take_cycle[p] == 0) tt_take_cycle[p] = longint'(cycle);
           end
-          model_take(p, 1'b0, tt_req[p].stream, tt_req[p].sched, tt_req[p].epoch, '0);
+          if (tt_req[p].replay) begin
+            model_replay_take(p, tt_req[p]);
+          end else begin
+            model_take(p, 1'b0, tt_req[p].stream, tt_req[p].sched, tt_req[p].epoch, '0);
+          end
           void'(tt_queue[p].pop_front());
           if (check_old) held_items[p].push_back(tt_req[p]);
         end
@@ -1004,7 +1046,7 @@ module tb;
               f.stream = tt_job[p].stream;
               f.len = tt_job[p].len;
               f.seq_state = tt_job[p].seq_state;
-              f.replay = 1'b0;
+              f.replay = tt_job[p].replay;
               rewind_queue[p].push_back(f);
             end
           end
@@ -1015,8 +1057,15 @@ module tb;
           end
           tt_jobs_seen[p]++;
           jobs_total++;
-          release_queue[p].push_back({tt_job[p].tmpl, tt_job[p].tmpl_copy});
-          release_delay[p].push_back(int'(cycle) + $urandom_range(30));
+
+          // a replay job is copied from the capture, so no template is released for it
+          if (tt_job[p].replay) begin
+            replay_jobs_seen++;
+            if (tt_job[p].epoch != m_epoch) replay_old_jobs_seen++;
+          end else begin
+            release_queue[p].push_back({tt_job[p].tmpl, tt_job[p].tmpl_copy});
+            release_delay[p].push_back(int'(cycle) + $urandom_range(30));
+          end
         end
         if (be_job_valid[p] && be_job_ready[p]) begin
           compare_job(p, 1'b1, be_job[p]);
@@ -1070,7 +1119,11 @@ module tb;
 
         // a flushed frame hands its injection restart back to the stream
         if (rewind_valid[p] && rewind_ready[p]) begin
-          m_restart_back[rewind[p].stream] |= rewind[p].seq_state.restart;
+          if (rewind[p].replay) begin
+            replay_rewinds_taken++;
+          end else begin
+            m_restart_back[rewind[p].stream] |= rewind[p].seq_state.restart;
+          end
         end
 
         // rewinds in any order, with gaps until the port's sequence has ended
@@ -1308,6 +1361,25 @@ module tb;
     r.epoch = m_epoch;
     r.replay = 1'b0;
     r.rp = '0;
+    return r;
+  endfunction
+
+  // A replay request names any stream, enabled or not, so that a descriptor check or a state
+  // update would show in the jobs of that stream.
+  function automatic stg_tt_req_t replay_request(int p, int gap_max);
+    stg_tt_req_t r;
+    sched_next[p] = time_add_ns(sched_next[p], NS_W'($urandom_range(1, gap_max)));
+    r = '0;
+    r.stream = STREAM_W'($urandom_range(USED_STREAMS - 1));
+    r.sched = sched_next[p];
+    r.epoch = m_epoch;
+    r.replay = 1'b1;
+    r.rp.bad_fcs = 1'($urandom());
+    r.rp.ts_flag = 1'($urandom());
+    r.rp.sig_en = 1'($urandom());
+    r.rp.sig_off = SIG_OFF_W'(2 * $urandom_range(127));
+    r.rp.len = LEN_W'($urandom_range(RP_LEN_MIN, RP_LEN_MAX));
+    r.rp.tag = RP_TAG_W'($urandom());
     return r;
   endfunction
 
@@ -2445,6 +2517,174 @@ module tb;
     drain("same stream rewind");
     rewind_after_done = '{default: 1'b0};
     check_old = 1'b0;
+  endtask
+
+  // Replay requests between the calendar requests of every port pass in order with their own
+  // attributes. They read no descriptor, drop nothing and leave every stream as it was, so the
+  // calendar jobs around them still match the model.
+  task automatic replay_interleave();
+    int seen;
+    int sent;
+    valid_percent = 80;
+    set_ready(70);
+    seen = replay_jobs_seen;
+    sent = 0;
+    for (int n = 0; n < 30; n++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if ($urandom_range(1) == 0) begin
+          tt_queue[p].push_back(replay_request(p, 40));
+          sent++;
+        end else begin
+          tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 40));
+        end
+      end
+    end
+    drain("replay between calendar requests");
+    if (replay_jobs_seen - seen != sent) begin
+      fail($sformatf("replay between calendar requests: %0d replay jobs, want %0d",
+                     replay_jobs_seen - seen, sent));
+    end
+    valid_percent = 100;
+    set_ready(100);
+  endtask
+
+  // A replay start that names a stream with a number far above its own, and a replay rewind of
+  // that stream with an older row and both restart bits, change neither its counter nor its
+  // launch mark. The stream's own rewind of a lower number is then written, because no start of
+  // the stream carries a number at or above it.
+  task automatic replay_events();
+    int s;
+    int rewinds_before;
+    stg_launch_evt_t e;
+    stg_seq_state_t stored;
+    stg_seq_state_t value;
+    valid_percent = 100;
+    set_ready(100);
+    s = pick_stream(3, 1'b0);
+    tt_queue[3].push_back(tt_request(3, s, 10));
+    drain("replay events, before");
+    stored = m_seq[s];
+
+    e = '0;
+    e.port = PORT_W'(1);
+    e.stream = STREAM_W'(s);
+    e.len = LEN_W'(64);
+    e.seq = stored.seq + 32'd1000;
+    e.launch = tl;
+    e.replay = 1'b1;
+    start_queue[1].push_back(e);
+    wait_starts();
+
+    // offered in consecutive cycles, so one of them meets the job stage's issue slot
+    rewinds_before = replay_rewinds_taken;
+    rewind_percent[3] = 100;
+    for (int i = 0; i < 4; i++) begin
+      value = stored;
+      value.seq = stored.seq - 32'(7 + i);
+      value.restart = 2'b11;
+      rewind_queue[3].push_back('{stream: STREAM_W'(s), len: LEN_W'(64), seq_state: value,
+                                  replay: 1'b1});
+    end
+    drain("replay rewind");
+    if (replay_rewinds_taken - rewinds_before != 4) begin
+      fail($sformatf("replay events: %0d replay rewinds taken, want 4",
+                     replay_rewinds_taken - rewinds_before));
+    end
+    tt_queue[3].push_back(tt_request(3, s, 10));
+    drain("after a replay start and rewind");
+
+    stored = m_seq[s];
+    value = stored;
+    value.seq = stored.seq - 32'd3;
+    value.restart = '0;
+    rewind_queue[3].push_back('{stream: STREAM_W'(s), len: LEN_W'(64), seq_state: value,
+                                replay: 1'b0});
+    drain("own rewind after a replay start");
+    if (!m_start_known[s] || seq_above(value.seq, m_start_mark[s])) m_seq[s] = value;
+    for (int i = 0; i < 2; i++) tt_queue[3].push_back(tt_request(3, s, 10));
+    drain("after the own rewind");
+  endtask
+
+  // Replay requests of every port are in flight at a step, beside old jobs of one stream. The
+  // old replay requests still taken become jobs of the old epoch, held and shown as old like
+  // calendar items, and their flushes come back as replay rewinds that touch no stream. The
+  // stream goes on from its oldest flushed frame, and the ports replay again after the sequence.
+  task automatic replay_step();
+    stg_seq_state_t expect_row;
+    int n;
+    int old_before;
+    int rewinds_before;
+    valid_percent = 100;
+    set_ready(100);
+    check_old = 1'b1;
+    for (int i = 0; i < 4; i++) tt_queue[3].push_back(tt_request(3, SOLO_STREAM, 20));
+    drain("replay step, frames built before");
+    n = history[SOLO_STREAM].size();
+    expect_row = history[SOLO_STREAM][n-4];
+    for (int i = n - 4; i < n; i++) begin
+      rewind_queue[3].push_back('{stream: STREAM_W'(SOLO_STREAM), len: '0,
+                                  seq_state: history[SOLO_STREAM][i], replay: 1'b0});
+    end
+    rewind_percent = '{default: 0};
+    old_before = replay_old_jobs_seen;
+    rewinds_before = replay_rewinds_taken;
+    m_loose = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      tt_ready_percent[p] = 40;
+      for (int i = 0; i < 12; i++) begin
+        if (p == 3 && i % 3 == 0) begin
+          tt_queue[p].push_back(tt_request(3, SOLO_STREAM, 20));
+        end else begin
+          tt_queue[p].push_back(replay_request(p, 20));
+        end
+      end
+    end
+    repeat (10 + $urandom_range(6)) @(posedge clk);
+    step_event();
+    m_loose = 1'b0;
+    rewind_percent = '{default: 100};
+    m_seq[SOLO_STREAM] = expect_row;
+    set_ready(100);
+    wait_sequence_end(0);
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < 3; i++) tt_queue[p].push_back(replay_request(p, 20));
+    end
+    for (int i = 0; i < 3; i++) tt_queue[3].push_back(tt_request(3, SOLO_STREAM, 20));
+    drain("replay step");
+    rewind_after_done = '{default: 1'b0};
+    check_old = 1'b0;
+    if (replay_old_jobs_seen == old_before || replay_rewinds_taken == rewinds_before) begin
+      fail($sformatf("replay step: %0d old replay jobs, %0d replay rewinds",
+                     replay_old_jobs_seen - old_before, replay_rewinds_taken - rewinds_before));
+    end
+  endtask
+
+  // A replaying port shows the unknown next time (valid, time 0) while its next record header is
+  // missing. A stream commit waits for it past the change time and completes once the header is
+  // known.
+  task automatic replay_unknown_next();
+    stg_time_t change;
+    int s;
+    valid_percent = 100;
+    set_ready(100);
+    drain("unknown next time, before");
+    s = pick_stream(2, 1'b0);
+    mark_stream(s);
+    cal_next[1] <= '{valid: 1'b1, sched: '0};
+    change = time_add_ns(tl, 32'(CFG.lookahead_ns + 500));
+    tl_inc = 32'd20;
+    fork
+      commit(change, 40_000);
+      begin
+        wait (m_active);
+        while (time_lt(tl, time_add_ns(change, 32'd2000))) @(posedge clk);
+        if (!m_active) fail("unknown next time: commit done while the next time was unknown");
+        cal_next[1] <= '{valid: 1'b1, sched: time_add_ns(change, 32'd5000)};
+      end
+    join
+    cal_next[1] <= '0;
+    tl_inc = 32'd3;
+    drain("unknown next time");
   endtask
 
   // sequence numbers that run across 2^32, preset by a rewind
@@ -3908,6 +4148,11 @@ module tb;
     // cases added later run last, so the random draws of the cases above stay as they were
     leave_background(2, 1'b0, 1'b1, 1'b1);
     leave_background(3, 1'b0, 1'b1, 1'b1);
+    replay_interleave();
+    replay_events();
+    step_setup();
+    replay_step();
+    replay_unknown_next();
 
     $display("requests %0d, jobs %0d, drops %0d %0d %0d %0d", taken_total, jobs_total,
              got_drops[0], got_drops[1], got_drops[2], got_drops[3]);
@@ -3921,6 +4166,11 @@ module tb;
              cover_old_next, cover_request_hold);
     $display("covered: busy checks %0d, retired busy %0d, marked busy %0d", busy_checked,
              busy_retired_seen, busy_marked_seen);
+    $display("covered: replay jobs %0d, old replay jobs %0d, replay rewinds %0d", replay_jobs_seen,
+             replay_old_jobs_seen, replay_rewinds_taken);
+    if (replay_jobs_seen == 0 || replay_old_jobs_seen == 0 || replay_rewinds_taken == 0) begin
+      fail("a replay cover point was not reached");
+    end
     if (busy_retired_seen == 0 || busy_marked_seen == 0) begin
       fail("a template busy cover point was not reached");
     end
