@@ -246,12 +246,25 @@ bounds the guard band uses (stage, lane, request and calendar), compared with T 
 a background frame of the new copy never overtakes a late frame of the old one. The host's
 descriptor window reaches either memory through the copy bit of its address.
 
+A replay request (``replay`` set) takes the same slot and stages, in order with the calendar
+requests of its port, and holds a TT job FIFO place like them. It reads no descriptor, is never
+dropped and takes no template job count. It carries its record attributes (``rp``) in place of the
+descriptor fields.
+
+The unknown next time of a replaying port (``cal_next`` valid with time 0) is below every change
+time, so a stream commit waits while that port's next record header is missing, and a background
+request of a stream whose old copy is time-triggered on that port is dropped meanwhile. Both end
+when the header arrives or the replay drains.
+
 Job stage
 ~~~~~~~~~
 
 The job stage makes one job every two cycles over all ports. It reads and writes the sequence
 memory and the build-state memory once per job, with a bypass for back-to-back jobs of one stream.
 It reads the modifier definitions and all eight list values of the template copy in one access.
+``stg_strm_job`` holds the issue slot, the state memories and stages 1 and 2, ``stg_strm_draw``
+the list reads, random draws and job assembly of stages 3 to 6, and ``stg_strm_out`` the PRBS
+offset, the jump-ahead and the job FIFOs of stages 7 to 9.
 
 It assigns the sequence number, decides injection from the injection counters, computes the frame
 length, the eight field values and the PRBS start state, and computes the PRBS state saved for the
@@ -280,6 +293,13 @@ together with the register order they count for. A job of another order starts f
 For a background job the stage reports ``be_done`` with the actual frame length to the slot's token
 bucket.
 
+A replay job takes one issue slot like any job and leaves the sequence, build-state, PRBS and
+modifier memories, the valid and fresh bits and the list banks alone, and no bypass is taken from
+it. Stage 6 forms it from the request (sequence number from the tag, length, bad FCS, timestamp
+and signature flags and offset, scheduled time and epoch) with every other field zero, and it
+enters the port's TT job FIFO in order. A rewind whose ``replay`` bit is set is acknowledged in the
+cycle it is offered and never issues.
+
 Stream commit
 ~~~~~~~~~~~~~
 
@@ -287,6 +307,8 @@ From acceptance of a stream commit with change time T, the request stage chooses
 marked stream or template when the TT scheduled time, or TL for a BE request, is at or after T.
 ``stg_strm`` counts jobs per template and template copy, from the request stage until the lane
 reports ``tmpl_release`` with the job's template and copy after reading its last template line.
+Each of the 1,024 counters compares its own template and copy with the take and the four releases
+of the cycle.
 The counts are at most 60, the jobs that four ports can hold in their TT and BE job FIFOs (six and
 four places) and their lanes (five jobs). The commit completes when every calendar has emitted past
 T, no TT request scheduled below T remains in a request FIFO, the request stage or the FIFO between
@@ -425,7 +447,10 @@ cycles from the wire. Background starts are not recorded. Instead, every backgro
 stream clears its valid bit in stage 1 of the job stage, so a mark never falls 2^31 or more behind
 its counter while a stream runs in the background. The commit rules build no background job of a
 stream while a TT frame of its old copy waits to start, and a stream that returns to TT carries
-numbers above every background frame, so no gap is lost.
+numbers above every background frame, so no gap is lost. The interface specification states this
+rule. A simulation model of the specified mark in ``stg_strm_job``, fed with every start, checks
+at each rewind that it finds the same gap as the recorded mark. Starts and rewinds of replay frames
+touch no mark.
 
 A rewind issues only while the mark memory has no start in flight, and the mark is read in the
 rewind's issue slot. The gap test then compares the mark with the number in the rewind's row, 32
