@@ -206,10 +206,10 @@ module fv_swap #(
   always_comb begin
     if (!started) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        assume (offset_copy[0][i] == u_engine.g_bank[0].u_offset.g_flops.mem[i]);
-        assume (offset_copy[1][i] == u_engine.g_bank[1].u_offset.g_flops.mem[i]);
-        assume (stream_copy[0][i] == u_engine.g_bank[0].u_stream.g_flops.mem[i]);
-        assume (stream_copy[1][i] == u_engine.g_bank[1].u_stream.g_flops.mem[i]);
+        assume (offset_copy[0][i] == u_engine.u_bank.g_bank[0].u_offset.g_flops.mem[i]);
+        assume (offset_copy[1][i] == u_engine.u_bank.g_bank[1].u_offset.g_flops.mem[i]);
+        assume (stream_copy[0][i] == u_engine.u_bank.g_bank[0].u_stream.g_flops.mem[i]);
+        assume (stream_copy[1][i] == u_engine.u_bank.g_bank[1].u_stream.g_flops.mem[i]);
       end
     end
   end

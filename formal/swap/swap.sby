@@ -21,8 +21,8 @@ all: smtbmc bitwuzla
 fixed: smtbmc --nomem bitwuzla
 
 [script]
-general: read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv fv_cal_anchor.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
-fixed: read_slang -DSYNTHESIS -DFORMAL -DREACH stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv fv_cal_anchor.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
+general: read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv stg_cal_pkg.sv fv_cal_anchor.sv stg_cal_bank.sv stg_cal_swap.sv stg_cal_walk.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
+fixed: read_slang -DSYNTHESIS -DFORMAL -DREACH stg_pkg.sv stg_regmap_pkg.sv stg_fifo.sv stg_ram_sp.sv stg_cal_pkg.sv fv_cal_anchor.sv stg_cal_bank.sv stg_cal_swap.sv stg_cal_walk.sv stg_cal_engine.sv fv_swap.sv --top fv_swap
 prep -top fv_swap
 reach: chformal -assert -remove
 
@@ -31,6 +31,10 @@ rtl/stg_pkg.sv
 rtl/stg_regmap_pkg.sv
 rtl/lib/stg_fifo.sv
 rtl/lib/stg_ram_sp.sv
+rtl/cal/stg_cal_pkg.sv
 formal/swap/fv_cal_anchor.sv
+rtl/cal/stg_cal_bank.sv
+rtl/cal/stg_cal_swap.sv
+rtl/cal/stg_cal_walk.sv
 rtl/cal/stg_cal_engine.sv
 formal/swap/fv_swap.sv

@@ -285,9 +285,9 @@ module tb;
   int oper_count_before[P];
 
   for (genvar p = 0; p < P; p++) begin : g_probe
-    assign walk_held[p] = u_dut.g_port[p].u_engine.reanchor != 2'd0;
-    assign switch_at_anchor[p] = u_dut.g_port[p].u_engine.step_anchor_go
-                              && u_dut.g_port[p].u_engine.step_switch;
+    assign walk_held[p] = u_dut.g_port[p].u_engine.u_swap.reanchor != 2'd0;
+    assign switch_at_anchor[p] = u_dut.g_port[p].u_engine.u_swap.step_anchor_go
+                              && u_dut.g_port[p].u_engine.u_swap.step_switch;
   end
 
   task automatic check_restart_view(int p);
