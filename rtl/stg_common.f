@@ -5,3 +5,4 @@ rtl/lib/stg_reset_sync.sv
 rtl/lib/stg_fifo.sv
 rtl/lib/stg_afifo.sv
 rtl/lib/stg_ram_sp.sv
+rtl/lib/stg_counter64.sv

@@ -37,8 +37,6 @@ module stg_rx_port #(
   localparam int unsigned COUNTERS = 9;
   localparam int unsigned HALF_W = RX_COUNTER_W / 2;
   localparam int unsigned INC_W = RX_LEN_W;
-  localparam int unsigned PIECE_W = 16;
-  localparam int unsigned PIECES = RX_COUNTER_W / PIECE_W;
   localparam int unsigned OFFSET_W = 8;
   localparam int unsigned STRM_FIGURE_W = 7;
   localparam logic [REG_ADDR_W-1:0] BASE = WIN_RX_BASE + REG_ADDR_W'(RX_PORT_STRIDE * PORT);
@@ -168,34 +166,28 @@ module stg_rx_port #(
     count_inc[C_NO_LATENCY] = INC_W'(result.signature && !result.rec.lat_valid);
   end
 
-  // The increments are registered. The lowest piece adds the increment, and every piece above it
-  // takes one through a mux when all pieces between carry, so no carry chain spans the counter.
+  // the increments are registered ahead of the counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q <= '0;
       count_inc_q <= '0;
       lo_cut_q <= 1'b0;
     end else begin
       lo_cut_q <= summary_lo_cut;
       count_inc_q <= count_inc;
-      for (int c = 0; c < COUNTERS; c++) begin
-        logic [PIECE_W:0] low_sum;
-        logic             carry;
-        low_sum = {1'b0, count_q[c][PIECE_W-1:0]} + (PIECE_W + 1)'(count_inc_q[c]);
-        carry   = low_sum[PIECE_W];
-        if (clear) begin
-          count_q[c] <= '0;
-        end else begin
-          count_q[c][PIECE_W-1:0] <= low_sum[PIECE_W-1:0];
-          for (int piece = 1; piece < PIECES; piece++) begin
-            if (carry) begin
-              count_q[c][PIECE_W*piece+:PIECE_W] <= count_q[c][PIECE_W*piece+:PIECE_W] + 1'b1;
-            end
-            carry = carry && (&count_q[c][PIECE_W*piece+:PIECE_W]);
-          end
-        end
-      end
     end
+  end
+
+  for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
+    stg_counter64 #(
+        .AMOUNT_W(INC_W)
+    ) u_counter (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .clear (clear),
+        .add   (1'b1),
+        .amount(count_inc_q[c]),
+        .value (count_q[c])
+    );
   end
 
   // records

@@ -95,6 +95,8 @@ module stg_stat #(
 
   // per-port counters
   logic [PORTS-1:0][PORT_COUNTERS-1:0][COUNTER_W-1:0] port_count;
+  logic [PORTS-1:0][PORT_COUNTERS-1:0] counter_add;
+  logic [PORTS-1:0][PORT_COUNTERS-1:0][SEGMENT_W-1:0] counter_amount;
   logic [PORTS-1:0] launch_seen;
   launch_item_t [PORTS-1:0] launch_seen_item;
   logic [PORTS-1:0] launch_seen_be;
@@ -291,36 +293,41 @@ module stg_stat #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_count <= '0;
-    end else begin
-      for (int p = 0; p < PORTS; p++) begin
-        if (launch_seen[p]) begin
-          port_count[p][C_FRAMES] <= count_add(port_count[p][C_FRAMES], SEGMENT_W'(1));
-          port_count[p][C_BYTES] <= count_add(
-              port_count[p][C_BYTES], SEGMENT_W'(launch_seen_item[p].len)
-          );
-          port_count[p][C_LATE] <= count_add(
-              port_count[p][C_LATE], SEGMENT_W'(launch_seen_item[p].late)
-          );
-          port_count[p][C_BE_FRAMES] <= count_add(
-              port_count[p][C_BE_FRAMES], SEGMENT_W'(launch_seen_be[p])
-          );
-        end
-        if (flush_seen[p]) begin
-          port_count[p][C_FLUSHED] <= count_add(port_count[p][C_FLUSHED], SEGMENT_W'(1));
-        end
-        if (skip_seen[p]) begin
-          port_count[p][C_SKIPPED] <= count_add(port_count[p][C_SKIPPED], SEGMENT_W'(1));
-        end
-        if (drop_seen[p]) begin
-          port_count[p][C_DROPPED] <= count_add(port_count[p][C_DROPPED], SEGMENT_W'(1));
-        end
-        if (overflow_seen[p]) begin
-          port_count[p][C_TS_OVERFLOW] <= count_add(port_count[p][C_TS_OVERFLOW], SEGMENT_W'(1));
-        end
-      end
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      counter_add[p] = '0;
+      counter_amount[p] = '0;
+      counter_add[p][C_FRAMES] = launch_seen[p];
+      counter_amount[p][C_FRAMES] = SEGMENT_W'(1);
+      counter_add[p][C_BYTES] = launch_seen[p];
+      counter_amount[p][C_BYTES] = SEGMENT_W'(launch_seen_item[p].len);
+      counter_add[p][C_LATE] = launch_seen[p];
+      counter_amount[p][C_LATE] = SEGMENT_W'(launch_seen_item[p].late);
+      counter_add[p][C_BE_FRAMES] = launch_seen[p];
+      counter_amount[p][C_BE_FRAMES] = SEGMENT_W'(launch_seen_be[p]);
+      counter_add[p][C_FLUSHED] = flush_seen[p];
+      counter_amount[p][C_FLUSHED] = SEGMENT_W'(1);
+      counter_add[p][C_SKIPPED] = skip_seen[p];
+      counter_amount[p][C_SKIPPED] = SEGMENT_W'(1);
+      counter_add[p][C_DROPPED] = drop_seen[p];
+      counter_amount[p][C_DROPPED] = SEGMENT_W'(1);
+      counter_add[p][C_TS_OVERFLOW] = overflow_seen[p];
+      counter_amount[p][C_TS_OVERFLOW] = SEGMENT_W'(1);
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port_count
+    for (genvar c = 0; c < PORT_COUNTERS; c++) begin : g_counter
+      stg_counter64 #(
+          .AMOUNT_W(SEGMENT_W)
+      ) u_counter (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .clear (1'b0),
+          .add   (counter_add[p][c]),
+          .amount(counter_amount[p][c]),
+          .value (port_count[p][c])
+      );
     end
   end
 
