@@ -365,22 +365,29 @@ package stg_pkg;
   localparam int unsigned SIG_ZERO_LSB = 8;
   localparam int unsigned SIG_ZERO_W = 5;
 
-  // one's complement fold of a sum of up to eight 16-bit words
-  function automatic logic [15:0] ones_fold(logic [18:0] sum);
+  // sum of up to eight 16-bit words, and its one's complement fold
+  localparam int unsigned SIG_SUM_W = 19;
+
+  function automatic logic [15:0] ones_fold(logic [SIG_SUM_W-1:0] sum);
     logic [16:0] once;
-    once = 17'(sum[15:0]) + 17'(sum[18:16]);
+    once = 17'(sum[15:0]) + 17'(sum[SIG_SUM_W-1:16]);
     return once[15:0] + 16'(once[16]);
   endfunction
 
-  // compensation word of a signature: the complement of the one's complement sum of the launch
-  // time words, the late flag and the epoch
+  // sum, before the fold, of the signature words that the launch patches: the launch time words,
+  // the late flag and the epoch
+  function automatic logic [SIG_SUM_W-1:0] sig_sum(stg_time_t launch, logic late,
+                                                   logic [TL_EPOCH_W-1:0] epoch);
+    return SIG_SUM_W'(launch.sec[47:32]) + SIG_SUM_W'(launch.sec[31:16])
+        + SIG_SUM_W'(launch.sec[15:0]) + SIG_SUM_W'(launch.ns[31:16])
+        + SIG_SUM_W'(launch.ns[15:0]) + (late ? SIG_SUM_W'(16'h8000) : '0)
+        + SIG_SUM_W'({epoch, 4'd0});
+  endfunction
+
+  // compensation word of a signature: the complement of the folded sum
   function automatic logic [15:0] sig_comp(stg_time_t launch, logic late,
                                            logic [TL_EPOCH_W-1:0] epoch);
-    logic [18:0] sum;
-    sum = 19'(launch.sec[47:32]) + 19'(launch.sec[31:16]) + 19'(launch.sec[15:0]) +
-        19'(launch.ns[31:16]) + 19'(launch.ns[15:0]) + (late ? 19'h0_8000 : 19'd0) +
-        19'({epoch, 4'd0});
-    return ~ones_fold(sum);
+    return ~ones_fold(sig_sum(launch, late, epoch));
   endfunction
 
   // crc-32 of ethernet, reflected, over the low nbytes of a word with byte 0 first

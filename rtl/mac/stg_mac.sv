@@ -91,9 +91,9 @@ module stg_mac #(
   logic        [TL_EPOCH_W-1:0]              sig_epoch;
   logic        [TL_EPOCH_W-1:0]              decision_epoch;
   logic        [    TIME_W-1:0]              sig_time;
-  logic        [          18:0]              comp_sum;
+  logic        [ SIG_SUM_W-1:0]              comp_sum;
   logic        [          15:0]              comp;
-  logic        [          18:0]              comp_sum_now;
+  logic        [ SIG_SUM_W-1:0]              comp_sum_now;
   logic        [          15:0]              comp_folded;
 
   // patch and crc stages
@@ -220,10 +220,8 @@ module stg_mac #(
     end
   end
 
-  assign comp_sum_now = 19'(launch.launch.sec[47:32]) + 19'(launch.launch.sec[31:16]) +
-      19'(launch.launch.sec[15:0]) + 19'(launch.launch.ns[31:16]) + 19'(launch.launch.ns[15:0]) +
-      (launch.late ? 19'h0_8000 : 19'h0) + 19'({decision_epoch, 4'd0});
-  assign comp_folded = ones_fold(comp_sum);
+  assign comp_sum_now = sig_sum(launch.launch, launch.late, decision_epoch);
+  assign comp_folded  = ones_fold(comp_sum);
 
   always_ff @(posedge clk) begin
     if (launch_valid) begin

@@ -14,7 +14,6 @@ module stg_rx_sig
   localparam int unsigned DIFF_W = 35;
   localparam int unsigned FIT_MARGIN = SIG_BYTES + 4;
   localparam int unsigned TIME_STAGES = 3;
-  localparam int unsigned COMP_SUM_W = 19;
 
   // captured signature fields
   typedef struct packed {
@@ -51,7 +50,7 @@ module stg_rx_sig
   frame_pipe_t   [    TIME_STAGES:1]                    frame_q;
   cand_t         [RX_CANDIDATES-1:0]                    cand_now;
   cand_t         [    TIME_STAGES:1][RX_CANDIDATES-1:0] cand_q;
-  logic          [RX_CANDIDATES-1:0][   COMP_SUM_W-1:0] comp_sum_q;
+  logic          [RX_CANDIDATES-1:0][    SIG_SUM_W-1:0] comp_sum_q;
   logic          [RX_CANDIDATES-1:0][             15:0] comp_expected_q;
   logic          [RX_CANDIDATES-1:0][             15:0] comp_seen_q;
   logic          [RX_CANDIDATES-1:0][             15:0] comp_seen_qq;
@@ -169,17 +168,8 @@ module stg_rx_sig
       .diff    (step_diff)
   );
 
-  // The compensation word takes three stages: the sum, the fold and the compare. Its sum is the
-  // one of sig_comp, split from the fold so that each stage is one carry chain.
-  function automatic logic [COMP_SUM_W-1:0] comp_sum(stg_time_t launch, logic late,
-                                                     logic [TL_EPOCH_W-1:0] epoch);
-    return COMP_SUM_W'(launch.sec[47:32]) + COMP_SUM_W'(launch.sec[31:16])
-        + COMP_SUM_W'(launch.sec[15:0]) + COMP_SUM_W'(launch.ns[31:16])
-        + COMP_SUM_W'(launch.ns[15:0]) + (late ? COMP_SUM_W'(16'h8000) : '0)
-        + COMP_SUM_W'({epoch, 4'd0});
-  endfunction
-
-  // stages beside the time differences
+  // stages beside the time differences, the compensation word among them in three: the sum, the
+  // fold and the compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_q <= '0;
@@ -198,7 +188,7 @@ module stg_rx_sig
       };
       cand_q[1] <= cand_now;
       for (int k = 0; k < RX_CANDIDATES; k++) begin
-        comp_sum_q[k] <= comp_sum(
+        comp_sum_q[k] <= sig_sum(
             fields[k].launch,
             fields[k].flags[SIG_FLAG_LATE],
             fields[k].flags[SIG_EPOCH_LSB+:TL_EPOCH_W]
