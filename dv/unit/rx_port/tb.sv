@@ -869,6 +869,14 @@ module tb;
 
   logic [COUNTERS-1:0][63:0] preset;
 
+  // presets go into the flops of each counter, which keep them after the release
+  event preset_force;
+  event preset_release;
+  for (genvar c = 0; c < COUNTERS; c++) begin : g_preset
+    always @(preset_force) force dut.g_counter[c].u_counter.value = preset[c];
+    always @(preset_release) release dut.g_counter[c].u_counter.value;
+  end
+
   // The held high word follows the latest low-word read of either receive window. The byte counter
   // is forced to just below a carry into its high word, because reaching 2^32 bytes by frames
   // would take some 5 x 10^8 cycles. Dropper 0 is a stream figure read, 1 another port's counter
@@ -882,9 +890,9 @@ module tb;
     foreach (model_count[c]) preset[c] = model_count[c];
     preset[1] = start_bytes;
     $assertkill(0, dut);
-    force dut.count_q = preset;
+    ->preset_force;
     @(negedge clk);
-    release dut.count_q;
+    ->preset_release;
     @(negedge clk);
     $asserton(0, dut);
     foreach (model_count[c]) model_count[c] = preset[c];
