@@ -20,7 +20,15 @@ module stg_cal
     output stg_pkg::stg_tt_req_t [CFG.ports-1:0] tt_req,
     input  logic                 [CFG.ports-1:0] tt_req_ready,
     output stg_pkg::stg_next_t   [CFG.ports-1:0] cal_next,
-    output logic                 [CFG.ports-1:0] skip_evt
+    output logic                 [CFG.ports-1:0] skip_evt,
+    // capture replay in place of the calendar
+    input  logic                 [CFG.ports-1:0] rp_active,
+    input  logic                 [CFG.ports-1:0] rp_req_valid,
+    input  stg_pkg::stg_tt_req_t [CFG.ports-1:0] rp_req,
+    output logic                 [CFG.ports-1:0] rp_req_ready,
+    input  stg_pkg::stg_next_t   [CFG.ports-1:0] rp_next,
+    output logic                 [CFG.ports-1:0] cal_oper_nonzero,
+    output logic                 [CFG.ports-1:0] cal_admin_nonzero
 );
 
   localparam int unsigned INDEX_W = (CFG.entries > 1) ? $clog2(CFG.entries) : 1;
@@ -58,22 +66,28 @@ module stg_cal
     end
   end
 
-  stg_time_t [CFG.ports-1:0]              admin_base;
-  logic      [CFG.ports-1:0][   NS_W-1:0] admin_cycle;
-  logic      [CFG.ports-1:0][COUNT_W-1:0] admin_count;
-  logic      [CFG.ports-1:0]              running;
-  logic      [CFG.ports-1:0]              oper_bank;
-  logic      [CFG.ports-1:0][        1:0] phase;
-  stg_time_t [CFG.ports-1:0]              oper_base;
-  logic      [CFG.ports-1:0][   NS_W-1:0] oper_cycle;
-  logic      [CFG.ports-1:0][COUNT_W-1:0] oper_count;
-  stg_time_t [CFG.ports-1:0]              swap_time;
-  logic      [CFG.ports-1:0]              host_valid;
-  logic                                   host_write;
-  logic                                   host_word;
-  logic      [  INDEX_W-1:0]              host_entry;
-  logic      [CFG.ports-1:0][       31:0] host_wdata;
-  logic      [CFG.ports-1:0][       31:0] host_rdata;
+  stg_time_t   [CFG.ports-1:0]              admin_base;
+  logic        [CFG.ports-1:0][   NS_W-1:0] admin_cycle;
+  logic        [CFG.ports-1:0][COUNT_W-1:0] admin_count;
+  logic        [CFG.ports-1:0]              running;
+  logic        [CFG.ports-1:0]              oper_bank;
+  logic        [CFG.ports-1:0][        1:0] phase;
+  stg_time_t   [CFG.ports-1:0]              oper_base;
+  logic        [CFG.ports-1:0][   NS_W-1:0] oper_cycle;
+  logic        [CFG.ports-1:0][COUNT_W-1:0] oper_count;
+  stg_time_t   [CFG.ports-1:0]              swap_time;
+  logic        [CFG.ports-1:0]              host_valid;
+  logic                                     host_write;
+  logic                                     host_word;
+  logic        [  INDEX_W-1:0]              host_entry;
+  logic        [CFG.ports-1:0][       31:0] host_wdata;
+  logic        [CFG.ports-1:0][       31:0] host_rdata;
+
+  // engine requests, ahead of the replay mux
+  logic        [CFG.ports-1:0]              engine_req_valid;
+  stg_tt_req_t [CFG.ports-1:0]              engine_req;
+  logic        [CFG.ports-1:0]              engine_req_ready;
+  stg_next_t   [CFG.ports-1:0]              engine_next;
 
   stg_cal_regs #(
       .CFG  (CFG),
@@ -132,12 +146,23 @@ module stg_cal
         .host_entry (host_entry),
         .host_wdata (host_wdata[p]),
         .host_rdata (host_rdata[p]),
-        .req_valid  (tt_req_valid[p]),
-        .req        (tt_req[p]),
-        .req_ready  (tt_req_ready[p]),
-        .next       (cal_next[p]),
+        .req_valid  (engine_req_valid[p]),
+        .req        (engine_req[p]),
+        .req_ready  (engine_req_ready[p]),
+        .next       (engine_next[p]),
         .skip_evt   (skip_evt[p])
     );
+
+    // A replay is armed only on a port whose calendar is empty, and ends only once it has emitted
+    // everything, so the source not selected never holds a request across a change of rp_active.
+    assign tt_req_valid[p] = rp_active[p] ? rp_req_valid[p] : engine_req_valid[p];
+    assign tt_req[p] = rp_active[p] ? rp_req[p] : engine_req[p];
+    assign rp_req_ready[p] = rp_active[p] && tt_req_ready[p];
+    assign engine_req_ready[p] = !rp_active[p] && tt_req_ready[p];
+    assign cal_next[p] = rp_active[p] ? rp_next[p] : engine_next[p];
+
+    assign cal_oper_nonzero[p] = (oper_count[p] != '0);
+    assign cal_admin_nonzero[p] = (admin_count[p] != '0);
   end
 
 `ifndef SYNTHESIS
@@ -153,6 +178,32 @@ module stg_cal
     done_is_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) cal_commit_done[p] |=> !cal_commit_done[p])
     else $error("stg_cal: commit done on port %0d longer than one cycle", p);
+
+    calendar_quiet_under_replay :
+    assert property (@(posedge clk) disable iff (!rst_n) rp_active[p] |-> !engine_req_valid[p])
+    else $error("stg_cal: calendar request on port %0d while its replay is active", p);
+
+    replay_quiet_when_inactive :
+    assert property (@(posedge clk) disable iff (!rst_n) !rp_active[p] |-> !rp_req_valid[p])
+    else $error("stg_cal: replay request on port %0d while its replay is not active", p);
+
+    replay_request_marked :
+    assert property (@(posedge clk) disable iff (!rst_n) rp_req_valid[p] |-> rp_req[p].replay)
+    else $error("stg_cal: replay request on port %0d without its replay bit", p);
+
+    calendar_request_unmarked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_req_valid[p] |-> !engine_req[p].replay && (engine_req[p].rp == '0))
+    else $error("stg_cal: calendar request on port %0d with replay fields set", p);
+
+    // a step may withdraw a replay request in its word and the next, as it flushes the calendar's
+    replay_request_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rp_req_valid[p] && !rp_req_ready[p] && !step.valid
+      |=> step.valid || (rp_req_valid[p] && $stable(
+        rp_req[p]
+    )))
+    else $error("stg_cal: replay request on port %0d changed before it was taken", p);
   end
 `endif
 

@@ -324,6 +324,8 @@ module stg_cal_walk
   assign push_req.stream = head_stream;
   assign push_req.sched  = head_sched;
   assign push_req.epoch  = epoch;
+  assign push_req.replay = 1'b0;
+  assign push_req.rp     = '0;
 
   stg_fifo #(
       .T(stg_tt_req_t),

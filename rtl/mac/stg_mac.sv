@@ -453,6 +453,7 @@ module stg_mac #(
       launch_evt.ts_flag <= launch.rec.ts_flag;
       launch_evt.seq <= launch.rec.seq;
       launch_evt.launch <= launch.launch;
+      launch_evt.replay <= launch.rec.replay;
     end
   end
 
@@ -466,6 +467,11 @@ module stg_mac #(
   launch_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> $past(start_ok))
   else $error("stg_mac: launch without start permission");
+
+  signature_offset_even :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launch_valid && launch.rec.sig_en |-> !launch.rec.sig_off[0])
+  else $error("stg_mac: odd signature offset %0d", launch.rec.sig_off);
 
   launch_brings_word :
   assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> word_valid)

@@ -28,7 +28,8 @@ module stg_stat #(
   localparam int unsigned PORT_SELECT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam int unsigned LAUNCH_ROW_W = 3 * COUNTER_W;
   localparam int unsigned HALF_W = COUNTER_W / 2;
-  localparam int unsigned PORT_COUNTERS = 8;
+  localparam int unsigned PORT_COUNTERS = 12;
+  localparam int unsigned PORT_COUNTER_SELECT_W = $clog2(PORT_COUNTERS);
   localparam int unsigned LAUNCH_DEPTH = 4;
   localparam int unsigned TS_STAGE_DEPTH = 2;
   localparam int unsigned FLUSH_DEPTH = CFG.stage_bytes / 64 + 16;
@@ -45,6 +46,10 @@ module stg_stat #(
   localparam int unsigned C_SKIPPED = S_SKIPPED / 8;
   localparam int unsigned C_DROPPED = S_DROPPED / 8;
   localparam int unsigned C_TS_OVERFLOW = S_TS_OVERFLOW / 8;
+  localparam int unsigned C_RP_FRAMES = S_RP_FRAMES / 8;
+  localparam int unsigned C_RP_BYTES = S_RP_BYTES / 8;
+  localparam int unsigned C_RP_LATE = S_RP_LATE / 8;
+  localparam int unsigned C_RP_FLUSHED = S_RP_FLUSHED / 8;
 
   typedef struct packed {
     logic [STREAM_W-1:0] stream;
@@ -57,6 +62,7 @@ module stg_stat #(
     logic [SEQ_W-1:0]    seq;
     stg_time_t           launch;
     logic                late;
+    logic                replay;
   } ts_item_t;
 
   typedef enum logic [1:0] {
@@ -100,7 +106,11 @@ module stg_stat #(
   logic [PORTS-1:0] launch_seen;
   launch_item_t [PORTS-1:0] launch_seen_item;
   logic [PORTS-1:0] launch_seen_be;
+  logic [PORTS-1:0] launch_seen_replay;
+  logic [PORTS-1:0] launch_keep;
   logic [PORTS-1:0] flush_seen;
+  logic [PORTS-1:0] flush_seen_replay;
+  logic [PORTS-1:0] flush_keep;
   logic [PORTS-1:0] skip_seen;
   logic [PORTS-1:0] drop_seen;
   logic [PORTS-1:0] overflow_seen;
@@ -156,6 +166,7 @@ module stg_stat #(
   logic [SEQ_W-1:0] ts_head_seq;
   stg_time_t ts_head_launch;
   logic ts_head_late;
+  logic ts_head_replay;
 
   // register interface
   host_state_e host_state;
@@ -173,7 +184,7 @@ module stg_stat #(
   logic [STRM_WORD_W-1:0] strm_word;
   logic [2:0] port_index;
   logic [PORT_SELECT_W-1:0] port_select;
-  logic [2:0] port_counter;
+  logic [PORT_COUNTER_SELECT_W-1:0] port_counter;
   logic port_high;
   logic now_valid;
   logic now_error;
@@ -207,7 +218,7 @@ module stg_stat #(
         .clk      (clk),
         .rst_n    (rst_n),
         .flush    (1'b0),
-        .in_valid (launch_evt_valid[p]),
+        .in_valid (launch_keep[p]),
         .in_ready (launch_in_ready[p]),
         .in_data  (launch_in[p]),
         .out_valid(launch_out_valid[p]),
@@ -223,7 +234,7 @@ module stg_stat #(
         .clk      (clk),
         .rst_n    (rst_n),
         .flush    (1'b0),
-        .in_valid (flush_accept[p]),
+        .in_valid (flush_keep[p]),
         .in_ready (flush_in_ready[p]),
         .in_data  (flush_evt[p].stream),
         .out_valid(flush_out_valid[p]),
@@ -235,12 +246,17 @@ module stg_stat #(
     assign flush_evt_ready[p] = out_of_reset && flush_in_ready[p];
     assign flush_accept[p] = flush_evt_valid[p] && flush_evt_ready[p];
 
+    // replay frames count per port only
+    assign launch_keep[p] = launch_evt_valid[p] && !launch_evt[p].replay;
+    assign flush_keep[p] = flush_accept[p] && !flush_evt[p].replay;
+
     assign ts_in_valid[p] = launch_evt_valid[p] && launch_evt[p].ts_flag;
     assign ts_in[p] = '{
             stream: launch_evt[p].stream,
             seq: launch_evt[p].seq,
             launch: launch_evt[p].launch,
-            late: launch_evt[p].late
+            late: launch_evt[p].late,
+            replay: launch_evt[p].replay
         };
 
     stg_fifo #(
@@ -276,7 +292,9 @@ module stg_stat #(
       launch_seen <= '0;
       launch_seen_item <= '0;
       launch_seen_be <= '0;
+      launch_seen_replay <= '0;
       flush_seen <= '0;
+      flush_seen_replay <= '0;
       skip_seen <= '0;
       drop_seen <= '0;
       overflow_seen <= '0;
@@ -285,6 +303,8 @@ module stg_stat #(
       for (int p = 0; p < PORTS; p++) begin
         launch_seen_item[p] <= launch_in[p];
         launch_seen_be[p] <= launch_evt[p].be;
+        launch_seen_replay[p] <= launch_evt[p].replay;
+        flush_seen_replay[p] <= flush_evt[p].replay;
         overflow_seen[p] <= ts_overflow && (32'(ts_pick) == p);
       end
       flush_seen <= flush_accept;
@@ -313,6 +333,14 @@ module stg_stat #(
       counter_amount[p][C_DROPPED] = SEGMENT_W'(1);
       counter_add[p][C_TS_OVERFLOW] = overflow_seen[p];
       counter_amount[p][C_TS_OVERFLOW] = SEGMENT_W'(1);
+      counter_add[p][C_RP_FRAMES] = launch_seen[p] && launch_seen_replay[p];
+      counter_amount[p][C_RP_FRAMES] = SEGMENT_W'(1);
+      counter_add[p][C_RP_BYTES] = launch_seen[p] && launch_seen_replay[p];
+      counter_amount[p][C_RP_BYTES] = SEGMENT_W'(launch_seen_item[p].len);
+      counter_add[p][C_RP_LATE] = launch_seen[p] && launch_seen_replay[p];
+      counter_amount[p][C_RP_LATE] = SEGMENT_W'(launch_seen_item[p].late);
+      counter_add[p][C_RP_FLUSHED] = flush_seen[p] && flush_seen_replay[p];
+      counter_amount[p][C_RP_FLUSHED] = SEGMENT_W'(1);
     end
   end
 
@@ -523,6 +551,7 @@ module stg_stat #(
       .push_seq   (ts_out[ts_pick].seq),
       .push_launch(ts_out[ts_pick].launch),
       .push_late  (ts_out[ts_pick].late),
+      .push_replay(ts_out[ts_pick].replay),
       .overflow   (ts_overflow),
       .pop        (ts_fifo_pop),
       .settled    (ts_settled),
@@ -532,7 +561,8 @@ module stg_stat #(
       .head_stream(ts_head_stream),
       .head_seq   (ts_head_seq),
       .head_launch(ts_head_launch),
-      .head_late  (ts_head_late)
+      .head_late  (ts_head_late),
+      .head_replay(ts_head_replay)
   );
 
   assign ts_event = (ts_count != '0);
@@ -550,7 +580,7 @@ module stg_stat #(
   assign strm_word = strm_offset[STRM_WORD_W-1:0];
   assign port_index = port_offset[10:8];
   assign port_select = (32'(port_index) < PORTS) ? PORT_SELECT_W'(port_index) : '0;
-  assign port_counter = port_offset[5:3];
+  assign port_counter = port_offset[3+:PORT_COUNTER_SELECT_W];
   assign port_high = port_offset[2];
 
   always_comb begin
@@ -560,7 +590,12 @@ module stg_stat #(
     case (32'(ts_offset))
       T_STATUS: head_word = 32'(ts_count);
       T_POP: ts_error = ts_write && !ts_head_valid;
-      T_ID: head_word = {ts_head_late, 13'd0, ts_head_port, 16'(ts_head_stream)};
+      T_ID: begin
+        head_word[T_ID_LATE] = ts_head_late;
+        head_word[T_ID_REPLAY] = ts_head_replay;
+        head_word[T_ID_PORT_LSB+:PORT_W] = ts_head_port;
+        head_word[STREAM_W-1:0] = ts_head_stream;
+      end
       T_SEQ: head_word = ts_head_seq;
       T_SEC_HI: head_word = 32'(ts_head_launch.sec[SEC_W-1:32]);
       T_SEC_LO: head_word = ts_head_launch.sec[31:0];
@@ -591,7 +626,7 @@ module stg_stat #(
       end else if (32'(port_offset) == S_SNAPSHOT_STATUS) begin
         now_rdata = 32'(snapshot_count);
         now_error = reg_req.write;
-      end else if ((32'(port_index) >= PORTS) || (port_offset[7:0] >= 8'h40)) begin
+      end else if ((32'(port_index) >= PORTS) || (port_offset[7:0] >= 8'(8 * PORT_COUNTERS))) begin
         now_error = 1'b1;
       end else if (reg_req.write) begin
         now_error = 1'b1;
@@ -737,6 +772,16 @@ module stg_stat #(
     assert property (@(posedge clk) disable iff (!rst_n)
       launch_evt_valid[p] |=> !launch_evt_valid[p] [* 7])
     else $error("stg_stat: port %0d launched twice within eight cycles", p);
+
+    replay_launch_bare :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      launch_evt_valid[p] && launch_evt[p].replay |-> (launch_evt[p].stream == '0) && !launch_evt[p].be)
+    else $error("stg_stat: replay launch of port %0d with a stream or the background flag", p);
+
+    replay_flush_bare :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      flush_evt_valid[p] && flush_evt[p].replay |-> (flush_evt[p].stream == '0))
+    else $error("stg_stat: replay flush of port %0d with a stream", p);
 
     launch_stream_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)

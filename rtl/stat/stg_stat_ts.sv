@@ -13,6 +13,7 @@ module stg_stat_ts #(
     input  logic               [   stg_pkg::SEQ_W-1:0] push_seq,
     input  stg_pkg::stg_time_t                         push_launch,
     input  logic                                       push_late,
+    input  logic                                       push_replay,
     output logic                                       overflow,
 
     input  logic                                       pop,
@@ -23,7 +24,8 @@ module stg_stat_ts #(
     output logic               [stg_pkg::STREAM_W-1:0] head_stream,
     output logic               [   stg_pkg::SEQ_W-1:0] head_seq,
     output stg_pkg::stg_time_t                         head_launch,
-    output logic                                       head_late
+    output logic                                       head_late,
+    output logic                                       head_replay
 );
 
   import stg_pkg::*;
@@ -34,6 +36,7 @@ module stg_stat_ts #(
     logic [SEQ_W-1:0]    seq;
     stg_time_t           launch;
     logic                late;
+    logic                replay;
   } entry_t;
 
   localparam int unsigned ROW_W = $bits(entry_t);
@@ -90,7 +93,8 @@ module stg_stat_ts #(
           stream: push_stream,
           seq: push_seq,
           launch: push_launch,
-          late: push_late
+          late: push_late,
+          replay: push_replay
       };
 
   stg_ram_sp #(
@@ -110,6 +114,7 @@ module stg_stat_ts #(
   assign head_seq = head.seq;
   assign head_launch = head.launch;
   assign head_late = head.late;
+  assign head_replay = head.replay;
 
 `ifndef SYNTHESIS
   // disable iff reads the reset as data, which the linter reports as a mixed use

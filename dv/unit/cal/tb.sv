@@ -43,6 +43,13 @@ module tb;
   logic [P-1:0] tt_req_ready;
   stg_next_t [P-1:0] cal_next;
   logic [P-1:0] skip_evt;
+  logic [P-1:0] rp_active;
+  logic [P-1:0] rp_req_valid;
+  stg_tt_req_t [P-1:0] rp_req;
+  logic [P-1:0] rp_req_ready;
+  stg_next_t [P-1:0] rp_next;
+  logic [P-1:0] cal_oper_nonzero;
+  logic [P-1:0] cal_admin_nonzero;
 
   stg_cal #(
     .CFG(CFG)
@@ -62,7 +69,14 @@ module tb;
     .tt_req(tt_req),
     .tt_req_ready(tt_req_ready),
     .cal_next(cal_next),
-    .skip_evt(skip_evt)
+    .skip_evt(skip_evt),
+    .rp_active(rp_active),
+    .rp_req_valid(rp_req_valid),
+    .rp_req(rp_req),
+    .rp_req_ready(rp_req_ready),
+    .rp_next(rp_next),
+    .cal_oper_nonzero(cal_oper_nonzero),
+    .cal_admin_nonzero(cal_admin_nonzero)
   );
 
   initial begin
@@ -124,6 +138,117 @@ module tb;
   task automatic fail(string message);
     $error("cycle %0d: %s", cycle, message);
     errors++;
+  endtask
+
+  // Replay side of the request mux. While a port's replay test runs, the testbench offers its own
+  // requests and next times and drives tt_req_ready itself; otherwise the replay inputs carry
+  // random values with valid low, which must never reach the outputs.
+  bit replay_mode[P];
+  stg_tt_req_t replay_source[P][$];
+  stg_tt_req_t replay_offered[P][$];
+  bit replay_taken_now[P];
+  int replay_taken[P];
+  int replay_ready_low[P];
+
+  function automatic stg_tt_req_t random_replay_req();
+    stg_tt_req_t r;
+    r = '0;
+    r.sched.sec = 48'($urandom);
+    r.sched.ns = $urandom % NS_PER_SEC;
+    r.epoch = EPOCH_W'($urandom);
+    r.replay = 1'b1;
+    r.rp.bad_fcs = 1'($urandom);
+    r.rp.ts_flag = 1'($urandom);
+    r.rp.sig_en = 1'($urandom);
+    r.rp.sig_off = SIG_OFF_W'($urandom) & ~SIG_OFF_W'(1);
+    r.rp.len = LEN_W'(60 + $urandom % 9541);
+    r.rp.tag = $urandom;
+    return r;
+  endfunction
+
+  function automatic stg_next_t random_next();
+    stg_next_t n;
+    n.valid = 1'($urandom);
+    n.sched.sec = 48'($urandom);
+    n.sched.ns = $urandom % NS_PER_SEC;
+    return n;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      replay_taken_now[p] = 1'b0;
+      if (!rst_n) continue;
+      if (!rp_active[p] && rp_req_ready[p]) begin
+        fail($sformatf("port %0d: rp_req_ready while the replay is not active", p));
+      end
+      if (rp_active[p]) begin
+        if (tt_req_valid[p] !== rp_req_valid[p] || (rp_req_valid[p] && tt_req[p] !== rp_req[p])) begin
+          fail($sformatf("port %0d: tt_req does not carry the replay request", p));
+        end
+        if (rp_req_ready[p] !== tt_req_ready[p]) begin
+          fail($sformatf("port %0d: rp_req_ready %0b, tt_req_ready %0b", p, rp_req_ready[p],
+                         tt_req_ready[p]));
+        end
+        if (cal_next[p] !== rp_next[p]) begin
+          fail($sformatf("port %0d: cal_next does not carry the replay next time", p));
+        end
+        if (tt_req_valid[p] && !tt_req_ready[p]) replay_ready_low[p]++;
+        if (tt_req_valid[p] && tt_req_ready[p]) begin
+          replay_taken_now[p] = 1'b1;
+          replay_taken[p]++;
+          if (replay_offered[p].size() == 0) begin
+            fail($sformatf("port %0d: replay request taken that was never offered", p));
+          end else if (tt_req[p] !== replay_offered[p].pop_front()) begin
+            fail($sformatf("port %0d: replay request taken out of order or changed", p));
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      rp_next[p] = random_next();
+      if (!replay_mode[p]) begin
+        rp_req_valid[p] = 1'b0;
+        rp_req[p] = random_replay_req();
+      end else begin
+        if (!rp_req_valid[p] || replay_taken_now[p]) begin
+          if (replay_source[p].size() > 0 && ($urandom % 100) < 70) begin
+            rp_req[p] = replay_source[p].pop_front();
+            rp_req_valid[p] = 1'b1;
+            replay_offered[p].push_back(rp_req[p]);
+          end else begin
+            rp_req_valid[p] = 1'b0;
+            rp_req[p] = random_replay_req();
+          end
+        end
+        tt_req_ready[p] = ($urandom % 100) < 60;
+      end
+    end
+  end
+
+  int nonzero_checks;
+  int oper_nonzero_seen;
+  int admin_nonzero_seen;
+
+  // count outputs against the registers that the host reads
+  task automatic check_nonzero(int p);
+    logic [31:0] oper;
+    logic [31:0] admin;
+    reg_read(ctrl_addr(p, C_OPER_COUNT), oper);
+    reg_read(ctrl_addr(p, C_ADMIN_COUNT), admin);
+    @(negedge clk);
+    if (cal_oper_nonzero[p] !== (oper != 0)) begin
+      fail($sformatf("port %0d: cal_oper_nonzero %0b with C_OPER_COUNT %0d", p, cal_oper_nonzero[p], oper));
+    end
+    if (cal_admin_nonzero[p] !== (admin != 0)) begin
+      fail($sformatf("port %0d: cal_admin_nonzero %0b with C_ADMIN_COUNT %0d", p, cal_admin_nonzero[p],
+                     admin));
+    end
+    nonzero_checks++;
+    if (oper != 0) oper_nonzero_seen++;
+    if (admin != 0) admin_nonzero_seen++;
   endtask
 
   // register bus driver, one request in flight
@@ -363,7 +488,9 @@ module tb;
       end
 
       // ready
-      tt_req_ready[p] = random_ready[p] ? (($urandom % 100) < ready_percent[p]) : 1'b1;
+      if (!replay_mode[p]) begin
+        tt_req_ready[p] = random_ready[p] ? (($urandom % 100) < ready_percent[p]) : 1'b1;
+      end
 
       // nothing leaves the engine after the event word until the walk restarts
       if (rewinding[p] && !step.valid && tt_req_valid[p]) begin
@@ -375,7 +502,7 @@ module tb;
       end
 
       // request at the fifo head
-      if (tt_req_valid[p] && !(rewinding[p] && !step.valid)) begin
+      if (tt_req_valid[p] && !(rewinding[p] && !step.valid) && !replay_mode[p]) begin
         if (to_linear(tt_req[p].sched) >= now + 128'(LOOKAHEAD) && !step.valid) begin
           fail($sformatf("port %0d: request at %0d.%09d outside the lookahead", p,
                          tt_req[p].sched.sec, tt_req[p].sched.ns));
@@ -388,7 +515,7 @@ module tb;
         end
         if (!tt_req_ready[p]) stalled_cycles[p]++;
       end
-      if (tt_req_valid[p] && tt_req_ready[p]) begin
+      if (tt_req_valid[p] && tt_req_ready[p] && !replay_mode[p]) begin
         if (expect_emit[p].size() == 0) begin
           fail($sformatf("port %0d: unexpected request stream %0d at %0d.%09d", p, tt_req[p].stream,
                          tt_req[p].sched.sec, tt_req[p].sched.ns));
@@ -499,7 +626,7 @@ module tb;
       end
 
       // cal_next is a lower bound of every later request
-      if (!tt_req_valid[p] && !rewinding[p] && cycle > commit_cycle[p] + 3) begin
+      if (!tt_req_valid[p] && !rewinding[p] && cycle > commit_cycle[p] + 3 && !replay_mode[p]) begin
         if (expect_emit[p].size() > 0) begin
           bound = expect_emit[p][0].time_ns;
           if (!cal_next[p].valid) begin
@@ -917,6 +1044,7 @@ module tb;
     cal_commit = '0;
     cal_pending = '0;
     tt_req_ready = '1;
+    rp_active = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     run(3);
@@ -1322,6 +1450,52 @@ module tb;
     wait_done(1);
     check_oper(1, model[1].current);
     run(3000);
+    check_nonzero(0);
+    check_nonzero(1);
+
+    // port 0 empties its calendar and replays in its place
+    begin
+      int emitted_before;
+      c = make_calendar(to_linear(tl), 5_000, 0, 0, 0);
+      program_calendar(0, c);
+      check_nonzero(0);
+      commit_after(0, c, 300);
+      wait_done(0);
+      run(2000);
+      check_nonzero(0);
+      for (int i = 0; i < 300; i++) replay_source[0].push_back(random_replay_req());
+      @(negedge clk);
+      replay_mode[0] = 1'b1;
+      rp_active[0] = 1'b1;
+      while (replay_source[0].size() > 0 || replay_offered[0].size() > 0) begin
+        @(negedge clk);
+        if (replay_taken[0] > 400) break;
+      end
+      run(20);
+      rp_active[0] = 1'b0;
+      replay_mode[0] = 1'b0;
+      if (replay_taken[0] != 300) fail($sformatf("replay: %0d of 300 requests taken", replay_taken[0]));
+      if (replay_ready_low[0] == 0) fail("replay: no request waited for tt_req_ready");
+      check_nonzero(0);
+
+      // the calendar takes the port back
+      emitted_before = emitted[0];
+      c = make_calendar(to_linear(tl) - 1_000, 6_000, 10, 300, 1);
+      program_calendar(0, c);
+      commit_after(0, c, 500);
+      wait_done(0);
+      run(4000);
+      check_nonzero(0);
+      if (emitted[0] < emitted_before + 10) begin
+        fail($sformatf("port 0: %0d requests after the replay", emitted[0] - emitted_before));
+      end
+    end
+    $display("replay: %0d requests taken, %0d cycles with one waiting; %0d count checks (%0d and %0d nonzero)",
+             replay_taken[0], replay_ready_low[0], nonzero_checks, oper_nonzero_seen, admin_nonzero_seen);
+    if (oper_nonzero_seen == 0 || oper_nonzero_seen == nonzero_checks
+        || admin_nonzero_seen == 0 || admin_nonzero_seen == nonzero_checks) begin
+      fail("count outputs not seen both zero and nonzero");
+    end
 
     for (int p = 0; p < P; p++) report_port(p);
     $display("calendars committed %0d, register accesses %0d (%0d answered error), largest lateness %0d cycles",

@@ -105,9 +105,21 @@ module tb;
   int throttle = 0;
   int next_seq = 0;
 
+  // replay frames: a tag for the sequence number, any length from 60, and a signature only when
+  // the record asks, at an even offset up to 254 that may run into the fcs
+  int replay_percent = 0;
+  int replay_sent = 0;
+  int replay_unsigned = 0;
+  int replay_high_offset = 0;
+  int replay_overhang = 0;
+  int replay_runt = 0;
+  int replay_bad_fcs = 0;
+
   function automatic frame_t make_frame(int len, bit be);
     frame_t f;
     int sig_off;
+    bit replay;
+    replay = !be && ($urandom_range(0, 99) < replay_percent);
     f.launch = '0;
     f.launch.rec.len = LEN_W'(len);
     f.launch.rec.be = be;
@@ -124,12 +136,28 @@ module tb;
     f.launch.rec.sig_en = ($urandom_range(0, 7) != 0);
     sig_off = 2 * $urandom_range(0, 63);
     while (sig_off + SIG_BYTES > len - 4) sig_off -= 2;
-    f.launch.rec.sig_off = HDR_OFF_W'(sig_off);
+    if (replay) begin
+      f.launch.rec.replay = 1'b1;
+      f.launch.rec.stream = '0;
+      f.launch.rec.seq = $urandom;
+      f.launch.rec.sig_en = $urandom_range(0, 2) != 0;
+      sig_off = 2 * $urandom_range(0, 127);
+      if (sig_off > len - 4 - 2) sig_off = 2 * $urandom_range(0, (len - 4 - 2) / 2);
+      replay_sent++;
+      replay_unsigned += !f.launch.rec.sig_en;
+      replay_high_offset += f.launch.rec.sig_en && sig_off > 127;
+      replay_overhang += f.launch.rec.sig_en && (sig_off + SIG_BYTES > len - 4);
+      replay_runt += (len == 60);
+      replay_bad_fcs += f.launch.rec.bad_fcs;
+    end
+    f.launch.rec.sig_off = SIG_OFF_W'(sig_off);
     if (f.launch.rec.sig_en) begin
-      // placeholders as the builder writes them
+      // placeholders as the builder writes them, as far as the frame reaches
       f.data[sig_off] = {1'b0, be, f.launch.rec.ts_flag, 5'h00};
       f.data[sig_off+1] = 8'h05;
-      for (int i = SIG_TIME_OFF; i < SIG_BYTES; i++) f.data[sig_off+i] = 8'h00;
+      for (int i = SIG_TIME_OFF; i < SIG_BYTES && sig_off + i < len - 4; i++) begin
+        f.data[sig_off+i] = 8'h00;
+      end
     end
     return f;
   endfunction
@@ -225,7 +253,8 @@ module tb;
       if (launch_evt.port != PORT_W'(PORT) || launch_evt.stream != f.launch.rec.stream ||
           launch_evt.len != f.launch.rec.len || launch_evt.seq != f.launch.rec.seq ||
           launch_evt.late != f.launch.late || launch_evt.be != f.launch.rec.be ||
-          launch_evt.ts_flag != f.launch.rec.ts_flag || launch_evt.launch != f.launch.launch) begin
+          launch_evt.ts_flag != f.launch.rec.ts_flag || launch_evt.launch != f.launch.launch ||
+          launch_evt.replay != f.launch.rec.replay) begin
         $error("launch event mismatch for seq %0d", f.launch.rec.seq);
         errors++;
       end
@@ -277,18 +306,23 @@ module tb;
       return;
     end
     if (f.launch.rec.sig_en) begin
+      byte unsigned stamp[SIG_BYTES];
       off = f.launch.rec.sig_off;
-      if (!ones_equal(ones_sum(rx_bytes, off, SIG_BYTES), ones_sum(f.data, off, SIG_BYTES))) begin
+      // a signature that runs into the fcs keeps only the bytes before it
+      if (off + SIG_BYTES <= want.size()
+          && !ones_equal(ones_sum(rx_bytes, off, SIG_BYTES), ones_sum(f.data, off, SIG_BYTES))) begin
         $error("seq %0d: signature checksum changed", f.launch.rec.seq);
         errors++;
       end
-      if (f.launch.late) want[off] = want[off] | 8'h80;
-      want[off+1][7:4] = f.epoch;
+      for (int i = 0; i < SIG_BYTES; i++) stamp[i] = (off + i < want.size()) ? want[off+i] : 8'h00;
+      if (f.launch.late) stamp[0] = stamp[0] | 8'h80;
+      stamp[1][7:4] = f.epoch;
       for (int i = 0; i < 10; i++) begin
-        want[off+SIG_TIME_OFF+i] = f.launch.launch[79-8*i-:8];
+        stamp[SIG_TIME_OFF+i] = f.launch.launch[79-8*i-:8];
       end
-      {want[off+SIG_COMP_OFF], want[off+SIG_COMP_OFF+1]} =
+      {stamp[SIG_COMP_OFF], stamp[SIG_COMP_OFF+1]} =
           ref_comp(f.launch.launch, f.launch.late, f.epoch);
+      for (int i = 0; i < SIG_BYTES && off + i < want.size(); i++) want[off+i] = stamp[i];
       late_seen += f.launch.late;
     end
     for (int i = 0; i < want.size(); i++) begin
@@ -450,6 +484,20 @@ module tb;
     // random spacing
     run(MIXED_RUN, 0, 80);
 
+    // replay frames among generated ones, back to back and spaced
+    replay_percent = 50;
+    run(MIXED_RUN, 1, 0);
+    run(MIXED_RUN, 0, 50);
+    replay_percent = 0;
+    $display("replay: %0d frames, %0d without a signature, %0d stamped past byte 127, %0d into the fcs, %0d of 60 bytes, %0d bad fcs",
+             replay_sent, replay_unsigned, replay_high_offset, replay_overhang, replay_runt,
+             replay_bad_fcs);
+    if (replay_unsigned == 0 || replay_high_offset == 0 || replay_overhang == 0 || replay_runt == 0
+        || replay_bad_fcs == 0) begin
+      $error("replay cases not exercised");
+      errors++;
+    end
+
     // background frames built before a step and launched after it
     throttle = 100;
     tt_only = 0;
@@ -502,7 +550,7 @@ module tb;
       $error("epoch wraps or launches in the cycle of an epoch change not exercised");
       errors++;
     end
-    if (frames_checked < LONG_RUN + 2 * MIXED_RUN + 8 + 50) begin
+    if (frames_checked < LONG_RUN + 4 * MIXED_RUN + 8 + 50) begin
       $error("only %0d frames checked", frames_checked);
       errors++;
     end

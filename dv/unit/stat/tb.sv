@@ -22,6 +22,7 @@ module tb;
   localparam int FLUSH_QUEUE = CFG.stage_bytes / 64 + 16;
   localparam int FLUSH_BURST = 272;
   localparam int ONE_US_CYCLES = 390;
+  localparam int PORT_COUNTERS = 12;
 
   typedef longint unsigned row_t[4];
 
@@ -76,6 +77,12 @@ module tb;
   int launch_gap_max = 20;
   int hot_streams = 8;
   int ts_percent = 0;
+  int replay_percent = 0;
+  int flush_replay_percent = 0;
+  int replay_launches = 0;
+  int replay_flushes = 0;
+  int ts_replay_popped = 0;
+  int ts_plain_popped = 0;
   bit flush_start = 0;
   bit flush_full = 0;
   int flush_spacing = 0;
@@ -93,7 +100,7 @@ module tb;
   longint unsigned live_model[int][4];
   longint unsigned snap_model[int][4];
   int snapshots = 0;
-  longint unsigned port_model[P][8];
+  longint unsigned port_model[P][PORT_COUNTERS];
   typedef struct {
     bit flush;
     int stream;
@@ -108,6 +115,7 @@ module tb;
     longint unsigned sec;
     longint unsigned ns;
     bit late;
+    bit replay;
   } ts_entry_t;
   ts_entry_t ts_sent[P][$];
   int ts_popped[P];
@@ -162,27 +170,39 @@ module tb;
         if (traffic_on && gap == 0 && (aligned_same_stream ? (cycle % 8 == 0) : 1)) begin
           stg_launch_evt_t event_value;
           int stream;
+          bit replay;
           stream = aligned_same_stream ? 5 : ($urandom_range(0, 3) == 0 ? $urandom_range(0, S - 1) :
                                               $urandom_range(0, hot_streams - 1));
+          // a replay frame carries stream 0 and its tag in place of the sequence number
+          replay = $urandom_range(0, 99) < replay_percent;
+          if (replay) stream = 0;
           event_value.port = PORT_W'(p);
           event_value.stream = STREAM_W'(stream);
           event_value.len = LEN_W'($urandom_range(0, 7) == 0 ? $urandom_range(64, 9216) : 64);
-          event_value.be = $urandom_range(0, 3) == 0;
+          event_value.be = !replay && $urandom_range(0, 3) == 0;
           event_value.late = $urandom_range(0, 4) == 0;
           event_value.ts_flag = $urandom_range(0, 99) < ts_percent;
-          event_value.seq = SEQ_W'(seq);
+          event_value.seq = replay ? SEQ_W'($urandom) : SEQ_W'(seq);
           event_value.launch = '{sec: 48'(cycle / 1000), ns: 32'((cycle % 1000) * 1000 + p)};
-          seq++;
+          event_value.replay = replay;
+          if (!replay) seq++;
           launch_evt_valid[p] <= 1'b1;
           launch_evt[p] <= event_value;
-          pending_updates[p].push_back('{0, stream, int'(event_value.len), event_value.late});
           port_model[p][0]++;
           port_model[p][1] += event_value.len;
           port_model[p][2] += event_value.late;
           port_model[p][4] += event_value.be;
+          if (replay) begin
+            port_model[p][8]++;
+            port_model[p][9] += event_value.len;
+            port_model[p][10] += event_value.late;
+            replay_launches++;
+          end else begin
+            pending_updates[p].push_back('{0, stream, int'(event_value.len), event_value.late});
+          end
           if (event_value.ts_flag) begin
             ts_sent[p].push_back('{stream, event_value.seq, event_value.launch.sec,
-                                 event_value.launch.ns, event_value.late});
+                                 event_value.launch.ns, event_value.late, replay});
           end
           gap = aligned_same_stream ? 8 : $urandom_range(8, launch_gap_max);
         end
@@ -194,7 +214,12 @@ module tb;
 
         // a refused event is held until the queue takes it
         if (flush_evt_valid[p] && flush_evt_ready[p]) begin
-          pending_flushes[p].push_back('{1, int'(flush_evt[p].stream), 0, 0});
+          if (flush_evt[p].replay) begin
+            port_model[p][11]++;
+            replay_flushes++;
+          end else begin
+            pending_flushes[p].push_back('{1, int'(flush_evt[p].stream), 0, 0});
+          end
           last_flush_cycle = cycle;
           last_accept_cycle[p] = cycle;
           port_model[p][3]++;
@@ -206,7 +231,11 @@ module tb;
             && (flush_spacing == 0 || $urandom_range(0, flush_spacing) == 0)) begin
           flush_left--;
           flush_evt_valid[p] <= 1'b1;
-          flush_evt[p] <= '{stream: STREAM_W'(flush_stream), len: LEN_W'(64), seq_state: '0};
+          if ($urandom_range(0, 99) < flush_replay_percent) begin
+            flush_evt[p] <= '{stream: '0, len: LEN_W'(64), seq_state: '0, replay: 1'b1};
+          end else begin
+            flush_evt[p] <= '{stream: STREAM_W'(flush_stream), len: LEN_W'(64), seq_state: '0, replay: 1'b0};
+          end
           if (flush_spread || $urandom_range(0, 2) == 0) begin
             flush_stream = next_flush_stream(hot_streams);
           end
@@ -391,7 +420,7 @@ module tb;
   endtask
 
   task automatic check_port(int port);
-    for (int c = 0; c < 8; c++) begin
+    for (int c = 0; c < PORT_COUNTERS; c++) begin
       logic [21:0] addr;
       logic [31:0] low;
       logic [31:0] high;
@@ -491,7 +520,7 @@ module tb;
       pending_flushes[p].delete();
       ts_sent[p].delete();
       ts_popped[p] = 0;
-      for (int c = 0; c < 8; c++) begin
+      for (int c = 0; c < PORT_COUNTERS; c++) begin
         port_model[p][c] = 0;
       end
     end
@@ -605,10 +634,14 @@ module tb;
       end else begin
         entry = ts_sent[port][ts_popped[port]];
         ts_popped[port]++;
-        if (id[11:0] != 12'(entry.stream) || id[31] != entry.late) begin
-          $error("timestamp id %08h, expected stream %0d late %0d", id, entry.stream, entry.late);
+        if (id[11:0] != 12'(entry.stream) || id[31] != entry.late || id[30] != entry.replay
+            || id[29:18] != 0 || id[15:12] != 0) begin
+          $error("timestamp id %08h, expected stream %0d late %0d replay %0d", id, entry.stream,
+                 entry.late, entry.replay);
           errors++;
         end
+        if (entry.replay) ts_replay_popped++;
+        else ts_plain_popped++;
         read_word(WIN_TS_BASE + 22'(T_SEQ), value);
         if (value != 32'(entry.seq)) begin
           $error("timestamp seq %0d, expected %0d", value, entry.seq);
@@ -700,7 +733,8 @@ module tb;
       late: 0,
       ts_flag: 0,
       seq: 0,
-      launch: '0
+      launch: '0,
+      replay: 0
     };
     pending_updates[0].push_back('{0, PLANTED, 300, 0});
     port_model[0][0]++;
@@ -737,7 +771,7 @@ module tb;
     rst_n = 1'b0;
     for (int p = 0; p < P; p++) begin
       ts_popped[p] = 0;
-      for (int c = 0; c < 8; c++) begin
+      for (int c = 0; c < PORT_COUNTERS; c++) begin
         port_model[p][c] = 0;
       end
     end
@@ -765,7 +799,8 @@ module tb;
                  "stream past the configuration");
     expect_error(0, WIN_STAT_STRM_BASE + 22'h20, "unmapped stream word");
     expect_error(1, WIN_STAT_STRM_BASE, "write to a stream counter");
-    expect_error(0, WIN_STAT_PORT_BASE + 22'h40, "unmapped port word");
+    expect_error(0, WIN_STAT_PORT_BASE + 22'(S_RP_FLUSHED + 8), "unmapped port word");
+    expect_error(0, WIN_STAT_PORT_BASE + 22'(STAT_PORT_STRIDE - 4), "unmapped port word");
     expect_error(1, WIN_STAT_PORT_BASE, "write to a port counter");
     expect_error(0, WIN_TS_BASE + 22'h1C, "unmapped timestamp word");
     expect_error(1, WIN_TS_BASE + 22'(T_ID), "write to the timestamp head");
@@ -884,6 +919,40 @@ module tb;
     for (int p = 0; p < P; p++) begin
       check_port(p);
     end
+
+    // replay frames count in the port counters and their own, never per stream, and push
+    // timestamps with the replay bit, stream 0 and the tag
+    replay_percent = 40;
+    flush_replay_percent = 40;
+    ts_percent = 20;
+    traffic_on = 1;
+    repeat (1500) @(negedge clk);
+    step_flush();
+    repeat (1500) @(negedge clk);
+    quiesce();
+    begin
+      int sent;
+      sent = 0;
+      for (int p = 0; p < P; p++) begin
+        sent += ts_sent[p].size();
+      end
+      ts_pop_all(sent > CFG.ts_depth ? CFG.ts_depth : sent);
+    end
+    check_ts_overflow();
+    snapshot();
+    check_streams(16);
+    for (int p = 0; p < P; p++) begin
+      check_port(p);
+    end
+    $display("stat: %0d replay launches, %0d replay flushes, %0d replay and %0d other timestamps popped",
+             replay_launches, replay_flushes, ts_replay_popped, ts_plain_popped);
+    if (replay_launches < 100 || replay_flushes < 20 || ts_replay_popped == 0 || ts_plain_popped == 0) begin
+      $error("replay scenario too thin");
+      errors++;
+    end
+    replay_percent = 0;
+    flush_replay_percent = 0;
+    ts_percent = 0;
 
     flush_stress(0);
     $display(
