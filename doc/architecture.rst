@@ -32,7 +32,8 @@ Units
        and PPS-in capture
    * - ``stg_cal``
      - 4 engines
-     - Calendar banks, lookahead emission, boundary swap, re-anchor after a step
+     - Calendar banks, lookahead emission, boundary swap, re-anchor after a step, replay request
+       mux
    * - ``stg_strm``
      - 1
      - Descriptors and version bits, modifier definitions and lists, sequence and build state,
@@ -60,7 +61,7 @@ Units
        words, 25GMII
    * - ``stg_stat``
      - 1
-     - Per-port and per-stream counters with snapshot, transmit timestamp FIFO
+     - Per-port, replay and per-stream counters with snapshot, transmit timestamp FIFO
    * - ``stg_rx_port``
      - 4
      - 25GMII receive with starts in lanes 0 and 4, frame checks, CRC-32, signature search and
@@ -222,6 +223,21 @@ states. A swap made when the walk restarts after a step keeps the old calendar i
 commit pending, until the anchor unit has placed the walk, so both change in the word emission
 restarts.
 
+``stg_cal_engine`` joins three modules by name. ``stg_cal_walk`` holds the walk position, the entry
+pipeline, the head decisions, the lower bound and the request FIFO. ``stg_cal_swap`` holds the
+commit, swap and re-anchor control with the anchor unit and the operational view that the host
+reads. ``stg_cal_bank`` holds the two banks and the host port. The time sums and the split time
+compares that they share are functions of ``stg_cal_pkg``.
+
+While ``rp_active`` of a port is high, ``stg_cal`` passes the port's replay requests and replay
+next time to ``tt_req`` and ``cal_next`` in place of the engine's, and routes ``tt_req_ready`` to
+the replay. The mux is one level of logic behind registered sources on both sides. A replay is
+armed only on a port whose calendar is empty, and it ends only when it has nothing left to emit,
+so neither source holds a request when ``rp_active`` changes. Assertions check both conditions.
+Calendar requests carry the replay bit and fields at zero. ``cal_oper_nonzero`` and
+``cal_admin_nonzero`` tell the replay unit and the host whether ``C_OPER_COUNT`` and
+``C_ADMIN_COUNT`` of a port are nonzero.
+
 Request stage
 ~~~~~~~~~~~~~
 
@@ -356,13 +372,15 @@ k follows in cycle L + k without gaps for (length + 3) / 8 words, rounded down, 
 at the pins in cycle c + 4 (``LAUNCH_LATENCY``). The MAC's start permission is combinational.
 
 The MAC sends the preamble word, the data with the signature patched and the compensation word
-written, the FCS and the terminate character. The signature takes the launch time, the late bit and
+written, the FCS and the terminate character. The signature is patched only when the record's
+``sig_en`` is set, at its ``sig_off`` of up to 254 bytes, and bytes of a signature that would fall
+in the FCS are not sent. The signature takes the launch time, the late bit and
 the time-line epoch of the launch cycle, which is the epoch of the preamble word. The epoch comes
 from ``tl_epoch`` and not from the record, because a background frame built before a step can
 leave after it. The CRC-32 step is the package function ``crc32_bytes``, which the receive ports
 share. The share of each word's data is formed a stage ahead, so only the share of the running
 value stays in the word-to-word loop. It sends a launch event to ``stg_stat`` in cycle
-L + 1. It keeps the deficit idle count, counts the terminate character as the first gap byte, and
+L + 1, with the record's replay bit. It keeps the deficit idle count, counts the terminate character as the first gap byte, and
 turns the gap rule of the interface specification into the first word at which the next frame may
 start.
 
@@ -466,10 +484,16 @@ stream parity, and each bank has its own read-modify-write pipeline with a same-
 issuing on alternate cycles. A snapshot clears the 4,096 per-stream copied flags in one cycle, as a
 core reset does. The first update of a stream after a snapshot copies its old value into the
 snapshot memory and sets the flag. A host read returns the snapshot memory for a flagged stream
-and the live value otherwise, ordered through the same pipeline. The per-port counters are flops,
-updated one cycle after the events and read live. A low-word read of any counter holds its high
-word for the read that follows. The timestamp FIFO takes launch events of streams with the
-timestamp flag.
+and the live value otherwise, ordered through the same pipeline. The twelve per-port counters of
+each port are ``stg_counter64`` instances, updated one cycle after the events and read live. A
+low-word read of any counter holds its high word for the read that follows. The timestamp FIFO
+takes launch events of streams with the timestamp flag.
+
+Replay launch and flush events carry the replay bit. They update the port counters and the
+port's replay counters, and are kept out of the launch and flush FIFOs, so they never reach a
+per-stream counter. A replay launch with the timestamp flag enters the timestamp FIFO with its
+replay bit, which ``T_ID`` shows in bit 30, and with its stream field and tag as the MAC passes
+them on (stream 0, the tag in the sequence field).
 
 Receive analyzer
 ----------------
@@ -548,16 +572,17 @@ borrow, and the nanoseconds as a signed 33-bit number. The second tests for a se
 of 0 to 5, which a difference that wraps the 48-bit seconds never passes, and picks its constant
 of 0 to 5 x 10^9. The third adds the two in 35 bits, and the compare against ``R_LAT_MAX``
 follows in the next stage. The compensation word takes three stages beside them: the 19-bit sum
-of the launch time words, the late bit and the epoch, then the one's complement fold, then the
-compare. A nanoseconds field of 10^9 or more fails the field checks of its candidate.
+of the launch time words, the late bit and the epoch (the package function ``sig_sum``, which the
+MAC and ``sig_comp`` also use), then the one's complement fold, then the compare. A nanoseconds field of 10^9 or more fails the field checks of its candidate.
 
 Counters
 ^^^^^^^^
 
 The increments of the nine counters are formed from the check result and registered. Each 64-bit
-counter is four 16-bit pieces. The lowest piece adds the increment, and each piece above it takes
-one through a mux when every piece between carries, so no carry chain spans the counter and a read
-never sees a half-updated value. ``R_CLEAR`` zeros the counters in the cycle it reaches the port.
+counter is an ``stg_counter64``, shared with the statistics unit, of four 16-bit segments. The
+lowest segment adds the increment, and each segment above it takes one through a mux when every
+segment between carries, so no carry chain spans the counter and a read never sees a
+half-updated value. ``R_CLEAR`` zeros the counters in the cycle it reaches the port.
 
 Pipeline
 ^^^^^^^^
