@@ -53,7 +53,7 @@ module stg_cal_walk
   localparam int unsigned REQ_DEPTH = 4;
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
 
-  // re-anchor
+  // hold and bound
   logic                          blocked;
   logic                          bound_live;
   logic                          step_seen;
