@@ -3,7 +3,7 @@ include tools/pnr.mk
 
 BUILD := build
 SIM_CACHE = $(BUILD)/sim_cache
-UNITS := ptc host cal bg strm hdr pay csum stage mac stat rx
+UNITS := ptc host cal bg strm hdr pay csum stage mac stat rx replay
 PRESENT_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/$(unit).f),$(unit)))
 MISSING_UNITS := $(filter-out $(PRESENT_UNITS),$(UNITS))
 LIB_MODULES := stg_sync stg_reset_sync stg_fifo stg_afifo stg_ram_sp

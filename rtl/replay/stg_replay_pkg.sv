@@ -1,0 +1,111 @@
+package stg_replay_pkg;
+
+  import stg_pkg::*;
+
+  // Buffer positions count 64-byte rows and 16-byte slots modulo twice the largest buffer, so two
+  // positions that are at most one buffer apart order correctly through the sign of their
+  // difference.
+  localparam int unsigned RP_BUF_BYTES_MAX = 32768;
+  localparam int unsigned RP_ROW_BYTES = 64;
+  localparam int unsigned RP_SLOT_BYTES = 16;
+  localparam int unsigned RP_SLOTS_PER_ROW = RP_ROW_BYTES / RP_SLOT_BYTES;
+  localparam int unsigned RP_ROWC_W = $clog2(RP_BUF_BYTES_MAX / RP_ROW_BYTES) + 2;
+  localparam int unsigned RP_SLOTC_W = RP_ROWC_W + 2;
+
+  localparam int unsigned RP_OFF_W = 32;
+  localparam int unsigned RP_LOOP_W = 32;
+  localparam int unsigned RP_REL_SEC_W = 32;
+  localparam int unsigned RP_HDR_LEN_W = 16;
+
+  // bursts never cross 1 KB
+  localparam int unsigned RP_BOUNDARY_ROWS = 16;
+  localparam int unsigned RP_BEATS_W = 5;
+
+  typedef logic [RP_ROWC_W-1:0] rp_row_t;
+  typedef logic [RP_SLOTC_W-1:0] rp_slot_t;
+
+  // a record's place: its header slot, offset in the capture, loop and loop start
+  typedef struct packed {
+    rp_slot_t             pos;
+    logic [RP_OFF_W-1:0]  offset;
+    logic [RP_LOOP_W-1:0] loop;
+    stg_time_t            start;
+  } rp_place_t;
+
+  // place of the next record to emit; with next_loop set the record opens the loop after loop
+  typedef struct packed {
+    rp_place_t place;
+    logic      next_loop;
+  } rp_resume_t;
+
+  typedef enum logic [1:0] {
+    RP_ITEM_RECORD = 2'd0,
+    RP_ITEM_FORMAT = 2'd1,
+    RP_ITEM_BUS    = 2'd2
+  } rp_item_kind_e;
+
+  // parser to emission, one record or the error that ends the capture
+  typedef struct packed {
+    rp_item_kind_e           kind;
+    rp_place_t               place;
+    rp_slot_t                next_pos;
+    logic [RP_OFF_W-1:0]     next_offset;
+    rp_row_t                 end_row;
+    logic                    loop_end;
+    logic                    last_loop;
+    logic                    anchor;
+    logic [RP_REL_SEC_W-1:0] rel_sec;
+    logic [NS_W-1:0]         rel_ns;
+    stg_rp_attr_t            attr;
+  } rp_item_t;
+
+  // emitted record not yet taken by the lane
+  typedef struct packed {
+    rp_place_t        place;
+    rp_slot_t         next_pos;
+    logic [LEN_W-1:0] len;
+  } rp_pend_t;
+
+  // record taken by the lane, whose lines are read out in order
+  typedef struct packed {
+    rp_slot_t         pos;
+    rp_slot_t         next_pos;
+    logic [LEN_W-1:0] len;
+  } rp_copy_t;
+
+  // a before b, for positions less than half the counter range apart
+  function automatic logic row_before(rp_row_t a, rp_row_t b);
+    rp_row_t difference;
+    difference = a - b;
+    return difference[RP_ROWC_W-1];
+  endfunction
+
+  // normalized sum of a time and a shorter time, as two candidates picked by the carry
+  function automatic stg_time_t time_sum(stg_time_t a, stg_time_t b);
+    logic      [NS_W:0] ns_sum;
+    stg_time_t          result;
+    ns_sum = {1'b0, a.ns} + {1'b0, b.ns};
+    if (ns_sum >= {1'b0, NS_PER_SEC}) begin
+      result.ns  = NS_W'(ns_sum - {1'b0, NS_PER_SEC});
+      result.sec = a.sec + b.sec + 1'b1;
+    end else begin
+      result.ns  = ns_sum[NS_W-1:0];
+      result.sec = a.sec + b.sec;
+    end
+    return result;
+  endfunction
+
+  // normalized difference a - b for a at or above b
+  function automatic stg_time_t time_difference(stg_time_t a, stg_time_t b);
+    stg_time_t result;
+    if (a.ns >= b.ns) begin
+      result.ns  = a.ns - b.ns;
+      result.sec = a.sec - b.sec;
+    end else begin
+      result.ns  = a.ns + NS_PER_SEC - b.ns;
+      result.sec = a.sec - b.sec - 1'b1;
+    end
+    return result;
+  endfunction
+
+endpackage
