@@ -328,9 +328,14 @@ module stg_replay #(
   else
     $error("stg_replay: burst of %0d beats at 0x%0h crosses 1 KB", m_axi_arlen + 1, m_axi_araddr);
 
-  rready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 m_axi_rready)
-  else $error("stg_replay: rready low outside reset");
+  // rready rises in the first cycle after reset and stays high
+  rready_stays_high :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready |=> m_axi_rready)
+  else $error("stg_replay: rready dropped outside reset");
+
+  beat_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rready)
+  else $error("stg_replay: beat offered while rready is low");
 
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ar_grant))

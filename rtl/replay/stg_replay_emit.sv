@@ -308,7 +308,8 @@ module stg_replay_emit
   assign discard_count = pend_count;
 
   // restart after a step
-  assign parse_flush = step.valid || (restart != RESTART_IDLE && restart != RESTART_LOAD);
+  // an arm during a step sequence of the port starts afresh and ends that sequence
+  assign parse_flush = !start && (step.valid || (restart != RESTART_IDLE && restart != RESTART_LOAD));
   assign parse_load = start || (restart == RESTART_LOAD);
   assign parse_anchor = !start;
 

@@ -1,0 +1,3 @@
+-f rtl/stg_common.f
+-f rtl/replay/replay.f
+dv/unit/replay/tb.sv
