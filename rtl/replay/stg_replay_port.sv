@@ -164,7 +164,7 @@ module stg_replay_port
 
   // a stop in the write of an accepted arm acts on the armed replay
   assign stoppable = start || (state == RPS_ARMED) || (state == RPS_RUNNING);
-  assign end_now = stop_cmd && stoppable && !ended;
+  assign end_now = stop_cmd && stoppable;
 
   always_comb begin
     offset_known = 1'b1;

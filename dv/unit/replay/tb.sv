@@ -868,6 +868,21 @@ module tb;
     next_skip[0] = 1'b0;
     wait_state(0, RPS_STOPPED, 20_000);
     check_end(0, RPS_STOPPED, 0);
+
+    // arm and stop in one write: the arm is taken first and the stop ends it
+    write_capture(0, 64'h60_0000);
+    rp_start[0] = now_ns() + 50_000;
+    exp_next[0] = 0;
+    exp_end[0] = 0;
+    done_seen[0] = 0;
+    stopped_seen[0] = 0;
+    error_seen[0] = 0;
+    program_port(0, cap_base[0], cap_size[0], rp_start[0], 1, 0);
+    next_skip[0] = 1'b1;
+    reg_write(rp_addr(0, RP_CTRL), 3);
+    next_skip[0] = 1'b0;
+    wait_state(0, RPS_STOPPED, 20_000);
+    check_end(0, RPS_STOPPED, 0);
     reg_read(rp_addr(0, RP_STATE), rdata);
   endtask
 
