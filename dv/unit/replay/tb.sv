@@ -248,7 +248,10 @@ module tb;
           id = candidates[$urandom_range(0, candidates.size() - 1)];
           head = bursts[id][0];
           addr = head.addr + 64 * head.sent;
-          for (int k = 0; k < 64; k++) data[8*k+:8] = mem_byte(addr + k);
+          // the data of a failed beat is undefined, so the responder sends noise
+          for (int k = 0; k < 64; k++) begin
+            data[8*k+:8] = bad_beat.exists(addr) ? 8'($urandom) : mem_byte(addr + k);
+          end
           if (last_open && last_rid != id) interleaves++;
           m_axi_rvalid <= 1'b1;
           m_axi_rid <= RP_ID_W'(id);
@@ -924,18 +927,22 @@ module tb;
                "error address high");
   endtask
 
-  // a bus error on one beat of the second loop's read
-  task automatic test_bus();
+  // a bus error on a beat inside a record's frame bytes, or on the beat of its header
+  task automatic test_bus(bit on_header);
     longint start;
     longint beat;
     int first;
-    $display("bus error");
+    $display("bus error on a %s beat", on_header ? "header" : "data");
     start = now_ns() + 20_000;
     cap[2].delete();
-    for (int i = 0; i < 9; i++) cap[2].push_back(make_record(120 * i, $urandom_range(60, 400)));
+    for (int i = 0; i < 9; i++) begin
+      cap[2].push_back(make_record(120 * i, (i == 5) ? 1000 : $urandom_range(60, 400)));
+    end
     set_lane(2, 70, 70, 70);
+    bad_beat.delete();
     write_capture(2, 64'h1_2345_8000);
-    beat = (cap_base[2] + cap_offset[2][5] + 40) & ~longint'(63);
+    if (on_header) beat = (cap_base[2] + cap_offset[2][5]) & ~longint'(63);
+    else beat = (cap_base[2] + cap_offset[2][5] + 16 + 256) & ~longint'(63);
     bad_beat[beat] = 2'($urandom_range(2, 3));
     first = 0;
     while (cap_offset[2][first] + record_bytes(cap[2][first].len) <= beat - cap_base[2]) first++;
@@ -1089,7 +1096,8 @@ module tb;
     test_rows();
     test_stop();
     for (int k = 0; k < 3; k++) test_format(k);
-    test_bus();
+    test_bus(1'b0);
+    test_bus(1'b1);
     test_step(1'b0);
     test_step(1'b1);
     test_reset();
