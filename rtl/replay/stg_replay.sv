@@ -337,6 +337,25 @@ module stg_replay #(
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rready)
   else $error("stg_replay: beat offered while rready is low");
 
+  // a port that keeps its request waits for at most one grant to each other port
+  int unsigned passed[CFG.ports];
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_fair
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed[p] <= 0;
+      end else if (!ar_want[p] || ar_grant[p]) begin
+        passed[p] <= 0;
+      end else if (ar_grant != '0) begin
+        passed[p] <= passed[p] + 1;
+      end
+    end
+
+    round_robin :
+    assert property (@(posedge clk) disable iff (!rst_n) passed[p] < CFG.ports)
+    else $error("stg_replay: port %0d passed over %0d times", p, passed[p]);
+  end
+
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ar_grant))
   else $error("stg_replay: two read address grants in one cycle");
