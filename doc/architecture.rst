@@ -867,6 +867,105 @@ counter of a port in the build. A low-word read of another figure of its own win
 hold when it is answered. ``RS_LAT_MIN`` and ``RS_LAT_MAX`` are single 32-bit registers, so a
 read of either neither holds nor drops anything.
 
+Capture replay
+--------------
+
+``stg_replay`` is one instance in the core clock domain. It holds the AXI4 read master, the register
+window and the lookahead limit TL + 4,000 ns, which are shared, and one ``stg_replay_port`` per port.
+A port engine is built from five blocks: the fetch (``stg_replay_fetch``), the prefetch buffer
+(``stg_replay_buf``), the record parser (``stg_replay_parse``), the emission stage with the restart
+logic (``stg_replay_emit``) and the line reader that feeds the lane (``stg_replay_lines``). The
+port's replay state machine and its registers sit in ``stg_replay_port``.
+
+Read master
+~~~~~~~~~~~
+
+Each fetch walks its capture in 64-byte rows and offers one burst, whose length is the smallest of
+the configured burst, the rows left to the next 1 KB boundary and the rows left in the loop. The
+length is formed in a register from the fetch address, so a port offers again two cycles after it
+was granted. A burst is offered only while the port's buffer has room for all its beats. A rotating
+pointer picks one port among those offering, and the pick is loaded into the address register when
+it is empty or accepted in the same cycle. The grant reserves the rows at once (``alloc_row``). When
+the last burst of a loop is granted the fetch returns to the base, so the next loop follows without
+a gap, and it stops after the last loop, at the end of emission or at the first bus error.
+
+``m_axi_rready`` rises in the first cycle after reset and stays high. Every beat is registered with
+its ID and response and written one cycle later into its port's next row (``written_row``). A
+second walk over the capture, advanced per beat, gives each beat its address, which the fetch
+latches with the row at the first beat with ``SLVERR`` or ``DECERR``.
+
+Prefetch buffer
+~~~~~~~~~~~~~~~
+
+The 32 KB buffer of a port holds 512 rows in two banks by row parity, each a 256 x 512-bit one-port
+RAM behind ``stg_ram_sp`` (two 256 x 256 macros). A beat write always takes its bank. The beats of a
+port fill consecutive rows, so a bank is written at most every other cycle and a read that meets a
+write waits one cycle at most. Of the two readers, the line reader goes before the parser when both
+want one bank. No write buffer is needed.
+
+Rows are counted modulo 2,048 and 16-byte slots modulo 8,192, twice the buffer, so two positions
+that are less than one buffer apart order correctly through the sign of their difference. Space is
+``alloc_row - free_row``, and ``free_row`` moves only as the line reader finishes rows of taken
+records. It moves to the row after each finished row, and at the end of a record to the row of the
+next header, so every row from the oldest record not taken onwards stays in the buffer.
+
+Parser and emission
+~~~~~~~~~~~~~~~~~~~
+
+The parser reads the row of the next header once that row is written, takes the header fields and
+the record's slot count in the next cycle, and checks the record in the third cycle. The next header
+position depends on the length just read, so a record takes three cycles, against the 10.5 cycles of
+a 64-byte frame at line rate. The last record of a loop moves the position to the next row. The
+next loop start L + P is formed in two stages behind every change of L, and the parser waits for it
+at a loop end. A format error, or a header in or after the first failed row, becomes an error item
+that follows the records before it.
+
+Emission is three stages: the sum L + r as the nanosecond sum and both second sums, the
+normalization, and a hold stage. The hold stage compares the scheduled time with the lookahead limit
+into a register, so a record leaves one cycle after the compare. It emits when the compare is true,
+the record's last row is written and not at or after a failed beat, the two-entry request FIFO has
+room and the pending queue has room. An error item, or a record that holds a byte of a failed beat,
+ends emission there instead.
+
+Every emitted record enters the pending queue, 32 entries of {buffer position, capture offset, loop,
+L, next position, length}. ``rp_taken`` moves the head to the line reader. The TT path between the
+engine and the lane holds about 17 requests and jobs of a port (the request FIFO, the request and
+job stages and the lane), so the queue does not limit emission in normal traffic, and a full queue
+holds emission back rather than losing a record.
+
+Step restart
+~~~~~~~~~~~~
+
+A step empties the request FIFO in its event word and holds the parser and the emission stages. In
+the next cycle the engine takes the pending queue's head as its restart point, or, with the queue
+empty, the place after the last record emitted, counts the queue as discarded and empties it. After
+``rewind_done`` it latches R from the lookahead limit, reloads the parser at the restart point and
+marks the first record. The hold stage compares that record's L + r with R and forms R - r in one
+stage, and in the next it replaces the time with R and returns R - r to the parser as the new loop
+start when L + r was below R. The parser waits for that answer before it reads the next header.
+
+When emission had ended before the event word, a budget equal to the discarded records limits the
+restart to them. A stop during the sequence clears the budget. An arm during the sequence ends it.
+
+Lines and drain
+~~~~~~~~~~~~~~~
+
+The line reader keeps taken records in a four-entry queue and walks the rows of the oldest one,
+reading one row at a time into a two-row FIFO, and sends the frame's ceil((len - 4) / 16) lines,
+one a cycle while ``rp_line_ready`` is high.
+
+Each port counts the records in the TT path: emitted, less replay launch events, replay flush
+events and records discarded by a step. The replay leaves the draining state when that count is
+zero, no beat is outstanding, the line reader is empty and no restart is pending.
+
+The guard band's next time is the head of the request FIFO, else the time of the record in the hold
+stage, else unknown (valid with time 0) while records may still be emitted, and not valid after the
+end of emission.
+
+Register access takes three cycles: decode, the port's answer, and the response register. The
+arm checks use flags registered from the parameters and from the lookahead limit, so the start time
+is compared with TL of the cycle before the request reaches the replay unit.
+
 Register bus
 ------------
 

@@ -467,6 +467,10 @@ the values written.
      - 0x18_0000
      - 0x8_0000
      - Per stream at stride 0x80
+   * - Capture replay
+     - 0x00_8000
+     - 0x1000
+     - Per port at stride 0x100, shared register at 0x800
 
 Global
 ~~~~~~
@@ -2458,7 +2462,8 @@ calendar registers.
      - [1:0]
      - CMD
      - 0
-     - Writing bit 0 arms the replay, bit 1 stops it. Bit 0 is taken first when both are set.
+     - Writing bit 0 arms the replay, bit 1 stops it. Bit 0 is taken first when both are set,
+       so a stop in the write of an accepted arm ends that replay before it emits a record.
    * - 0x28
      - ``RP_STATE``
      - [2:0]
@@ -2545,8 +2550,8 @@ holds at the cycle in which the write reaches the core, checked in this order:
    * - busy (3)
      - The replay is armed, running or draining
    * - parameter (4)
-     - The size is 0, base + size is above 2^48, ``RP_PERIOD_NS`` is 10^9 or more, or the loop
-       count is not 1 and the period is 0
+     - The size is 0, base + size is above 2^48, ``RP_START_NS`` or ``RP_PERIOD_NS`` is 10^9 or
+       more, or the loop count is not 1 and the period is 0
    * - calendar (2)
      - ``C_OPER_COUNT`` of the port is not 0, or a calendar commit of the port is pending
    * - time (1)
@@ -2558,7 +2563,9 @@ accepted. Calendar and replay therefore never feed one port at once, and every c
 the port is scheduled before every replay frame.
 
 An accepted arm sets ``RP_STATE`` to armed, clears ``RP_LOOPS_DONE``, ``RP_ERR_ADDR_LO`` and
-``RP_ERR_ADDR_HI``, and starts reading the capture at once.
+``RP_ERR_ADDR_HI``, and starts reading the capture at once. ``RP_REFUSAL`` keeps its value. When a
+write sets both bits and the arm is refused, the stop still acts on the replay as it stands and
+the write answers ``SLVERR``.
 
 Scheduled time and emission
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2617,15 +2624,18 @@ replay is kept.
      - Every record before the first one that holds a byte of that beat
 
 A record is checked when the parser reaches its header, and the bus error of a beat is taken when
-the parser reaches the first record that holds a byte of it. An error in a loop after the first is
-found in that loop, so the loops before it are sent whole.
+the parser reaches the first record that holds a byte of it. The data of a failed beat is never
+used. An error in a loop after the first is found in that loop, so the loops before it are sent
+whole. The parser does not run during a step sequence, so an error is never taken there. A beat
+that fails during the sequence is taken after the restart, when the parser reaches it.
 
 Guard band
 ~~~~~~~~~~
 
 While a port's replay is armed or running, the guard band of the port takes as the next
 time-triggered launch the scheduled time of the next record that is not yet emitted. While its
-header is not yet in the buffer that time is unknown, and no background frame starts on the port.
+header is not yet in the buffer or its time is being formed, and during the port's step sequence,
+that time is unknown and no background frame starts on the port.
 A slow memory can therefore hold background traffic back but never delays a replay frame. In the
 draining state the guard band sees only the frames already emitted.
 
@@ -2639,11 +2649,15 @@ staging buffer had not started is discarded without a count. When the port's rew
 time W_r, emission restarts at the oldest record not copied, with R = W_r + 4,000 ns. If that
 record's scheduled time L + r is below R, the start of its loop and of every later loop moves
 forward by R - (L + r), so the record is scheduled at R and the rest of the capture keeps its
-spacing. Otherwise every time stays as it was, in the new time line. An armed replay that has
-emitted nothing keeps S. After a stop, an error or the end of the last loop, the restart emits
-records only up to the last one emitted before, and the replay then drains as before. A stop or
-an error during the step sequence takes effect at once, and the records discarded by the step are
-not emitted again. Replay frames carry no stream state, so the rewind writes nothing for them.
+spacing. Otherwise every time stays as it was, in the new time line. The same holds for an armed
+replay that has emitted nothing, which therefore keeps S unless its first record would be
+scheduled below R. ``RP_LOOPS_DONE`` then counts the loops that end before the restarted record.
+
+When emission ended by a stop, an error or the end of the last loop before the step's event word,
+the restart emits records only up to the last one emitted before, and the replay then drains as
+before. A stop during the step sequence takes effect at once, and the records discarded by the
+step are not emitted again. Replay frames carry no stream state, so the rewind writes nothing for
+them.
 
 Statistics and timestamps
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2806,14 +2820,21 @@ Concurrent requests
        or draining
      - ``SLVERR``, no change
    * - Replay stop and a time step
-     - The stop takes effect in the cycle it reaches the core. Records discarded by the step are
-       not emitted again, and the replay ends stopped after the port's rewind.
+     - The stop takes effect in the cycle it reaches the core. A stop before the step's event
+       word lets the restart send again the records that the step discarded, up to the last one
+       emitted before the stop. A stop in the event word or later sends none of them. The replay
+       ends stopped after the port's rewind.
    * - Replay error and a stop, or an error after emission has ended
      - The first to reach its cycle ends emission and sets the final state. No error is taken
        after a stop or after the last loop, and beats read after it are discarded.
-   * - Replay error during a step sequence
-     - Taken as usual. Emission does not restart after the rewind, and the replay ends in the
-       error state.
+   * - Replay bus error during a step sequence
+     - The error is taken after the restart, when the parser reaches the first record that holds
+       a byte of the failed beat, as in any other cycle.
+   * - Replay arm accepted in the event word of a step, or during the port's step sequence
+     - The arm starts the replay afresh, and the step sequence does not move its times
+   * - Write to ``RP_AXI_ATTR`` while reads are outstanding
+     - A request already offered on ``m_axi_arvalid`` keeps its attributes, and every later
+       request carries the new ones
    * - Host reset with a write outstanding
      - The write may or may not take effect, and its response is lost
    * - Core reset with accesses outstanding
