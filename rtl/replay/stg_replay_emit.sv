@@ -84,7 +84,6 @@ module stg_replay_emit
   rp_item_t                                 sum_item;
   logic           [                 NS_W:0] sum_ns;
   logic           [              SEC_W-1:0] sum_sec;
-  logic           [              SEC_W-1:0] sum_sec_carry;
   logic                                     norm_valid;
   rp_item_t                                 norm_item;
   stg_time_t                                norm_sched;
@@ -153,19 +152,18 @@ module stg_replay_emit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_valid     <= 1'b0;
-      sum_item      <= '0;
-      sum_ns        <= '0;
-      sum_sec       <= '0;
-      sum_sec_carry <= '0;
-      norm_valid    <= 1'b0;
-      norm_item     <= '0;
-      norm_sched    <= '0;
-      hold_valid    <= 1'b0;
-      hold_item     <= '0;
-      hold_sched    <= '0;
-      hold_fresh    <= 1'b0;
-      hold_due      <= 1'b0;
+      sum_valid  <= 1'b0;
+      sum_item   <= '0;
+      sum_ns     <= '0;
+      sum_sec    <= '0;
+      norm_valid <= 1'b0;
+      norm_item  <= '0;
+      norm_sched <= '0;
+      hold_valid <= 1'b0;
+      hold_item  <= '0;
+      hold_sched <= '0;
+      hold_fresh <= 1'b0;
+      hold_due   <= 1'b0;
     end else if (start || parse_flush) begin
       sum_valid  <= 1'b0;
       norm_valid <= 1'b0;
@@ -173,14 +171,13 @@ module stg_replay_emit
       hold_fresh <= 1'b0;
       hold_due   <= 1'b0;
     end else begin
-      // loop start plus relative time, the carry picked in the next stage
+      // loop start plus relative time, the carry applied in the next stage
       if (sum_free) begin
         sum_valid <= item_valid;
         if (item_valid) begin
-          sum_item      <= item;
-          sum_ns        <= {1'b0, item.place.start.ns} + {1'b0, item.rel_ns};
-          sum_sec       <= item.place.start.sec + SEC_W'(item.rel_sec);
-          sum_sec_carry <= item.place.start.sec + SEC_W'(item.rel_sec) + 1'b1;
+          sum_item <= item;
+          sum_ns   <= {1'b0, item.place.start.ns} + {1'b0, item.rel_ns};
+          sum_sec  <= item.place.start.sec + SEC_W'(item.rel_sec);
         end
       end
 
@@ -190,7 +187,7 @@ module stg_replay_emit
           norm_item <= sum_item;
           if (sum_ns >= {1'b0, NS_PER_SEC}) begin
             norm_sched.ns  <= NS_W'(sum_ns - {1'b0, NS_PER_SEC});
-            norm_sched.sec <= sum_sec_carry;
+            norm_sched.sec <= sec_inc(sum_sec);
           end else begin
             norm_sched.ns  <= sum_ns[NS_W-1:0];
             norm_sched.sec <= sum_sec;

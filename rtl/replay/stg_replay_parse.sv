@@ -65,7 +65,6 @@ module stg_replay_parse
   logic                            next_start_ready;
   logic         [          NS_W:0] next_ns_sum;
   logic         [       SEC_W-1:0] next_sec_sum;
-  logic         [       SEC_W-1:0] next_sec_carry;
   stg_time_t                       next_start;
   logic                            start_changed;
 
@@ -274,17 +273,15 @@ module stg_replay_parse
       next_start_ready  <= 1'b0;
       next_ns_sum       <= '0;
       next_sec_sum      <= '0;
-      next_sec_carry    <= '0;
       next_start        <= '0;
     end else begin
       next_start_stage1 <= !start_changed && !load;
       next_start_ready  <= next_start_stage1 && !start_changed && !load;
       next_ns_sum       <= {1'b0, place.start.ns} + {1'b0, period.ns};
       next_sec_sum      <= place.start.sec + period.sec;
-      next_sec_carry    <= place.start.sec + period.sec + 1'b1;
       if (next_ns_sum >= {1'b0, NS_PER_SEC}) begin
         next_start.ns  <= NS_W'(next_ns_sum - {1'b0, NS_PER_SEC});
-        next_start.sec <= next_sec_carry;
+        next_start.sec <= sec_inc(next_sec_sum);
       end else begin
         next_start.ns  <= next_ns_sum[NS_W-1:0];
         next_start.sec <= next_sec_sum;

@@ -80,31 +80,14 @@ package stg_replay_pkg;
     return difference[RP_ROWC_W-1];
   endfunction
 
-  // normalized sum of a time and a shorter time, as two candidates picked by the carry
-  function automatic stg_time_t time_sum(stg_time_t a, stg_time_t b);
-    logic      [NS_W:0] ns_sum;
-    stg_time_t          result;
-    ns_sum = {1'b0, a.ns} + {1'b0, b.ns};
-    if (ns_sum >= {1'b0, NS_PER_SEC}) begin
-      result.ns  = NS_W'(ns_sum - {1'b0, NS_PER_SEC});
-      result.sec = a.sec + b.sec + 1'b1;
-    end else begin
-      result.ns  = ns_sum[NS_W-1:0];
-      result.sec = a.sec + b.sec;
-    end
-    return result;
-  endfunction
+  // seconds plus one with the halves formed side by side
+  localparam int unsigned RP_SEC_LOW_W = SEC_W / 2;
 
-  // normalized difference a - b for a at or above b
-  function automatic stg_time_t time_difference(stg_time_t a, stg_time_t b);
-    stg_time_t result;
-    if (a.ns >= b.ns) begin
-      result.ns  = a.ns - b.ns;
-      result.sec = a.sec - b.sec;
-    end else begin
-      result.ns  = a.ns + NS_PER_SEC - b.ns;
-      result.sec = a.sec - b.sec - 1'b1;
-    end
+  function automatic logic [SEC_W-1:0] sec_inc(logic [SEC_W-1:0] sec);
+    logic [SEC_W-1:0] result;
+    result[RP_SEC_LOW_W-1:0] = sec[RP_SEC_LOW_W-1:0] + 1'b1;
+    result[SEC_W-1:RP_SEC_LOW_W] = (&sec[RP_SEC_LOW_W-1:0]) ? sec[SEC_W-1:RP_SEC_LOW_W] + 1'b1
+                                                           : sec[SEC_W-1:RP_SEC_LOW_W];
     return result;
   endfunction
 

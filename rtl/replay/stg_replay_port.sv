@@ -4,7 +4,7 @@ module stg_replay_port
   import stg_replay_pkg::*;
 #(
     parameter stg_pkg::stg_cfg_t CFG        = stg_pkg::STG_CFG_FULL,
-    parameter int unsigned       PEND_DEPTH = 32
+    parameter int unsigned       PEND_DEPTH = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -74,6 +74,7 @@ module stg_replay_port
   logic          [              2:0] outcome;
   logic          [              2:0] refusal;
   logic                              ended;
+  logic                              format_fresh;
   logic          [RP_ADDR_W_MAX-1:0] error_addr;
   logic          [   INFLIGHT_W-1:0] inflight;
 
@@ -327,7 +328,7 @@ module stg_replay_port
         state <= RPS_DRAINING;
         if (error_kind == RP_ITEM_FORMAT) begin
           outcome    <= RPS_FORMAT_ERROR;
-          error_addr <= base + RP_ADDR_W_MAX'(error_offset);
+          error_addr <= RP_ADDR_W_MAX'(error_offset);
         end else begin
           outcome    <= RPS_BUS_ERROR;
           error_addr <= bus_error_addr;
@@ -336,12 +337,23 @@ module stg_replay_port
         ended   <= 1'b1;
         outcome <= RPS_DONE;
         state   <= RPS_DRAINING;
+      end else if (outcome == RPS_FORMAT_ERROR && format_fresh) begin
+        error_addr <= base + error_addr;
       end else if (state == RPS_DRAINING && drained) begin
         state       <= outcome;
         done_evt    <= (outcome == RPS_DONE);
         stopped_evt <= (outcome == RPS_STOPPED);
         error_evt   <= (outcome == RPS_FORMAT_ERROR) || (outcome == RPS_BUS_ERROR);
       end
+    end
+  end
+
+  // the base is added to the offset of a format error in the cycle after it is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_fresh <= 1'b0;
+    end else begin
+      format_fresh <= error_take && !end_now && (error_kind == RP_ITEM_FORMAT);
     end
   end
 
