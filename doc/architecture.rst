@@ -927,11 +927,11 @@ the record's last row is written and not at or after a failed beat, the two-entr
 room and the pending queue has room. An error item, or a record that holds a byte of a failed beat,
 ends emission there instead.
 
-Every emitted record enters the pending queue, 32 entries of {buffer position, capture offset, loop,
-L, next position, length}. ``rp_taken`` moves the head to the line reader. The TT path between the
-engine and the lane holds about 17 requests and jobs of a port (the request FIFO, the request and
-job stages and the lane), so the queue does not limit emission in normal traffic, and a full queue
-holds emission back rather than losing a record.
+Every emitted record enters the pending queue, 16 entries of {buffer position, capture offset, loop,
+L, next position, length}. ``rp_taken`` moves the head to the line reader. Between the engine and
+the lane a port's TT path holds the two requests of the FIFO, at most six more under the port's TT
+credits in the stream unit, and the job that the lane holds before it reserves lines, so the queue
+does not limit emission. A full queue would hold emission back rather than lose a record.
 
 Step restart
 ~~~~~~~~~~~~
@@ -961,6 +961,10 @@ zero, no beat is outstanding, the line reader is empty and no restart is pending
 The guard band's next time is the head of the request FIFO, else the time of the record in the hold
 stage, else unknown (valid with time 0) while records may still be emitted, and not valid after the
 end of emission.
+
+Synthesis of ``stg_replay`` alone in the full build, at the slow corner with ideal clocks, gives
+62,400 um2 with 16 macros of 256 x 256 bits and 30,400 registers, and a worst setup slack of 39 ps
+on the R - r stage of the restart. The unit was not placed and routed.
 
 Register access takes three cycles: decode, the port's answer, and the response register. The
 arm checks use flags registered from the parameters and from the lookahead limit, so the start time
