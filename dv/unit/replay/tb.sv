@@ -191,6 +191,7 @@ module tb;
   int interleaves = 0;
   int reorders = 0;
   int beats_total = 0;
+  int ar_count[P];
   longint attr_seen = -1;
 
   function automatic byte unsigned mem_byte(longint a);
@@ -225,6 +226,7 @@ module tb;
         b.ready_at = cycle + lat_fixed + $urandom_range(0, lat_random);
         b.order = burst_order++;
         bursts[m_axi_arid].push_back(b);
+        ar_count[m_axi_arid]++;
       end
       m_axi_arready <= ($urandom_range(0, 99) < ar_ready_pct);
 
@@ -1080,6 +1082,47 @@ module tb;
     end
   endtask
 
+  // every port wants a burst in most cycles while the address channel is slow, and the ports
+  // take turns
+  task automatic test_arbiter();
+    longint start;
+    int share[P];
+    $display("read address arbitration");
+    start = now_ns() + 10_000;
+    ar_ready_pct = 10;
+    for (int p = 0; p < P; p++) begin
+      cap[p].delete();
+      cap[p].push_back(make_record(0, 60));
+      cap[p].push_back(make_record(100, 60));
+      set_lane(p, 100, 100, 100);
+      arm(p, 64'hE0_0000 + 64'h1_0000 * p, start, 0, 1000);
+    end
+    for (int p = 0; p < P; p++) ar_count[p] = 0;
+    repeat (3000) @(posedge clk);
+    for (int p = 0; p < P; p++) share[p] = ar_count[p];
+    ar_ready_pct = 70;
+    for (int p = 0; p < P; p++) begin
+      next_skip[p] = 1'b1;
+      reg_write(rp_addr(p, RP_CTRL), 2);
+    end
+    repeat (40) @(posedge clk);
+    for (int p = 0; p < P; p++) begin
+      exp_end[p] = exp_next[p];
+      next_skip[p] = 1'b0;
+    end
+    for (int p = 0; p < P; p++) begin
+      wait_state(p, RPS_STOPPED, 100_000);
+      check_end(p, RPS_STOPPED, -1);
+    end
+    $display("bursts requested by port: %0d %0d %0d %0d", share[0], share[1], share[2], share[3]);
+    for (int p = 0; p < P; p++) begin
+      if (4 * share[p] < share.sum() - P) begin
+        $error("port %0d got %0d of %0d bursts", p, share[p], share.sum());
+        errors++;
+      end
+    end
+  endtask
+
   initial begin
     for (int p = 0; p < P; p++) begin
       exp_end[p] = -1;
@@ -1101,6 +1144,7 @@ module tb;
     test_step(1'b0);
     test_step(1'b1);
     test_reset();
+    test_arbiter();
 
     $display("beats %0d, interleaved %0d, reordered bursts %0d, write and read in one cycle %0d",
              beats_total, interleaves, reorders, meet_cycles);
