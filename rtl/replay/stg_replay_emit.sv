@@ -444,6 +444,14 @@ module stg_replay_emit
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> time_lt(hold_sched, limit))
   else $error("stg_replay_emit: record emitted at or past the lookahead limit");
 
+  emitted_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !row_before(
+      written_row, hold_item.end_row
+  ) && !(error_valid && row_before(
+      error_row, hold_item.end_row
+  )))
+  else $error("stg_replay_emit: record emitted before all its rows were written without error");
+
   budget_only_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) emit && ended |-> budget != '0)
   else $error("stg_replay_emit: emission after the end with no record to send again");

@@ -139,6 +139,7 @@ module stg_replay_port
   logic                              lines_idle;
   stg_next_t                         emit_next;
   logic                              drained;
+  logic                              parse_idle;
 
   // register access
   assign busy = (state == RPS_ARMED) || (state == RPS_RUNNING) || (state == RPS_DRAINING);
@@ -375,6 +376,9 @@ module stg_replay_port
                 && !step.valid;
 
   assign active = busy;
+
+  // the parser of an ended replay is emptied, so parameter writes reach no stalled item
+  assign parse_idle = !busy && !start;
   assign next = busy ? emit_next : '0;
 
   stg_replay_fetch #(
@@ -432,7 +436,7 @@ module stg_replay_port
       .load        (parse_load),
       .load_place  (parse_place),
       .load_anchor (parse_anchor),
-      .flush       (parse_flush),
+      .flush       (parse_flush || parse_idle),
       .run         (busy),
       .size        (size),
       .loops       (loops),

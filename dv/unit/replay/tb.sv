@@ -1082,6 +1082,35 @@ module tb;
     end
   endtask
 
+  // a memory slower than the lookahead: headers arrive before the rest of their records, and
+  // records are emitted late, once whole
+  task automatic test_slow_memory();
+    longint start;
+    int late;
+    $display("slow memory");
+    lat_fixed = 1500;
+    lat_random = 600;
+    start = now_ns() + 4_500;
+    cap[1].delete();
+    for (int i = 0; i < 6; i++) cap[1].push_back(make_record(3100 * i, (i % 2 == 0) ? 9600 : 1500));
+    set_lane(1, 100, 100, 100);
+    late = 0;
+    arm(1, 64'h1_0000_0000, start, 2, 20_000);
+    while (exp_next[1] < 12) begin
+      @(posedge clk);
+      if (rp_req_valid[1] && rp_req_ready[1] && from_time(rp_req[1].sched) < now_ns()) late++;
+    end
+    wait_state(1, RPS_DONE, 200_000);
+    check_end(1, RPS_DONE, 12);
+    lat_fixed = 40;
+    lat_random = 60;
+    $display("%0d of 12 records emitted after their time", late);
+    if (late == 0) begin
+      $error("slow memory made no record late");
+      errors++;
+    end
+  endtask
+
   // every port wants a burst in most cycles while the address channel is slow, and the ports
   // take turns
   task automatic test_arbiter();
@@ -1145,6 +1174,7 @@ module tb;
     test_step(1'b1);
     test_reset();
     test_arbiter();
+    test_slow_memory();
 
     $display("beats %0d, interleaved %0d, reordered bursts %0d, write and read in one cycle %0d",
              beats_total, interleaves, reorders, meet_cycles);
