@@ -1027,6 +1027,27 @@ module tb;
     end
   endtask
 
+  // a step past the start of an armed replay moves its first record to R; a backward step keeps S
+  task automatic test_step_armed();
+    $display("time steps while armed");
+    cap[0].delete();
+    for (int i = 0; i < 5; i++) cap[0].push_back(make_record(700 * i, $urandom_range(60, 500)));
+    set_lane(0, 100, 100, 100);
+    arm(0, 64'hF0_0000, now_ns() + 30_000, 2, 5000);
+    step_port(0, -2_000, 20);
+    if (shift[0] != 0) begin
+      $error("a backward step moved an armed replay");
+      errors++;
+    end
+    step_port(0, 80_000, 20);
+    if (shift[0] == 0) begin
+      $error("a step past the start left the armed replay in the past");
+      errors++;
+    end
+    wait_state(0, RPS_DONE, 200_000);
+    check_end(0, RPS_DONE, 10);
+  endtask
+
   // core reset in mid-replay with the memory reset with it, and an access in the first cycle after
   task automatic test_reset();
     int unsigned rdata;
@@ -1172,6 +1193,7 @@ module tb;
     test_bus(1'b1);
     test_step(1'b0);
     test_step(1'b1);
+    test_step_armed();
     test_reset();
     test_arbiter();
     test_slow_memory();
