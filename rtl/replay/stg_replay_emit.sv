@@ -17,7 +17,6 @@ module stg_replay_emit
     // end of emission, from the port state
     input  logic ended,
     input  logic end_now,
-    output logic restarting,
     output logic reemit_idle,
 
     // parser
@@ -124,7 +123,6 @@ module stg_replay_emit
   logic           [$clog2(REQ_DEPTH+1)-1:0] req_count;
 
   assign allow = (restart == RESTART_IDLE) && !step.valid && !end_now && (!ended || budget != '0);
-  assign restarting = (restart != RESTART_IDLE);
   assign reemit_idle = (restart == RESTART_IDLE) && (budget == '0);
 
   // stage flow

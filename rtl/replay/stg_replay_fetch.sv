@@ -19,7 +19,6 @@ module stg_replay_fetch
 
     // buffer space
     input  rp_row_t free_row,
-    output rp_row_t alloc_row,
     output rp_row_t written_row,
 
     // burst request, taken with grant
@@ -44,23 +43,24 @@ module stg_replay_fetch
   localparam int unsigned LEFT_W = RP_OFF_W - 6 + 1;
   localparam int unsigned FILL_W = ROW_W + 1;
 
-  logic [   RADDR_W-1:0] base_row;
-  logic [    LEFT_W-1:0] loop_rows;
-  logic [ RP_LOOP_W-1:0] loops_q;
-  logic                  active;
-  logic [   RADDR_W-1:0] fetch_row;
-  logic [    LEFT_W-1:0] fetch_left;
-  logic [ RP_LOOP_W-1:0] fetch_loop;
-  logic [RP_BEATS_W-1:0] burst;
-  logic                  burst_known;
-  logic [    FILL_W-1:0] used;
-  logic                  space_ok;
-  logic [   RADDR_W-1:0] beat_addr_row;
-  logic [    LEFT_W-1:0] beat_left;
+  logic    [   RADDR_W-1:0] base_row;
+  logic    [    LEFT_W-1:0] loop_rows;
+  rp_row_t                  alloc_row;
+  logic    [ RP_LOOP_W-1:0] loops_q;
+  logic                     active;
+  logic    [   RADDR_W-1:0] fetch_row;
+  logic    [    LEFT_W-1:0] fetch_left;
+  logic    [ RP_LOOP_W-1:0] fetch_loop;
+  logic    [RP_BEATS_W-1:0] burst;
+  logic                     burst_known;
+  logic    [    FILL_W-1:0] used;
+  logic                     space_ok;
+  logic    [   RADDR_W-1:0] beat_addr_row;
+  logic    [    LEFT_W-1:0] beat_left;
 
   // burst length of the next request: the limit, the 1 KB boundary and the end of the loop
-  logic [RP_BEATS_W-1:0] to_boundary;
-  logic [RP_BEATS_W-1:0] burst_next;
+  logic    [RP_BEATS_W-1:0] to_boundary;
+  logic    [RP_BEATS_W-1:0] burst_next;
 
   assign to_boundary = RP_BEATS_W'(RP_BOUNDARY_ROWS) - RP_BEATS_W'(fetch_row[3:0]);
 

@@ -94,7 +94,6 @@ module stg_replay_port
 
   // sub-units
   rp_row_t                           free_row;
-  rp_row_t                           alloc_row;
   rp_row_t                           written_row;
   logic          [        ROW_W-1:0] beat_row;
   logic                              bus_error_valid;
@@ -123,7 +122,6 @@ module stg_replay_port
   logic                              anchor_valid;
   logic                              anchor_move;
   stg_time_t                         anchor_start;
-  logic                              restarting;
 
   logic                              copy_valid;
   rp_copy_t                          copy;
@@ -393,7 +391,6 @@ module stg_replay_port
       .loops      (loops),
       .halt       (ended || end_now),
       .free_row   (free_row),
-      .alloc_row  (alloc_row),
       .written_row(written_row),
       .ar_want    (ar_want),
       .ar_addr    (ar_addr),
@@ -469,7 +466,6 @@ module stg_replay_port
       .rewind_done  (rewind_done),
       .ended        (ended),
       .end_now      (end_now),
-      .restarting   (restarting),
       .reemit_idle  (reemit_idle),
       .item_valid   (item_valid),
       .item         (item),
@@ -523,7 +519,7 @@ module stg_replay_port
   );
 
   logic unused_signals;
-  assign unused_signals = ^{alloc_row, restarting, launch_evt, flush_evt};
+  assign unused_signals = ^{launch_evt, flush_evt};
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
