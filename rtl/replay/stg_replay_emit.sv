@@ -395,7 +395,7 @@ module stg_replay_emit
           endcase
         end
 
-        // a stop or an error during the step sequence keeps the discarded records out
+        // a stop during the step sequence keeps the discarded records out
         if (end_now) begin
           budget_keep <= 1'b0;
           budget      <= '0;

@@ -32,7 +32,7 @@ package stg_replay_pkg;
     stg_time_t            start;
   } rp_place_t;
 
-  // place of the next record to emit; with next_loop set the record opens the loop after loop
+  // place of the next record to emit, which opens the loop after place.loop when next_loop is set
   typedef struct packed {
     rp_place_t place;
     logic      next_loop;
