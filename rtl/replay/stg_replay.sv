@@ -224,14 +224,20 @@ module stg_replay #(
       araddr_full   <= '0;
       m_axi_arid    <= '0;
       m_axi_arlen   <= '0;
+      m_axi_arcache <= '0;
+      m_axi_arprot  <= '0;
+      m_axi_arqos   <= '0;
       ar_next       <= '0;
     end else if (ar_free) begin
       m_axi_arvalid <= ar_pick_valid;
       if (ar_pick_valid) begin
-        araddr_full <= ar_addr[ar_pick];
-        m_axi_arid  <= RP_ID_W'(ar_pick);
-        m_axi_arlen <= ar_len[ar_pick];
-        ar_next     <= (32'(ar_pick) == CFG.ports - 1) ? '0 : ar_pick + 1'b1;
+        araddr_full   <= ar_addr[ar_pick];
+        m_axi_arid    <= RP_ID_W'(ar_pick);
+        m_axi_arlen   <= ar_len[ar_pick];
+        m_axi_arcache <= axi_attr[RP_AXI_CACHE_LSB+:4];
+        m_axi_arprot  <= axi_attr[RP_AXI_PROT_LSB+:3];
+        m_axi_arqos   <= axi_attr[RP_AXI_QOS_LSB+:4];
+        ar_next       <= (32'(ar_pick) == CFG.ports - 1) ? '0 : ar_pick + 1'b1;
       end
     end
   end
@@ -239,9 +245,6 @@ module stg_replay #(
   assign m_axi_araddr  = araddr_full[CFG.replay_addr_w-1:0];
   assign m_axi_arsize  = SIZE_64;
   assign m_axi_arburst = BURST_INCR;
-  assign m_axi_arcache = axi_attr[RP_AXI_CACHE_LSB+:4];
-  assign m_axi_arprot  = axi_attr[RP_AXI_PROT_LSB+:3];
-  assign m_axi_arqos   = axi_attr[RP_AXI_QOS_LSB+:4];
 
   // read data: every beat is taken, registered, then written to its port's next row
   logic                 rready_q;

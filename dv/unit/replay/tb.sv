@@ -1148,7 +1148,16 @@ module tb;
       arm(p, 64'hE0_0000 + 64'h1_0000 * p, start, 0, 1000);
     end
     for (int p = 0; p < P; p++) ar_count[p] = 0;
-    repeat (3000) @(posedge clk);
+    repeat (1000) @(posedge clk);
+    // attribute writes while a request waits for arready
+    reg_write(int'(WIN_REPLAY_BASE) + RP_AXI_ATTR, 32'h0000_0F7F);
+    repeat (500) @(posedge clk);
+    if (attr_seen != 'hF7F) begin
+      $error("read attributes %0h after the write of F7F", attr_seen);
+      errors++;
+    end
+    reg_write(int'(WIN_REPLAY_BASE) + RP_AXI_ATTR, 32'h0000_0002);
+    repeat (1500) @(posedge clk);
     for (int p = 0; p < P; p++) share[p] = ar_count[p];
     ar_ready_pct = 70;
     for (int p = 0; p < P; p++) begin
