@@ -24,6 +24,7 @@ module tb;
     longint index;
     longint sched;
     int     lines_done;
+    int     taken_at;
   } item_t;
 
   logic clk = 1'b0;
@@ -308,6 +309,7 @@ module tb;
   int error_seen[P];
   bit path_hold = 1'b0;
   int next_known = 0;
+  int copy_lag_max = 0;
   bit next_skip[P];
   int next_unknown = 0;
   bit flush_now[P];
@@ -462,8 +464,11 @@ module tb;
         // take the oldest emitted record
         if (!path_hold && !step.valid && !rp_taken[gp] && path_q[gp].size() != 0
             && copy_q[gp].size() < 2 && $urandom_range(0, 99) < take_pct[gp]) begin
+          item_t head;
           rp_taken[gp] <= 1'b1;
-          copy_q[gp].push_back(path_q[gp].pop_front());
+          head = path_q[gp].pop_front();
+          head.taken_at = cycle;
+          copy_q[gp].push_back(head);
         end
 
         // lines of the taken records
@@ -499,6 +504,9 @@ module tb;
               copy_q[gp][0] = head;
             end
             if (n == lines - 1) begin
+              if (cycle - copy_q[gp][0].taken_at > copy_lag_max) begin
+                copy_lag_max = cycle - copy_q[gp][0].taken_at;
+              end
               void'(copy_q[gp].pop_front());
               launch_wait[gp].push_back(cycle + $urandom_range(1, launch_delay[gp]));
             end
@@ -1103,6 +1111,45 @@ module tb;
     end
   endtask
 
+  // four ports of 64-byte frames at line rate, 10 and 11 words apart, from a memory with 1 us
+  // latency: every record is emitted at least 2 us ahead of its time
+  task automatic test_line_rate();
+    longint start;
+    $display("line rate, 64-byte frames");
+    lat_fixed = 390;
+    lat_random = 40;
+    start = now_ns() + 20_000;
+    for (int p = 0; p < P; p++) begin
+      longint rel;
+      cap[p].delete();
+      rel = 0;
+      for (int i = 0; i < 150; i++) begin
+        cap[p].push_back(make_record(rel, 64));
+        rel = rel + ((i % 2 == 0) ? 26 : 29);
+      end
+      set_lane(p, 100, 100, 100);
+      check_margin[p] = 1'b1;
+      late_margin[p] = 2000;
+    end
+    for (int p = 0; p < P; p++) begin
+      arm(p, 64'h200_0000 + 64'h10_0000 * p, start, 3, cap[p][$].rel + 26);
+    end
+    copy_lag_max = 0;
+    for (int p = 0; p < P; p++) begin
+      wait_state(p, RPS_DONE, 200_000);
+      check_end(p, RPS_DONE, 450);
+      check_margin[p] = 1'b0;
+    end
+    // the four lines of a frame leave within 20 cycles of the take, two frame times at line rate
+    $display("longest copy of a 64-byte frame after it was taken: %0d cycles", copy_lag_max);
+    if (copy_lag_max > 20) begin
+      $error("a 64-byte frame took %0d cycles to copy", copy_lag_max);
+      errors++;
+    end
+    lat_fixed = 40;
+    lat_random = 60;
+  endtask
+
   // a memory slower than the lookahead: headers arrive before the rest of their records, and
   // records are emitted late, once whole
   task automatic test_slow_memory();
@@ -1206,6 +1253,7 @@ module tb;
     test_reset();
     test_arbiter();
     test_slow_memory();
+    test_line_rate();
 
     $display("beats %0d, interleaved %0d, reordered bursts %0d, write and read in one cycle %0d",
              beats_total, interleaves, reorders, meet_cycles);
