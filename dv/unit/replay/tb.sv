@@ -478,9 +478,14 @@ module tb;
             errors++;
           end else begin
             record_t r;
+            item_t head;
             int n;
             int lines;
-            r = cap[gp][int'(copy_q[gp][0].index % cap[gp].size())];
+            int count;
+            head = copy_q[gp][0];
+            count = cap[gp].size();
+            n = int'(head.index % longint'(count));
+            r = cap[gp][n];
             n = copy_q[gp][0].lines_done;
             lines = (r.len - 4 + 15) / 16;
             for (int k = 0; k < 16; k++) begin
