@@ -963,12 +963,12 @@ stage, else unknown (valid with time 0) while records may still be emitted, and 
 end of emission.
 
 Synthesis of ``stg_replay`` alone in the full build, at the slow corner with ideal clocks, gives
-62,400 um2 and 30,400 registers. The 16 macros of 256 x 256 bits take 44,000 um2 of that area. The
-worst setup slack is 39 ps, on the R - r stage of the restart. The unit was not placed and routed.
+62,500 um2 and 30,400 registers. The 16 macros of 256 x 256 bits take 44,000 um2 of that area. The
+worst setup slack is 41 ps, on the R - r stage of the restart. The unit was not placed and routed.
 
 Register access takes three cycles: decode, the port's answer, and the response register. The
-arm checks use flags registered from the parameters and from the lookahead limit, so the start time
-is compared with TL of the cycle before the request reaches the replay unit.
+arm checks use flags registered from the parameters, the calendar state and the lookahead limit, so
+the start time is compared with TL of the cycle before the request reaches the replay unit.
 
 Register bus
 ------------

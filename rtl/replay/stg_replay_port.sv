@@ -68,6 +68,7 @@ module stg_replay_port
   stg_time_t                         period;
   logic                              params_bad;
   logic                              start_late;
+  logic                              calendar_busy;
 
   // state
   logic          [              2:0] state;
@@ -150,7 +151,7 @@ module stg_replay_port
       arm_reason = RPR_BUSY;
     end else if (params_bad) begin
       arm_reason = RPR_PARAM;
-    end else if (cal_oper_nonzero || cal_pending) begin
+    end else if (calendar_busy) begin
       arm_reason = RPR_CALENDAR;
     end else if (start_late) begin
       arm_reason = RPR_TIME;
@@ -278,16 +279,18 @@ module stg_replay_port
     end
   end
 
-  // arm checks, formed a cycle ahead from the registers and the lookahead limit
+  // arm checks, formed a cycle ahead from the registers, the calendar and the lookahead limit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      params_bad <= 1'b1;
-      start_late <= 1'b1;
+      params_bad    <= 1'b1;
+      start_late    <= 1'b1;
+      calendar_busy <= 1'b1;
     end else begin
       params_bad <= (size == '0) || (({1'b0, base} + (RP_ADDR_W_MAX + 1)'(size)) > ADDR_END)
           || (period.ns >= NS_PER_SEC) || (start_time.ns >= NS_PER_SEC)
           || ((loops != 32'd1) && (period == '0));
       start_late <= time_lt(start_time, limit);
+      calendar_busy <= cal_oper_nonzero || cal_pending;
     end
   end
 
