@@ -945,7 +945,8 @@ stage, and in the next it replaces the time with R and returns R - r to the pars
 start when L + r was below R. The parser waits for that answer before it reads the next header.
 
 When emission had ended before the event word, a budget equal to the discarded records limits the
-restart to them. A stop during the sequence clears the budget. An arm during the sequence ends it.
+restart to them. Otherwise the budget is zero, so a replay stopped during the sequence sends none of
+them again. An arm during the sequence ends it.
 
 Lines and drain
 ~~~~~~~~~~~~~~~

@@ -360,8 +360,10 @@ module stg_replay_emit
         if (step.valid) begin
           restart     <= RESTART_CAPTURE;
           rewind_seen <= 1'b0;
+          // Only a replay that had ended before the event word sends its discarded records again.
+          // A stop needs an armed or running replay, so one inside the sequence leaves this clear.
           if (restart == RESTART_IDLE) begin
-            budget_keep <= ended && !end_now;
+            budget_keep <= ended;
           end
         end else begin
           case (restart)
@@ -370,7 +372,7 @@ module stg_replay_emit
                 resume.place <= pend_head.place;
                 resume.next_loop <= 1'b0;
               end
-              budget <= (budget_keep && !end_now) ? budget + pend_count : '0;
+              budget <= budget_keep ? budget + pend_count : '0;
               rewind_seen <= rewind_done;
               restart <= RESTART_WAIT;
             end
@@ -393,12 +395,6 @@ module stg_replay_emit
 
             default: ;
           endcase
-        end
-
-        // a stop during the step sequence keeps the discarded records out
-        if (end_now) begin
-          budget_keep <= 1'b0;
-          budget      <= '0;
         end
       end
     end

@@ -973,7 +973,7 @@ module tb;
   int discarded_total = 0;
   int moved_total = 0;
 
-  task automatic step_port(int p, longint delta_ns, int rewind_cycles);
+  task automatic step_port(int p, longint delta_ns, int rewind_cycles, bit stop_inside = 1'b0);
     longint oldest;
     longint reanchor;
     longint s0;
@@ -991,6 +991,12 @@ module tb;
     flush_now[p] = 1'b1;
     while (launch_wait[p].size() != 0) @(posedge clk);
     flush_now[p] = 1'b0;
+    // a stop inside the step sequence sends none of the discarded records again
+    if (stop_inside) begin
+      next_skip[p] = 1'b1;
+      reg_write(rp_addr(p, RP_CTRL), 2);
+      exp_end[p] = oldest;
+    end
     repeat (rewind_cycles) @(posedge clk);
     rewind_done <= '1;
     // the restart point is the word time in the cycle of rewind_done plus the lookahead
@@ -998,6 +1004,7 @@ module tb;
     reanchor = from_time(tl) + LOOKAHEAD;
     @(posedge clk);
     rewind_done <= '0;
+    next_skip[p] = 1'b0;
     s0 = exp_sched(p, oldest);
     if (exp_end[p] < 0 || oldest < exp_end[p]) begin
       if (s0 < reanchor) begin
@@ -1038,6 +1045,20 @@ module tb;
       wait_state(3, RPS_DONE, 800_000);
       check_end(3, RPS_DONE, 36);
     end
+  endtask
+
+  // a stop between a step's event word and the end of the port's rewind
+  task automatic test_step_stop();
+    $display("stop inside a step sequence");
+    cap[2].delete();
+    for (int i = 0; i < 8; i++) cap[2].push_back(make_record(1500 * i, $urandom_range(60, 800)));
+    set_lane(2, 100, 5, 100);
+    arm(2, 64'hF8_0000, now_ns() + 20_000, 0, 12_000);
+    while (exp_next[2] < 6) @(posedge clk);
+    step_port(2, 1_000, 40, 1'b1);
+    set_lane(2, 100, 100, 100);
+    wait_state(2, RPS_STOPPED, 100_000);
+    check_end(2, RPS_STOPPED, exp_end[2]);
   endtask
 
   // a step past the start of an armed replay moves its first record to R; a backward step keeps S
@@ -1255,6 +1276,7 @@ module tb;
     test_step(1'b0);
     test_step(1'b1);
     test_step_armed();
+    test_step_stop();
     test_reset();
     test_arbiter();
     test_slow_memory();
