@@ -964,8 +964,11 @@ stage, else unknown (valid with time 0) while records may still be emitted, and 
 end of emission.
 
 Synthesis of ``stg_replay`` alone in the full build, at the slow corner with ideal clocks, gives
-62,500 um2 and 30,400 registers. The 16 macros of 256 x 256 bits take 44,000 um2 of that area. The
-worst setup slack is 41 ps, on the R - r stage of the restart. The unit was not placed and routed.
+62,300 um2 and 30,400 registers. The 16 macros of 256 x 256 bits take 44,000 um2 of that area. The
+worst setup slack is 93 ps, on the seconds of the next loop start. Every add of a 32-bit value to
+48-bit seconds or to an address forms the low word first and picks the high half by its carry,
+because synthesis did not always meet the cycle with a 48-bit carry chain. The unit was not placed
+and routed.
 
 Register access takes three cycles: decode, the port's answer, and the response register. The
 arm checks use flags registered from the parameters, the calendar state and the lookahead limit, so

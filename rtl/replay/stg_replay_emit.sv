@@ -175,7 +175,7 @@ module stg_replay_emit
         if (item_valid) begin
           sum_item <= item;
           sum_ns   <= {1'b0, item.place.start.ns} + {1'b0, item.rel_ns};
-          sum_sec  <= item.place.start.sec + SEC_W'(item.rel_sec);
+          sum_sec  <= wide_add(item.place.start.sec, item.rel_sec, 1'b0);
         end
       end
 
@@ -235,8 +235,8 @@ module stg_replay_emit
       anchor_ns_ge      <= reanchor.ns >= hold_item.rel_ns;
       anchor_ns_plain   <= reanchor.ns - hold_item.rel_ns;
       anchor_ns_wrap    <= reanchor.ns + NS_PER_SEC - hold_item.rel_ns;
-      anchor_sec_plain  <= reanchor.sec - SEC_W'(hold_item.rel_sec);
-      anchor_sec_borrow <= reanchor.sec - SEC_W'(hold_item.rel_sec) - 1'b1;
+      anchor_sec_plain  <= wide_sub(reanchor.sec, hold_item.rel_sec, 1'b0);
+      anchor_sec_borrow <= wide_sub(reanchor.sec, hold_item.rel_sec, 1'b1);
     end
   end
 

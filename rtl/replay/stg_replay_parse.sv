@@ -278,7 +278,7 @@ module stg_replay_parse
       next_start_stage1 <= !start_changed && !load;
       next_start_ready  <= next_start_stage1 && !start_changed && !load;
       next_ns_sum       <= {1'b0, place.start.ns} + {1'b0, period.ns};
-      next_sec_sum      <= place.start.sec + period.sec;
+      next_sec_sum      <= wide_add(place.start.sec, period.sec[RP_WORD_W-1:0], 1'b0);
       if (next_ns_sum >= {1'b0, NS_PER_SEC}) begin
         next_start.ns  <= NS_W'(next_ns_sum - {1'b0, NS_PER_SEC});
         next_start.sec <= sec_inc(next_sec_sum);

@@ -80,6 +80,31 @@ package stg_replay_pkg;
     return difference[RP_ROWC_W-1];
   endfunction
 
+  // A 48-bit value (seconds or a byte address) plus or minus a 32-bit one, the low word first and
+  // the high half picked by its carry, so that no 48-bit carry chain is built.
+  localparam int unsigned RP_WIDE_W = 48;
+  localparam int unsigned RP_WORD_W = 32;
+
+  function automatic logic [RP_WIDE_W-1:0] wide_add(logic [RP_WIDE_W-1:0] a,
+                                                    logic [RP_WORD_W-1:0] b, logic carry);
+    logic [RP_WORD_W:0] low;
+    low = {1'b0, a[RP_WORD_W-1:0]} + {1'b0, b} + (RP_WORD_W + 1)'(carry);
+    return {
+      low[RP_WORD_W] ? a[RP_WIDE_W-1:RP_WORD_W] + 1'b1 : a[RP_WIDE_W-1:RP_WORD_W],
+      low[RP_WORD_W-1:0]
+    };
+  endfunction
+
+  function automatic logic [RP_WIDE_W-1:0] wide_sub(logic [RP_WIDE_W-1:0] a,
+                                                    logic [RP_WORD_W-1:0] b, logic borrow);
+    logic [RP_WORD_W:0] low;
+    low = {1'b0, a[RP_WORD_W-1:0]} - {1'b0, b} - (RP_WORD_W + 1)'(borrow);
+    return {
+      low[RP_WORD_W] ? a[RP_WIDE_W-1:RP_WORD_W] - 1'b1 : a[RP_WIDE_W-1:RP_WORD_W],
+      low[RP_WORD_W-1:0]
+    };
+  endfunction
+
   // seconds plus one with the halves formed side by side
   localparam int unsigned RP_SEC_LOW_W = SEC_W / 2;
 

@@ -340,7 +340,7 @@ module stg_replay_port
         outcome <= RPS_DONE;
         state   <= RPS_DRAINING;
       end else if (outcome == RPS_FORMAT_ERROR && format_fresh) begin
-        error_addr <= base + error_addr;
+        error_addr <= wide_add(base, error_addr[RP_OFF_W-1:0], 1'b0);
       end else if (state == RPS_DRAINING && drained) begin
         state       <= outcome;
         done_evt    <= (outcome == RPS_DONE);
