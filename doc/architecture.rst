@@ -920,8 +920,8 @@ next loop start L + P is formed in two stages behind every change of L, and the 
 at a loop end. A format error, or a header in or after the first failed row, becomes an error item
 that follows the records before it.
 
-Emission is three stages: the sum L + r as the nanosecond sum and both second sums, the
-normalization, and a hold stage. The hold stage compares the scheduled time with the lookahead limit
+Emission is three stages: the sum L + r as separate nanosecond and second sums, the normalization
+with its carry into the seconds, and a hold stage. The hold stage compares the scheduled time with the lookahead limit
 into a register, so a record leaves one cycle after the compare. It emits when the compare is true,
 the record's last row is written and not at or after a failed beat, the two-entry request FIFO has
 room and the pending queue has room. An error item, or a record that holds a byte of a failed beat,
@@ -963,12 +963,12 @@ The guard band's next time is the head of the request FIFO, else the time of the
 stage, else unknown (valid with time 0) while records may still be emitted, and not valid after the
 end of emission.
 
-Synthesis of ``stg_replay`` alone in the full build, at the slow corner with ideal clocks, gives
-62,300 um2 and 30,400 registers. The 16 macros of 256 x 256 bits take 44,000 um2 of that area. The
-worst setup slack is 93 ps, on the seconds of the next loop start. Every add of a 32-bit value to
-48-bit seconds or to an address forms the low word first and picks the high half by its carry,
-because synthesis did not always meet the cycle with a 48-bit carry chain. The unit was not placed
-and routed.
+Synthesis of ``stg_replay`` alone in the full build, at the slow corner with ideal clocks and 640 ps
+of delay on every input and output, gives 62,300 um2 and 30,400 registers. The 16 macros of 256 x
+256 bits take 44,000 um2 of that area. The worst setup slack is 93 ps, on the seconds of the next
+loop start. Every add of a 32-bit value to 48-bit seconds or to an address forms the low word first
+and picks the high half by its carry, because synthesis did not always meet the cycle with a 48-bit
+carry chain. The unit was not placed and routed.
 
 Register access takes three cycles: decode, the port's answer, and the response register. The
 arm checks use flags registered from the parameters, the calendar state and the lookahead limit, so
