@@ -168,7 +168,6 @@ module tb;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // memory responder
   byte unsigned mem[longint];
   logic [1:0] bad_beat[longint];
@@ -280,7 +279,6 @@ module tb;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // captures and the expected replay of each port
   record_t cap[P][$];
   longint cap_base[P];
@@ -370,7 +368,6 @@ module tb;
     return rp_start[p] + k * rp_period[p] + cap[p][i].rel + shift[p];
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
   // the tt path and the lane of each port
   for (genvar gp = 0; gp < P; gp++) begin : g_lane
     always @(posedge clk) begin
@@ -558,7 +555,6 @@ module tb;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // register access
   task automatic reg_access(bit write, int addr, int unsigned wdata, output int unsigned rdata,
                             output bit error);
@@ -709,7 +705,6 @@ module tb;
     return ((len + 20) * 8 + 24) / 25;
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
   // tests
   task automatic test_registers();
     int unsigned rdata;
