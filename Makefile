@@ -6,7 +6,7 @@ SIM_CACHE = $(BUILD)/sim_cache
 UNITS := ptc host cal bg strm hdr pay csum stage mac stat rx replay
 PRESENT_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/$(unit).f),$(unit)))
 MISSING_UNITS := $(filter-out $(PRESENT_UNITS),$(UNITS))
-LIB_MODULES := stg_sync stg_reset_sync stg_fifo stg_afifo stg_ram_sp
+LIB_MODULES := stg_sync stg_reset_sync stg_fifo stg_afifo stg_ram_sp stg_counter64
 
 SEEDS ?= 1 2
 JOBS ?= $(shell nproc)

@@ -19,7 +19,7 @@ HEADER_NOTE = [
     "# equivalent is proved again in every run from dv/mutants/equivalence/mutant_<id>.sby or .eqy.",
 ]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "active", "note"]
-UNITS = ["ptc", "host", "cal", "bg", "strm", "hdr", "pay", "csum", "stage", "mac", "stat", "rx"]
+UNITS = ["ptc", "host", "cal", "bg", "strm", "hdr", "pay", "csum", "stage", "mac", "stat", "rx", "replay"]
 
 CONTROL = re.compile(r"\bif\s*\(|\bcase\s*\(|\?|==|!=|&&|\|\||\bunique\b|\bpriority\b")
 STATEMENT_WORDS = ("if", "else", "end", "case", "unique", "priority", "default", "return", "begin")
