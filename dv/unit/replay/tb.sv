@@ -556,8 +556,8 @@ module tb;
   end
 
   // register access
-  task automatic reg_access(bit write, int addr, int unsigned wdata, output int unsigned rdata,
-                            output bit error);
+  task automatic reg_access(bit write, int addr, int unsigned wdata,
+                            output logic [REG_DATA_W-1:0] rdata, output bit error);
     @(posedge clk);
     reg_req.valid <= 1'b1;
     reg_req.write <= write;
@@ -607,6 +607,17 @@ module tb;
     reg_read(addr, rdata);
     if (rdata != value) begin
       $error("%s: read %0h, expected %0h", what, rdata, value);
+      errors++;
+    end
+  endtask
+
+  // A register without reset reads X, so the compare keeps all four states.
+  task automatic expect_reset_value(int addr, logic [REG_DATA_W-1:0] value, string what);
+    logic [REG_DATA_W-1:0] rdata;
+    bit error;
+    reg_access(1'b0, addr, 0, rdata, error);
+    if (error || rdata !== value) begin
+      $error("%s after reset: read %0h, error %0d, expected %0h", what, rdata, error, value);
       errors++;
     end
   endtask
@@ -706,6 +717,27 @@ module tb;
   endfunction
 
   // tests
+  task automatic test_reset_values();
+    $display("register values after reset");
+    for (int p = 0; p < P; p++) begin
+      expect_reset_value(rp_addr(p, RP_BASE_LO), 0, $sformatf("port %0d RP_BASE_LO", p));
+      expect_reset_value(rp_addr(p, RP_BASE_HI), 0, $sformatf("port %0d RP_BASE_HI", p));
+      expect_reset_value(rp_addr(p, RP_SIZE), 0, $sformatf("port %0d RP_SIZE", p));
+      expect_reset_value(rp_addr(p, RP_START_SEC_HI), 0, $sformatf("port %0d RP_START_SEC_HI", p));
+      expect_reset_value(rp_addr(p, RP_START_SEC_LO), 0, $sformatf("port %0d RP_START_SEC_LO", p));
+      expect_reset_value(rp_addr(p, RP_START_NS), 0, $sformatf("port %0d RP_START_NS", p));
+      expect_reset_value(rp_addr(p, RP_LOOPS), 0, $sformatf("port %0d RP_LOOPS", p));
+      expect_reset_value(rp_addr(p, RP_PERIOD_SEC), 0, $sformatf("port %0d RP_PERIOD_SEC", p));
+      expect_reset_value(rp_addr(p, RP_PERIOD_NS), 0, $sformatf("port %0d RP_PERIOD_NS", p));
+      expect_reset_value(rp_addr(p, RP_STATE), 0, $sformatf("port %0d RP_STATE", p));
+      expect_reset_value(rp_addr(p, RP_REFUSAL), 0, $sformatf("port %0d RP_REFUSAL", p));
+      expect_reset_value(rp_addr(p, RP_ERR_ADDR_LO), 0, $sformatf("port %0d RP_ERR_ADDR_LO", p));
+      expect_reset_value(rp_addr(p, RP_ERR_ADDR_HI), 0, $sformatf("port %0d RP_ERR_ADDR_HI", p));
+      expect_reset_value(rp_addr(p, RP_LOOPS_DONE), 0, $sformatf("port %0d RP_LOOPS_DONE", p));
+    end
+    expect_reset_value(int'(WIN_REPLAY_BASE) + RP_AXI_ATTR, 32'h002, "RP_AXI_ATTR");
+  endtask
+
   task automatic test_registers();
     int unsigned rdata;
     longint start;
@@ -1260,6 +1292,7 @@ module tb;
       set_lane(p, 100, 100, 100);
     end
     do_reset();
+    test_reset_values();
     test_carry();
     test_registers();
     test_traffic(3);
