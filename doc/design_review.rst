@@ -9,7 +9,9 @@ R19 to R25 from a review of the time-step sequence as it was planned for buildin
 replaced the newest-first rewind by plain writes with an order-free rewind, and R26 to R32 from a
 review of the stream commit after its background drops, its started-frame condition and the count
 per template copy were added. R33 comes from a review of release 1.0, which also led to the fixes
-now recorded against R26, R27, R30 and R32.
+now recorded against R26, R27, R30 and R32. RX1 to RX5 come from the review of the receive analyzer
+and RP1 to RP5 from the review of capture replay, each read by a reviewer who had no part in that
+plan.
 The fixes are described in the Seim-TG architecture document and the resulting rules in the Seim-TG
 interface specification.
 
@@ -320,3 +322,46 @@ plan was changed before design.
      - low
      - Constants of 0 to 5 x 10^9, and any other seconds difference is out of range.
      - ``rx_seconds``, ``rx_port`` unit test
+   * - RP1
+     - Armed at 100 s with start 110 s and record 0 already fetched, a +200 ns step at 101 s
+       restarts emission with record 0 at R, so the capture starts 9 s early. In a sparse capture
+       a +100 ns step moves every later frame far earlier, and ports started together lose their
+       alignment.
+     - high
+     - The oldest record not copied restarts at max(L + r, R), so the loop start moves forward only
+       by R - (L + r) when that is positive, and an armed replay keeps its start unless its first
+       record would fall below R.
+     - ``rp_review1``, ``replay`` unit test (time steps, steps while armed)
+   * - RP2
+     - Loop count 1, the last record waits in the job FIFO behind a long background build when a
+       step discards it. At the end of the rewind the replay either stays done with one frame
+       neither sent nor counted, or restarts and reopens a replay already reported done or
+       stopped.
+     - medium
+     - At a stop or the end of the last loop the place and loop of the last emitted record are
+       latched, a restart re-emits only up to it, and done or stopped is reported only when no
+       replay item is left in the time-triggered path.
+     - ``rp_review2``, ``replay`` unit test (steps after a stop, stop inside a step sequence)
+   * - RP3
+     - 9,600-byte frames at line rate: two records do not fit in 16 KB, so the tail of a record is
+       fetched only after the lane has copied part of the one before. At 4 us read latency that
+       is 68 % of line rate, and frames drift later without bound.
+     - medium
+     - 32 KB of prefetch buffer per port, which holds three records of the largest size.
+     - ``rp_review3``, ``rp_mixed_lengths``, ``replay`` unit test (slow memory, four ports at
+       line rate)
+   * - RP4
+     - Three 64-byte records (size 240) looped twice. The next loop's first beat starts a new
+       64-byte row, but the lane, stepping by length, takes the 16 bytes past the capture as the
+       next header and sends the real header as frame bytes.
+     - medium
+     - After a loop's last record the parser and the copy both move to the next buffer row.
+     - ``rp_review4``, ``replay`` unit test (captures ending inside a row)
+   * - RP5
+     - A replay launch carries its tag where stream and sequence go, so tag 0x1388 reads as stream
+       904 and sequence 5,000. A later step flushes stream 904's frames as if already launched,
+       and those numbers are never sent.
+     - low
+     - Launch and flush events carry a replay bit, and the launch marks, stream state and
+       per-stream counters ignore events that have it.
+     - ``rp_review5``, ``strm`` and ``stat`` unit tests
