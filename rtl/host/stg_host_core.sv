@@ -28,12 +28,17 @@ module stg_host_core #(
     output stg_pkg::stg_commit_t [CFG.ports-1:0] cal_commit,
     input  logic                 [CFG.ports-1:0] cal_commit_done,
     input  logic                 [CFG.ports-1:0] cal_admin_ok,
+    input  logic                 [CFG.ports-1:0] cal_admin_nonzero,
+    input  logic                 [CFG.ports-1:0] rp_active,
     output stg_pkg::stg_commit_t                 strm_commit,
     input  logic                                 strm_commit_done,
     output logic                 [CFG.ports-1:0] cal_pending,
     output logic                                 strm_pending,
     input  logic                                 ts_event,
     input  logic                 [CFG.ports-1:0] step_busy,
+    input  logic                 [CFG.ports-1:0] rp_done_evt,
+    input  logic                 [CFG.ports-1:0] rp_stopped_evt,
+    input  logic                 [CFG.ports-1:0] rp_error_evt,
     output logic                                 irq_core
 );
 
@@ -41,7 +46,7 @@ module stg_host_core #(
   import stg_regmap_pkg::*;
 
   localparam int unsigned TIMER_W = $clog2(REG_TIMEOUT + 1);
-  localparam int unsigned IRQ_W = 12;
+  localparam int unsigned IRQ_W = IRQ_BITS;
   localparam int unsigned OFFSET_W = 12;
   localparam int unsigned STATUS_PENDING = 8;
   localparam int unsigned CAL_STRIDE_SHIFT = $clog2(G_CAL_COMMIT_STRIDE);
@@ -137,6 +142,8 @@ module stg_host_core #(
       req_addr, WIN_RX_BASE, WIN_RX_SIZE
   ) || in_range(
       req_addr, WIN_RX_STRM_BASE, WIN_RX_STRM_SIZE
+  ) || in_range(
+      req_addr, WIN_REPLAY_BASE, WIN_REPLAY_SIZE
   );
   assign offset = req_addr[OFFSET_W-1:0];
 
@@ -327,7 +334,7 @@ module stg_host_core #(
     end
   end
 
-  // refusal order: busy, then change time, then calendar parameters
+  // refusal order: busy, change time, calendar parameters, then a replay of the port
   always_comb begin
     strm_refuse = 1'b1;
     if (strm_pending) begin
@@ -346,6 +353,8 @@ module stg_host_core #(
         cal_reason[p] = CR_TIME;
       end else if (!cal_admin_ok[p]) begin
         cal_reason[p] = CR_PARAM;
+      end else if (rp_active[p] && cal_admin_nonzero[p]) begin
+        cal_reason[p] = CR_REPLAY;
       end else begin
         cal_reason[p] = CR_NONE;
         cal_refuse[p] = 1'b0;
@@ -443,6 +452,9 @@ module stg_host_core #(
         for (int p = 0; p < CFG.ports; p++) begin
           set_bits[IRQ_CAL_DONE+p] = cal_commit_done[p] && cal_pending[p];
           set_bits[IRQ_CAL_REFUSED+p] = cal_commit_write[p] && cal_refuse[p];
+          set_bits[IRQ_RP_DONE+p] = rp_done_evt[p];
+          set_bits[IRQ_RP_STOPPED+p] = rp_stopped_evt[p];
+          set_bits[IRQ_RP_ERROR+p] = rp_error_evt[p];
         end
         irq_sticky <= (irq_sticky & ~clear_bits) | set_bits;
       end
@@ -490,6 +502,26 @@ module stg_host_core #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (!strm_commit_done || strm_pending) && ((cal_commit_done & ~cal_pending) == '0))
   else $error("stg_host_core: commit done with no commit pending");
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_replay_checks
+    no_commit_beside_replay :
+    assert property (@(posedge clk) disable iff (!rst_n) cal_commit[p].valid |-> !$past(
+        rp_active[p] && cal_admin_nonzero[p]
+    ))
+    else $error("stg_host_core: calendar commit of port %0d accepted while it replays", p);
+
+    replay_end_sets_status :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rp_done_evt[p] || rp_stopped_evt[p] || rp_error_evt[p] |=>
+        (!$past(
+        rp_done_evt[p]
+    ) || irq_sticky[IRQ_RP_DONE+p]) && (!$past(
+        rp_stopped_evt[p]
+    ) || irq_sticky[IRQ_RP_STOPPED+p]) && (!$past(
+        rp_error_evt[p]
+    ) || irq_sticky[IRQ_RP_ERROR+p]))
+    else $error("stg_host_core: end of the replay of port %0d not in the interrupt status", p);
+  end
 
   response_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -11,6 +11,7 @@ module tb;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [21:0] SILENT_ADDR = WIN_LIST_BASE + 22'h100;
   localparam logic [21:0] TARGET_ERROR_ADDR = WIN_BG_BASE + 22'h3FC;
+  localparam logic [31:0] IRQ_ALL = 32'((64'd1 << IRQ_BITS) - 1);
 
   logic clk_host;
   logic rst_host_n;
@@ -49,6 +50,11 @@ module tb;
   logic strm_pending;
   logic ts_event;
   logic [P-1:0] step_busy;
+  logic [P-1:0] cal_admin_nonzero;
+  logic [P-1:0] rp_active;
+  logic [P-1:0] rp_done_evt;
+  logic [P-1:0] rp_stopped_evt;
+  logic [P-1:0] rp_error_evt;
 
   stg_host #(
     .CFG(CFG),
@@ -90,7 +96,12 @@ module tb;
     .cal_pending(cal_pending),
     .strm_pending(strm_pending),
     .ts_event(ts_event),
-    .step_busy(step_busy)
+    .step_busy(step_busy),
+    .cal_admin_nonzero(cal_admin_nonzero),
+    .rp_active(rp_active),
+    .rp_done_evt(rp_done_evt),
+    .rp_stopped_evt(rp_stopped_evt),
+    .rp_error_evt(rp_error_evt)
   );
 
   int errors = 0;
@@ -173,7 +184,8 @@ module tb;
         || in_window(addr, WIN_STAT_STRM_BASE, WIN_STAT_STRM_SIZE)
         || in_window(addr, WIN_LIST_BASE, WIN_LIST_SIZE)
         || in_window(addr, WIN_RX_BASE, WIN_RX_SIZE)
-        || in_window(addr, WIN_RX_STRM_BASE, WIN_RX_STRM_SIZE);
+        || in_window(addr, WIN_RX_STRM_BASE, WIN_RX_STRM_SIZE)
+        || in_window(addr, WIN_REPLAY_BASE, WIN_REPLAY_SIZE);
   endfunction
 
   function automatic logic [31:0] model_value(logic [21:0] addr);
@@ -196,7 +208,7 @@ module tb;
         G_SCRATCH, G_IRQ_ENABLE: begin
           t.exp_resp = OKAY;
           if (t.write) begin
-            model[t.addr] = (32'(t.addr) == G_IRQ_ENABLE) ? (t.data & 32'hFFF) : t.data;
+            model[t.addr] = (32'(t.addr) == G_IRQ_ENABLE) ? (t.data & IRQ_ALL) : t.data;
           end else begin
             t.exp_data = model_value(t.addr);
           end
@@ -866,7 +878,7 @@ module tb;
     host_cycles(2);
   endtask
 
-  task automatic irq_expect(logic [11:0] status, bit line, string what);
+  task automatic irq_expect(logic [IRQ_BITS-1:0] status, bit line, string what);
     host_cycles(3);
     read_check(22'(G_IRQ_STATUS), 32'(status), what);
     if (irq != line) begin
@@ -877,10 +889,10 @@ module tb;
 
   // step done: set when the last busy port ends, kept over a clear that meets it
   task automatic step_irq_tests();
-    logic [11:0] done_bit;
+    logic [IRQ_BITS-1:0] done_bit;
     int waited;
-    done_bit = 12'(1 << IRQ_STEP_DONE);
-    irq_expect(12'd0, 0, "no step interrupt before any step");
+    done_bit = IRQ_BITS'(1 << IRQ_STEP_DONE);
+    irq_expect('0, 0, "no step interrupt before any step");
 
     @(negedge clk);
     step_busy = 4'b0101;
@@ -890,7 +902,7 @@ module tb;
     step_busy[3] = 1'b1;
     repeat (2) @(negedge clk);
     step_busy[2] = 1'b0;
-    irq_expect(12'd0, 0, "one port still busy");
+    irq_expect('0, 0, "one port still busy");
     @(negedge clk);
     step_busy[3] = 1'b0;
     irq_expect(done_bit, 1, "last port ended");
@@ -900,7 +912,7 @@ module tb;
     step_busy[1] = 1'b0;
     irq_expect(done_bit, 1, "second sequence while the bit is set");
     write_ok(22'(G_IRQ_STATUS), 32'(done_bit));
-    irq_expect(12'd0, 0, "step done cleared");
+    irq_expect('0, 0, "step done cleared");
 
     // a one-cycle sequence
     @(negedge clk);
@@ -909,7 +921,7 @@ module tb;
     step_busy = '0;
     irq_expect(done_bit, 1, "one-cycle sequence");
     write_ok(22'(G_IRQ_STATUS), 32'(done_bit));
-    irq_expect(12'd0, 0, "cleared again");
+    irq_expect('0, 0, "cleared again");
 
     // the fall and a clearing write in the same core cycle
     @(negedge clk);
@@ -932,7 +944,172 @@ module tb;
     join
     irq_expect(done_bit, 1, "fall meets a clear");
     write_ok(22'(G_IRQ_STATUS), 32'(done_bit));
-    irq_expect(12'd0, 0, "step done cleared at the end");
+    irq_expect('0, 0, "step done cleared at the end");
+  endtask
+
+  // calendar commits against a replay of the same port
+  task automatic replay_commit_tests();
+    stg_time_t now;
+    stg_time_t floor;
+    stg_time_t past;
+    logic [IRQ_BITS-1:0] irq_status;
+    int seen_before;
+
+    now = '{sec: 48'h0000_0003_0000, ns: 250_000_000};
+    hold_time(now);
+    floor = time_add_ns(now, CFG.lookahead_ns);
+    past = time_sub_ns(now, 1);
+    cal_admin_ok = '1;
+    write_ok(22'(G_IRQ_STATUS), IRQ_ALL);
+    irq_status = '0;
+    seen_before = cal_commits_seen.sum();
+    for (int p = 0; p < P; p++) begin
+      rp_active = '0;
+      cal_admin_nonzero = '0;
+      rp_active[p] = 1'b1;
+      cal_admin_nonzero[p] = 1'b1;
+      cal_commit_case(p, floor, CS_REFUSED, CR_REPLAY, 0, "calendar with entries while replaying");
+      cal_commit_case(p, past, CS_REFUSED, CR_TIME, 0, "time ranks above the replay");
+      cal_admin_ok[p] = 1'b0;
+      cal_commit_case(p, floor, CS_REFUSED, CR_PARAM, 0, "parameters rank above the replay");
+      cal_admin_ok[p] = 1'b1;
+
+      // another port's replay or calendar does not count
+      rp_active = ~(P'(1) << p);
+      cal_admin_nonzero = '1;
+      cal_commit_case(p, floor, CS_PENDING, CR_NONE, 1, "replay on the other ports only");
+      rp_active[p] = 1'b1;
+      cal_commit_case(p, floor, CS_REFUSED, CR_BUSY, 1, "busy ranks above the replay");
+      pulse_cal_done(p);
+
+      // an empty calendar may be committed beside a replay
+      cal_admin_nonzero[p] = 1'b0;
+      cal_commit_case(p, floor, CS_PENDING, CR_NONE, 1, "empty calendar while replaying");
+      pulse_cal_done(p);
+
+      // the refusal follows rp_active, which falls when the replay has ended
+      rp_active[p] = 1'b0;
+      cal_admin_nonzero[p] = 1'b1;
+      cal_commit_case(p, floor, CS_PENDING, CR_NONE, 1, "calendar after the replay ended");
+      pulse_cal_done(p);
+      irq_status |= IRQ_BITS'((1 << (IRQ_CAL_DONE + p)) | (1 << (IRQ_CAL_REFUSED + p)));
+    end
+    rp_active = '0;
+    cal_admin_nonzero = '0;
+    irq_expect(irq_status, 1, "calendar interrupts beside replays");
+    if (cal_commits_seen.sum() != seen_before + 3 * P) begin
+      $error("replay commit cases: %0d calendar commit pulses, expected %0d",
+             cal_commits_seen.sum() - seen_before, 3 * P);
+      errors++;
+    end
+    write_ok(22'(G_IRQ_STATUS), IRQ_ALL);
+    irq_expect('0, 0, "replay commit interrupts cleared");
+    time_run = 1;
+  endtask
+
+  // one-cycle end event of a port's replay: 0 done, 1 stopped, 2 error
+  task automatic pulse_replay_event(int port, int kind);
+    @(negedge clk);
+    rp_done_evt[port] = (kind == 0);
+    rp_stopped_evt[port] = (kind == 1);
+    rp_error_evt[port] = (kind == 2);
+    @(negedge clk);
+    rp_done_evt = '0;
+    rp_stopped_evt = '0;
+    rp_error_evt = '0;
+  endtask
+
+  function automatic logic [IRQ_BITS-1:0] replay_bit(int port, int kind);
+    int base;
+    base = (kind == 0) ? IRQ_RP_DONE : (kind == 1) ? IRQ_RP_STOPPED : IRQ_RP_ERROR;
+    return IRQ_BITS'(1) << (base + port);
+  endfunction
+
+  // replay end events set their bits, each cleared alone, and an event meeting a clear stays set
+  task automatic replay_irq_tests();
+    logic [IRQ_BITS-1:0] all_bits;
+    logic [IRQ_BITS-1:0] one;
+    int waited;
+
+    write_ok(22'(G_IRQ_ENABLE), IRQ_ALL);
+    write_ok(22'(G_IRQ_STATUS), IRQ_ALL);
+    irq_expect('0, 0, "no replay interrupt before any event");
+    all_bits = '0;
+    for (int p = 0; p < P; p++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        one = replay_bit(p, kind);
+        pulse_replay_event(p, kind);
+        all_bits |= one;
+        irq_expect(all_bits, 1, $sformatf("replay event %0d of port %0d", kind, p));
+      end
+    end
+    if (all_bits != IRQ_BITS'(32'hFF_F000)) begin
+      $error("replay interrupt bits %06h, expected ff_f000", all_bits);
+      errors++;
+    end
+
+    // each bit is cleared alone, and a disabled bit raises no line
+    for (int p = 0; p < P; p++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        one = replay_bit(p, kind);
+        @(negedge clk);
+        rp_done_evt = '1;
+        rp_stopped_evt = '1;
+        rp_error_evt = '1;
+        @(negedge clk);
+        rp_done_evt = '0;
+        rp_stopped_evt = '0;
+        rp_error_evt = '0;
+        irq_expect(all_bits, 1, "every replay event at once");
+        write_ok(22'(G_IRQ_ENABLE), 32'(all_bits & ~one));
+        write_ok(22'(G_IRQ_STATUS), 32'(~one));
+        irq_expect(one, 0, $sformatf("only replay event %0d of port %0d, disabled", kind, p));
+        write_ok(22'(G_IRQ_ENABLE), 32'(one));
+        irq_expect(one, 1, $sformatf("only replay event %0d of port %0d, enabled", kind, p));
+        write_ok(22'(G_IRQ_STATUS), 32'(one));
+        irq_expect('0, 0, $sformatf("replay event %0d of port %0d cleared", kind, p));
+      end
+    end
+    write_ok(22'(G_IRQ_ENABLE), IRQ_ALL);
+
+    // the event in the cycle of the clearing write keeps its bit
+    for (int p = 0; p < P; p++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        one = replay_bit(p, kind);
+        pulse_replay_event(p, kind);
+        irq_expect(one, 1, "replay bit set before the meeting clear");
+        fork
+          write_ok(22'(G_IRQ_STATUS), 32'(one));
+          begin
+            waited = 0;
+            while (!(u_dut.u_core.local_write && 32'(u_dut.u_core.offset) == G_IRQ_STATUS)
+                   && waited < 10_000) begin
+              @(negedge clk);
+              waited++;
+            end
+            if (waited >= 10_000) begin
+              $error("clearing write never reached the core");
+              errors++;
+            end
+            rp_done_evt[p] = (kind == 0);
+            rp_stopped_evt[p] = (kind == 1);
+            rp_error_evt[p] = (kind == 2);
+            @(negedge clk);
+            rp_done_evt = '0;
+            rp_stopped_evt = '0;
+            rp_error_evt = '0;
+          end
+        join
+        irq_expect(one, 1, $sformatf("replay event %0d of port %0d meets a clear", kind, p));
+        write_ok(22'(G_IRQ_STATUS), 32'(one));
+        irq_expect('0, 0, "replay bit cleared after the meeting");
+      end
+    end
+
+    // G_IRQ_ENABLE holds every bit of the status and no more
+    write_ok(22'(G_IRQ_ENABLE), 32'hFFFF_FFFF);
+    read_check(22'(G_IRQ_ENABLE), IRQ_ALL, "interrupt enable width");
+    write_ok(22'(G_IRQ_ENABLE), IRQ_ALL);
   endtask
 
   task automatic commit_tests();
@@ -942,7 +1119,7 @@ module tb;
     stg_time_t above;
     stg_time_t past;
     logic [1:0] resp;
-    logic [11:0] irq_status;
+    logic [IRQ_BITS-1:0] irq_status;
 
     // held at 999,998,000 ns so the floor carries into the next second
     now = '{sec: 48'h0000_0001_0002, ns: 999_998_000};
@@ -951,19 +1128,19 @@ module tb;
     below = time_sub_ns(floor, 1);
     above = time_add_ns(floor, 1);
     past = time_sub_ns(now, 500_000_000);
-    write_ok(22'(G_IRQ_STATUS), 32'hFFF);
-    write_ok(22'(G_IRQ_ENABLE), 32'hFFF);
+    write_ok(22'(G_IRQ_STATUS), IRQ_ALL);
+    write_ok(22'(G_IRQ_ENABLE), IRQ_ALL);
 
     strm_commit_case(below, CS_REFUSED, CR_TIME, 0, "stream one ns inside the lookahead");
     strm_commit_case(past, CS_REFUSED, CR_TIME, 0, "stream change time past");
-    irq_status = 12'(1 << IRQ_STRM_REFUSED);
+    irq_status = IRQ_BITS'(1 << IRQ_STRM_REFUSED);
     irq_expect(irq_status, 1, "stream refused interrupt");
     strm_commit_case(floor, CS_PENDING, CR_NONE, 1, "stream exactly at tl + lookahead");
     strm_commit_case(above, CS_REFUSED, CR_BUSY, 1, "stream commit while pending");
     strm_commit_case(past, CS_REFUSED, CR_BUSY, 1, "busy ranks above a past time");
     pulse_strm_done();
     read_check(22'(G_STRM_STATUS), status_word(CS_DONE, CR_NONE, 0), "stream done");
-    irq_status |= 12'(1 << IRQ_STRM_DONE);
+    irq_status |= IRQ_BITS'(1 << IRQ_STRM_DONE);
     irq_expect(irq_status, 1, "stream done interrupt");
     strm_commit_case(above, CS_PENDING, CR_NONE, 1, "stream one ns above the floor");
     pulse_strm_done();
@@ -984,7 +1161,7 @@ module tb;
                  status_word(CS_DONE, CR_NONE, 0), "calendar done");
       cal_commit_case(p, above, CS_PENDING, CR_NONE, 1, "calendar one ns above the floor");
       pulse_cal_done(p);
-      irq_status |= 12'((1 << (IRQ_CAL_DONE + p)) | (1 << (IRQ_CAL_REFUSED + p)));
+      irq_status |= IRQ_BITS'((1 << (IRQ_CAL_DONE + p)) | (1 << (IRQ_CAL_REFUSED + p)));
     end
     irq_expect(irq_status, 1, "calendar interrupts");
 
@@ -993,13 +1170,13 @@ module tb;
     irq_expect(irq_status, 0, "disabled interrupts");
     @(negedge clk);
     ts_event = 1'b1;
-    irq_expect(irq_status | 12'(1 << IRQ_TS), 1, "timestamp level");
-    write_ok(22'(G_IRQ_STATUS), 32'hFFF);
-    irq_expect(12'(1 << IRQ_TS), 1, "timestamp level survives a clear");
+    irq_expect(irq_status | IRQ_BITS'(1 << IRQ_TS), 1, "timestamp level");
+    write_ok(22'(G_IRQ_STATUS), IRQ_ALL);
+    irq_expect(IRQ_BITS'(1 << IRQ_TS), 1, "timestamp level survives a clear");
     @(negedge clk);
     ts_event = 1'b0;
-    irq_expect(12'd0, 0, "all clear");
-    write_ok(22'(G_IRQ_ENABLE), 32'hFFF);
+    irq_expect('0, 0, "all clear");
+    write_ok(22'(G_IRQ_ENABLE), IRQ_ALL);
 
     // unmapped and read-only global words
     axi_write(22'(G_CAL_COMMIT_BASE + P * G_CAL_COMMIT_STRIDE), 0, resp);
@@ -1037,10 +1214,10 @@ module tb;
     logic [21:0] commit_addr;
     logic [21:0] status_addr;
     logic [21:0] held_addr;
-    logic [11:0] done_bit;
-    logic [11:0] refused_bit;
+    logic [IRQ_BITS-1:0] done_bit;
+    logic [IRQ_BITS-1:0] refused_bit;
     logic [31:0] status_expected;
-    logic [11:0] irq_expected;
+    logic [IRQ_BITS-1:0] irq_expected;
     int read_id;
     int write_id;
     int pulses_before;
@@ -1057,17 +1234,17 @@ module tb;
     if (stream) begin
       commit_addr = 22'(G_STRM_COMMIT);
       status_addr = 22'(G_STRM_STATUS);
-      done_bit = 12'(1 << IRQ_STRM_DONE);
-      refused_bit = 12'(1 << IRQ_STRM_REFUSED);
+      done_bit = IRQ_BITS'(1 << IRQ_STRM_DONE);
+      refused_bit = IRQ_BITS'(1 << IRQ_STRM_REFUSED);
       strm_commit_case(change, CS_PENDING, CR_NONE, 1, "stream commit to be met");
     end else begin
       commit_addr = 22'(G_CAL_COMMIT_BASE + port * G_CAL_COMMIT_STRIDE + G_CAL_COMMIT);
       status_addr = 22'(G_CAL_COMMIT_BASE + port * G_CAL_COMMIT_STRIDE + G_CAL_STATUS);
-      done_bit = 12'(1 << (IRQ_CAL_DONE + port));
-      refused_bit = 12'(1 << (IRQ_CAL_REFUSED + port));
+      done_bit = IRQ_BITS'(1 << (IRQ_CAL_DONE + port));
+      refused_bit = IRQ_BITS'(1 << (IRQ_CAL_REFUSED + port));
       cal_commit_case(port, change, CS_PENDING, CR_NONE, 1, "calendar commit to be met");
     end
-    write_ok(22'(G_IRQ_STATUS), 32'hFFF);
+    write_ok(22'(G_IRQ_STATUS), IRQ_ALL);
     pulses_before = stream ? strm_commits_seen : cal_commits_seen[port];
 
     // Park the engine on a held register read and queue the commit request behind it. The request
@@ -1198,7 +1375,7 @@ module tb;
     hold_time(now);
     change = time_add_ns(now, CFG.lookahead_ns + 1_000);
     cal_admin_ok = '1;
-    write_ok(22'(G_IRQ_ENABLE), 32'hFFF);
+    write_ok(22'(G_IRQ_ENABLE), IRQ_ALL);
     for (int kind = 0; kind <= P; kind++) begin
       orders_met[kind] = '0;
       for (int delay = 0; delay <= 6; delay++) begin
@@ -1210,7 +1387,7 @@ module tb;
         errors++;
       end
     end
-    write_ok(22'(G_IRQ_STATUS), 32'hFFF);
+    write_ok(22'(G_IRQ_STATUS), IRQ_ALL);
     time_run = 1;
     foreach (order_count[order]) begin
       $display("commit request met by its completion at offset %0d: %0d cases", order,
@@ -1240,6 +1417,11 @@ module tb;
     strm_commit_done = 1'b0;
     ts_event = 1'b0;
     step_busy = '0;
+    cal_admin_nonzero = '0;
+    rp_active = '0;
+    rp_done_evt = '0;
+    rp_stopped_evt = '0;
+    rp_error_evt = '0;
     for (int p = 0; p < P; p++) begin
       cal_commits_seen[p] = 0;
     end
@@ -1281,6 +1463,8 @@ module tb;
     commit_tests();
     commit_meets_done_tests();
     step_irq_tests();
+    replay_commit_tests();
+    replay_irq_tests();
 
     // each reset alone, in mid-traffic
     for (int i = 0; i < 4; i++) begin
