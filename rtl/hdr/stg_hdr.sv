@@ -32,6 +32,13 @@ module stg_hdr
     input  logic       [CFG.ports-1:0]             alloc_ready,
     input  logic       [CFG.ports-1:0][LINE_W-1:0] alloc_start,
 
+    // capture replay copy
+    output logic [CFG.ports-1:0]                  rp_taken,
+    input  logic [CFG.ports-1:0]                  rp_line_valid,
+    input  logic [CFG.ports-1:0][LINE_DATA_W-1:0] rp_line_data,
+    input  logic [CFG.ports-1:0]                  rp_line_last,
+    output logic [CFG.ports-1:0]                  rp_line_ready,
+
     input logic [CFG.ports-1:0] tt_done,
 
     output logic          [CFG.ports-1:0]                  lane_valid,
@@ -185,6 +192,11 @@ module stg_hdr
         .mem_rvalid        (lane_rvalid[p]),
         .mem_rdata         (bank_rdata),
         .mem_layout_rdata  (layout_rdata),
+        .rp_taken          (rp_taken[p]),
+        .rp_line_valid     (rp_line_valid[p]),
+        .rp_line_data      (rp_line_data[p]),
+        .rp_line_last      (rp_line_last[p]),
+        .rp_line_ready     (rp_line_ready[p]),
         .tt_done           (tt_done[p]),
         .line_valid        (lane_valid[p]),
         .line              (line[p]),

@@ -35,6 +35,16 @@ module stg_hdr_lane
     input  logic        [     ROW_W-1:0] mem_rdata,
     input  stg_layout_t                  mem_layout_rdata,
 
+    // capture replay copy
+    output logic                   rp_taken,
+    input  logic                   rp_line_valid,
+    input  logic [LINE_DATA_W-1:0] rp_line_data,
+    // the line count comes from the job, and the last flag is only checked against it
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                   rp_line_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   rp_line_ready,
+
     input  logic           tt_done,
     output logic           line_valid,
     output stg_hdr_line_t  line,
@@ -147,6 +157,7 @@ module stg_hdr_lane
   logic           [     LINE_W-1:0]            b_udp_line;
   stg_hdr_frame_t                              b_frame;
   logic           [            2:0]            b_gap;
+  logic                                        b_replay;
   logic                                        issue;
 
   // line pipeline
@@ -202,16 +213,18 @@ module stg_hdr_lane
 
   // A tt job of an old epoch that has not asked for lines is discarded and reported as flushed.
   // One that has asked keeps its request, because a waiting space request may not be withdrawn,
-  // and is built to the end for the stage to flush.
+  // and is built to the end for the stage to flush. A replay job is discarded without a report,
+  // because its record was never taken from the replay buffer.
   assign cand_old = (tt_cand.epoch != epoch_cur) || step_valid;
   assign tt_offer = tt_cand_valid && (!cand_old || tt_asked);
   assign discard = tt_cand_valid && cand_old && !tt_asked && !release_wait;
-  assign discard_fire = discard && flush_ready;
+  assign discard_fire = discard && (flush_ready || tt_cand.replay);
 
-  assign flush_valid = discard;
+  assign flush_valid = discard && !tt_cand.replay;
   assign flush.stream = tt_cand.stream;
   assign flush.len = tt_cand.len;
   assign flush.seq_state = tt_cand.seq_state;
+  assign flush.replay = 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,6 +282,7 @@ module stg_hdr_lane
   assign alloc.lines = tt_offer ? tt_cand_lines : be_cand_lines;
   assign grant = alloc_valid && alloc_ready;
   assign tt_grant = grant && !alloc.be;
+  assign rp_taken = tt_grant && tt_cand.replay;
 
   // template fetch
   assign mem_req = p_valid && ((p_state == P_FETCH0) || (p_state == P_FETCH1));
@@ -300,14 +314,15 @@ module stg_hdr_lane
       release_wait <= 1'b0;
     end else begin
       tmpl_release_valid <= release_now || release_wait;
-      if (discard_fire) begin
+      if (discard_fire && !tt_cand.replay) begin
         release_wait <= 1'b1;
       end else if (!release_now) begin
         release_wait <= 1'b0;
       end
+      // a replay job has no template to fetch
       if (grant) begin
         p_valid <= 1'b1;
-        p_state <= P_FETCH0;
+        p_state <= rp_taken ? P_READY : P_FETCH0;
       end else if (p_to_build) begin
         p_valid <= 1'b0;
       end
@@ -408,12 +423,14 @@ module stg_hdr_lane
       b_frame.rec.stream <= p_job.stream;
       b_frame.rec.seq <= p_job.seq;
       b_frame.rec.seq_state <= p_job.seq_state;
-      b_frame.rec.sig_en <= p_layout.flags[stg_regmap_pkg::L_FLAG_SIG];
-      b_frame.rec.sig_off <= p_layout.sig_off[HDR_OFF_W-1:0];
+      b_frame.rec.sig_en <= p_job.replay ? p_job.sig_en : p_layout.flags[stg_regmap_pkg::L_FLAG_SIG];
+      b_frame.rec.sig_off <= p_job.replay ? p_job.sig_off :
+          SIG_OFF_W'(p_layout.sig_off[HDR_OFF_W-1:0]);
       b_frame.rec.epoch <= p_job.epoch;
       b_frame.rec.bad_fcs <= p_job.bad_fcs;
       b_frame.rec.ts_flag <= p_job.ts_flag;
       b_frame.rec.slot <= p_job.slot;
+      b_frame.rec.replay <= p_job.replay;
       b_frame.pay.mode <= p_job.pay_mode;
       b_frame.pay.prbs <= p_job.prbs;
       b_frame.pay.word <= p_job.pay_word;
@@ -422,21 +439,25 @@ module stg_hdr_lane
     end
   end
 
-  // line issue, spaced so the checksum stage finishes the previous frame first
-  assign issue = b_valid && (b_gap == '0);
+  // line issue, spaced so the checksum stage finishes the previous frame first. A replay line is
+  // pulled from the replay buffer in the cycle it is issued.
+  assign rp_line_ready = b_valid && b_replay && (b_gap == '0);
+  assign issue = b_valid && (b_gap == '0) && (!b_replay || rp_line_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid <= 1'b0;
-      b_index <= '0;
-      b_gap   <= '0;
+      b_valid  <= 1'b0;
+      b_index  <= '0;
+      b_gap    <= '0;
+      b_replay <= 1'b0;
     end else begin
       if (b_gap != '0) begin
         b_gap <= b_gap - 1'b1;
       end
       if (p_to_build) begin
-        b_valid <= 1'b1;
-        b_index <= '0;
+        b_valid  <= 1'b1;
+        b_index  <= '0;
+        b_replay <= p_job.replay;
       end else if (issue) begin
         b_index <= b_index + 1'b1;
         if (b_index == b_last_index) begin
@@ -516,6 +537,18 @@ module stg_hdr_lane
       end
       h1_hold_ipv4 <= b_ipv4_en && (b_index == b_ipv4_line);
       h1_hold_udp  <= b_udp_en && (b_index == b_udp_line);
+
+      // replay bytes pass as header bytes, with no field and no checksum
+      if (b_replay) begin
+        h1_tline <= rp_line_data;
+        h1_sel <= '0;
+        h1_head <= '1;
+        h1_ipv4_words <= '0;
+        h1_udp_words <= '0;
+        h1_pseudo_words <= '0;
+        h1_hold_ipv4 <= 1'b0;
+        h1_hold_udp <= 1'b0;
+      end
     end
   end
 
@@ -612,7 +645,7 @@ module stg_hdr_lane
       jobs_taken <= 0;
       releases <= 0;
     end else begin
-      jobs_taken <= jobs_taken + 32'(tt_job_valid && tt_job_ready) +
+      jobs_taken <= jobs_taken + 32'(tt_job_valid && tt_job_ready && !tt_job.replay) +
                     32'(be_job_valid && be_job_ready);
       releases <= releases + 32'(tmpl_release_valid);
     end
@@ -656,6 +689,61 @@ module stg_hdr_lane
   assert property (@(posedge clk) disable iff (!rst_n)
     tt_grant |-> !cand_old || tt_asked)
   else $error("stg_hdr_lane: old tt job given lines it had not asked for");
+
+  // replay jobs: taken once each, discarded, or the one waiting
+  int unsigned replay_jobs;
+  int unsigned replay_taken;
+  int unsigned replay_discarded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_jobs <= 0;
+      replay_taken <= 0;
+      replay_discarded <= 0;
+    end else begin
+      replay_jobs <= replay_jobs + 32'(tt_job_valid && tt_job_ready && tt_job.replay);
+      replay_taken <= replay_taken + 32'(rp_taken);
+      replay_discarded <= replay_discarded + 32'(discard_fire && tt_cand.replay);
+    end
+  end
+
+  replay_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (replay_taken + replay_discarded <= replay_jobs)
+    && (replay_jobs - replay_taken - replay_discarded <= 32'(tt_cand_valid && tt_cand.replay)))
+  else $error("stg_hdr_lane: %0d replay jobs, %0d taken, %0d discarded", replay_jobs,
+              replay_taken, replay_discarded);
+
+  replay_taken_is_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_taken |-> tt_cand_valid && tt_cand.replay && (!cand_old || tt_asked))
+  else $error("stg_hdr_lane: replay record taken for an old job without a reservation");
+
+  replay_pull_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_line_ready |-> b_valid && b_replay)
+  else $error("stg_hdr_lane: replay line pulled outside a replay frame");
+
+  replay_last_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_line_valid && rp_line_ready |-> rp_line_last == (b_index == b_last_index))
+  else $error("stg_hdr_lane: replay last flag at line %0d, frame ends at line %0d", b_index,
+              b_last_index);
+
+  replay_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_line_valid && rp_line_ready |-> !$isunknown(rp_line_data))
+  else $error("stg_hdr_lane: unknown replay line data");
+
+  replay_no_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p_valid && p_job.replay |-> !mem_req && (p_state == P_READY))
+  else $error("stg_hdr_lane: template fetch for a replay job");
+
+  replay_no_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_now |-> !p_job.replay)
+  else $error("stg_hdr_lane: template released for a replay job");
 
   done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -91,6 +91,11 @@ module tb;
   logic           [    PORTS-1:0]                 lane_flush_valid;
   stg_flush_evt_t [    PORTS-1:0]                 lane_flush;
   logic           [    PORTS-1:0]                 lane_flush_ready;
+  logic           [    PORTS-1:0]                 rp_taken;
+  logic           [    PORTS-1:0]                 rp_line_valid;
+  logic           [    PORTS-1:0][LINE_DATA_W-1:0] rp_line_data;
+  logic           [    PORTS-1:0]                 rp_line_last;
+  logic           [    PORTS-1:0]                 rp_line_ready;
 
   stg_hdr #(
     .CFG(CFG)
@@ -116,6 +121,11 @@ module tb;
     .alloc(alloc),
     .alloc_ready(alloc_ready),
     .alloc_start(alloc_start),
+    .rp_taken(rp_taken),
+    .rp_line_valid(rp_line_valid),
+    .rp_line_data(rp_line_data),
+    .rp_line_last(rp_line_last),
+    .rp_line_ready(rp_line_ready),
     .tt_done(tt_done),
     .lane_valid(hdr_valid),
     .lane_first(hdr_first),
@@ -276,6 +286,35 @@ module tb;
   int                                           mod_past_seen;
   int                                           udp_over_sig_seen;
 
+  // replay buffer model: frame bytes by tag, and the lines of taken records in order
+  typedef struct {
+    logic [LINE_DATA_W-1:0] data;
+    bit                     last;
+  } rp_line_t;
+
+  bytes_t                                       rp_bytes          [PORTS] [logic [SEQ_W-1:0]];
+  rp_line_t                                     rp_lines          [PORTS] [$];
+  logic      [        SEQ_W-1:0]                rp_tag;
+  int                                           rp_percent;
+  bit                                           rp_strict;
+  int                                           rp_granted        [PORTS];
+  int                                           rp_discarded      [PORTS];
+  int                                           rp_pulled         [PORTS];
+  int                                           rp_lines_taken    [PORTS];
+  int                                           built_done        [PORTS];
+  int                                           rp_frames_checked;
+  int                                           rp_old_built;
+  int                                           rp_len_seen       [3];
+  bit                                           asked_last        [PORTS];
+  logic      [        PORTS-1:0]                rp_dropped;
+
+  // A replay job discarded at a step leaves no trace at the ports, so the discard is observed
+  // inside the lane and checked against the model.
+  for (genvar p = 0; p < PORTS; p++) begin : g_drop_probe
+    assign rp_dropped[p] = u_hdr.g_lane[p].u_lane.discard_fire
+                           && u_hdr.g_lane[p].u_lane.tt_cand.replay;
+  end
+
   // sink state driven to the unit between clock edges
   logic      [      PORTS-1:0][1:0]             allow_q;
   logic      [      PORTS-1:0][1:0][  LINE_W:0] free_q;
@@ -316,7 +355,7 @@ module tb;
         || rec[p].sched !== job.sched || rec[p].stream !== job.stream || rec[p].seq !== job.seq
         || rec[p].seq_state !== job.seq_state || rec[p].epoch !== job.epoch
         || rec[p].bad_fcs !== job.bad_fcs || rec[p].ts_flag !== job.ts_flag
-        || rec[p].slot !== job.slot) begin
+        || rec[p].slot !== job.slot || rec[p].replay !== 1'b0) begin
       fail($sformatf(
            "port %0d: record fields differ from job (stream %0h seq %0h)", p, job.stream, job.seq));
     end
@@ -362,9 +401,57 @@ module tb;
     if (job.len < 64) runt_seen++;
   endfunction
 
+  // a copied replay frame: the record from the job and the bytes exactly as in the buffer
+  function automatic void check_replay_record(int p, flight_t f);
+    stg_job_t job;
+    bytes_t   want_bytes;
+    bit       reported;
+    job = f.job;
+    if (rec[p].be !== 1'b0 || rec[p].start !== LINE_W'(f.start) || rec[p].len !== job.len
+        || rec[p].sched !== job.sched || rec[p].stream !== '0 || rec[p].seq !== job.seq
+        || rec[p].seq_state !== '0 || rec[p].epoch !== job.epoch
+        || rec[p].bad_fcs !== job.bad_fcs || rec[p].ts_flag !== job.ts_flag
+        || rec[p].slot !== '0 || rec[p].sig_en !== job.sig_en || rec[p].sig_off !== job.sig_off
+        || rec[p].replay !== 1'b1) begin
+      fail($sformatf("port %0d: replay record fields differ from job (tag %0h)", p, job.seq));
+    end
+    if (!rp_bytes[p].exists(job.seq)) begin
+      fail($sformatf("port %0d: replay record of unknown tag %0h", p, job.seq));
+      return;
+    end
+    want_bytes = rp_bytes[p][job.seq];
+    rp_bytes[p].delete(job.seq);
+    reported = 1'b0;
+    for (int i = 0; i < f.lines; i++) begin
+      int address;
+      address = (f.start + i) % BUF_LINES;
+      if (!stage_written[p][0][address]) begin
+        fail($sformatf("port %0d: line %0d of replay frame %0h never written", p, i, job.seq));
+      end
+      for (int j = 0; j < LINE_BYTES; j++) begin
+        bit [7:0] want;
+        bit [7:0] got;
+        want = (16 * i + j < want_bytes.size()) ? want_bytes[16*i+j] : 8'h00;
+        got  = stage_mem[p][0][address][8*j+:8];
+        if (want !== got && !reported) begin
+          reported = 1'b1;
+          fail($sformatf("port %0d replay len %0d tag %0h: byte %0d is %02h, expected %02h", p,
+                         job.len, job.seq, 16 * i + j, got, want));
+        end
+      end
+      stage_written[p][0][address] = 1'b0;
+    end
+    frames_checked++;
+    rp_frames_checked++;
+    if (job.len == LEN_RUNT) rp_len_seen[0]++;
+    if (job.len == LEN_OVERSIZE) rp_len_seen[1]++;
+    if (job.len % 16 == 4) rp_len_seen[2]++;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       publish_sink();
+      rp_line_valid <= '0;
       m_epoch = '0;
       for (int p = 0; p < PORTS; p++) begin
         tt_job_valid[p] <= (src[p][0].size() > 0);
@@ -402,7 +489,8 @@ module tb;
           c = alloc[p].be;
           // an old tt job that has not asked for lines lets a be job pass
           if (c == 1 && !step_running && (tt_valid_last[p] ||
-              taken_count[p][0] != granted_count[p][0] + discarded_count[p])) begin
+              taken_count[p][0] != granted_count[p][0] + discarded_count[p] + rp_discarded[p]))
+          begin
             fail($sformatf("port %0d: be job started while a tt job was ready", p));
           end
           if (c == 1 && step_running) be_during_step++;
@@ -413,6 +501,34 @@ module tb;
             fail($sformatf("port %0d: reservation for class %0d with no job taken", p, c));
           end else begin
             f.job = taken[p][c].pop_front();
+            if (c == 0 && rp_taken[p] !== f.job.replay) begin
+              fail($sformatf("port %0d: rp_taken %0b at the reservation of a %s job", p,
+                             rp_taken[p], f.job.replay ? "replay" : "built"));
+            end
+            if (f.job.replay) begin
+              bytes_t body;
+              int     n;
+              if (f.job.epoch != m_epoch) begin
+                rp_old_built++;
+                if (!asked_last[p] && !step.valid) begin
+                  fail($sformatf("port %0d: old replay job taken without an earlier request", p));
+                end
+              end
+              if (rp_bytes[p].exists(f.job.seq)) body = rp_bytes[p][f.job.seq];
+              n = (int'(f.job.len) - 4 + 15) / 16;
+              for (int i = 0; i < n; i++) begin
+                rp_line_t l;
+                l.data = '0;
+                for (int j = 0; j < LINE_BYTES; j++) begin
+                  if (16 * i + j < body.size()) l.data[8*j+:8] = body[16*i+j];
+                  else l.data[8*j+:8] = 8'($urandom);
+                end
+                l.last = (i == n - 1);
+                rp_lines[p].push_back(l);
+              end
+              rp_lines_taken[p] += n;
+              rp_granted[p]++;
+            end
             f.start = alloc_start[p];
             f.lines = (int'(f.job.len) - 4 + 15) / 16;
             f.last_write = -1;
@@ -422,12 +538,48 @@ module tb;
                    "port %0d: reserved %0d lines for len %0d", p, alloc[p].lines, f.job.len));
             end
             flight[p].push_back(f);
-            release_due[p][{f.job.tmpl, f.job.tmpl_copy}]++;
+            if (!f.job.replay) release_due[p][{f.job.tmpl, f.job.tmpl_copy}]++;
             used[p][c] += f.lines;
             head[p][c] = (head[p][c] + f.lines) % BUF_LINES;
             granted_count[p][c]++;
           end
         end
+
+        if (rp_taken[p] && !(alloc_valid[p] && alloc_ready[p] && !alloc[p].be)) begin
+          fail($sformatf("port %0d: rp_taken outside a time-triggered reservation", p));
+        end
+
+        // replay lines pulled
+        if (rp_line_valid[p] && rp_line_ready[p]) begin
+          if (rp_lines[p].size() == 0) begin
+            fail($sformatf("port %0d: replay line pulled that was never offered", p));
+          end else begin
+            void'(rp_lines[p].pop_front());
+          end
+          rp_pulled[p]++;
+        end
+
+        // replay job discarded at a step, without a report
+        if (rp_dropped[p]) begin
+          if (taken[p][0].size() == 0) begin
+            fail($sformatf("port %0d: replay discard with no tt job waiting", p));
+          end else begin
+            stg_job_t job;
+            job = taken[p][0].pop_front();
+            if (!job.replay || (job.epoch == m_epoch && !step.valid)) begin
+              fail($sformatf("port %0d: %s job discarded as an old replay job", p,
+                             job.replay ? "current replay" : "built"));
+            end
+            if (lane_flush_valid[p] || rp_taken[p]) begin
+              fail($sformatf("port %0d: replay discard reported or taken", p));
+            end
+            rp_bytes[p].delete(job.seq);
+            rp_discarded[p]++;
+            void'(next_model[p].pop_back());
+            void'(next_epoch[p].pop_back());
+          end
+        end
+        asked_last[p] = alloc_valid[p] && !alloc[p].be && !alloc_ready[p];
 
         // job intake
         for (int c = 0; c < 2; c++) begin
@@ -457,6 +609,9 @@ module tb;
             job = taken[p][0].pop_front();
             if (job.epoch == m_epoch && !step.valid) begin
               fail($sformatf("port %0d: current tt job (stream %0h) discarded", p, job.stream));
+            end
+            if (job.replay || lane_flush[p].replay !== 1'b0) begin
+              fail($sformatf("port %0d: replay job reported as a flushed frame", p));
             end
             if (lane_flush[p].stream !== job.stream || lane_flush[p].len !== job.len
                 || lane_flush[p].seq_state !== job.seq_state) begin
@@ -520,12 +675,15 @@ module tb;
             release_t r;
             f = flight[p].pop_front();
             // a discard's release may still wait behind a build's release for a cycle or two
+            if (!f.job.replay) built_done[p]++;
             if (released_count[p] - discarded_count[p] + int'(cycle - discard_cycle[p] <= 3) <
-                granted_count[p][0] + granted_count[p][1] - flight[p].size()) begin
+                built_done[p]) begin
               fail($sformatf("port %0d: record before its template release", p));
             end
-            check_record(p, f);
-            if (f.idle > WRITE_IDLE_MAX) begin
+            if (f.job.replay) check_replay_record(p, f);
+            else check_record(p, f);
+            // replay lines arrive when the source offers them
+            if (f.idle > WRITE_IDLE_MAX && (!f.job.replay || rp_strict)) begin
               fail($sformatf(
                    "port %0d: %0d idle cycles inside the writes of a %0d-line frame",
                    p,
@@ -558,6 +716,21 @@ module tb;
       if (step.valid) m_epoch = step.epoch;
       for (int p = 0; p < PORTS; p++) begin
         lane_flush_ready[p] <= ($urandom_range(99) < flush_percent);
+      end
+
+      // replay lines, offered at random and held until pulled
+      for (int p = 0; p < PORTS; p++) begin
+        logic next_valid;
+        if (rp_line_valid[p] && !rp_line_ready[p]) begin
+          next_valid = 1'b1;
+        end else begin
+          next_valid = (rp_lines[p].size() > 0) && ($urandom_range(99) < rp_percent);
+        end
+        rp_line_valid[p] <= next_valid;
+        if (next_valid) begin
+          rp_line_data[p] <= rp_lines[p][0].data;
+          rp_line_last[p] <= rp_lines[p][0].last;
+        end
       end
 
       // job sources, valid held until taken
@@ -769,6 +942,38 @@ module tb;
     return job;
   endfunction
 
+  // a replay job as the job stage passes it, with its frame bytes placed in the buffer model
+  function automatic stg_job_t make_replay_job(int p, int len);
+    stg_job_t job;
+    bytes_t   body;
+    job = '0;
+    job.replay = 1'b1;
+    sched_ns[p] += $urandom_range(1, 500);
+    job.sched.sec = SEC_W'(sched_ns[p] / 1_000_000_000);
+    job.sched.ns = NS_W'(sched_ns[p] % 1_000_000_000);
+    job.epoch = m_epoch;
+    job.len = LEN_W'(len);
+    job.seq = rp_tag;
+    rp_tag++;
+    job.bad_fcs = 1'($urandom);
+    job.ts_flag = 1'($urandom);
+    job.sig_en = 1'($urandom);
+    job.sig_off = SIG_OFF_W'(2 * $urandom_range(127));
+    body = new[len - 4];
+    foreach (body[i]) body[i] = 8'($urandom);
+    rp_bytes[p][job.seq] = body;
+    return job;
+  endfunction
+
+  function automatic int replay_len();
+    case ($urandom_range(9))
+      0: return LEN_RUNT;
+      1: return $urandom_range(300, 1600);
+      2: return $urandom_range(LEN_RUNT, LEN_RUNT + 16);
+      default: return $urandom_range(LEN_MIN, 200);
+    endcase
+  endfunction
+
   function automatic stg_pay_mode_e random_mode();
     return stg_pay_mode_e'($urandom_range(5));
   endfunction
@@ -778,6 +983,7 @@ module tb;
     int      body;
     int      sig_end;
     src[p][job.be].push_back(job);
+    if (job.replay) return;
     l = lmem[job.tmpl][job.tmpl_copy];
     body = int'(job.len) - 4;
     for (int k = 0; k < MODS; k++) begin
@@ -823,6 +1029,12 @@ module tb;
       waited++;
     end while (busy && waited < 400_000);
     if (busy) fail("lanes did not drain");
+    for (int p = 0; p < PORTS; p++) begin
+      if (rp_lines[p].size() != 0 || rp_pulled[p] != rp_lines_taken[p]) begin
+        fail($sformatf("port %0d: %0d replay lines taken, %0d pulled, %0d left", p,
+                       rp_lines_taken[p], rp_pulled[p], rp_lines[p].size()));
+      end
+    end
     repeat (20) @(posedge clk);
   endtask
 
@@ -1235,8 +1447,12 @@ module tb;
     for (int i = 0; i < 80; i++) begin
       int p;
       p = i % PORTS;
-      push_job(p, make_job(p, 1'(i % 3 == 1), $urandom_range(TEMPLATES - 2), 1'($urandom),
-                           $urandom_range(LEN_RUNT, 300), random_mode()));
+      if (i % 3 != 1 && i % 5 == 2) begin
+        push_job(p, make_replay_job(p, $urandom_range(LEN_RUNT, 300)));
+      end else begin
+        push_job(p, make_job(p, 1'(i % 3 == 1), $urandom_range(TEMPLATES - 2), 1'($urandom),
+                             $urandom_range(LEN_RUNT, 300), random_mode()));
+      end
     end
     repeat (delay) @(posedge clk);
     grant_percent[0] = 30;
@@ -1267,8 +1483,12 @@ module tb;
     for (int i = 0; i < 20; i++) begin
       int p;
       p = i % PORTS;
-      push_job(p, make_job(p, 1'(i % 4 == 3), $urandom_range(TEMPLATES - 2), 1'($urandom),
-                           $urandom_range(LEN_RUNT, 300), random_mode()));
+      if (i % 4 == 1) begin
+        push_job(p, make_replay_job(p, $urandom_range(LEN_RUNT, 300)));
+      end else begin
+        push_job(p, make_job(p, 1'(i % 4 == 3), $urandom_range(TEMPLATES - 2), 1'($urandom),
+                             $urandom_range(LEN_RUNT, 300), random_mode()));
+      end
     end
     wait_idle();
     step_running = 1'b0;
@@ -1298,6 +1518,14 @@ module tb;
       end
       flight[p].delete();
       release_due[p].delete();
+      rp_bytes[p].delete();
+      rp_lines[p].delete();
+      rp_pulled[p] = 0;
+      rp_lines_taken[p] = 0;
+      rp_granted[p] = 0;
+      rp_discarded[p] = 0;
+      built_done[p] = 0;
+      asked_last[p] = 1'b0;
       next_model[p].delete();
       next_epoch[p].delete();
       released_count[p] = 0;
@@ -1311,9 +1539,14 @@ module tb;
   task automatic reset_in_traffic(int delay);
     grant_percent = '{80, 80};
     release_delay_max = 10;
+    rp_percent = 70;
     for (int i = 0; i < 100; i++) begin
       int p;
       p = i % PORTS;
+      if (i % 7 == 3) begin
+        push_job(p, make_replay_job(p, replay_len()));
+        continue;
+      end
       push_job(p, make_job(
                p,
                1'($urandom),
@@ -1344,6 +1577,10 @@ module tb;
     for (int i = 0; i < 40; i++) begin
       int p;
       p = i % PORTS;
+      if (i % 5 == 4) begin
+        push_job(p, make_replay_job(p, replay_len()));
+        continue;
+      end
       push_job(p, make_job(
                p,
                1'($urandom),
@@ -1368,6 +1605,90 @@ module tb;
     wait_idle();
     grant_percent = '{100, 100};
     release_delay_max = 0;
+    rp_percent = 100;
+  endtask
+
+  // Replay jobs alone, then mixed with built time-triggered and background jobs, against a replay
+  // buffer that offers its lines at random and a sink that grants at random. Every length from
+  // 60 to 80 and the longest frame are copied.
+  task automatic replay_copy();
+    int frames_before;
+    frames_before = rp_frames_checked;
+    grant_percent = '{70, 70};
+    release_delay_max = 20;
+    source_percent = 80;
+    rp_percent = 50;
+    for (int len = LEN_RUNT; len <= 80; len++) begin
+      push_job(len % PORTS, make_replay_job(len % PORTS, len));
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      push_job(p, make_replay_job(p, LEN_OVERSIZE));
+      push_job(p, make_replay_job(p, LEN_MAX));
+    end
+    wait_idle();
+    $display("replay copy alone: %0d frames", rp_frames_checked - frames_before);
+
+    for (int i = 0; i < 500; i++) begin
+      int p;
+      p = $urandom_range(PORTS - 1);
+      rp_percent = 100;
+      case ($urandom_range(3))
+        0, 1: push_job(p, make_replay_job(p, replay_len()));
+        2: begin
+          push_job(p, make_job(p, 1'b0, $urandom_range(TEMPLATES - 2), 1'($urandom),
+                               $urandom_range(LEN_RUNT, 300), random_mode()));
+        end
+        default: begin
+          push_job(p, make_job(p, 1'b1, $urandom_range(TEMPLATES - 2), 1'($urandom),
+                               $urandom_range(LEN_RUNT, 300), random_mode()));
+        end
+      endcase
+    end
+    rp_percent = 40;
+    fork
+      begin
+        wait_idle();
+      end
+      begin
+        // the buffer slows down and recovers while frames are copied
+        repeat (3000) @(posedge clk);
+        rp_percent = 100;
+        repeat (3000) @(posedge clk);
+        rp_percent = 10;
+        repeat (2000) @(posedge clk);
+        rp_percent = 70;
+      end
+    join
+    $display("replay mixed with built frames: %0d replay frames", rp_frames_checked - frames_before);
+    grant_percent = '{100, 100};
+    release_delay_max = 0;
+    source_percent = 100;
+    rp_percent = 100;
+  endtask
+
+  // 64-byte replay frames on every port, buffer and sink always ready
+  task automatic replay_throughput(int frames, output real worst);
+    worst = 0.0;
+    for (int p = 0; p < PORTS; p++) begin
+      record_cycles[p].delete();
+    end
+    for (int i = 0; i < frames; i++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        push_job(p, make_replay_job(p, LEN_MIN));
+      end
+    end
+    rp_strict = 1'b1;
+    wait_idle();
+    rp_strict = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      real per_frame;
+      int  n;
+      n = record_cycles[p].size();
+      per_frame = real'(record_cycles[p][n-1] - record_cycles[p][4]) / real'(n - 5);
+      $display("lane %0d: %0d replay frames of %0d bytes, %0.2f cycles a frame", p, n, LEN_MIN,
+               per_frame);
+      if (per_frame > worst) worst = per_frame;
+    end
   endtask
 
   initial begin
@@ -1386,6 +1707,15 @@ module tb;
     m_epoch = '0;
     lane_flush_ready = '1;
     flush_percent = 100;
+    rp_line_valid = '0;
+    rp_line_data = '0;
+    rp_line_last = '0;
+    rp_tag = 32'h5EED_0000;
+    rp_percent = 100;
+    rp_strict = 1'b0;
+    rp_frames_checked = 0;
+    rp_old_built = 0;
+    rp_len_seen = '{0, 0, 0};
     step_running = 1'b0;
     old_built = 0;
     be_during_step = 0;
@@ -1405,6 +1735,14 @@ module tb;
       discard_cycle[p] = -100;
       release_due[p].delete();
       tt_valid_last[p] = 1'b0;
+      rp_granted[p] = 0;
+      rp_discarded[p] = 0;
+      rp_pulled[p] = 0;
+      rp_lines_taken[p] = 0;
+      rp_granted[p] = 0;
+      rp_discarded[p] = 0;
+      built_done[p] = 0;
+      asked_last[p] = 1'b0;
       for (int c = 0; c < 2; c++) begin
         for (int i = 0; i < BUF_LINES; i++) begin
           stage_written[p][c][i] = 1'b0;
@@ -1438,9 +1776,19 @@ module tb;
     udp_zero_sum();
     fields_past_header();
 
+    replay_copy();
+
     step_sequence(60);
     step_sequence(5);
     if (be_during_step == 0) fail("no background frame built during a step");
+    begin
+      int dropped;
+      dropped = 0;
+      for (int p = 0; p < PORTS; p++) dropped += rp_discarded[p];
+      $display("steps: %0d replay jobs discarded, %0d old replay frames copied", dropped,
+               rp_old_built);
+      if (dropped == 0) fail("no replay job discarded at a step");
+    end
 
     reset_in_traffic(150);
     reset_in_traffic(7);
@@ -1449,6 +1797,11 @@ module tb;
     throughput(120, LEN_MIN, worst);
     if (worst > TARGET_CYCLES_64) begin
       fail($sformatf("64-byte frames take %0.2f cycles, target %0.1f", worst, TARGET_CYCLES_64));
+    end
+    replay_throughput(120, worst);
+    if (worst > TARGET_CYCLES_64) begin
+      fail($sformatf("64-byte replay frames take %0.2f cycles, target %0.1f", worst,
+                     TARGET_CYCLES_64));
     end
     throughput(6, LEN_MAX, worst);
     $display("9216-byte frames: %0.2f cycles a frame for %0d lines, reservation included", worst,
@@ -1468,6 +1821,10 @@ module tb;
     if (mod_past_seen == 0) fail("no modifier field past the header");
     if (udp_over_sig_seen == 0) fail("no udp checksum over a signature");
     if (frames_by_class[0] == 0 || frames_by_class[1] == 0) fail("a class never built");
+    if (rp_len_seen[0] == 0 || rp_len_seen[1] == 0 || rp_len_seen[2] == 0) begin
+      fail($sformatf("replay lengths 60, 9600 and 16k+4 copied %0d, %0d and %0d times",
+                     rp_len_seen[0], rp_len_seen[1], rp_len_seen[2]));
+    end
     for (int p = 0; p < PORTS; p++) begin
       if (release_due[p].size() != 0) begin
         fail($sformatf("port %0d: template never released", p));
