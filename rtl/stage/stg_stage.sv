@@ -105,6 +105,7 @@ module stg_stage #(
   logic           [$clog2(EVENT_DEPTH+1)-1:0] event_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                       rewind_full;
+  logic                                       rewind_push;
 
   // tt buffer
   stg_stage_buf #(
@@ -261,6 +262,7 @@ module stg_stage #(
       event_in.stream = tt_head.stream;
       event_in.len = tt_head.len;
       event_in.seq_state = tt_head.seq_state;
+      event_in.replay = tt_head.replay;
     end
   end
 
@@ -280,17 +282,19 @@ module stg_stage #(
       .count    (event_count)
   );
 
-  // each event goes to the statistics and the rewind queue in the same cycle
+  // Each event goes to the statistics and the rewind queue in the same cycle. A replay frame has
+  // no stream state to rewind, so it is kept out of the queue.
   assign flush_evt_valid = event_valid && !rewind_full;
   assign flush_evt = event_out;
   assign event_pop = flush_evt_valid && flush_evt_ready;
+  assign rewind_push = event_pop && !event_out.replay;
 
   stg_stage_rewind #(
       .DEPTH(REWIND_DEPTH)
   ) u_rewind (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(event_pop),
+      .push_valid(rewind_push),
       .push      (event_out),
       .full      (rewind_full),
       .out_valid (rewind_valid),
@@ -433,6 +437,14 @@ module stg_stage #(
       flush_evt
   ))
   else $error("stg_stage: flush event changed while stalled");
+
+  no_replay_rewind :
+  assert property (@(posedge clk) disable iff (!rst_n) rewind_valid |-> !rewind.replay)
+  else $error("stg_stage: rewind sent for a replay frame");
+
+  lane_discard_not_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_flush_valid |-> !lane_flush.replay)
+  else $error("stg_stage: lane reported a discarded replay job as flushed");
 
   lane_flush_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -13,6 +13,7 @@ module tb;
   typedef struct {
     int           id;
     bit           be;
+    bit           replay;
     int           len;
     longint       sched_ns;
     int           slot;
@@ -171,11 +172,17 @@ module tb;
   int alloc_stalls = 0;
   int wrap_tt = 0;
   int wrap_be = 0;
+  // share of time-triggered frames that are replay copies, and what became of them
+  int replay_pct = 0;
+  int launched_replay = 0;
+  int replay_flushed = 0;
+  int replay_dropped = 0;
 
   function automatic frame_t make_frame(bit be, int len, longint sched_ns);
     frame_t f;
     f.id = next_id++;
     f.be = be;
+    f.replay = !be && ($urandom_range(0, 99) < replay_pct);
     f.len = len;
     f.sched_ns = sched_ns;
     f.slot = $urandom_range(0, 7);
@@ -255,9 +262,12 @@ module tb;
     rec.start = LINE_W'(f.start);
     rec.len = LEN_W'(f.len);
     rec.sched = to_time(f.sched_ns);
-    rec.stream = STREAM_W'(f.id);
+    rec.stream = f.replay ? '0 : STREAM_W'(f.id);
     rec.seq = SEQ_W'(f.id);
-    rec.seq_state = seq_state_of(f);
+    rec.seq_state = f.replay ? '0 : seq_state_of(f);
+    rec.replay = f.replay;
+    rec.sig_en = f.replay && f.inj[0];
+    rec.sig_off = f.replay ? SIG_OFF_W'(2 * f.inj[8:1]) : '0;
     rec.epoch = EPOCH_W'(f.epoch);
     rec.slot = SLOT_W'(f.slot);
     rec_pushed = 1;
@@ -296,7 +306,14 @@ module tb;
         f = tt_jobs.pop_front();
         if (f.epoch != tb_epoch) begin
           old_jobs--;
-          discard(f);
+          // a replay job that was never copied leaves without a flush report
+          if (f.replay) begin
+            alive.delete(f.id);
+            replay_dropped++;
+            repeat ($urandom_range(0, 4)) @(negedge clk);
+          end else begin
+            discard(f);
+          end
         end else begin
           building = 1;
           building_epoch = f.epoch;
@@ -374,6 +391,7 @@ module tb;
           end else begin
             cur = tt_staged.pop_front();
             launched_tt++;
+            launched_replay += cur.replay;
             alive.delete(cur.id);
             if (cur.epoch != epoch_at(decided)) begin
               $error("frame %0d of epoch %0d launched in epoch %0d", cur.id, cur.epoch,
@@ -394,7 +412,8 @@ module tb;
           end
         end
         if (launch.rec.seq != SEQ_W'(cur.id) || launch.rec.len != LEN_W'(cur.len) ||
-            launch.rec.start != LINE_W'(cur.start)) begin
+            launch.rec.start != LINE_W'(cur.start) || launch.rec.replay != cur.replay ||
+            launch.rec.stream != (cur.replay ? '0 : STREAM_W'(cur.id))) begin
           $error("launched record %0d, frame %0d expected", launch.rec.seq, cur.id);
           errors++;
         end
@@ -519,7 +538,38 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (flush_evt_valid && flush_evt_ready) begin
+      // A replay flush carries no stream or sequence, so it is matched to the oldest staged replay
+      // frame of an old epoch, and it owes no rewind.
+      if (flush_evt_valid && flush_evt_ready && flush_evt.replay) begin
+        automatic int id = -1;
+        foreach (alive[k]) begin
+          if (alive[k].replay && alive[k].epoch != tb_epoch) begin
+            id = k;
+            break;
+          end
+        end
+        if (id < 0) begin
+          $error("replay flush event with no old replay frame staged");
+          errors++;
+        end else begin
+          if (flush_evt.stream != '0 || flush_evt.seq_state != '0 ||
+              flush_evt.len != LEN_W'(alive[id].len)) begin
+            $error("replay flush event of frame %0d carries stream %0h len %0d", id,
+                   flush_evt.stream, flush_evt.len);
+            errors++;
+          end
+          alive.delete(id);
+          foreach (tt_staged[i]) begin
+            if (tt_staged[i].id == id) begin
+              tt_staged.delete(i);
+              break;
+            end
+          end
+        end
+        sequence_flushes++;
+        flushed_total++;
+        replay_flushed++;
+      end else if (flush_evt_valid && flush_evt_ready) begin
         automatic int id = int'(flush_evt.seq_state.seq);
         if (!alive.exists(id)) begin
           $error("flush event for frame %0d, which is launched, flushed or unknown", id);
@@ -527,6 +577,10 @@ module tb;
         end else begin
           if (alive[id].epoch == tb_epoch) begin
             $error("frame %0d of the current epoch flushed", id);
+            errors++;
+          end
+          if (alive[id].replay) begin
+            $error("replay frame %0d flushed without its replay bit", id);
             errors++;
           end
           if (!same_row(flush_evt, alive[id])) begin
@@ -545,6 +599,10 @@ module tb;
         sequence_flushes++;
         flushed_total++;
         queued_rewinds++;
+      end
+      if (rewind_valid && rewind.replay) begin
+        $error("rewind with the replay bit");
+        errors++;
       end
       if (rewind_valid && rewind_ready) begin
         automatic int id = int'(rewind.seq_state.seq);
@@ -872,6 +930,39 @@ module tb;
     wait_sequence_end();
     expect_flushes("after reset", expected);
 
+    // replay frames among calendar frames: flushed with the replay bit and never rewound, and
+    // replay jobs not yet copied dropped without a report
+    stat_stall_max = 30;
+    replay_pct = 40;
+    for (int round = 0; round < 3; round++) begin
+      int replay_before;
+      int replay_staged;
+      int dropped_before;
+      replay_before = replay_flushed;
+      stage_future(30, $urandom_range(60, 300), (round == 0) ? 0 : 12);
+      replay_staged = 0;
+      foreach (alive[k]) replay_staged += alive[k].replay;
+      expected = alive.size();
+      dropped_before = replay_dropped;
+      time_step();
+      wait_sequence_end();
+      // the lane model decides at each job whether it was taken before the event word
+      replay_staged -= replay_dropped - dropped_before;
+      expected -= replay_dropped - dropped_before;
+      expect_flushes($sformatf("replay round %0d", round), expected);
+      if (replay_flushed - replay_before != replay_staged) begin
+        $error("replay round %0d: %0d replay frames flushed, %0d staged", round,
+               replay_flushed - replay_before, replay_staged);
+        errors++;
+      end
+    end
+    replay_pct = 0;
+    $display("replay: %0d flushed, %0d dropped before the copy", replay_flushed, replay_dropped);
+    if (replay_flushed == 0 || replay_dropped == 0) begin
+      $error("replay flush or drop not exercised");
+      errors++;
+    end
+
     // every rewind owed is delivered once the strm end takes them
     stat_stall_max = 0;
     wait_drained();
@@ -894,6 +985,7 @@ module tb;
     repeat (5) @(posedge clk);
 
     // on-time frames, spaced and staged ahead: each must leave in the word of its time
+    replay_pct = 30;
     sched = ns_at(cycle) + 2_000;
     for (int i = 0; i < 300; i++) begin
       automatic int len = random_len();
@@ -975,6 +1067,7 @@ module tb;
       errors++;
     end
 
+    replay_pct = 0;
     step_scenarios();
 
     $display("tt %0d (late %0d), be %0d, allocation stalls %0d, wrapped frames %0d/%0d",
@@ -983,9 +1076,15 @@ module tb;
       $error("full buffers or ring wrap not exercised");
       errors++;
     end
-    if (launched_tt + launched_be + flushed_total + dropped_by_reset != next_id) begin
-      $error("%0d frames launched, %0d flushed, %0d lost to resets, %0d made", launched_tt +
-             launched_be, flushed_total, dropped_by_reset, next_id);
+    if (launched_tt + launched_be + flushed_total + dropped_by_reset + replay_dropped != next_id)
+    begin
+      $error("%0d frames launched, %0d flushed, %0d lost to resets, %0d replay dropped, %0d made",
+             launched_tt + launched_be, flushed_total, dropped_by_reset, replay_dropped, next_id);
+      errors++;
+    end
+    $display("replay frames launched: %0d", launched_replay);
+    if (launched_replay == 0) begin
+      $error("no replay frame launched");
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");
