@@ -24,7 +24,7 @@ Units
    * - ``stg_host``
      - 1
      - AXI4-Lite slave, clock crossing, core-side register bus, commit engine with change-time
-       checks, interrupt
+       and replay checks, interrupt
    * - ``stg_ptc``
      - 1
      - PTP clock with fractional increment and ppb adjustment, set and step, time-line epoch and
@@ -43,7 +43,7 @@ Units
    * - ``stg_hdr``
      - 1, with 4 lane front ends
      - Template byte and layout memories, template fetch, field placement, length fields,
-       signature placeholders
+       signature placeholders, copy of replay frames
    * - ``stg_pay``
      - 4
      - Payload generator at 128 bits a cycle
@@ -72,8 +72,10 @@ Units
 
 ``stg_top`` instantiates the units and connects their ports by name. It takes one configuration
 struct parameter (``stg_cfg_t``) holding the numbers of ports, streams, entries, templates and
-background slots, the staging size, the timestamp FIFO depth and the lookahead. ``STG_CFG_FULL`` is
-the full build and ``STG_CFG_REDUCED`` the one-port build used for layout.
+background slots, the staging size, the timestamp FIFO depth, the lookahead, and the replay buffer
+size, memory address width and burst length. ``STG_CFG_FULL`` is the full build and
+``STG_CFG_REDUCED`` the one-port build used for layout. Both builds carry the capture replay and
+its AXI4 read port, the reduced one with its single port.
 
 Data flow
 ---------
@@ -334,6 +336,18 @@ payload, and writes length minus 4 bytes. ``stg_csum`` computes the IPv4 and UDP
 lines pass, writes the lines that carry checksum fields last, and pushes the frame's record after
 its last line, at which point the frame becomes visible to the sequencer.
 
+A TT job with the replay bit is copied instead of built. The lane reserves its lines in the TT
+buffer like any TT job and pulses ``rp_taken`` in the cycle the reservation is granted, which
+hands the record to the lane. It fetches no template and releases none. The build slot then pulls
+the frame's lines from the replay buffer on ``rp_line_valid`` and ``rp_line_ready``, one a cycle
+while the buffer offers them, and marks every byte as a header byte with no field, checksum word or
+held line. ``stg_pay`` and ``stg_csum`` therefore pass the bytes unchanged and only clear the bytes
+past the frame end in its last line. The record carries stream 0, the tag in place of the sequence
+number, a zero sequence row, the stamp, bad-FCS and timestamp flags and the signature offset of the
+job, and the replay bit. Because replay and built jobs take the same holding register, prep slot
+and build slot, they stay in job order, and a 64-byte replay frame takes the same 9 cycles as a
+built one.
+
 Staging and launch
 ------------------
 
@@ -400,12 +414,14 @@ calendar queue becomes a job as usual, because it counts as a frame being built.
 
 The lane discards an old TT job that has not asked for lines. It reports the job on ``lane_flush``
 with its stream, length and sequence row, and releases its template copy as if it had been
-built. A frame that asked for lines before the step is built to the end. The staging unit flushes
+built. An old replay job is discarded in the same place without a report, because its record was
+never taken from the replay buffer and ``stg_replay`` emits it again after the rewind. A frame that asked for lines before the step is built to the end. The staging unit flushes
 old TT records from the head of the record queue, one every two cycles, and frees their lines at
 once. Lines already in the prefetch are popped unsent after the frame on the wire has taken its
 last line. Each flushed record and each lane discard becomes exactly one flush event, which goes to
 ``stg_stat`` and into a rewind queue of 512 entries in the same cycle, and flushing waits while
-either is full. The rewind queue is two single-port banks by entry parity behind a four-entry
+either is full. The flush event of a replay frame carries the replay bit, is seen by ``stg_replay``
+as well, and stays out of the rewind queue, because the frame has no stream state. The rewind queue is two single-port banks by entry parity behind a four-entry
 output stage.
 
 Rewinds are applied in any order. The job stage reads the stream's sequence row in the rewind's
@@ -871,7 +887,11 @@ Register bus
 ------------
 
 ``stg_host`` turns each AXI4-Lite access into one core-domain register request, a single-cycle
-pulse, with one request in flight. The unit owning the window answers with a single-cycle response
+pulse, with one request in flight. The replay window is passed to the bus like every unit window
+and answered by ``stg_replay``. A calendar commit is refused with the replay reason after the busy,
+time and parameter checks when the port's ``rp_active`` is high and ``stg_cal`` reports a nonzero
+administrative count, and the end events of each port's replay set its done, stopped or error
+interrupt bit. The unit owning the window answers with a single-cycle response
 within 256 cycles and drives zero otherwise, and ``stg_host`` ORs the responses. It answers
 ``SLVERR`` itself for addresses outside every window, for addresses with bits [1:0] not zero and
 writes whose strobes are not all set, which never reach the units, and when no response arrives in
