@@ -11,4 +11,5 @@
 -f rtl/mac/mac.f
 -f rtl/stat/stat.f
 -f rtl/rx/rx.f
+-f rtl/replay/replay.f
 rtl/stg_top.sv

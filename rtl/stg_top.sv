@@ -35,7 +35,24 @@ module stg_top
     input  logic [CFG.ports-1:0][ 7:0] gmii_rxc,
 
     input  logic pps_in,
-    output logic pps_out
+    output logic pps_out,
+
+    output logic                         m_axi_arvalid,
+    input  logic                         m_axi_arready,
+    output logic [CFG.replay_addr_w-1:0] m_axi_araddr,
+    output logic [          RP_ID_W-1:0] m_axi_arid,
+    output logic [                  7:0] m_axi_arlen,
+    output logic [                  2:0] m_axi_arsize,
+    output logic [                  1:0] m_axi_arburst,
+    output logic [                  3:0] m_axi_arcache,
+    output logic [                  2:0] m_axi_arprot,
+    output logic [                  3:0] m_axi_arqos,
+    input  logic                         m_axi_rvalid,
+    output logic                         m_axi_rready,
+    input  logic [        RP_DATA_W-1:0] m_axi_rdata,
+    input  logic [          RP_ID_W-1:0] m_axi_rid,
+    input  logic [                  1:0] m_axi_rresp,
+    input  logic                         m_axi_rlast
 );
 
   localparam int unsigned PORTS = CFG.ports;
@@ -50,6 +67,7 @@ module stg_top
     TGT_STRM,
     TGT_HDR,
     TGT_RX,
+    TGT_REPLAY,
     TGT_COUNT
   } target_e;
 
@@ -83,6 +101,8 @@ module stg_top
   stg_commit_t     [        PORTS-1:0]                  cal_commit;
   logic            [        PORTS-1:0]                  cal_commit_done;
   logic            [        PORTS-1:0]                  cal_admin_ok;
+  logic            [        PORTS-1:0]                  cal_admin_nonzero;
+  logic            [        PORTS-1:0]                  cal_oper_nonzero;
   logic            [        PORTS-1:0]                  cal_pending;
   stg_commit_t                                          strm_commit;
   logic                                                 strm_commit_done;
@@ -109,6 +129,21 @@ module stg_top
   logic            [        PORTS-1:0]                  tmpl_release_valid;
   logic            [        PORTS-1:0][     TMPL_W-1:0] tmpl_release_index;
   logic            [        PORTS-1:0]                  tmpl_release_copy;
+
+  // capture replay
+  logic            [        PORTS-1:0]                  rp_active;
+  logic            [        PORTS-1:0]                  rp_req_valid;
+  stg_tt_req_t     [        PORTS-1:0]                  rp_req;
+  logic            [        PORTS-1:0]                  rp_req_ready;
+  stg_next_t       [        PORTS-1:0]                  rp_next;
+  logic            [        PORTS-1:0]                  rp_taken;
+  logic            [        PORTS-1:0]                  rp_line_valid;
+  logic            [        PORTS-1:0][LINE_DATA_W-1:0] rp_line_data;
+  logic            [        PORTS-1:0]                  rp_line_last;
+  logic            [        PORTS-1:0]                  rp_line_ready;
+  logic            [        PORTS-1:0]                  rp_done_evt;
+  logic            [        PORTS-1:0]                  rp_stopped_evt;
+  logic            [        PORTS-1:0]                  rp_error_evt;
 
   // guard band inputs
   stg_next_t       [        PORTS-1:0]                  cal_next;
@@ -200,43 +235,48 @@ module stg_top
       .CFG(CFG),
       .NUM_TARGETS(TGT_COUNT)
   ) u_host (
-      .clk_host        (clk_host),
-      .rst_host_n      (host_rst_n),
-      .s_axi_awvalid   (s_axi_awvalid),
-      .s_axi_awready   (s_axi_awready),
-      .s_axi_awaddr    (s_axi_awaddr),
-      .s_axi_awprot    (s_axi_awprot),
-      .s_axi_wvalid    (s_axi_wvalid),
-      .s_axi_wready    (s_axi_wready),
-      .s_axi_wdata     (s_axi_wdata),
-      .s_axi_wstrb     (s_axi_wstrb),
-      .s_axi_bvalid    (s_axi_bvalid),
-      .s_axi_bready    (s_axi_bready),
-      .s_axi_bresp     (s_axi_bresp),
-      .s_axi_arvalid   (s_axi_arvalid),
-      .s_axi_arready   (s_axi_arready),
-      .s_axi_araddr    (s_axi_araddr),
-      .s_axi_arprot    (s_axi_arprot),
-      .s_axi_rvalid    (s_axi_rvalid),
-      .s_axi_rready    (s_axi_rready),
-      .s_axi_rdata     (s_axi_rdata),
-      .s_axi_rresp     (s_axi_rresp),
-      .irq             (irq),
-      .clk             (clk_core),
-      .rst_n           (core_rst_n),
-      .reg_req         (reg_req),
-      .reg_rsp_in      (reg_rsp),
-      .tl              (tl),
-      .tl_next         (tl_next),
-      .cal_commit      (cal_commit),
-      .cal_commit_done (cal_commit_done),
-      .cal_admin_ok    (cal_admin_ok),
-      .strm_commit     (strm_commit),
-      .strm_commit_done(strm_commit_done),
-      .cal_pending     (cal_pending),
-      .strm_pending    (strm_pending),
-      .ts_event        (ts_event),
-      .step_busy       (step_busy)
+      .clk_host         (clk_host),
+      .rst_host_n       (host_rst_n),
+      .s_axi_awvalid    (s_axi_awvalid),
+      .s_axi_awready    (s_axi_awready),
+      .s_axi_awaddr     (s_axi_awaddr),
+      .s_axi_awprot     (s_axi_awprot),
+      .s_axi_wvalid     (s_axi_wvalid),
+      .s_axi_wready     (s_axi_wready),
+      .s_axi_wdata      (s_axi_wdata),
+      .s_axi_wstrb      (s_axi_wstrb),
+      .s_axi_bvalid     (s_axi_bvalid),
+      .s_axi_bready     (s_axi_bready),
+      .s_axi_bresp      (s_axi_bresp),
+      .s_axi_arvalid    (s_axi_arvalid),
+      .s_axi_arready    (s_axi_arready),
+      .s_axi_araddr     (s_axi_araddr),
+      .s_axi_arprot     (s_axi_arprot),
+      .s_axi_rvalid     (s_axi_rvalid),
+      .s_axi_rready     (s_axi_rready),
+      .s_axi_rdata      (s_axi_rdata),
+      .s_axi_rresp      (s_axi_rresp),
+      .irq              (irq),
+      .clk              (clk_core),
+      .rst_n            (core_rst_n),
+      .reg_req          (reg_req),
+      .reg_rsp_in       (reg_rsp),
+      .tl               (tl),
+      .tl_next          (tl_next),
+      .cal_commit       (cal_commit),
+      .cal_commit_done  (cal_commit_done),
+      .cal_admin_ok     (cal_admin_ok),
+      .cal_admin_nonzero(cal_admin_nonzero),
+      .rp_active        (rp_active),
+      .strm_commit      (strm_commit),
+      .strm_commit_done (strm_commit_done),
+      .cal_pending      (cal_pending),
+      .strm_pending     (strm_pending),
+      .ts_event         (ts_event),
+      .step_busy        (step_busy),
+      .rp_done_evt      (rp_done_evt),
+      .rp_stopped_evt   (rp_stopped_evt),
+      .rp_error_evt     (rp_error_evt)
   );
 
   stg_ptc #(
@@ -260,22 +300,78 @@ module stg_top
   stg_cal #(
       .CFG(CFG)
   ) u_cal (
-      .clk            (clk_core),
-      .rst_n          (core_rst_n),
-      .reg_req        (reg_req),
-      .reg_rsp        (reg_rsp[TGT_CAL]),
-      .tl             (tl),
-      .step           (step),
-      .rewind_done    (rewind_done),
-      .cal_commit     (cal_commit),
-      .cal_commit_done(cal_commit_done),
-      .cal_admin_ok   (cal_admin_ok),
-      .cal_pending    (cal_pending),
-      .tt_req_valid   (tt_req_valid),
-      .tt_req         (tt_req),
-      .tt_req_ready   (tt_req_ready),
-      .cal_next       (cal_next),
-      .skip_evt       (skip_evt)
+      .clk              (clk_core),
+      .rst_n            (core_rst_n),
+      .reg_req          (reg_req),
+      .reg_rsp          (reg_rsp[TGT_CAL]),
+      .tl               (tl),
+      .step             (step),
+      .rewind_done      (rewind_done),
+      .cal_commit       (cal_commit),
+      .cal_commit_done  (cal_commit_done),
+      .cal_admin_ok     (cal_admin_ok),
+      .cal_admin_nonzero(cal_admin_nonzero),
+      .cal_oper_nonzero (cal_oper_nonzero),
+      .cal_pending      (cal_pending),
+      .rp_active        (rp_active),
+      .rp_req_valid     (rp_req_valid),
+      .rp_req           (rp_req),
+      .rp_req_ready     (rp_req_ready),
+      .rp_next          (rp_next),
+      .tt_req_valid     (tt_req_valid),
+      .tt_req           (tt_req),
+      .tt_req_ready     (tt_req_ready),
+      .cal_next         (cal_next),
+      .skip_evt         (skip_evt)
+  );
+
+  // capture replay, one engine for every port
+  stg_replay #(
+      .CFG(CFG)
+  ) u_replay (
+      .clk             (clk_core),
+      .rst_n           (core_rst_n),
+      .reg_req         (reg_req),
+      .reg_rsp         (reg_rsp[TGT_REPLAY]),
+      .tl              (tl),
+      .step            (step),
+      .rewind_done     (rewind_done),
+      .cal_oper_nonzero(cal_oper_nonzero),
+      .cal_pending     (cal_pending),
+      .rp_active       (rp_active),
+      .rp_req_valid    (rp_req_valid),
+      .rp_req          (rp_req),
+      .rp_req_ready    (rp_req_ready),
+      .rp_next         (rp_next),
+      .rp_taken        (rp_taken),
+      .rp_line_valid   (rp_line_valid),
+      .rp_line_data    (rp_line_data),
+      .rp_line_last    (rp_line_last),
+      .rp_line_ready   (rp_line_ready),
+      .launch_evt_valid(launch_evt_valid),
+      .launch_evt      (launch_evt),
+      .flush_evt_valid (flush_evt_valid),
+      .flush_evt       (flush_evt),
+      .flush_evt_ready (flush_evt_ready),
+      .rp_done_evt     (rp_done_evt),
+      .rp_stopped_evt  (rp_stopped_evt),
+      .rp_error_evt    (rp_error_evt),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arcache   (m_axi_arcache),
+      .m_axi_arprot    (m_axi_arprot),
+      .m_axi_arqos     (m_axi_arqos),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast)
   );
 
   stg_bg #(
@@ -374,6 +470,11 @@ module stg_top
       .alloc             (alloc),
       .alloc_ready       (alloc_ready),
       .alloc_start       (alloc_start),
+      .rp_taken          (rp_taken),
+      .rp_line_valid     (rp_line_valid),
+      .rp_line_data      (rp_line_data),
+      .rp_line_last      (rp_line_last),
+      .rp_line_ready     (rp_line_ready),
       .tt_done           (tt_done),
       .lane_valid        (hdr_valid),
       .lane_first        (hdr_first),

@@ -34,6 +34,17 @@ set core_inputs [get_ports {gmii_rxd* gmii_rxc*}]
 set_input_delay -clock clk_core -max 640 $core_inputs
 set_input_delay -clock clk_core -min 100 $core_inputs
 
+# axi4 read master, in the core domain
+set memory_outputs [get_ports {m_axi_arvalid m_axi_araddr* m_axi_arid* m_axi_arlen* m_axi_arsize*
+                               m_axi_arburst* m_axi_arcache* m_axi_arprot* m_axi_arqos*
+                               m_axi_rready}]
+set memory_inputs [get_ports {m_axi_arready m_axi_rvalid m_axi_rdata* m_axi_rid* m_axi_rresp*
+                              m_axi_rlast}]
+set_output_delay -clock clk_core -max 640 $memory_outputs
+set_output_delay -clock clk_core -min 0 $memory_outputs
+set_input_delay -clock clk_core -max 640 $memory_inputs
+set_input_delay -clock clk_core -min 100 $memory_inputs
+
 # Resets and pps_in are asynchronous and reach only synchronizers. Their delays are given so that
 # every port is constrained, and the paths are cut because no clock edge launches them.
 set_input_delay -clock clk_core -max 640 [get_ports {rst_core_n pps_in}]

@@ -30,7 +30,23 @@ module stg_top #(
     input  logic [CFG.ports-1:0][63:0] gmii_rxd,
     input  logic [CFG.ports-1:0][ 7:0] gmii_rxc,
     input  logic                       pps_in,
-    output logic                       pps_out
+    output logic                       pps_out,
+    output logic                          m_axi_arvalid,
+    input  logic                          m_axi_arready,
+    output logic [CFG.replay_addr_w-1:0] m_axi_araddr,
+    output logic [  stg_pkg::RP_ID_W-1:0] m_axi_arid,
+    output logic [                   7:0] m_axi_arlen,
+    output logic [                   2:0] m_axi_arsize,
+    output logic [                   1:0] m_axi_arburst,
+    output logic [                   3:0] m_axi_arcache,
+    output logic [                   2:0] m_axi_arprot,
+    output logic [                   3:0] m_axi_arqos,
+    input  logic                          m_axi_rvalid,
+    output logic                          m_axi_rready,
+    input  logic [stg_pkg::RP_DATA_W-1:0] m_axi_rdata,
+    input  logic [  stg_pkg::RP_ID_W-1:0] m_axi_rid,
+    input  logic [                   1:0] m_axi_rresp,
+    input  logic                          m_axi_rlast
 );
 
   stg_top_reduced u_netlist (
@@ -63,7 +79,23 @@ module stg_top #(
       .gmii_rxd(gmii_rxd),
       .gmii_rxc(gmii_rxc),
       .pps_in(pps_in),
-      .pps_out(pps_out)
+      .pps_out(pps_out),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast)
   );
 
   if (CFG != stg_pkg::STG_CFG_REDUCED) begin : g_config_check

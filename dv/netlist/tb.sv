@@ -43,6 +43,22 @@ module tb;
   logic [CFG.ports-1:0][7:0] gmii_rxc = '0;
   logic pps_in = 1'b0;
   logic pps_out;
+  logic m_axi_arvalid;
+  logic m_axi_arready = 1'b0;
+  logic [CFG.replay_addr_w-1:0] m_axi_araddr;
+  logic [RP_ID_W-1:0] m_axi_arid;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic [3:0] m_axi_arqos;
+  logic m_axi_rvalid = 1'b0;
+  logic m_axi_rready;
+  logic [RP_DATA_W-1:0] m_axi_rdata = '0;
+  logic [RP_ID_W-1:0] m_axi_rid = '0;
+  logic [1:0] m_axi_rresp = '0;
+  logic m_axi_rlast = 1'b0;
 
   int unsigned errors = 0;
   int unsigned core_cycles = 0;
@@ -89,7 +105,23 @@ module tb;
       .gmii_rxd(gmii_rxd),
       .gmii_rxc(gmii_rxc),
       .pps_in(pps_in),
-      .pps_out(pps_out)
+      .pps_out(pps_out),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast)
   );
 
   // the receive pins carry arbitrary known characters, which no state of the port may turn into x
@@ -98,6 +130,16 @@ module tb;
       gmii_rxd[port] <= {$urandom, $urandom};
       gmii_rxc[port] <= 8'($urandom);
     end
+  end
+
+  // The replay memory takes no read and returns no beat, as no replay is armed. Its address
+  // ready and idle read data lines carry arbitrary known values.
+  always @(posedge clk_core) begin
+    m_axi_arready <= 1'($urandom);
+    m_axi_rdata <= {16{$urandom}};
+    m_axi_rid <= RP_ID_W'($urandom);
+    m_axi_rresp <= 2'($urandom);
+    m_axi_rlast <= 1'($urandom);
   end
 
   // idle payload lines carry arbitrary known values, never x
@@ -118,6 +160,28 @@ module tb;
       errors++;
       $error("core outputs unknown in cycle %0d: txc %h txd %h pps_out %b", core_cycles, gmii_txc,
              gmii_txd, pps_out);
+    end
+    if (check_known && $isunknown({m_axi_arvalid, m_axi_rready})) begin
+      errors++;
+      $error("replay memory handshake unknown in cycle %0d: arvalid %b rready %b", core_cycles,
+             m_axi_arvalid, m_axi_rready);
+    end
+    if (check_known && m_axi_arvalid && $isunknown(
+            {m_axi_araddr, m_axi_arid, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+        )) begin
+      errors++;
+      $error("read request fields unknown while arvalid");
+    end
+    if (check_reset_values && (m_axi_arvalid || m_axi_rready)) begin
+      errors++;
+      $error("replay memory port active in reset: arvalid %b rready %b", m_axi_arvalid,
+             m_axi_rready);
+    end
+    if (check_known && !check_reset_values && core_cycles > RESET_CYCLES + SETTLE_CYCLES / 2 &&
+        (m_axi_arvalid || !m_axi_rready)) begin
+      errors++;
+      $error("replay memory port: arvalid %b rready %b with no replay armed", m_axi_arvalid,
+             m_axi_rready);
     end
     if (check_reset_values && (gmii_txc != '1 || gmii_txd != {(8 * CFG.ports) {GMII_IDLE}})) begin
       errors++;

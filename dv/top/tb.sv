@@ -65,6 +65,30 @@ module tb;
   logic [CFG.ports-1:0][7:0]  gmii_rxc;
   logic        pps_in;
   logic        pps_out;
+  logic        m_axi_arvalid;
+  logic        m_axi_arready;
+  logic [CFG.replay_addr_w-1:0] m_axi_araddr;
+  logic [RP_ID_W-1:0] m_axi_arid;
+  logic [7:0]  m_axi_arlen;
+  logic [2:0]  m_axi_arsize;
+  logic [1:0]  m_axi_arburst;
+  logic [3:0]  m_axi_arcache;
+  logic [2:0]  m_axi_arprot;
+  logic [3:0]  m_axi_arqos;
+  logic        m_axi_rvalid;
+  logic        m_axi_rready;
+  logic [RP_DATA_W-1:0] m_axi_rdata;
+  logic [RP_ID_W-1:0] m_axi_rid;
+  logic [1:0]  m_axi_rresp;
+  logic        m_axi_rlast;
+
+  // replay memory idle: no read is ever accepted or answered
+  assign m_axi_arready = 1'b0;
+  assign m_axi_rvalid = 1'b0;
+  assign m_axi_rdata = '0;
+  assign m_axi_rid = '0;
+  assign m_axi_rresp = 2'b00;
+  assign m_axi_rlast = 1'b0;
 
 `ifndef STG_TB_NO_DUT
   stg_top #(
@@ -99,7 +123,23 @@ module tb;
     .gmii_rxd     (gmii_rxd),
     .gmii_rxc     (gmii_rxc),
     .pps_in       (pps_in),
-    .pps_out      (pps_out)
+    .pps_out      (pps_out),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_arqos  (m_axi_arqos),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast)
   );
 `else
   // loopback build without the design
