@@ -270,6 +270,9 @@ Job stage
 The job stage makes one job every two cycles over all ports. It reads and writes the sequence
 memory and the build-state memory once per job, with a bypass for back-to-back jobs of one stream.
 It reads the modifier definitions and all eight list values of the template copy in one access.
+``stg_strm_job`` holds the issue slot, the state memories and stages 1 and 2, ``stg_strm_draw``
+the list reads, random draws and job assembly of stages 3 to 6, and ``stg_strm_out`` the PRBS
+offset, the jump-ahead and the job FIFOs of stages 7 to 9.
 
 It assigns the sequence number, decides injection from the injection counters, computes the frame
 length, the eight field values and the PRBS start state, and computes the PRBS state saved for the
@@ -305,6 +308,8 @@ From acceptance of a stream commit with change time T, the request stage chooses
 marked stream or template when the TT scheduled time, or TL for a BE request, is at or after T.
 ``stg_strm`` counts jobs per template and template copy, from the request stage until the lane
 reports ``tmpl_release`` with the job's template and copy after reading its last template line.
+Each of the 1,024 counters compares its own template and copy with the take and the four releases
+of the cycle.
 The counts are at most 60, the jobs that four ports can hold in their TT and BE job FIFOs (six and
 four places) and their lanes (five jobs). The commit completes when every calendar has emitted past
 T, no TT request scheduled below T remains in a request FIFO, the request stage or the FIFO between
