@@ -436,16 +436,17 @@ and old items drain towards the staging unit, where they are flushed. A request 
 calendar queue becomes a job as usual, because it counts as a frame being built.
 
 The lane discards an old TT job that has not asked for lines. It reports the job on ``lane_flush``
-with its stream, length and sequence row, and releases its template copy as if it had been
-built. An old replay job is discarded in the same place without a report, because its record was
-never taken from the replay buffer and ``stg_replay`` emits it again after the rewind. A frame that asked for lines before the step is built to the end. The staging unit flushes
-old TT records from the head of the record queue, one every two cycles, and frees their lines at
-once. Lines already in the prefetch are popped unsent after the frame on the wire has taken its
-last line. Each flushed record and each lane discard becomes exactly one flush event, which goes to
-``stg_stat`` and into a rewind queue of 512 entries in the same cycle, and flushing waits while
-either is full. The flush event of a replay frame carries the replay bit, is seen by ``stg_replay``
-as well, and stays out of the rewind queue, because the frame has no stream state. The rewind queue is two single-port banks by entry parity behind a four-entry
-output stage.
+with its stream, length and sequence row, and releases its template copy as if it had been built. An
+old replay job is discarded in the same place without a report, because its record was never taken
+from the replay buffer and ``stg_replay`` emits it again after the rewind. A frame that asked for
+lines before the step is built to the end. The staging unit flushes old TT records from the head of
+the record queue, one every two cycles, and frees their lines at once. Lines already in the prefetch
+are popped unsent after the frame on the wire has taken its last line. Each flushed record and each
+reported lane discard becomes exactly one flush event, which goes to ``stg_stat`` and into a rewind
+queue of 512 entries in the same cycle, and flushing waits while either is full. The flush event of
+a replay frame carries the replay bit, is seen by ``stg_replay`` as well, and stays out of the
+rewind queue, because the frame has no stream state. The rewind queue is two single-port banks by
+entry parity behind a four-entry output stage.
 
 Rewinds are applied in any order. The job stage reads the stream's sequence row in the rewind's
 issue slot and writes the rewind's row only when its sequence number lies before the stored one in
