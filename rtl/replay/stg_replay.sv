@@ -61,20 +61,29 @@ module stg_replay #(
   localparam logic [11:0] ATTR_RESET = 12'h002;
   localparam logic [11:0] ATTR_MASK = 12'hF7F;
 
-  // lookahead limit TL + 4,000 ns, a register behind tl
-  stg_time_t          limit;
-  logic      [NS_W:0] tl_ns_wrap;
+  // lookahead limit TL + 4,000 ns, a register behind tl; both sums are formed and the borrow of
+  // the second selects, with the seconds increment split in halves
+  localparam int unsigned SEC_LOW_W = SEC_W / 2;
+
+  stg_time_t             limit;
+  logic      [ NS_W-1:0] tl_ns_plus;
+  logic      [SEC_W-1:0] tl_sec_inc;
+  logic      [   NS_W:0] tl_ns_wrap;
 
   assign tl_ns_wrap = {1'b0, tl.ns} - {1'b0, WRAP_NS};
+  assign tl_ns_plus = tl.ns + LOOKAHEAD_NS;
+  assign tl_sec_inc[SEC_LOW_W-1:0] = tl.sec[SEC_LOW_W-1:0] + 1'b1;
+  assign tl_sec_inc[SEC_W-1:SEC_LOW_W] = (&tl.sec[SEC_LOW_W-1:0]) ? tl.sec[SEC_W-1:SEC_LOW_W] + 1'b1
+                                                                  : tl.sec[SEC_W-1:SEC_LOW_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit <= '0;
     end else if (!tl_ns_wrap[NS_W]) begin
       limit.ns  <= tl_ns_wrap[NS_W-1:0];
-      limit.sec <= tl.sec + 1'b1;
+      limit.sec <= tl_sec_inc;
     end else begin
-      limit.ns  <= tl.ns + LOOKAHEAD_NS;
+      limit.ns  <= tl_ns_plus;
       limit.sec <= tl.sec;
     end
   end
@@ -215,14 +224,20 @@ module stg_replay #(
       araddr_full   <= '0;
       m_axi_arid    <= '0;
       m_axi_arlen   <= '0;
+      m_axi_arcache <= '0;
+      m_axi_arprot  <= '0;
+      m_axi_arqos   <= '0;
       ar_next       <= '0;
     end else if (ar_free) begin
       m_axi_arvalid <= ar_pick_valid;
       if (ar_pick_valid) begin
-        araddr_full <= ar_addr[ar_pick];
-        m_axi_arid  <= RP_ID_W'(ar_pick);
-        m_axi_arlen <= ar_len[ar_pick];
-        ar_next     <= (32'(ar_pick) == CFG.ports - 1) ? '0 : ar_pick + 1'b1;
+        araddr_full   <= ar_addr[ar_pick];
+        m_axi_arid    <= RP_ID_W'(ar_pick);
+        m_axi_arlen   <= ar_len[ar_pick];
+        m_axi_arcache <= axi_attr[RP_AXI_CACHE_LSB+:4];
+        m_axi_arprot  <= axi_attr[RP_AXI_PROT_LSB+:3];
+        m_axi_arqos   <= axi_attr[RP_AXI_QOS_LSB+:4];
+        ar_next       <= (32'(ar_pick) == CFG.ports - 1) ? '0 : ar_pick + 1'b1;
       end
     end
   end
@@ -230,9 +245,6 @@ module stg_replay #(
   assign m_axi_araddr  = araddr_full[CFG.replay_addr_w-1:0];
   assign m_axi_arsize  = SIZE_64;
   assign m_axi_arburst = BURST_INCR;
-  assign m_axi_arcache = axi_attr[RP_AXI_CACHE_LSB+:4];
-  assign m_axi_arprot  = axi_attr[RP_AXI_PROT_LSB+:3];
-  assign m_axi_arqos   = axi_attr[RP_AXI_QOS_LSB+:4];
 
   // read data: every beat is taken, registered, then written to its port's next row
   logic                 rready_q;
@@ -336,6 +348,25 @@ module stg_replay #(
   beat_never_refused :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rready)
   else $error("stg_replay: beat offered while rready is low");
+
+  // a port that keeps its request waits for at most one grant to each other port
+  int unsigned passed[CFG.ports];
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_fair
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed[p] <= 0;
+      end else if (!ar_want[p] || ar_grant[p]) begin
+        passed[p] <= 0;
+      end else if (ar_grant != '0) begin
+        passed[p] <= passed[p] + 1;
+      end
+    end
+
+    round_robin :
+    assert property (@(posedge clk) disable iff (!rst_n) passed[p] < CFG.ports)
+    else $error("stg_replay: port %0d passed over %0d times", p, passed[p]);
+  end
 
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ar_grant))

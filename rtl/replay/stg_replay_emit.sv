@@ -17,7 +17,6 @@ module stg_replay_emit
     // end of emission, from the port state
     input  logic ended,
     input  logic end_now,
-    output logic restarting,
     output logic reemit_idle,
 
     // parser
@@ -84,7 +83,6 @@ module stg_replay_emit
   rp_item_t                                 sum_item;
   logic           [                 NS_W:0] sum_ns;
   logic           [              SEC_W-1:0] sum_sec;
-  logic           [              SEC_W-1:0] sum_sec_carry;
   logic                                     norm_valid;
   rp_item_t                                 norm_item;
   stg_time_t                                norm_sched;
@@ -125,7 +123,6 @@ module stg_replay_emit
   logic           [$clog2(REQ_DEPTH+1)-1:0] req_count;
 
   assign allow = (restart == RESTART_IDLE) && !step.valid && !end_now && (!ended || budget != '0);
-  assign restarting = (restart != RESTART_IDLE);
   assign reemit_idle = (restart == RESTART_IDLE) && (budget == '0);
 
   // stage flow
@@ -153,19 +150,18 @@ module stg_replay_emit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_valid     <= 1'b0;
-      sum_item      <= '0;
-      sum_ns        <= '0;
-      sum_sec       <= '0;
-      sum_sec_carry <= '0;
-      norm_valid    <= 1'b0;
-      norm_item     <= '0;
-      norm_sched    <= '0;
-      hold_valid    <= 1'b0;
-      hold_item     <= '0;
-      hold_sched    <= '0;
-      hold_fresh    <= 1'b0;
-      hold_due      <= 1'b0;
+      sum_valid  <= 1'b0;
+      sum_item   <= '0;
+      sum_ns     <= '0;
+      sum_sec    <= '0;
+      norm_valid <= 1'b0;
+      norm_item  <= '0;
+      norm_sched <= '0;
+      hold_valid <= 1'b0;
+      hold_item  <= '0;
+      hold_sched <= '0;
+      hold_fresh <= 1'b0;
+      hold_due   <= 1'b0;
     end else if (start || parse_flush) begin
       sum_valid  <= 1'b0;
       norm_valid <= 1'b0;
@@ -173,14 +169,13 @@ module stg_replay_emit
       hold_fresh <= 1'b0;
       hold_due   <= 1'b0;
     end else begin
-      // loop start plus relative time, the carry picked in the next stage
+      // loop start plus relative time, the carry applied in the next stage
       if (sum_free) begin
         sum_valid <= item_valid;
         if (item_valid) begin
-          sum_item      <= item;
-          sum_ns        <= {1'b0, item.place.start.ns} + {1'b0, item.rel_ns};
-          sum_sec       <= item.place.start.sec + SEC_W'(item.rel_sec);
-          sum_sec_carry <= item.place.start.sec + SEC_W'(item.rel_sec) + 1'b1;
+          sum_item <= item;
+          sum_ns   <= {1'b0, item.place.start.ns} + {1'b0, item.rel_ns};
+          sum_sec  <= item.place.start.sec + SEC_W'(item.rel_sec);
         end
       end
 
@@ -190,7 +185,7 @@ module stg_replay_emit
           norm_item <= sum_item;
           if (sum_ns >= {1'b0, NS_PER_SEC}) begin
             norm_sched.ns  <= NS_W'(sum_ns - {1'b0, NS_PER_SEC});
-            norm_sched.sec <= sum_sec_carry;
+            norm_sched.sec <= sec_inc(sum_sec);
           end else begin
             norm_sched.ns  <= sum_ns[NS_W-1:0];
             norm_sched.sec <= sum_sec;
@@ -400,7 +395,7 @@ module stg_replay_emit
           endcase
         end
 
-        // a stop or an error during the step sequence keeps the discarded records out
+        // a stop during the step sequence keeps the discarded records out
         if (end_now) begin
           budget_keep <= 1'b0;
           budget      <= '0;
@@ -446,6 +441,14 @@ module stg_replay_emit
   emitted_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> time_lt(hold_sched, limit))
   else $error("stg_replay_emit: record emitted at or past the lookahead limit");
+
+  emitted_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !row_before(
+      written_row, hold_item.end_row
+  ) && !(error_valid && row_before(
+      error_row, hold_item.end_row
+  )))
+  else $error("stg_replay_emit: record emitted before all its rows were written without error");
 
   budget_only_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) emit && ended |-> budget != '0)

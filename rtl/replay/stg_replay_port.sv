@@ -4,7 +4,7 @@ module stg_replay_port
   import stg_replay_pkg::*;
 #(
     parameter stg_pkg::stg_cfg_t CFG        = stg_pkg::STG_CFG_FULL,
-    parameter int unsigned       PEND_DEPTH = 32
+    parameter int unsigned       PEND_DEPTH = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -74,6 +74,7 @@ module stg_replay_port
   logic          [              2:0] outcome;
   logic          [              2:0] refusal;
   logic                              ended;
+  logic                              format_fresh;
   logic          [RP_ADDR_W_MAX-1:0] error_addr;
   logic          [   INFLIGHT_W-1:0] inflight;
 
@@ -93,7 +94,6 @@ module stg_replay_port
 
   // sub-units
   rp_row_t                           free_row;
-  rp_row_t                           alloc_row;
   rp_row_t                           written_row;
   logic          [        ROW_W-1:0] beat_row;
   logic                              bus_error_valid;
@@ -122,7 +122,6 @@ module stg_replay_port
   logic                              anchor_valid;
   logic                              anchor_move;
   stg_time_t                         anchor_start;
-  logic                              restarting;
 
   logic                              copy_valid;
   rp_copy_t                          copy;
@@ -138,6 +137,7 @@ module stg_replay_port
   logic                              lines_idle;
   stg_next_t                         emit_next;
   logic                              drained;
+  logic                              parse_idle;
 
   // register access
   assign busy = (state == RPS_ARMED) || (state == RPS_RUNNING) || (state == RPS_DRAINING);
@@ -164,7 +164,7 @@ module stg_replay_port
 
   // a stop in the write of an accepted arm acts on the armed replay
   assign stoppable = start || (state == RPS_ARMED) || (state == RPS_RUNNING);
-  assign end_now = stop_cmd && stoppable && !ended;
+  assign end_now = stop_cmd && stoppable;
 
   always_comb begin
     offset_known = 1'b1;
@@ -327,7 +327,7 @@ module stg_replay_port
         state <= RPS_DRAINING;
         if (error_kind == RP_ITEM_FORMAT) begin
           outcome    <= RPS_FORMAT_ERROR;
-          error_addr <= base + RP_ADDR_W_MAX'(error_offset);
+          error_addr <= RP_ADDR_W_MAX'(error_offset);
         end else begin
           outcome    <= RPS_BUS_ERROR;
           error_addr <= bus_error_addr;
@@ -336,12 +336,23 @@ module stg_replay_port
         ended   <= 1'b1;
         outcome <= RPS_DONE;
         state   <= RPS_DRAINING;
+      end else if (outcome == RPS_FORMAT_ERROR && format_fresh) begin
+        error_addr <= base + error_addr;
       end else if (state == RPS_DRAINING && drained) begin
         state       <= outcome;
         done_evt    <= (outcome == RPS_DONE);
         stopped_evt <= (outcome == RPS_STOPPED);
         error_evt   <= (outcome == RPS_FORMAT_ERROR) || (outcome == RPS_BUS_ERROR);
       end
+    end
+  end
+
+  // the base is added to the offset of a format error in the cycle after it is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_fresh <= 1'b0;
+    end else begin
+      format_fresh <= error_take && !end_now && (error_kind == RP_ITEM_FORMAT);
     end
   end
 
@@ -363,6 +374,9 @@ module stg_replay_port
                 && !step.valid;
 
   assign active = busy;
+
+  // the parser of an ended replay is emptied, so parameter writes reach no stalled item
+  assign parse_idle = !busy && !start;
   assign next = busy ? emit_next : '0;
 
   stg_replay_fetch #(
@@ -377,7 +391,6 @@ module stg_replay_port
       .loops      (loops),
       .halt       (ended || end_now),
       .free_row   (free_row),
-      .alloc_row  (alloc_row),
       .written_row(written_row),
       .ar_want    (ar_want),
       .ar_addr    (ar_addr),
@@ -420,7 +433,7 @@ module stg_replay_port
       .load        (parse_load),
       .load_place  (parse_place),
       .load_anchor (parse_anchor),
-      .flush       (parse_flush),
+      .flush       (parse_flush || parse_idle),
       .run         (busy),
       .size        (size),
       .loops       (loops),
@@ -453,7 +466,6 @@ module stg_replay_port
       .rewind_done  (rewind_done),
       .ended        (ended),
       .end_now      (end_now),
-      .restarting   (restarting),
       .reemit_idle  (reemit_idle),
       .item_valid   (item_valid),
       .item         (item),
@@ -507,7 +519,7 @@ module stg_replay_port
   );
 
   logic unused_signals;
-  assign unused_signals = ^{alloc_row, restarting, launch_evt, flush_evt};
+  assign unused_signals = ^{launch_evt, flush_evt};
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */

@@ -191,6 +191,7 @@ module tb;
   int interleaves = 0;
   int reorders = 0;
   int beats_total = 0;
+  int ar_count[P];
   longint attr_seen = -1;
 
   function automatic byte unsigned mem_byte(longint a);
@@ -225,6 +226,7 @@ module tb;
         b.ready_at = cycle + lat_fixed + $urandom_range(0, lat_random);
         b.order = burst_order++;
         bursts[m_axi_arid].push_back(b);
+        ar_count[m_axi_arid]++;
       end
       m_axi_arready <= ($urandom_range(0, 99) < ar_ready_pct);
 
@@ -248,7 +250,10 @@ module tb;
           id = candidates[$urandom_range(0, candidates.size() - 1)];
           head = bursts[id][0];
           addr = head.addr + 64 * head.sent;
-          for (int k = 0; k < 64; k++) data[8*k+:8] = mem_byte(addr + k);
+          // the data of a failed beat is undefined, so the responder sends noise
+          for (int k = 0; k < 64; k++) begin
+            data[8*k+:8] = bad_beat.exists(addr) ? 8'($urandom) : mem_byte(addr + k);
+          end
           if (last_open && last_rid != id) interleaves++;
           m_axi_rvalid <= 1'b1;
           m_axi_rid <= RP_ID_W'(id);
@@ -868,6 +873,21 @@ module tb;
     next_skip[0] = 1'b0;
     wait_state(0, RPS_STOPPED, 20_000);
     check_end(0, RPS_STOPPED, 0);
+
+    // arm and stop in one write: the arm is taken first and the stop ends it
+    write_capture(0, 64'h60_0000);
+    rp_start[0] = now_ns() + 50_000;
+    exp_next[0] = 0;
+    exp_end[0] = 0;
+    done_seen[0] = 0;
+    stopped_seen[0] = 0;
+    error_seen[0] = 0;
+    program_port(0, cap_base[0], cap_size[0], rp_start[0], 1, 0);
+    next_skip[0] = 1'b1;
+    reg_write(rp_addr(0, RP_CTRL), 3);
+    next_skip[0] = 1'b0;
+    wait_state(0, RPS_STOPPED, 20_000);
+    check_end(0, RPS_STOPPED, 0);
     reg_read(rp_addr(0, RP_STATE), rdata);
   endtask
 
@@ -909,18 +929,22 @@ module tb;
                "error address high");
   endtask
 
-  // a bus error on one beat of the second loop's read
-  task automatic test_bus();
+  // a bus error on a beat inside a record's frame bytes, or on the beat of its header
+  task automatic test_bus(bit on_header);
     longint start;
     longint beat;
     int first;
-    $display("bus error");
+    $display("bus error on a %s beat", on_header ? "header" : "data");
     start = now_ns() + 20_000;
     cap[2].delete();
-    for (int i = 0; i < 9; i++) cap[2].push_back(make_record(120 * i, $urandom_range(60, 400)));
+    for (int i = 0; i < 9; i++) begin
+      cap[2].push_back(make_record(120 * i, (i == 5) ? 1000 : $urandom_range(60, 400)));
+    end
     set_lane(2, 70, 70, 70);
+    bad_beat.delete();
     write_capture(2, 64'h1_2345_8000);
-    beat = (cap_base[2] + cap_offset[2][5] + 40) & ~longint'(63);
+    if (on_header) beat = (cap_base[2] + cap_offset[2][5]) & ~longint'(63);
+    else beat = (cap_base[2] + cap_offset[2][5] + 16 + 256) & ~longint'(63);
     bad_beat[beat] = 2'($urandom_range(2, 3));
     first = 0;
     while (cap_offset[2][first] + record_bytes(cap[2][first].len) <= beat - cap_base[2]) first++;
@@ -1003,6 +1027,27 @@ module tb;
     end
   endtask
 
+  // a step past the start of an armed replay moves its first record to R; a backward step keeps S
+  task automatic test_step_armed();
+    $display("time steps while armed");
+    cap[0].delete();
+    for (int i = 0; i < 5; i++) cap[0].push_back(make_record(700 * i, $urandom_range(60, 500)));
+    set_lane(0, 100, 100, 100);
+    arm(0, 64'hF0_0000, now_ns() + 30_000, 2, 5000);
+    step_port(0, -2_000, 20);
+    if (shift[0] != 0) begin
+      $error("a backward step moved an armed replay");
+      errors++;
+    end
+    step_port(0, 80_000, 20);
+    if (shift[0] == 0) begin
+      $error("a step past the start left the armed replay in the past");
+      errors++;
+    end
+    wait_state(0, RPS_DONE, 200_000);
+    check_end(0, RPS_DONE, 10);
+  endtask
+
   // core reset in mid-replay with the memory reset with it, and an access in the first cycle after
   task automatic test_reset();
     int unsigned rdata;
@@ -1058,6 +1103,85 @@ module tb;
     end
   endtask
 
+  // a memory slower than the lookahead: headers arrive before the rest of their records, and
+  // records are emitted late, once whole
+  task automatic test_slow_memory();
+    longint start;
+    int late;
+    $display("slow memory");
+    lat_fixed = 1500;
+    lat_random = 600;
+    start = now_ns() + 4_500;
+    cap[1].delete();
+    for (int i = 0; i < 6; i++) cap[1].push_back(make_record(3100 * i, (i % 2 == 0) ? 9600 : 1500));
+    set_lane(1, 100, 100, 100);
+    late = 0;
+    arm(1, 64'h1_0000_0000, start, 2, 20_000);
+    while (exp_next[1] < 12) begin
+      @(posedge clk);
+      if (rp_req_valid[1] && rp_req_ready[1] && from_time(rp_req[1].sched) < now_ns()) late++;
+    end
+    wait_state(1, RPS_DONE, 200_000);
+    check_end(1, RPS_DONE, 12);
+    lat_fixed = 40;
+    lat_random = 60;
+    $display("%0d of 12 records emitted after their time", late);
+    if (late == 0) begin
+      $error("slow memory made no record late");
+      errors++;
+    end
+  endtask
+
+  // every port wants a burst in most cycles while the address channel is slow, and the ports
+  // take turns
+  task automatic test_arbiter();
+    longint start;
+    int share[P];
+    $display("read address arbitration");
+    start = now_ns() + 10_000;
+    ar_ready_pct = 10;
+    for (int p = 0; p < P; p++) begin
+      cap[p].delete();
+      cap[p].push_back(make_record(0, 60));
+      cap[p].push_back(make_record(100, 60));
+      set_lane(p, 100, 100, 100);
+      arm(p, 64'hE0_0000 + 64'h1_0000 * p, start, 0, 1000);
+    end
+    for (int p = 0; p < P; p++) ar_count[p] = 0;
+    repeat (1000) @(posedge clk);
+    // attribute writes while a request waits for arready
+    reg_write(int'(WIN_REPLAY_BASE) + RP_AXI_ATTR, 32'h0000_0F7F);
+    repeat (500) @(posedge clk);
+    if (attr_seen != 'hF7F) begin
+      $error("read attributes %0h after the write of F7F", attr_seen);
+      errors++;
+    end
+    reg_write(int'(WIN_REPLAY_BASE) + RP_AXI_ATTR, 32'h0000_0002);
+    repeat (1500) @(posedge clk);
+    for (int p = 0; p < P; p++) share[p] = ar_count[p];
+    ar_ready_pct = 70;
+    for (int p = 0; p < P; p++) begin
+      next_skip[p] = 1'b1;
+      reg_write(rp_addr(p, RP_CTRL), 2);
+    end
+    repeat (40) @(posedge clk);
+    for (int p = 0; p < P; p++) begin
+      exp_end[p] = exp_next[p];
+      next_skip[p] = 1'b0;
+    end
+    for (int p = 0; p < P; p++) begin
+      wait_state(p, RPS_STOPPED, 100_000);
+      check_end(p, RPS_STOPPED, -1);
+    end
+    $display("bursts requested by port: %0d %0d %0d %0d", share[0], share[1], share[2], share[3]);
+    for (int p = 0; p < P; p++) begin
+      if (4 * share[p] < share.sum() - P) begin
+        $error("port %0d got %0d of %0d bursts", p, share[p], share.sum());
+        errors++;
+      end
+    end
+  endtask
+
   initial begin
     for (int p = 0; p < P; p++) begin
       exp_end[p] = -1;
@@ -1074,10 +1198,14 @@ module tb;
     test_rows();
     test_stop();
     for (int k = 0; k < 3; k++) test_format(k);
-    test_bus();
+    test_bus(1'b0);
+    test_bus(1'b1);
     test_step(1'b0);
     test_step(1'b1);
+    test_step_armed();
     test_reset();
+    test_arbiter();
+    test_slow_memory();
 
     $display("beats %0d, interleaved %0d, reordered bursts %0d, write and read in one cycle %0d",
              beats_total, interleaves, reorders, meet_cycles);
