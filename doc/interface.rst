@@ -1613,6 +1613,8 @@ reason being the first in this order:
 #. C is below W plus the lookahead at the word in which the request reaches the core (time);
 #. the administrative cycle time is outside 1,000 to 10^9 ns, the base nanoseconds are 10^9 or
    more, or the entry count exceeds the entries of the build (parameter).
+#. the port's replay is armed, running or draining and the administrative entry count is not 0
+   (replay).
 
 An accepted commit sets the state to pending, locks the administrative calendar and computes the
 swap instant S, the first cycle boundary of the new calendar at or after C. The boundaries of a
