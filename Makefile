@@ -13,8 +13,8 @@ JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
 MUTANT_TIMEOUT ?= 900
 
-# Top-level runs with full traffic take several times longer in Verilator than in the simulator,
-# and tt_exact and rx_impaired with +long each passed 12 minutes beside the other runs.
+# A top-level run with full traffic takes about twice its simulator time in Verilator, and more
+# beside other runs.
 COVERAGE_TIMEOUT ?= 2400
 
 # The compile of the top-level test sequence for coverage ran over 42 minutes of one core with
@@ -189,7 +189,8 @@ synth: full-design
 	  || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
 	@cat $(BUILD)/synth/results.rpt
 
-# line and branch coverage and the test plan's cover points, from every testbench in Verilator
+# line and branch coverage and the test plan's cover points in Verilator, from every unit testbench
+# and the top-level runs of dv/coverage/top_runs
 coverage:
 	@python3 dv/coverage/run.py --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) \
 	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) --seeds $(SEEDS) --out $(BUILD)/coverage

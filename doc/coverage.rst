@@ -2,19 +2,21 @@ Seim-TG coverage
 ================
 
 Line and branch coverage of the RTL and the cover points of the Seim-TG test plan are measured with
-Verilator. It builds every unit testbench and the top-level testbench with coverage counters and
-runs them on their fixed seeds. ``make coverage`` runs the whole measurement and is one step of
-``make ci``. The rest of the flow uses another simulator, which counts no line or branch coverage,
-so every testbench is kept running in both simulators.
+Verilator. It builds every unit testbench and the top-level testbench with coverage counters, runs
+every unit testbench on its fixed seeds and runs a chosen set of the top-level tests. ``make
+coverage`` runs the whole measurement and is one step of ``make ci``. The rest of the flow uses
+another simulator, which counts no line or branch coverage, so every testbench is kept running in
+both simulators.
 
 Measurement
 -----------
 
 Every testbench with a file list ``dv/unit/<name>/sim.f`` is built once and run on each seed of
 its ``seeds`` file, or on seeds 1 and 2 without one. The top-level testbench ``dv/top/sim.f`` is
-built once and runs every line of ``dv/top/tests.list``. A run passes when it exits with status 0
-and its last line is ``TEST PASSED``, and only the data of passing runs is merged. A testbench that
-does not build, or a run that fails, fails ``make coverage``. A test listed in
+built once and runs the lines of ``dv/coverage/top_runs`` (see Top-level runs below), each of
+which must be a line of ``dv/top/tests.list``. A run passes when it exits with status 0 and its
+last line is ``TEST PASSED``, and only the data of passing runs is merged. A testbench that does
+not build, or a run that fails, fails ``make coverage``. A test listed in
 ``dv/known_failing.txt`` is reported as a known failure instead, and its data is not merged. The
 capture check with tshark belongs to ``make test`` and is not repeated here.
 
@@ -49,6 +51,43 @@ The run writes these files to ``$(BUILD)/coverage/``:
      - Verilator's summary by instance and by module
    * - ``logs/``
      - One log per build and per run
+
+Top-level runs
+--------------
+
+Every unit testbench runs on all its seeds, and the top-level testbench runs the six lines of
+``dv/coverage/top_runs``. These are the only top-level runs that count in the figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Reason for the run
+   * - ``random_mix`` seed 1
+     - Random traffic on four ports. It reaches one line of ``stg_mac`` that no other listed run
+       reaches, and gives ``launch_late`` and ``injection_flushed_rewound`` a second run
+   * - ``step_commits`` seed 1
+     - ``step_before_swap`` and ``step_after_swap``, which only this test and ``reconfig`` reach
+   * - ``cycle_overrun`` seed 1
+     - ``launch_late``
+   * - ``step_injected`` seed 1
+     - ``injection_flushed_rewound``
+   * - ``one_port_one_stream`` seed 1
+     - ``commit_done_idle_calendar``
+   * - ``rx_seconds`` seed 1
+     - ``receive_seconds_six_refused``, which only this test reaches
+
+The other top-level runs of ``make test`` are not run under coverage. They are every ``+long``
+run, every seed past the first of a test, and every test that the list above leaves out. To
+choose the list, every unit seed and the first line of every top-level test without ``+long`` (64
+runs) were run under coverage once, on commit d9fbad8 with the unit testbenches as in Results
+below. The unit testbenches alone reached 896 of the 927 lines, 1,276 of the 1,296 branches and
+67 of the 72 test plan points. The 64 top-level runs added 11 lines, 6 branches and the other 5
+points, and the six listed runs reach all of these.
+
+A new top-level run is added to the list when it reaches a point that no listed run or unit
+testbench reaches, or when a new cover point of the test plan needs it.
 
 Sampling in the models
 ----------------------
@@ -95,8 +134,8 @@ copies were kept, and a top-level run took about 45 % longer (``rx_source_rate``
 255 s of one core). The objects compiled with optimization are therefore linked first.
 
 The top-level testbench is built first and the unit testbenches after it, largest first, and the
-runs with ``+long`` start first. Under ``make ci`` the builds and runs take their jobs from the
-budget that all steps share.
+top-level runs start first, in the order of their list, which names the longest first. Under
+``make ci`` the builds and runs take their jobs from the budget that all steps share.
 
 Exclusions
 ----------
@@ -128,9 +167,12 @@ lines without counters.
 Results
 -------
 
-The figures below were measured by ``make coverage`` in one ``.ci/run`` on two pinned cores with
-two jobs (commit 01910b7), a fresh clone with an empty HOME. The step ran beside the other steps
-and took 124 minutes 16 seconds of wall time.
+The figures below were measured by ``make coverage`` with two jobs on commit d9fbad8, over every
+unit testbench and the six top-level runs of the list. They equal the figures of the earlier
+measurement over all 77 top-level runs (commit 01910b7), file by file. On d9fbad8 the three
+``mac`` unit runs failed in Verilator with a changed signature checksum, so ``make coverage``
+failed and their data is not merged. The ``strm`` and ``stat`` unit testbenches were built with
+the request's new ``replay`` field added to their assignment patterns, which Verilator requires.
 
 .. list-table::
    :header-rows: 1
@@ -150,10 +192,10 @@ and took 124 minutes 16 seconds of wall time.
      - 72 of 72 hit
    * - Top-level runs
      - all pass
-     - 77 of 77 pass
+     - 6 of 6 pass
    * - Unit runs
      - all pass
-     - 48 of 48 pass
+     - 45 of 48 pass (``mac`` fails)
 
 The figures per file are these.
 

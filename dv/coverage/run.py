@@ -151,10 +151,18 @@ def collect(args):
     if top_filelist.exists() and top_list.exists():
         bench = Bench("top", top_filelist)
         benches.append(bench)
-        for line in read_lines(top_list):
-            words = line.split()
-            if len(words) < 2:
-                sys.exit(f"{top_list}: cannot read line '{line}'")
+
+        # the runs of the coverage list only, each a line of tests.list, in the order of the list
+        listed = [line.split() for line in read_lines(top_list)]
+        selected = [line.split() for line in read_lines(pathlib.Path(args.top_runs))]
+        for words in selected:
+            line = " ".join(words)
+            if words not in listed:
+                sys.exit(f"{args.top_runs}: '{line}' is not a line of {top_list}")
+            if selected.count(words) > 1 or len(words) < 2:
+                sys.exit(f"{args.top_runs}: cannot read line '{line}'")
+        args.top_counts = (len(selected), len(listed))
+        for words in selected:
             name, seed, plusargs = words[0], words[1], words[2:]
             label = f"top {name} seed {seed}"
             if plusargs:
@@ -418,6 +426,7 @@ def main():
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions")
     parser.add_argument("--plan", default="dv/coverage/plan_points")
+    parser.add_argument("--top-runs", default="dv/coverage/top_runs", help="top-level runs measured")
     parser.add_argument("--known-failing", default="dv/known_failing.txt")
     parser.add_argument("--bench", action="append", help="build and run this testbench only (top for the top level); "
                         "a partial run measures no target")
@@ -438,9 +447,9 @@ def main():
     failures = []
     expected = []
 
-    # the top level is built first with every job and its long runs start first, as the longest chain
+    # the top level is built first with every job and its runs start first, as the longest chain
     benches.sort(key=lambda bench: (bench.name != "top", -bench.size))
-    runs.sort(key=lambda item: "+long" not in item.plusargs)
+    runs.sort(key=lambda item: item.bench.name != "top")
     runnable = []
     run_futures = []
     slots = JobSlots(args.jobs)
@@ -549,6 +558,9 @@ def main():
     print()
     print("\n".join(table))
     print(cover_text)
+    if hasattr(args, "top_counts"):
+        print(f"{args.top_counts[0]} of the {args.top_counts[1]} top-level runs of make test are measured "
+              f"(the lines of {args.top_runs}), and the others are not run under coverage")
     if expected:
         print(f"{len(expected)} known failing runs (XFAIL) are not merged")
     print(f"annotated sources in {out}/annotated, summary in {out}/report.txt, "
