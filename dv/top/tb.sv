@@ -65,6 +65,22 @@ module tb;
   logic [CFG.ports-1:0][7:0]  gmii_rxc;
   logic        pps_in;
   logic        pps_out;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_arready;
+  logic [RP_ADDR_W_MAX-1:0] m_axi_araddr;
+  logic [RP_ID_W-1:0]    m_axi_arid;
+  logic [7:0]            m_axi_arlen;
+  logic [2:0]            m_axi_arsize;
+  logic [1:0]            m_axi_arburst;
+  logic [3:0]            m_axi_arcache;
+  logic [2:0]            m_axi_arprot;
+  logic [3:0]            m_axi_arqos;
+  logic                  m_axi_rvalid;
+  logic                  m_axi_rready;
+  logic [RP_DATA_W-1:0]  m_axi_rdata;
+  logic [RP_ID_W-1:0]    m_axi_rid;
+  logic [1:0]            m_axi_rresp;
+  logic                  m_axi_rlast;
 
 `ifndef STG_TB_NO_DUT
   stg_top #(
@@ -113,6 +129,16 @@ module tb;
   assign s_axi_rresp = 2'b00;
   assign irq = 1'b0;
   assign pps_out = 1'b0;
+  assign m_axi_arvalid = 1'b0;
+  assign m_axi_araddr = '0;
+  assign m_axi_arid = '0;
+  assign m_axi_arlen = '0;
+  assign m_axi_arsize = '0;
+  assign m_axi_arburst = '0;
+  assign m_axi_arcache = '0;
+  assign m_axi_arprot = '0;
+  assign m_axi_arqos = '0;
+  assign m_axi_rready = 1'b0;
   for (genvar p = 0; p < PORTS; p++) begin : g_idle
     assign gmii_txd[p] = {8{GMII_IDLE}};
     assign gmii_txc[p] = 8'hFF;
@@ -149,6 +175,32 @@ module tb;
     .rresp  (s_axi_rresp)
   );
 
+  // capture memory, reset with the core domain
+  stg_axi_mem #(
+    .ADDR_W(RP_ADDR_W_MAX),
+    .ID_W  (RP_ID_W),
+    .PORTS (PORTS)
+  ) mem (
+    .clk          (clk_core),
+    .rst_n        (rst_core_n),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_arqos  (m_axi_arqos),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast)
+  );
+
   stg_gm_model gm (
     .clk    (clk_core),
     .word   (word),
@@ -157,6 +209,9 @@ module tb;
   );
 
   stg_rx_record              rx_records[PORTS][$];
+  stg_rx_record              rp_records[PORTS][$];
+  longint                    rp_free_word[PORTS][$];
+  bit                        rp_divert[PORTS];
   logic                      loopback = 0;
   logic                      rx_quiet = 0;
   logic [PORTS-1:0][63:0]    loop_txd;
@@ -184,7 +239,7 @@ module tb;
     end
 
     always @(posedge clk_core) begin
-      while (rx.frames.size() != 0) rx_records[p].push_back(rx.frames.pop_front());
+      while (rx.frames.size() != 0) rp_route(p, rx.frames.pop_front());
     end
   end
 
@@ -207,6 +262,7 @@ module tb;
   `include "tb_fixes.svh"
   `include "tb_rx.svh"
   `include "tb_rx_net.svh"
+  `include "tb_replay.svh"
 
   // watchdog in core words, lifted by the tests that need longer
   always @(posedge clk_core) begin

@@ -738,6 +738,7 @@
     join
     if (!test_found) run_fix_test(name);
     if (!test_found) run_rx_test(name);
+    if (!test_found) run_replay_test(name);
     if (!test_found) begin
       failures++;
       $error("unknown test %s", name);
