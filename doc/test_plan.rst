@@ -740,6 +740,110 @@ covered by the unit and top-level tests named in the second table.
        2,000-cycle bound, so no old item lives through the 256 steps that wrap the 8-bit epoch.
      - holds
 
+Capture replay
+--------------
+
+Replay tests run in the top-level testbench with two more models: an AXI4 memory on the read
+master, reset with the core domain, and a replay reference that turns the capture, the arm, stops
+and steps into the expected frames, counters and timestamp entries of each port. The memory has a
+fixed and a random read latency, random ``m_axi_arready`` and ``m_axi_rvalid`` stalls, read data of
+different IDs interleaved and completed out of order, and ``SLVERR`` or ``DECERR`` at chosen
+addresses. It checks the master's protocol in every test. Frames of a replay port are checked by
+the replay reference, background frames of the same port by the scoreboard. A replay frame may
+leave late only in the word in which the wire frees after the frame before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 64 12
+
+   * - Test
+     - Purpose and pass criterion
+     - Status
+   * - ``rp_review1``
+     - RP1. Port 0 is armed with its start 30 us after a +200 ns step and its first record
+       fetched, port 1 runs a capture with a record every microsecond, port 2 one every 25 us.
+       Port 0 starts at S, port 1 moves forward by R - (L + r) with its spacing kept, port 2
+       keeps its times.
+     - not run
+   * - ``rp_review2``
+     - RP2. Loop count 1 on four ports, each with 9,600-byte background frames, and a step that
+       meets each port's last record 0.4 to 1.9 us after its emission. Every record is sent or
+       flushed exactly once and the replay ends done.
+     - not run
+   * - ``rp_review3``
+     - RP3. 9,600-byte records back to back with 4 us read latency. No frame is late.
+     - not run
+   * - ``rp_review4``
+     - RP4. Three 64-byte records (size 240) in two loops, with a plausible header right past the
+       capture, and five odd lengths in three loops. Every frame is byte-exact.
+     - not run
+   * - ``rp_review5``
+     - RP5. A replay whose tags read as stream and sequence pairs of calendar streams 0 and 904,
+       then a step that flushes their staged frames. The streams' numbers run on without a gap
+       and their counters count no replay frame.
+     - not run
+   * - ``rp_refusals``
+     - Each arm refusal (every parameter rule, start past and inside the lookahead, calendar in
+       force, calendar commit pending, busy) and the order of the rules, ``SLVERR`` on writes to
+       a busy replay, the calendar commit refused for the replay and one with no entries taken, a
+       capture at the top of the address space, and a second arm after done.
+     - not run
+   * - ``rp_arm_race``
+     - A calendar commit and an arm of one port written back to back in both orders. The later
+       one is refused.
+     - not run
+   * - ``rp_stop``
+     - A stop of a replay that loops until stopped, a stop of an armed replay, and stops of an
+       idle and a stopped replay, which do nothing.
+     - not run
+   * - ``rp_format_errors``
+     - A length of 59 and of 9,601, nanoseconds of 10^9, and a record past base + size, one a
+       port. Exactly the records before the bad one are sent and its address is latched.
+     - not run
+   * - ``rp_bus_errors``
+     - ``SLVERR`` and ``DECERR`` beats. Exactly the records before the first one holding a byte
+       of the beat are sent and the beat address is latched.
+     - not run
+   * - ``rp_reset_core_mid``
+     - A core reset during two replays with reads outstanding. The master and the memory go
+       quiet, an arm in the first cycle after the release is refused for its cleared size,
+       registers and counters read zero, and a new replay runs.
+     - not run
+   * - ``rp_reset_host_mid``
+     - A host reset alone during a replay, with a read in the first host cycle after. The
+       replay runs on and ends done.
+     - not run
+   * - ``rp_analyzer``
+     - Stamped replay frames looped into the receive analyzer of their port, which measures
+       0 ns latency for every frame.
+     - not run
+   * - ``rp_timestamps``
+     - Timestamp entries of replay frames on two ports, with a late frame and a bad FCS: bit 30
+       of ``T_ID``, the tag in ``T_SEQ``, the launch time and the late flag.
+     - not run
+   * - ``rp_background``
+     - Background frames between replay frames, none late. With 8 us read latency no background
+       frame starts between the arm and the first beat, and traffic runs before and after.
+     - not run
+   * - ``rp_short_period``
+     - Three loops with a period shorter than the capture. Frames leave in record order, late
+       ones right after the frame before them.
+     - not run
+   * - ``rp_line_rate``
+     - Replay target 1. Four ports replay 64-byte frames 10 and 11 words apart, two loops of
+       1,000 records, from a memory with 1 us latency, stalls and interleaved read data. Every
+       frame leaves in its word with that word's stamp, byte-exact, none late.
+     - not run
+   * - ``rp_mixed_lengths``
+     - Replay target 2. Four ports replay lengths from 60 to 9,600 bytes back to back with 4 us
+       read latency. No frame is late.
+     - not run
+   * - ``rp_exact`` (seed 1, and seed 2 with ``+long``)
+     - Replay target 3. Four ports with loops, background load, a forward and a backward step and
+       a stop. Every frame, counter and timestamp entry equals the reference. The seed 1 line
+       sends about 2,000 frames a port and the ``+long`` line 20,000.
+     - not run
+
 Cover points
 ------------
 
