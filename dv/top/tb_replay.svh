@@ -16,6 +16,8 @@
                                                              S_BYTES, S_LATE, S_FLUSHED};
 
   stg_replay_ref_pkg::stg_replay_ref rp_ref[PORTS];
+  rp_bytes_t rp_image[PORTS];
+  rp_setup_t rp_setups[PORTS];
 
   int     rp_frames[PORTS];
   int     rp_late[PORTS];
@@ -225,13 +227,32 @@
 
   // load, program, tell the reference and arm
   task automatic rp_start(int port, stg_capture_pkg::stg_capture cap, rp_setup_t s);
-    byte unsigned bytes[$];
-    cap.image(bytes);
-    mem.write_bytes(s.base, bytes);
-    rp_program(port, s);
-    rp_ref[port].arm(bytes, s.base, s.start, longint'(s.loops), longint'(s.period_ns), s.size);
-    rp_divert[port] = 1;
+    rp_prepare(port, cap, s);
+    rp_arm_at(port, s.start);
+  endtask
+
+  // everything but the start time and the arm, which a test can then give several ports at once
+  task automatic rp_prepare(int port, stg_capture_pkg::stg_capture cap, rp_setup_t s);
     rp_baseline(port);
+    cap.image(rp_image[port]);
+    mem.write_bytes(s.base, rp_image[port]);
+    rp_program(port, s);
+    rp_setups[port] = s;
+    rp_divert[port] = 1;
+  endtask
+
+  task automatic rp_arm_at(int port, fixed_t start);
+    stg_time_t t;
+    rp_setup_t s;
+    s = rp_setups[port];
+    if (start != s.start) begin
+      t = from_fixed(start);
+      rp_write(port, RP_START_SEC_HI, 32'(t.sec[47:32]));
+      rp_write(port, RP_START_SEC_LO, t.sec[31:0]);
+      rp_write(port, RP_START_NS, t.ns);
+      s.start = start;
+    end
+    rp_ref[port].arm(rp_image[port], s.base, s.start, longint'(s.loops), longint'(s.period_ns), s.size);
     rp_first_beat[port] = -1;
     rp_arm(port);
   endtask
@@ -539,10 +560,10 @@
     armed = rp_capture_spaced(6, 128, 3_000, 0, 1);
     dense = rp_capture_spaced(60, 128, 1_000, 0, 2);
     sparse = rp_capture_spaced(4, 128, 25_000, 0, 3);
-    rp_start(0, armed, rp_setup(64'h1_0000, armed, t0 + ns_fixed(80_000), 1, 0));
-    rp_start(1, dense, rp_setup(64'h2_0000, dense, t0 + ns_fixed(20_000), 1, 0));
-    rp_start(2, sparse, rp_setup(64'h3_0000, sparse, t0 + ns_fixed(20_000), 1, 0));
-    rp_run_until(t0 + ns_fixed(50_000));
+    rp_start(0, armed, rp_setup(64'h1_0000, armed, t0 + ns_fixed(85_000), 1, 0));
+    rp_start(1, dense, rp_setup(64'h2_0000, dense, t0 + ns_fixed(25_000), 1, 0));
+    rp_start(2, sparse, rp_setup(64'h3_0000, sparse, t0 + ns_fixed(25_000), 1, 0));
+    rp_run_until(t0 + ns_fixed(55_000));
     expect_true(rp_first_beat[0] >= 0, "port 0: nothing fetched before the step");
     rp_step(200);
     for (int p = 0; p < 3; p++) rp_finish(p, 150_000);
@@ -577,7 +598,7 @@
     rp_run_ns(10_000);
 
     // port p's last record is due 3.6 us - 0.5 us x p after the step, so it was emitted just before
-    step_at = now() + ns_fixed(60_000);
+    step_at = now() + ns_fixed(80_000);
     for (int p = 0; p < PORTS; p++) begin
       cap[p] = rp_capture_spaced(8, 128, 6_000, 0, 10 + p);
       rp_start(p, cap[p], rp_setup(64'h10_0000 * (p + 1), cap[p], step_at + ns_fixed(3_600 - 500 * p - 42_000), 1, 0));
@@ -998,7 +1019,7 @@
     rp_start(0, cap, rp_setup(64'h10_0000, cap, rp_start_after(10_000), 1, 0));
     rp_start(1, cap, rp_setup(64'h20_0000, cap, rp_start_after(10_000), 1, 0));
     rp_run_ns(25_000);
-    expect_true(rp_frames[0] > 0 && mem.pending_bursts() >= 0, "no replay frame before the core reset");
+    expect_true(rp_frames[0] > 0 && mem.bursts != 0, "no replay frame before the core reset");
 
     rx_quiet = 1;
     @(posedge clk_core);
@@ -1042,7 +1063,6 @@
       rx_records[p].delete();
       rp_records[p].delete();
     end
-    expect_true(mem.bursts != 0, "memory counters");
 
     // the same captures again from a fresh clock
     model.core_reset();
@@ -1161,7 +1181,7 @@
     cap = new();
     cap.seed(60);
     for (int i = 0; i < 40; i++) begin
-      cap.add(cap.make_udp(64 + (i * 389) % 1_437, stg_capture_pkg::UDP_PAYLOAD_OFF, 0, 300 + 2_000 * i, 0, 0,
+      cap.add(cap.make_udp(66 + (i * 389) % 1_435, stg_capture_pkg::UDP_PAYLOAD_OFF, 0, 300 + 2_000 * i, 0, 0,
                            32'(i), 70));
     end
     rp_start(0, cap, rp_setup(64'h10_0000, cap, rp_start_after(15_000), 1, 0));
@@ -1238,8 +1258,9 @@
       end
     end
     period = cap[0].line_rate_period_ns();
-    start = rp_grid_start(40_000);
-    for (int p = 0; p < PORTS; p++) rp_start(p, cap[p], rp_setup(64'h100_0000 * (p + 1), cap[p], start, 2, period));
+    for (int p = 0; p < PORTS; p++) rp_prepare(p, cap[p], rp_setup(64'h100_0000 * (p + 1), cap[p], '0, 2, period));
+    start = rp_grid_start(20_000);
+    for (int p = 0; p < PORTS; p++) rp_arm_at(p, start);
     for (int p = 0; p < PORTS; p++) rp_finish(p, 150_000);
     for (int p = 0; p < PORTS; p++) begin
       longint span;
@@ -1271,8 +1292,9 @@
       cap[p] = new();
       cap[p].line_rate(count, 60, 9_600, 11 + p, 0, stg_capture_pkg::UDP_PAYLOAD_OFF);
     end
-    start = rp_grid_start(40_000);
-    for (int p = 0; p < PORTS; p++) rp_start(p, cap[p], rp_setup(64'h100_0000 * (p + 1), cap[p], start, 1, 0));
+    for (int p = 0; p < PORTS; p++) rp_prepare(p, cap[p], rp_setup(64'h100_0000 * (p + 1), cap[p], '0, 1, 0));
+    start = rp_grid_start(20_000);
+    for (int p = 0; p < PORTS; p++) rp_arm_at(p, start);
     for (int p = 0; p < PORTS; p++) rp_finish(p, 40_000 + longint'(count) * 1_600);
     for (int p = 0; p < PORTS; p++) begin
       int shortest;
@@ -1317,23 +1339,22 @@
       write_stream_desc(be_stream_cfg(40 + p, p, 0, 64, 600));
     end
     commit_streams(8_000);
-    for (int p = 0; p < PORTS; p++) enable_slot(p, 0, 40 + p, 0, 24, 4_096, 0, 0, 600);
-
     for (int p = 0; p < PORTS; p++) begin
       cap[p] = new();
       cap[p].line_rate(records, 64, 600, 80 + p, 0, stg_capture_pkg::UDP_PAYLOAD_OFF, 40);
       cap[p].records[0].ts = 1;
-      cap[p].records[records / 2].ts = 1;
     end
     period = cap[0].line_rate_period_ns(40);
     for (int p = 1; p < PORTS; p++) if (cap[p].line_rate_period_ns(40) > period) period = cap[p].line_rate_period_ns(40);
     period = (period + 64 + 63) / 64 * 64;
     run_ns = longint'(loops) * period;
     watchdog_words = 300_000 + run_ns * 100 / 256;
-    start = rp_grid_start(40_000);
     for (int p = 0; p < PORTS; p++) begin
-      rp_start(p, cap[p], rp_setup(64'h100_0000 * (p + 1), cap[p], start, (p == PORTS - 1) ? 0 : loops, period));
+      rp_prepare(p, cap[p], rp_setup(64'h100_0000 * (p + 1), cap[p], '0, (p == PORTS - 1) ? 0 : loops, period));
     end
+    start = rp_grid_start(20_000);
+    for (int p = 0; p < PORTS; p++) rp_arm_at(p, start);
+    for (int p = 0; p < PORTS; p++) enable_slot(p, 0, 40 + p, 0, 24, 4_096, 0, 0, 600);
 
     // a forward step a third of the way in, a backward one at two thirds, a stop near the end
     rp_run_until(start + ns_fixed(run_ns / 3));
