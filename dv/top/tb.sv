@@ -67,7 +67,7 @@ module tb;
   logic        pps_out;
   logic                  m_axi_arvalid;
   logic                  m_axi_arready;
-  logic [RP_ADDR_W_MAX-1:0] m_axi_araddr;
+  logic [CFG.replay_addr_w-1:0] m_axi_araddr;
   logic [RP_ID_W-1:0]    m_axi_arid;
   logic [7:0]            m_axi_arlen;
   logic [2:0]            m_axi_arsize;
@@ -177,7 +177,7 @@ module tb;
 
   // capture memory, reset with the core domain
   stg_axi_mem #(
-    .ADDR_W(RP_ADDR_W_MAX),
+    .ADDR_W(CFG.replay_addr_w),
     .ID_W  (RP_ID_W),
     .PORTS (PORTS)
   ) mem (
