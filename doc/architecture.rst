@@ -24,7 +24,7 @@ Units
    * - ``stg_host``
      - 1
      - AXI4-Lite slave, clock crossing, core-side register bus, commit engine with change-time
-       checks, interrupt
+       and replay checks, interrupt
    * - ``stg_ptc``
      - 1
      - PTP clock with fractional increment and ppb adjustment, set and step, time-line epoch and
@@ -32,7 +32,8 @@ Units
        and PPS-in capture
    * - ``stg_cal``
      - 4 engines
-     - Calendar banks, lookahead emission, boundary swap, re-anchor after a step
+     - Calendar banks, lookahead emission, boundary swap, re-anchor after a step, replay request
+       mux
    * - ``stg_strm``
      - 1
      - Descriptors and version bits, modifier definitions and lists, sequence and build state,
@@ -43,7 +44,7 @@ Units
    * - ``stg_hdr``
      - 1, with 4 lane front ends
      - Template byte and layout memories, template fetch, field placement, length fields,
-       signature placeholders
+       signature placeholders, copy of replay frames
    * - ``stg_pay``
      - 4
      - Payload generator at 128 bits a cycle
@@ -60,7 +61,7 @@ Units
        words, 25GMII
    * - ``stg_stat``
      - 1
-     - Per-port and per-stream counters with snapshot, transmit timestamp FIFO
+     - Per-port, replay and per-stream counters with snapshot, transmit timestamp FIFO
    * - ``stg_rx_port``
      - 4
      - 25GMII receive with starts in lanes 0 and 4, frame checks, CRC-32, signature search and
@@ -72,8 +73,10 @@ Units
 
 ``stg_top`` instantiates the units and connects their ports by name. It takes one configuration
 struct parameter (``stg_cfg_t``) holding the numbers of ports, streams, entries, templates and
-background slots, the staging size, the timestamp FIFO depth and the lookahead. ``STG_CFG_FULL`` is
-the full build and ``STG_CFG_REDUCED`` the one-port build used for layout.
+background slots, the staging size, the timestamp FIFO depth, the lookahead, and the replay buffer
+size, memory address width and burst length. ``STG_CFG_FULL`` is the full build and
+``STG_CFG_REDUCED`` the one-port build used for layout. Both builds carry the capture replay and
+its AXI4 read port, the reduced one with its single port.
 
 Data flow
 ---------
@@ -222,6 +225,21 @@ states. A swap made when the walk restarts after a step keeps the old calendar i
 commit pending, until the anchor unit has placed the walk, so both change in the word emission
 restarts.
 
+``stg_cal_engine`` joins three modules by name. ``stg_cal_walk`` holds the walk position, the entry
+pipeline, the head decisions, the lower bound and the request FIFO. ``stg_cal_swap`` holds the
+commit, swap and re-anchor control with the anchor unit and the operational view that the host
+reads. ``stg_cal_bank`` holds the two banks and the host port. The time sums and the split time
+compares that they share are functions of ``stg_cal_pkg``.
+
+While ``rp_active`` of a port is high, ``stg_cal`` passes the port's replay requests and replay
+next time to ``tt_req`` and ``cal_next`` in place of the engine's, and routes ``tt_req_ready`` to
+the replay. The mux is one level of logic behind registered sources on both sides. A replay is
+armed only on a port whose calendar is empty, and it ends only when it has nothing left to emit,
+so neither source holds a request when ``rp_active`` changes. Assertions check both conditions.
+Calendar requests carry the replay bit and fields at zero. ``cal_oper_nonzero`` and
+``cal_admin_nonzero`` tell the replay unit and the host whether ``C_OPER_COUNT`` and
+``C_ADMIN_COUNT`` of a port are nonzero.
+
 Request stage
 ~~~~~~~~~~~~~
 
@@ -252,6 +270,9 @@ Job stage
 The job stage makes one job every two cycles over all ports. It reads and writes the sequence
 memory and the build-state memory once per job, with a bypass for back-to-back jobs of one stream.
 It reads the modifier definitions and all eight list values of the template copy in one access.
+``stg_strm_job`` holds the issue slot, the state memories and stages 1 and 2, ``stg_strm_draw``
+the list reads, random draws and job assembly of stages 3 to 6, and ``stg_strm_out`` the PRBS
+offset, the jump-ahead and the job FIFOs of stages 7 to 9.
 
 It assigns the sequence number, decides injection from the injection counters, computes the frame
 length, the eight field values and the PRBS start state, and computes the PRBS state saved for the
@@ -287,6 +308,8 @@ From acceptance of a stream commit with change time T, the request stage chooses
 marked stream or template when the TT scheduled time, or TL for a BE request, is at or after T.
 ``stg_strm`` counts jobs per template and template copy, from the request stage until the lane
 reports ``tmpl_release`` with the job's template and copy after reading its last template line.
+Each of the 1,024 counters compares its own template and copy with the take and the four releases
+of the cycle.
 The counts are at most 60, the jobs that four ports can hold in their TT and BE job FIFOs (six and
 four places) and their lanes (five jobs). The commit completes when every calendar has emitted past
 T, no TT request scheduled below T remains in a request FIFO, the request stage or the FIFO between
@@ -334,6 +357,18 @@ payload, and writes length minus 4 bytes. ``stg_csum`` computes the IPv4 and UDP
 lines pass, writes the lines that carry checksum fields last, and pushes the frame's record after
 its last line, at which point the frame becomes visible to the sequencer.
 
+A TT job with the replay bit is copied instead of built. The lane reserves its lines in the TT
+buffer like any TT job and pulses ``rp_taken`` in the cycle the reservation is granted, which
+hands the record to the lane. It fetches no template and releases none. The build slot then pulls
+the frame's lines from the replay buffer on ``rp_line_valid`` and ``rp_line_ready``, one a cycle
+while the buffer offers them, and marks every byte as a header byte with no field, checksum word or
+held line. ``stg_pay`` and ``stg_csum`` therefore pass the bytes unchanged and only clear the bytes
+past the frame end in its last line. The record carries stream 0, the tag in place of the sequence
+number, a zero sequence row, the stamp, bad-FCS and timestamp flags and the signature offset of the
+job, and the replay bit. Because replay and built jobs take the same holding register, prep slot
+and build slot, they stay in job order, and a 64-byte replay frame takes the same 9 cycles as a
+built one.
+
 Staging and launch
 ------------------
 
@@ -356,13 +391,15 @@ k follows in cycle L + k without gaps for (length + 3) / 8 words, rounded down, 
 at the pins in cycle c + 4 (``LAUNCH_LATENCY``). The MAC's start permission is combinational.
 
 The MAC sends the preamble word, the data with the signature patched and the compensation word
-written, the FCS and the terminate character. The signature takes the launch time, the late bit and
+written, the FCS and the terminate character. The signature is patched only when the record's
+``sig_en`` is set, at its ``sig_off`` of up to 254 bytes, and bytes of a signature that would fall
+in the FCS are not sent. The signature takes the launch time, the late bit and
 the time-line epoch of the launch cycle, which is the epoch of the preamble word. The epoch comes
 from ``tl_epoch`` and not from the record, because a background frame built before a step can
 leave after it. The CRC-32 step is the package function ``crc32_bytes``, which the receive ports
 share. The share of each word's data is formed a stage ahead, so only the share of the running
 value stays in the word-to-word loop. It sends a launch event to ``stg_stat`` in cycle
-L + 1. It keeps the deficit idle count, counts the terminate character as the first gap byte, and
+L + 1, with the record's replay bit. It keeps the deficit idle count, counts the terminate character as the first gap byte, and
 turns the gap rule of the interface specification into the first word at which the next frame may
 start.
 
@@ -400,12 +437,14 @@ calendar queue becomes a job as usual, because it counts as a frame being built.
 
 The lane discards an old TT job that has not asked for lines. It reports the job on ``lane_flush``
 with its stream, length and sequence row, and releases its template copy as if it had been
-built. A frame that asked for lines before the step is built to the end. The staging unit flushes
+built. An old replay job is discarded in the same place without a report, because its record was
+never taken from the replay buffer and ``stg_replay`` emits it again after the rewind. A frame that asked for lines before the step is built to the end. The staging unit flushes
 old TT records from the head of the record queue, one every two cycles, and frees their lines at
 once. Lines already in the prefetch are popped unsent after the frame on the wire has taken its
 last line. Each flushed record and each lane discard becomes exactly one flush event, which goes to
 ``stg_stat`` and into a rewind queue of 512 entries in the same cycle, and flushing waits while
-either is full. The rewind queue is two single-port banks by entry parity behind a four-entry
+either is full. The flush event of a replay frame carries the replay bit, is seen by ``stg_replay``
+as well, and stays out of the rewind queue, because the frame has no stream state. The rewind queue is two single-port banks by entry parity behind a four-entry
 output stage.
 
 Rewinds are applied in any order. The job stage reads the stream's sequence row in the rewind's
@@ -466,10 +505,16 @@ stream parity, and each bank has its own read-modify-write pipeline with a same-
 issuing on alternate cycles. A snapshot clears the 4,096 per-stream copied flags in one cycle, as a
 core reset does. The first update of a stream after a snapshot copies its old value into the
 snapshot memory and sets the flag. A host read returns the snapshot memory for a flagged stream
-and the live value otherwise, ordered through the same pipeline. The per-port counters are flops,
-updated one cycle after the events and read live. A low-word read of any counter holds its high
-word for the read that follows. The timestamp FIFO takes launch events of streams with the
-timestamp flag.
+and the live value otherwise, ordered through the same pipeline. The twelve per-port counters of
+each port are ``stg_counter64`` instances, updated one cycle after the events and read live. A
+low-word read of any counter holds its high word for the read that follows. The timestamp FIFO
+takes launch events of streams with the timestamp flag.
+
+Replay launch and flush events carry the replay bit. They update the port counters and the
+port's replay counters, and are kept out of the launch and flush FIFOs, so they never reach a
+per-stream counter. A replay launch with the timestamp flag enters the timestamp FIFO with its
+replay bit, which ``T_ID`` shows in bit 30, and with its stream field and tag as the MAC passes
+them on (stream 0, the tag in the sequence field).
 
 Receive analyzer
 ----------------
@@ -548,16 +593,17 @@ borrow, and the nanoseconds as a signed 33-bit number. The second tests for a se
 of 0 to 5, which a difference that wraps the 48-bit seconds never passes, and picks its constant
 of 0 to 5 x 10^9. The third adds the two in 35 bits, and the compare against ``R_LAT_MAX``
 follows in the next stage. The compensation word takes three stages beside them: the 19-bit sum
-of the launch time words, the late bit and the epoch, then the one's complement fold, then the
-compare. A nanoseconds field of 10^9 or more fails the field checks of its candidate.
+of the launch time words, the late bit and the epoch (the package function ``sig_sum``, which the
+MAC and ``sig_comp`` also use), then the one's complement fold, then the compare. A nanoseconds field of 10^9 or more fails the field checks of its candidate.
 
 Counters
 ^^^^^^^^
 
 The increments of the nine counters are formed from the check result and registered. Each 64-bit
-counter is four 16-bit pieces. The lowest piece adds the increment, and each piece above it takes
-one through a mux when every piece between carries, so no carry chain spans the counter and a read
-never sees a half-updated value. ``R_CLEAR`` zeros the counters in the cycle it reaches the port.
+counter is an ``stg_counter64``, shared with the statistics unit, of four 16-bit segments. The
+lowest segment adds the increment, and each segment above it takes one through a mux when every
+segment between carries, so no carry chain spans the counter and a read never sees a
+half-updated value. ``R_CLEAR`` zeros the counters in the cycle it reaches the port.
 
 Pipeline
 ^^^^^^^^
@@ -871,7 +917,11 @@ Register bus
 ------------
 
 ``stg_host`` turns each AXI4-Lite access into one core-domain register request, a single-cycle
-pulse, with one request in flight. The unit owning the window answers with a single-cycle response
+pulse, with one request in flight. The replay window is passed to the bus like every unit window
+and answered by ``stg_replay``. A calendar commit is refused with the replay reason after the busy,
+time and parameter checks when the port's ``rp_active`` is high and ``stg_cal`` reports a nonzero
+administrative count, and the end events of each port's replay set its done, stopped or error
+interrupt bit. The unit owning the window answers with a single-cycle response
 within 256 cycles and drives zero otherwise, and ``stg_host`` ORs the responses. It answers
 ``SLVERR`` itself for addresses outside every window, for addresses with bits [1:0] not zero and
 writes whose strobes are not all set, which never reach the units, and when no response arrives in
