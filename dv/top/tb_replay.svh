@@ -54,7 +54,10 @@
     end
   end
 
+  // The memory's reset rule sees the design's outputs at the first clock edge of the run, before the
+  // reset that has been low since time zero has reached every flop, so its counts restart after boot.
   function automatic void rp_models();
+    mem.clear_counters();
     for (int p = 0; p < PORTS; p++) begin
       rp_ref[p] = new(p, sb.timeline[p]);
       rp_frames[p] = 0;
@@ -430,7 +433,7 @@
 
   function automatic fixed_t rp_start_after(longint ahead_ns);
     fixed_t t;
-    t = now() + ns_fixed(ahead_ns);
+    t = after(now(), ahead_ns);
     return t - (t % NS_ONE);
   endfunction
 
