@@ -511,16 +511,16 @@
     cap = new();
     for (int i = 0; i < 3; i++) cap.add(rp_record_l2(64, 300 + 250 * i, 910, i, 32'(i)));
     expect_true(cap.size() == 240, $sformatf("capture of three 64-byte records takes %0d bytes", cap.size()));
-    rp_start(0, cap, rp_setup(64'h1_0000, cap, rp_start_after(20_000), 2, 2_000));
     stray = '{8'h00, 8'h00, 8'h00, 8'h00, 8'h32, 8'h00, 8'h00, 8'h00, 8'd64, 8'h00, 8'h00, 8'h00, 8'hEF, 8'hBE, 8'hAD,
               8'hDE};
     mem.write_bytes(64'h1_0000 + 240, stray);
+    rp_start(0, cap, rp_setup(64'h1_0000, cap, rp_start_after(20_000), 2, 2_000));
 
     // odd lengths, so no loop ends on a row
     mixed = new();
     foreach (lengths[i]) mixed.add(rp_record_l2(lengths[i], 200 + 400 * i, 911, i, 32'(i)));
-    rp_start(1, mixed, rp_setup(64'h2_0000, mixed, rp_start_after(20_000), 3, 2_400));
     mem.write_bytes(64'h2_0000 + mixed.size(), stray);
+    rp_start(1, mixed, rp_setup(64'h2_0000, mixed, rp_start_after(20_000), 3, 2_400));
 
     rp_finish(0, 40_000);
     rp_finish(1, 40_000);
