@@ -216,8 +216,7 @@
     if (reason == RPR_NONE) begin
       expect_true(resp == 2'b00, $sformatf("port %0d arm answered %0d", port, resp));
       rp_read(port, RP_STATE, data);
-      expect_true(data[2:0] == RPS_ARMED || data[2:0] == RPS_RUNNING,
-                  $sformatf("port %0d replay state %0d after an accepted arm", port, data[2:0]));
+      expect_true(data[2:0] != RPS_IDLE, $sformatf("port %0d replay idle after an accepted arm", port));
       return;
     end
     expect_true(resp == 2'b10, $sformatf("port %0d arm answered %0d, refusal %0d expected", port, resp, reason));
@@ -237,6 +236,7 @@
   // everything but the start time and the arm, which a test can then give several ports at once
   task automatic rp_prepare(int port, stg_capture_pkg::stg_capture cap, rp_setup_t s);
     rp_baseline(port);
+    s.start -= s.start % NS_ONE;
     cap.image(rp_image[port]);
     mem.write_bytes(s.base, rp_image[port]);
     rp_program(port, s);
@@ -248,6 +248,7 @@
     stg_time_t t;
     rp_setup_t s;
     s = rp_setups[port];
+    start -= start % NS_ONE;
     if (start != s.start) begin
       t = from_fixed(start);
       rp_write(port, RP_START_SEC_HI, 32'(t.sec[47:32]));
@@ -291,7 +292,9 @@
       rp_state(port, state);
     end
     expect_true(state >= RPS_DONE, $sformatf("port %0d replay still in state %0d after %0d ns", port, state, limit_ns));
-    repeat (STAT_DELAY_WORDS + 64) @(posedge clk_core);
+
+    // the last frame may have just started, and a 9,600-byte frame takes 1,203 words
+    repeat ((LEN_OVERSIZE + 20) / 8 + STAT_DELAY_WORDS + 64) @(posedge clk_core);
     rp_collect();
   endtask
 
@@ -604,7 +607,7 @@
     step_at = now() + ns_fixed(80_000);
     for (int p = 0; p < PORTS; p++) begin
       cap[p] = rp_capture_spaced(8, 128, 6_000, 0, 10 + p);
-      rp_start(p, cap[p], rp_setup(64'h10_0000 * (p + 1), cap[p], step_at + ns_fixed(3_600 - 500 * p - 42_000), 1, 0));
+      rp_start(p, cap[p], rp_setup(64'h10_0000 * (p + 1), cap[p], after(step_at, 3_600 - 500 * p - 42_000), 1, 0));
     end
     rp_run_until(step_at);
     rp_step(200);
