@@ -277,6 +277,21 @@
     for (int p = 0; p < PORTS; p++) if (rp_divert[p] && event_at >= 0) rp_ref[p].step(event_at);
   endtask
 
+  // the magnitude first, then the command at a set time
+  task automatic rp_step_at(longint offset_ns, fixed_t fire_at, output longint event_at);
+    logic [31:0] previous;
+    gm.step_magnitude(offset_ns);
+    gm.event_count(previous);
+    rp_run_until(fire_at - ns_fixed(1_000));
+    while (now() < fire_at) @(posedge clk_core);
+    gm.step_command(offset_ns < 0);
+    gm.locate_step(previous, offset_ns, event_at);
+    expect_true(event_at >= 0, "replay step: event not found on the time line");
+    $display("tb: replay step of %0d ns at word %0d, %0d words after the set time", offset_ns, event_at,
+             event_at - gm.timeline.word_of(fire_at));
+    for (int p = 0; p < PORTS; p++) if (rp_divert[p] && event_at >= 0) rp_ref[p].step(event_at);
+  endtask
+
   // the event word of the latest set or step, for steps taken by the generator's own routine
   function automatic longint rp_latest_event(int p);
     return sb.timeline[p].seg_word[sb.timeline[p].seg_word.size() - 1];
@@ -551,8 +566,8 @@
                                                                   count, rp_late[0]));
   endtask
 
-  // armed replay keeps its start across a step, stale records move by R - (L + r), a sparse
-  // capture keeps its times
+  // An armed replay keeps its start across steps and a sparse capture keeps its times. A step of
+  // +10 us leaves the running capture's next records behind R, so they move by R - (L + r).
   task automatic test_rp_review1();
     stg_capture_pkg::stg_capture armed;
     stg_capture_pkg::stg_capture dense;
@@ -566,12 +581,14 @@
     armed = rp_capture_spaced(6, 128, 3_000, 0, 1);
     dense = rp_capture_spaced(60, 128, 1_000, 0, 2);
     sparse = rp_capture_spaced(4, 128, 25_000, 0, 3);
-    rp_start(0, armed, rp_setup(64'h1_0000, armed, t0 + ns_fixed(85_000), 1, 0));
-    rp_start(1, dense, rp_setup(64'h2_0000, dense, t0 + ns_fixed(25_000), 1, 0));
-    rp_start(2, sparse, rp_setup(64'h3_0000, sparse, t0 + ns_fixed(25_000), 1, 0));
-    rp_run_until(t0 + ns_fixed(55_000));
+    rp_start(0, armed, rp_setup(64'h1_0000, armed, t0 + ns_fixed(85_000), 1, 1_000_000));
+    rp_start(1, dense, rp_setup(64'h2_0000, dense, t0 + ns_fixed(25_000), 1, 1_000_000));
+    rp_start(2, sparse, rp_setup(64'h3_0000, sparse, t0 + ns_fixed(25_000), 1, 1_000_000));
+    rp_run_until(t0 + ns_fixed(45_000));
     expect_true(rp_first_beat[0] >= 0, "port 0: nothing fetched before the step");
     rp_step(200);
+    rp_run_until(t0 + ns_fixed(60_000));
+    rp_step(10_000);
     for (int p = 0; p < 3; p++) rp_finish(p, 150_000);
     $display("FIGURE rp_review1 shift_ns port 1 %0d to %0d, port 0 first frame word %0d, port 2 %0d to %0d",
              rp_ref[1].shift_lo, rp_ref[1].shift_hi, rp_first_start[0], rp_ref[2].shift_lo, rp_ref[2].shift_hi);
@@ -584,7 +601,12 @@
     mod_cfg_t none[$];
     stg_capture_pkg::stg_capture cap[PORTS];
     fixed_t step_at;
-    watchdog_words = 400_000;
+    fixed_t last_due[PORTS];
+    fixed_t event_time;
+    longint event_at;
+    bit emitted[PORTS];
+    int discarded;
+    watchdog_words = 500_000;
     boot();
     rp_models();
     template_l2(0, none);
@@ -599,30 +621,41 @@
     commit_streams(8_000);
     for (int p = 0; p < PORTS; p++) begin
       rp_divert[p] = 1;
-      enable_slot(p, 0, 40 + p, 0, 300, 19_600, 0, 0, 9_600);
+      enable_slot(p, 0, 40 + p, 0, 2_000, 19_600, 0, 0, 9_600);
     end
     rp_run_ns(10_000);
 
-    // port p's last record is due 3.6 us - 0.5 us x p after the step, so it was emitted just before
+    // The step's event comes about 70 ns after its command. Port p's last record is emitted 10 to 85 ns
+    // before the event, while its copy may still wait behind a 9,600-byte background build.
     step_at = now() + ns_fixed(80_000);
     for (int p = 0; p < PORTS; p++) begin
-      cap[p] = rp_capture_spaced(8, 128, 6_000, 0, 10 + p);
-      rp_start(p, cap[p], rp_setup(64'h10_0000 * (p + 1), cap[p], after(step_at, 3_600 - 500 * p - 42_000), 1, 0));
+      cap[p] = rp_capture_spaced(4, 128, 20_000, 0, 10 + p);
+      last_due[p] = after(step_at, 70 + 4_000 - 10 - 25 * p);
+      rp_start(p, cap[p], rp_setup(64'h10_0000 * (p + 1), cap[p], after(last_due[p], -60_000), 1, 1_000_000));
     end
-    rp_run_until(step_at);
-    rp_step(200);
+    rp_step_at(200, step_at, event_at);
+
+    // emitted for certain when its time was inside the lookahead 10 ns before the event
+    event_time = gm.timeline.time_of(event_at - 1);
+    for (int p = 0; p < PORTS; p++) emitted[p] = last_due[p] + ns_fixed(10) < event_time + ns_fixed(4_000);
     rp_run_ns(20_000);
     for (int p = 0; p < PORTS; p++) disable_slot(p, 0);
+    discarded = 0;
     for (int p = 0; p < PORTS; p++) begin
       longint flushed;
       rp_finish(p, 40_000, 0);
       port_counter(p, S_RP_FLUSHED, flushed);
-      $display("FIGURE rp_review2 port %0d sent %0d flushed %0d background %0d", p, rp_frames[p], flushed,
-               rp_be_frames[p]);
-      expect_true(rp_frames[p] + flushed == 8, $sformatf("port %0d: %0d sent and %0d flushed of 8 records", p,
+      if (emitted[p] && flushed == 0) discarded++;
+      $display("FIGURE rp_review2 port %0d sent %0d flushed %0d last record emitted before the step %0d background %0d",
+               p, rp_frames[p], flushed, emitted[p], rp_be_frames[p]);
+      expect_true(rp_frames[p] + flushed == 4, $sformatf("port %0d: %0d sent and %0d flushed of 4 records", p,
                                                          rp_frames[p], flushed));
       expect_true(rp_be_frames[p] > 0, $sformatf("port %0d: no background frame", p));
     end
+
+    // a port whose last record was emitted and not flushed had it discarded and emitted again
+    $display("FIGURE rp_review2 last records discarded and emitted again %0d of %0d", discarded, PORTS);
+    expect_true(discarded > 0, "no port had its last record discarded by the step, the case was not reached");
   endtask
 
   // tags that read as stream and sequence pairs must not reach the launch marks or stream counters
