@@ -566,34 +566,47 @@
                                                                   count, rp_late[0]));
   endtask
 
-  // An armed replay keeps its start across steps and a sparse capture keeps its times. A step of
-  // +10 us leaves the running capture's next records behind R, so they move by R - (L + r).
+  // An armed replay (port 0) keeps its start across steps, and a sparse capture whose next record lies
+  // beyond R at both steps (port 3) keeps its times. Port 2's next record is due just past the
+  // lookahead at the +200 ns step, so it falls below R and port 2 moves by R - (L + r), and the +10 us
+  // step, whose R lies before port 2's next record, keeps that move. The +10 us step leaves port 1's
+  // next records behind R, so they move.
   task automatic test_rp_review1();
     stg_capture_pkg::stg_capture armed;
     stg_capture_pkg::stg_capture dense;
     stg_capture_pkg::stg_capture sparse;
+    stg_capture_pkg::stg_capture far;
     fixed_t t0;
+    fixed_t fire_first;
+    fixed_t fire_second;
+    longint event_at;
     watchdog_words = 400_000;
     boot();
     rp_models();
     mem.set_latency(100, 50);
-    t0 = now();
+    t0 = rp_start_after(0);
+    fire_first = t0 + ns_fixed(45_000);
+    fire_second = t0 + ns_fixed(57_000);
     armed = rp_capture_spaced(6, 128, 3_000, 0, 1);
     dense = rp_capture_spaced(60, 128, 1_000, 0, 2);
     sparse = rp_capture_spaced(4, 128, 25_000, 0, 3);
+    far = rp_capture_spaced(4, 128, 25_000, 0, 4);
     rp_start(0, armed, rp_setup(64'h1_0000, armed, t0 + ns_fixed(85_000), 1, 1_000_000));
     rp_start(1, dense, rp_setup(64'h2_0000, dense, t0 + ns_fixed(25_000), 1, 1_000_000));
-    rp_start(2, sparse, rp_setup(64'h3_0000, sparse, t0 + ns_fixed(25_000), 1, 1_000_000));
-    rp_run_until(t0 + ns_fixed(45_000));
-    expect_true(rp_first_beat[0] >= 0, "port 0: nothing fetched before the step");
-    rp_step(200);
-    rp_run_until(t0 + ns_fixed(60_000));
-    rp_step(10_000);
-    for (int p = 0; p < 3; p++) rp_finish(p, 150_000);
-    $display("FIGURE rp_review1 shift_ns port 1 %0d to %0d, port 0 first frame word %0d, port 2 %0d to %0d",
-             rp_ref[1].shift_lo, rp_ref[1].shift_hi, rp_first_start[0], rp_ref[2].shift_lo, rp_ref[2].shift_hi);
-    expect_true(rp_ref[0].shift_hi == 0 && rp_ref[2].shift_hi == 0, "an armed or sparse replay moved at the step");
-    expect_true(rp_ref[1].shift_lo > 0, "the running replay did not move at the step");
+
+    // the event comes about 80 ns after the command, and port 2's record 1 is due 4,100 ns after it
+    rp_start(2, sparse, rp_setup(64'h3_0000, sparse, fire_first + ns_fixed(80 + 4_100) - ns_fixed(25_000), 1,
+                                 1_000_000));
+    rp_start(3, far, rp_setup(64'h4_0000, far, t0 + ns_fixed(30_000), 1, 1_000_000));
+    rp_step_at(200, fire_first, event_at);
+    expect_true(rp_first_beat[0] >= 0 && rp_first_beat[0] < event_at, "port 0: nothing fetched before the step");
+    rp_step_at(10_000, fire_second, event_at);
+    for (int p = 0; p < 4; p++) rp_finish(p, 150_000);
+    $display("FIGURE rp_review1 shift_ns port 0 %0d to %0d, port 1 %0d to %0d, port 2 %0d to %0d, port 3 %0d to %0d",
+             rp_ref[0].shift_lo, rp_ref[0].shift_hi, rp_ref[1].shift_lo, rp_ref[1].shift_hi, rp_ref[2].shift_lo,
+             rp_ref[2].shift_hi, rp_ref[3].shift_lo, rp_ref[3].shift_hi);
+    expect_true(rp_ref[0].shift_hi == 0 && rp_ref[3].shift_hi == 0, "an armed or sparse replay moved at a step");
+    expect_true(rp_ref[1].shift_lo > 0 && rp_ref[2].shift_lo > 0, "a replay behind R did not move at a step");
   endtask
 
   // loop count 1, the last record behind a long background build when the step comes
