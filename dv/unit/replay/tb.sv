@@ -24,6 +24,7 @@ module tb;
     longint index;
     longint sched;
     int     lines_done;
+    int     taken_at;
   } item_t;
 
   logic clk = 1'b0;
@@ -308,6 +309,7 @@ module tb;
   int error_seen[P];
   bit path_hold = 1'b0;
   int next_known = 0;
+  int copy_lag_max = 0;
   bit next_skip[P];
   int next_unknown = 0;
   bit flush_now[P];
@@ -462,8 +464,11 @@ module tb;
         // take the oldest emitted record
         if (!path_hold && !step.valid && !rp_taken[gp] && path_q[gp].size() != 0
             && copy_q[gp].size() < 2 && $urandom_range(0, 99) < take_pct[gp]) begin
+          item_t head;
           rp_taken[gp] <= 1'b1;
-          copy_q[gp].push_back(path_q[gp].pop_front());
+          head = path_q[gp].pop_front();
+          head.taken_at = cycle;
+          copy_q[gp].push_back(head);
         end
 
         // lines of the taken records
@@ -473,9 +478,14 @@ module tb;
             errors++;
           end else begin
             record_t r;
+            item_t head;
             int n;
             int lines;
-            r = cap[gp][int'(copy_q[gp][0].index % cap[gp].size())];
+            int count;
+            head = copy_q[gp][0];
+            count = cap[gp].size();
+            n = int'(head.index % longint'(count));
+            r = cap[gp][n];
             n = copy_q[gp][0].lines_done;
             lines = (r.len - 4 + 15) / 16;
             for (int k = 0; k < 16; k++) begin
@@ -499,6 +509,9 @@ module tb;
               copy_q[gp][0] = head;
             end
             if (n == lines - 1) begin
+              if (cycle - copy_q[gp][0].taken_at > copy_lag_max) begin
+                copy_lag_max = cycle - copy_q[gp][0].taken_at;
+              end
               void'(copy_q[gp].pop_front());
               launch_wait[gp].push_back(cycle + $urandom_range(1, launch_delay[gp]));
             end
@@ -960,7 +973,7 @@ module tb;
   int discarded_total = 0;
   int moved_total = 0;
 
-  task automatic step_port(int p, longint delta_ns, int rewind_cycles);
+  task automatic step_port(int p, longint delta_ns, int rewind_cycles, bit stop_inside = 1'b0);
     longint oldest;
     longint reanchor;
     longint s0;
@@ -978,6 +991,12 @@ module tb;
     flush_now[p] = 1'b1;
     while (launch_wait[p].size() != 0) @(posedge clk);
     flush_now[p] = 1'b0;
+    // a stop inside the step sequence sends none of the discarded records again
+    if (stop_inside) begin
+      next_skip[p] = 1'b1;
+      reg_write(rp_addr(p, RP_CTRL), 2);
+      exp_end[p] = oldest;
+    end
     repeat (rewind_cycles) @(posedge clk);
     rewind_done <= '1;
     // the restart point is the word time in the cycle of rewind_done plus the lookahead
@@ -985,6 +1004,7 @@ module tb;
     reanchor = from_time(tl) + LOOKAHEAD;
     @(posedge clk);
     rewind_done <= '0;
+    next_skip[p] = 1'b0;
     s0 = exp_sched(p, oldest);
     if (exp_end[p] < 0 || oldest < exp_end[p]) begin
       if (s0 < reanchor) begin
@@ -1025,6 +1045,20 @@ module tb;
       wait_state(3, RPS_DONE, 800_000);
       check_end(3, RPS_DONE, 36);
     end
+  endtask
+
+  // a stop between a step's event word and the end of the port's rewind
+  task automatic test_step_stop();
+    $display("stop inside a step sequence");
+    cap[2].delete();
+    for (int i = 0; i < 8; i++) cap[2].push_back(make_record(1500 * i, $urandom_range(60, 800)));
+    set_lane(2, 100, 5, 100);
+    arm(2, 64'hF8_0000, now_ns() + 20_000, 0, 12_000);
+    while (exp_next[2] < 6) @(posedge clk);
+    step_port(2, 1_000, 40, 1'b1);
+    set_lane(2, 100, 100, 100);
+    wait_state(2, RPS_STOPPED, 100_000);
+    check_end(2, RPS_STOPPED, exp_end[2]);
   endtask
 
   // a step past the start of an armed replay moves its first record to R; a backward step keeps S
@@ -1101,6 +1135,45 @@ module tb;
       wait_state(p, RPS_DONE, 200_000);
       check_end(p, RPS_DONE, 10);
     end
+  endtask
+
+  // four ports of 64-byte frames at line rate, 10 and 11 words apart, from a memory with 1 us
+  // latency: every record is emitted at least 2 us ahead of its time
+  task automatic test_line_rate();
+    longint start;
+    $display("line rate, 64-byte frames");
+    lat_fixed = 390;
+    lat_random = 40;
+    start = now_ns() + 20_000;
+    for (int p = 0; p < P; p++) begin
+      longint rel;
+      cap[p].delete();
+      rel = 0;
+      for (int i = 0; i < 150; i++) begin
+        cap[p].push_back(make_record(rel, 64));
+        rel = rel + ((i % 2 == 0) ? 26 : 29);
+      end
+      set_lane(p, 100, 100, 100);
+      check_margin[p] = 1'b1;
+      late_margin[p] = 2000;
+    end
+    for (int p = 0; p < P; p++) begin
+      arm(p, 64'h200_0000 + 64'h10_0000 * p, start, 3, cap[p][$].rel + 26);
+    end
+    copy_lag_max = 0;
+    for (int p = 0; p < P; p++) begin
+      wait_state(p, RPS_DONE, 200_000);
+      check_end(p, RPS_DONE, 450);
+      check_margin[p] = 1'b0;
+    end
+    // the four lines of a frame leave within 20 cycles of the take, two frame times at line rate
+    $display("longest copy of a 64-byte frame after it was taken: %0d cycles", copy_lag_max);
+    if (copy_lag_max > 20) begin
+      $error("a 64-byte frame took %0d cycles to copy", copy_lag_max);
+      errors++;
+    end
+    lat_fixed = 40;
+    lat_random = 60;
   endtask
 
   // a memory slower than the lookahead: headers arrive before the rest of their records, and
@@ -1203,9 +1276,11 @@ module tb;
     test_step(1'b0);
     test_step(1'b1);
     test_step_armed();
+    test_step_stop();
     test_reset();
     test_arbiter();
     test_slow_memory();
+    test_line_rate();
 
     $display("beats %0d, interleaved %0d, reordered bursts %0d, write and read in one cycle %0d",
              beats_total, interleaves, reorders, meet_cycles);
