@@ -760,15 +760,18 @@ leave late only in the word in which the wire frees after the frame before it.
      - Purpose and pass criterion
      - Status
    * - ``rp_review1``
-     - RP1. Port 0 is armed with its start 30 us after a +200 ns step and its first record
-       fetched, port 1 runs a capture with a record every microsecond, port 2 one every 25 us.
-       Port 0 starts at S, port 1 moves forward by R - (L + r) with its spacing kept, port 2
-       keeps its times.
+     - RP1. A +200 ns step and, 12 us later, a +10 us step. Port 0 is armed with its first
+       record fetched and starts at S. Port 1 has a record every microsecond and moves forward
+       by R - (L + r) at the second step. Port 2's next record is due 100 ns past the lookahead
+       at the first step, so it moves to R, and its later records keep that move through the
+       second step, whose R lies before them. Port 3's records lie beyond R at both steps and
+       keep their times.
      - not run
    * - ``rp_review2``
-     - RP2. Loop count 1 on four ports, each with 9,600-byte background frames, and a step that
-       meets each port's last record 0.4 to 1.9 us after its emission. Every record is sent or
-       flushed exactly once and the replay ends done.
+     - RP2. Loop count 1 on four ports, each with 9,600-byte background frames, and a +200 ns
+       step whose event comes 10 to 85 ns after each port's last record was emitted. Every
+       record is sent or flushed exactly once, the replay ends done, and at least one port had
+       its last record discarded by the step and emitted again.
      - not run
    * - ``rp_review3``
      - RP3. 9,600-byte records back to back with 4 us read latency. No frame is late.
