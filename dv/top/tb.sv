@@ -24,12 +24,17 @@ module tb;
   // clocks, resets and the word count
   logic clk_core = 0;
   logic clk_host = 0;
-  logic rst_core_n = 0;
+  logic rst_core_n;
   logic rst_host_n = 0;
   longint word = 0;
   longint watchdog_words = 400_000;
 
   always #(CORE_HALF_PS) clk_core = ~clk_core;
+
+  // The core reset falls from unknown at 1 ps, so the design's asynchronous resets act before the
+  // first clock edge. Held low from time zero it would give no edge, and the outputs would stay
+  // unknown until that edge, where the memory model checks them.
+  initial #1 rst_core_n = 1'b0;
 
   initial begin
     #(1737);

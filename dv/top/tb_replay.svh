@@ -54,8 +54,6 @@
     end
   end
 
-  // The memory's reset rule sees the design's outputs at the first clock edge of the run, before the
-  // reset that has been low since time zero has reached every flop, so its counts restart after boot.
   function automatic void rp_models();
     mem.clear_counters();
     for (int p = 0; p < PORTS; p++) begin
@@ -1328,6 +1326,28 @@
     expect_true(mem.interleaved_beats > 0 && mem.reordered_bursts > 0, "read data never interleaved or reordered");
   endtask
 
+  // Back-to-back records of the lengths given, each starting in the first word the wire timing allows
+  // after the one before (the smallest time-triggered gap), 0.28 to 1.28 ns into its word.
+  function automatic void rp_back_to_back(stg_capture_pkg::stg_capture cap, const ref int lengths[$]);
+    longint word_index;
+    int deficit;
+    int gap;
+    word_index = 0;
+    deficit = 0;
+    foreach (lengths[i]) begin
+      longint rel;
+      int unsigned off;
+      rel = (word_index * 256 + 128) / 100;
+      off = (lengths[i] >= 66) ? stg_capture_pkg::UDP_PAYLOAD_OFF : stg_capture_pkg::NO_SIGNATURE;
+      cap.add(cap.make_udp(lengths[i], off, int'(rel / 1_000_000_000), int'(rel % 1_000_000_000), 0, 0, 32'(i), 7));
+      gap = deficit + 5;
+      while ((8 + lengths[i] + gap) % 8 != 0) gap++;
+      deficit = deficit + 12 - gap;
+      if (deficit < 0) deficit = 0;
+      word_index += (8 + lengths[i] + gap) / 8;
+    end
+  endfunction
+
   // target: lengths from 60 to 9,600 bytes back to back, 4 us read latency
   task automatic test_rp_mixed_lengths();
     stg_capture_pkg::stg_capture cap[PORTS];
@@ -1340,9 +1360,20 @@
     mem.set_latency(1_563, 0);
     mem.set_interleave(1);
     mem.clear_counters();
+    // both ends of the range on every port, the rest drawn, small and large lengths mixed
     for (int p = 0; p < PORTS; p++) begin
+      int lengths[$];
+      lengths = '{60, 9_600, 61, 9_599, 64, 9_216};
+      while (lengths.size() < count) begin
+        case ($urandom_range(2))
+          0: lengths.push_back($urandom_range(60, 200));
+          1: lengths.push_back($urandom_range(201, 2_000));
+          default: lengths.push_back($urandom_range(2_001, 9_600));
+        endcase
+      end
       cap[p] = new();
-      cap[p].line_rate(count, 60, 9_600, 11 + p, 0, stg_capture_pkg::UDP_PAYLOAD_OFF);
+      cap[p].seed(11 + p);
+      rp_back_to_back(cap[p], lengths);
     end
     for (int p = 0; p < PORTS; p++) rp_prepare(p, cap[p], rp_setup(64'h100_0000 * (p + 1), cap[p], '0, 1, 0));
     start = rp_grid_start(20_000);
