@@ -752,6 +752,12 @@ addresses. It checks the master's protocol in every test. Frames of a replay por
 the replay reference, background frames of the same port by the scoreboard. A replay frame may
 leave late only in the word in which the wire frees after the frame before it.
 
+Two tests fail against the design. In ``rp_review1`` and ``rp_exact`` a replay frame due up to
+390 ns after the event word of a forward step starts in the word before that event word, stamped
+with that word's time, so it leaves early. In ``rp_review1`` a move of port 2's loop start made at
+the restart of the first step is undone at the restart of the second step, whose R lies before
+the port's next record. With the second step left out the move is kept.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 64 12
@@ -766,86 +772,86 @@ leave late only in the word in which the wire frees after the frame before it.
        at the first step, so it moves to R, and its later records keep that move through the
        second step, whose R lies before them. Port 3's records lie beyond R at both steps and
        keep their times.
-     - not run
+     - fails, listed in ``dv/known_failing.txt``
    * - ``rp_review2``
      - RP2. Loop count 1 on four ports, each with 9,600-byte background frames, and a +200 ns
        step whose event comes 10 to 85 ns after each port's last record was emitted. Every
        record is sent or flushed exactly once, the replay ends done, and at least one port had
        its last record discarded by the step and emitted again.
-     - not run
+     - passes
    * - ``rp_review3``
      - RP3. 9,600-byte records back to back with 4 us read latency. No frame is late.
-     - not run
+     - passes
    * - ``rp_review4``
      - RP4. Three 64-byte records (size 240) in two loops, with a plausible header right past the
        capture, and five odd lengths in three loops. Every frame is byte-exact.
-     - not run
+     - passes
    * - ``rp_review5``
      - RP5. A replay whose tags read as stream and sequence pairs of calendar streams 0 and 904,
        then a step that flushes their staged frames. The streams' numbers run on without a gap
        and their counters count no replay frame.
-     - not run
+     - passes
    * - ``rp_refusals``
      - Each arm refusal (every parameter rule, start past and inside the lookahead, calendar in
        force, calendar commit pending, busy) and the order of the rules, ``SLVERR`` on writes to
        a busy replay, the calendar commit refused for the replay and one with no entries taken, a
        capture at the top of the address space, and a second arm after done.
-     - not run
+     - passes
    * - ``rp_arm_race``
      - A calendar commit and an arm of one port written back to back in both orders. The later
        one is refused.
-     - not run
+     - passes
    * - ``rp_stop``
      - A stop of a replay that loops until stopped, a stop of an armed replay, and stops of an
        idle and a stopped replay, which do nothing.
-     - not run
+     - passes
    * - ``rp_format_errors``
      - A length of 59 and of 9,601, nanoseconds of 10^9, and a record past base + size, one a
        port. Exactly the records before the bad one are sent and its address is latched.
-     - not run
+     - passes
    * - ``rp_bus_errors``
      - ``SLVERR`` and ``DECERR`` beats. Exactly the records before the first one holding a byte
        of the beat are sent and the beat address is latched.
-     - not run
+     - passes
    * - ``rp_reset_core_mid``
      - A core reset during two replays with reads outstanding. The master and the memory go
        quiet, an arm in the first cycle after the release is refused for its cleared size,
        registers and counters read zero, and a new replay runs.
-     - not run
+     - passes
    * - ``rp_reset_host_mid``
      - A host reset alone during a replay, with a read in the first host cycle after. The
        replay runs on and ends done.
-     - not run
+     - passes
    * - ``rp_analyzer``
      - Stamped replay frames looped into the receive analyzer of their port, which measures
        0 ns latency for every frame.
-     - not run
+     - passes
    * - ``rp_timestamps``
      - Timestamp entries of replay frames on two ports, with a late frame and a bad FCS: bit 30
        of ``T_ID``, the tag in ``T_SEQ``, the launch time and the late flag.
-     - not run
+     - passes
    * - ``rp_background``
      - Background frames between replay frames, none late. With 8 us read latency no background
        frame starts between the arm and the first beat, and traffic runs before and after.
-     - not run
+     - passes
    * - ``rp_short_period``
      - Three loops with a period shorter than the capture. Frames leave in record order, late
        ones right after the frame before them.
-     - not run
+     - passes
    * - ``rp_line_rate``
      - Replay target 1. Four ports replay 64-byte frames 10 and 11 words apart, two loops of
        1,000 records, from a memory with 1 us latency, stalls and interleaved read data. Every
        frame leaves in its word with that word's stamp, byte-exact, none late.
-     - not run
+     - passes
    * - ``rp_mixed_lengths``
      - Replay target 2. Four ports replay lengths from 60 to 9,600 bytes back to back with 4 us
        read latency. No frame is late.
-     - not run
+     - passes
    * - ``rp_exact`` (seed 1, and seed 2 with ``+long``)
      - Replay target 3. Four ports with loops, background load, a forward and a backward step and
        a stop. Every frame, counter and timestamp entry equals the reference. The seed 1 line
        sends about 2,000 frames a port and the ``+long`` line 20,000.
-     - not run
+     - fails, listed in ``dv/known_failing.txt``
 
 Cover points
 ------------
