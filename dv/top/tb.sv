@@ -159,7 +159,9 @@ module tb;
   assign m_axi_arcache = '0;
   assign m_axi_arprot = '0;
   assign m_axi_arqos = '0;
-  assign m_axi_rready = 1'b0;
+
+  // the memory model wants read data taken in every cycle outside reset
+  assign m_axi_rready = (rst_core_n === 1'b1);
   for (genvar p = 0; p < PORTS; p++) begin : g_idle
     assign gmii_txd[p] = {8{GMII_IDLE}};
     assign gmii_txc[p] = 8'hFF;
