@@ -24,12 +24,17 @@ module tb;
   // clocks, resets and the word count
   logic clk_core = 0;
   logic clk_host = 0;
-  logic rst_core_n = 0;
+  logic rst_core_n;
   logic rst_host_n = 0;
   longint word = 0;
   longint watchdog_words = 400_000;
 
   always #(CORE_HALF_PS) clk_core = ~clk_core;
+
+  // The core reset falls from unknown at 1 ps, so the design's asynchronous resets act before the
+  // first clock edge. Held low from time zero it would give no edge, and the outputs would stay
+  // unknown until that edge, where the memory model checks them.
+  initial #1 rst_core_n = 1'b0;
 
   initial begin
     #(1737);
@@ -81,14 +86,6 @@ module tb;
   logic [RP_ID_W-1:0] m_axi_rid;
   logic [1:0]  m_axi_rresp;
   logic        m_axi_rlast;
-
-  // replay memory idle: no read is ever accepted or answered
-  assign m_axi_arready = 1'b0;
-  assign m_axi_rvalid = 1'b0;
-  assign m_axi_rdata = '0;
-  assign m_axi_rid = '0;
-  assign m_axi_rresp = 2'b00;
-  assign m_axi_rlast = 1'b0;
 
 `ifndef STG_TB_NO_DUT
   stg_top #(
@@ -153,6 +150,18 @@ module tb;
   assign s_axi_rresp = 2'b00;
   assign irq = 1'b0;
   assign pps_out = 1'b0;
+  assign m_axi_arvalid = 1'b0;
+  assign m_axi_araddr = '0;
+  assign m_axi_arid = '0;
+  assign m_axi_arlen = '0;
+  assign m_axi_arsize = '0;
+  assign m_axi_arburst = '0;
+  assign m_axi_arcache = '0;
+  assign m_axi_arprot = '0;
+  assign m_axi_arqos = '0;
+
+  // the memory model wants read data taken in every cycle outside reset
+  assign m_axi_rready = (rst_core_n === 1'b1);
   for (genvar p = 0; p < PORTS; p++) begin : g_idle
     assign gmii_txd[p] = {8{GMII_IDLE}};
     assign gmii_txc[p] = 8'hFF;
@@ -189,6 +198,32 @@ module tb;
     .rresp  (s_axi_rresp)
   );
 
+  // capture memory, reset with the core domain
+  stg_axi_mem #(
+    .ADDR_W(CFG.replay_addr_w),
+    .ID_W  (RP_ID_W),
+    .PORTS (PORTS)
+  ) mem (
+    .clk          (clk_core),
+    .rst_n        (rst_core_n),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_arqos  (m_axi_arqos),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast)
+  );
+
   stg_gm_model gm (
     .clk    (clk_core),
     .word   (word),
@@ -197,6 +232,9 @@ module tb;
   );
 
   stg_rx_record              rx_records[PORTS][$];
+  stg_rx_record              rp_records[PORTS][$];
+  longint                    rp_free_word[PORTS][$];
+  bit                        rp_divert[PORTS];
   logic                      loopback = 0;
   logic                      rx_quiet = 0;
   logic [PORTS-1:0][63:0]    loop_txd;
@@ -224,7 +262,7 @@ module tb;
     end
 
     always @(posedge clk_core) begin
-      while (rx.frames.size() != 0) rx_records[p].push_back(rx.frames.pop_front());
+      while (rx.frames.size() != 0) rp_route(p, rx.frames.pop_front());
     end
   end
 
@@ -247,6 +285,7 @@ module tb;
   `include "tb_fixes.svh"
   `include "tb_rx.svh"
   `include "tb_rx_net.svh"
+  `include "tb_replay.svh"
 
   // watchdog in core words, lifted by the tests that need longer
   always @(posedge clk_core) begin
