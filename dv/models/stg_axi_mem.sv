@@ -1,6 +1,25 @@
 // testbench arithmetic mixes int, longint and 128-bit times on purpose
 // verilator lint_off WIDTHEXPAND
 // verilator lint_off WIDTHTRUNC
+package stg_axi_mem_pkg;
+
+  // protocol rules of the read master, counted one by one
+  typedef enum int {
+    RULE_AR_STABLE,
+    RULE_ARLEN,
+    RULE_ARSIZE,
+    RULE_ARBURST,
+    RULE_ARADDR_ALIGN,
+    RULE_1K_CROSS,
+    RULE_ARID,
+    RULE_RREADY_HIGH,
+    RULE_RESET_QUIET,
+    RULE_UNKNOWN,
+    RULES
+  } axi_rule_e;
+
+endpackage
+
 module stg_axi_mem #(
   parameter int ADDR_W = 48,
   parameter int ID_W = 2,
@@ -27,26 +46,12 @@ module stg_axi_mem #(
 );
 
   import stg_dv_pkg::*;
+  import stg_axi_mem_pkg::*;
 
   localparam int IDS = 1 << ID_W;
   localparam int BEAT_BYTES = 64;
   localparam int MAX_BEATS = 16;
   localparam int BOUNDARY_BYTES = 1024;
-
-  // protocol checks, counted per rule
-  typedef enum int {
-    RULE_AR_STABLE,
-    RULE_ARLEN,
-    RULE_ARSIZE,
-    RULE_ARBURST,
-    RULE_ARADDR_ALIGN,
-    RULE_1K_CROSS,
-    RULE_ARID,
-    RULE_RREADY_HIGH,
-    RULE_RESET_QUIET,
-    RULE_UNKNOWN,
-    RULES
-  } rule_e;
 
   typedef struct {
     logic [ID_W-1:0] id;
@@ -66,6 +71,8 @@ module stg_axi_mem #(
   int unsigned arready_low_pct = 0;
   int unsigned rvalid_gap_pct = 0;
   bit          interleave = 0;
+  // The core reset is released synchronously inside the block after a delay that the interface
+  // leaves open, so rready may rise up to this many cycles after rst_n and must then stay high.
   int unsigned release_cycles = 4;
   logic [31:0] random_state = 32'h1234_5678;
 
@@ -85,13 +92,14 @@ module stg_axi_mem #(
   longint reordered_bursts;
   longint error_beats;
   int     violations[RULES];
+  int     unexpected_violations;
   bit     expect_violations = 0;
 
   // state
   burst_t queue_of[IDS][$];
   longint cycle;
   longint next_order;
-  longint cycles_since_release;
+  longint release_count;
   int     current_id;
   bit     current_valid;
   int     last_beat_id;
@@ -186,10 +194,14 @@ module stg_axi_mem #(
     return 2'b00;
   endfunction
 
-  function automatic void rule_failed(rule_e rule, string text);
+  function automatic void rule_failed(axi_rule_e rule, string text);
     violations[rule]++;
-    if (expect_violations) $display("axi mem: expected violation of %s: %s", rule.name(), text);
-    else $error("axi mem: %s", text);
+    if (expect_violations) begin
+      $display("axi mem: expected violation of %s: %s", rule.name(), text);
+    end else begin
+      unexpected_violations++;
+      $error("axi mem: %s", text);
+    end
   endfunction
 
   function automatic void reset_state();
@@ -296,11 +308,8 @@ module stg_axi_mem #(
     int id;
     if (!rst_n) begin
       reset_state();
-      cycles_since_release = 0;
-      rready_seen = 0;
     end else begin
       cycle++;
-      cycles_since_release++;
 
       // handshakes of the edge
       if (m_axi_rvalid && m_axi_rready) beat_done();
@@ -320,6 +329,8 @@ module stg_axi_mem #(
   // reset quiet and rready kept high once released
   always @(posedge clk) begin
     if (!rst_n) begin
+      release_count = 0;
+      rready_seen = 0;
       if (m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0) begin
         rule_failed(RULE_RESET_QUIET, $sformatf("arvalid %b rready %b during reset", m_axi_arvalid, m_axi_rready));
       end
@@ -327,10 +338,11 @@ module stg_axi_mem #(
       if ($isunknown({m_axi_arvalid, m_axi_rready})) begin
         rule_failed(RULE_UNKNOWN, $sformatf("arvalid %b rready %b unknown outside reset", m_axi_arvalid, m_axi_rready));
       end
-      if (m_axi_rready === 1'b1) rready_seen <= 1;
-      if (m_axi_rready !== 1'b1 && (rready_seen || cycles_since_release >= release_cycles)) begin
-        rule_failed(RULE_RREADY_HIGH, $sformatf("rready low %0d cycles after the reset release", cycles_since_release));
+      release_count++;
+      if (m_axi_rready !== 1'b1 && (rready_seen || release_count > release_cycles)) begin
+        rule_failed(RULE_RREADY_HIGH, $sformatf("rready low %0d cycles after the reset release", release_count));
       end
+      if (m_axi_rready === 1'b1) rready_seen = 1;
     end
   end
 
