@@ -285,6 +285,7 @@ package stg_replay_ref_pkg;
       count = recs.size();
       if (count == 0) return 0;
       if (format_index >= 0 && position >= format_index) return 0;
+      if (loops != 0 && position >= loops * longint'(count)) return 0;
       x.position = position;
       x.loop = position / count;
       x.index = int'(position % count);

@@ -528,7 +528,8 @@ module tb;
       check_beats(1, 0, 0, interleaved, reordered);
     end
 
-    // unknown arvalid outside reset
+    // unknown arvalid outside reset, which a two-state simulator cannot show
+`ifndef VERILATOR
     foreach (prior[i]) prior[i] = mem.violations[i];
     mem.set_stalls(100, 0);
     cb.arvalid <= 1'bx;
@@ -538,6 +539,9 @@ module tb;
     @(cb);
     expect_rule(RULE_UNKNOWN, "unknown arvalid", prior);
     mem.set_stalls(0, 0);
+`else
+    $display("case protocol: unknown arvalid not driven, the simulator has two states");
+`endif
 
     // arvalid during reset
     foreach (prior[i]) prior[i] = mem.violations[i];
@@ -846,6 +850,77 @@ module tb;
     $display("case ref_check: done");
   endtask
 
+  // a forward step: one record flushed, the next moved to the re-anchor point with the rest after it
+  task automatic case_ref_step();
+    stg_capture capture;
+    stg_replay_ref ref_model;
+    stg_timeline line;
+    rp_expect_t x;
+    byte unsigned bytes[$];
+    byte unsigned frame[$];
+    longint w;
+    longint event_word;
+    int prior;
+    fixed_t moved;
+    capture = new();
+    for (int i = 0; i < 5; i++) capture.add(capture.make_udp(200, 42, 0, 1000 * i, 0, 0, i));
+    capture.image(bytes);
+    line = new();
+    line.add(0, '0, increment_for_ppb(0));
+    ref_model = new(2, line);
+    ref_model.quiet = 1;
+    ref_model.arm(bytes, 48'h1000, ns_fixed(64_000), 1, 0);
+    for (int g = 0; g < 2; g++) begin
+      void'(ref_model.expect_at(g, x));
+      w = line.word_of(x.sched);
+      ref_model.frame_bytes(x, from_fixed(word_time(line.time_of(w))), 0, 0, frame);
+      ref_model.check_frame(frame, w);
+    end
+
+    // +10 us at 65,100 ns: records 2 to 4 were emitted, record 2 is flushed
+    event_word = line.word_of(ns_fixed(65_100));
+    line.add(event_word, line.time_of(event_word) + ns_fixed(10_000), increment_for_ppb(0), 4'd1);
+    ref_model.step(event_word);
+
+    // record 3 restarts 1,000 cycles after the event, on the re-anchor point
+    moved = line.time_of(event_word + 1000) + ns_fixed(4000);
+    moved = ((moved + NS_ONE - 1) >> 32) << 32;
+    void'(ref_model.expect_at(3, x));
+    w = line.word_of(moved);
+    ref_model.frame_bytes(x, from_fixed(word_time(line.time_of(w))), 0, 1, frame);
+    ref_model.check_frame(frame, w);
+    if (ref_model.errors != 0 || ref_model.flushed != 1) fail($sformatf("step restart: %0d errors, %0d flushed", ref_model.errors, ref_model.flushed));
+
+    // record 4 keeps its 1,000 ns after record 3
+    void'(ref_model.expect_at(4, x));
+    w = line.word_of(moved + ns_fixed(1000));
+    ref_model.frame_bytes(x, from_fixed(word_time(line.time_of(w))), 0, 1, frame);
+    ref_model.check_frame(frame, w);
+    if (ref_model.errors != 0) fail("record after the re-anchored one refused");
+    ref_model.check_end(RP_DONE, 1, 0, 4, 4 * 200, 0, 1);
+    if (ref_model.errors != 0) fail("end registers after the step refused");
+
+    // the same replay with the restarted record a word before the earliest re-anchor point
+    ref_model.arm(bytes, 48'h1000, ns_fixed(64_000), 1, 0);
+    line.clear();
+    line.add(0, '0, increment_for_ppb(0));
+    for (int g = 0; g < 2; g++) begin
+      void'(ref_model.expect_at(g, x));
+      w = line.word_of(x.sched);
+      ref_model.frame_bytes(x, from_fixed(word_time(line.time_of(w))), 0, 0, frame);
+      ref_model.check_frame(frame, w);
+    end
+    line.add(event_word, line.time_of(event_word) + ns_fixed(10_000), increment_for_ppb(0), 4'd1);
+    ref_model.step(event_word);
+    void'(ref_model.expect_at(3, x));
+    w = line.word_of(line.time_of(event_word) + ns_fixed(4000)) - 1;
+    ref_model.frame_bytes(x, from_fixed(word_time(line.time_of(w))), 1, 1, frame);
+    prior = ref_model.errors;
+    ref_model.check_frame(frame, w);
+    if (ref_model.errors == prior) fail("restart before the re-anchor point accepted");
+    $display("case ref_step: done");
+  endtask
+
   initial begin
     int total;
     mem.set_seed($urandom);
@@ -863,6 +938,7 @@ module tb;
         case_frames();
         case_ref_list();
         case_ref_check();
+        case_ref_step();
       end
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
