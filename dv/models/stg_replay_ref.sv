@@ -92,7 +92,8 @@ package stg_replay_ref_pkg;
     longint          last_start_word;
     rp_ts_entry_t    ts_expected[$];
 
-    // stop window in positions, -1 when no stop
+    // Stop window in positions, -1 when no stop. A record due less than the slack before the stop
+    // may or may not have been emitted, and a slow memory needs a larger slack.
     longint          stop_first;
     longint          stop_last;
     longint          stop_slack_ns = 200;
@@ -321,7 +322,6 @@ package stg_replay_ref_pkg;
       int body;
       logic [15:0] flags;
       logic [31:0] fcs;
-      logic [31:0] sum;
       data.delete();
       body = x.len - 4;
       offset = recs[x.index].addr - base + REC_HDR_BYTES;
@@ -334,9 +334,7 @@ package stg_replay_ref_pkg;
         put_be(data, x.sig_off, 64'(flags), 2);
         put_be(data, x.sig_off + 8, 64'(stamp.sec), 6);
         put_be(data, x.sig_off + 14, 64'(stamp.ns), 4);
-        sum = 32'(stamp.sec[47:32]) + 32'(stamp.sec[31:16]) + 32'(stamp.sec[15:0]) + 32'(stamp.ns[31:16]) +
-              32'(stamp.ns[15:0]) + (is_late ? 32'h8000 : 32'h0) + (32'(epoch) << 4);
-        put_be(data, x.sig_off + 18, 64'(~csum_fold(sum)), 2);
+        put_be(data, x.sig_off + 18, 64'(signature_compensation(stamp, is_late, epoch)), 2);
       end
       fcs = stg_dv_pkg::crc32_bytes(data, body);
       if (x.bad_fcs) fcs = ~fcs;
@@ -362,14 +360,19 @@ package stg_replay_ref_pkg;
       rp_expect_t x;
       fixed_t earliest;
       fixed_t latest;
+      bit due;
       earliest = word_start(issued_word) + ns_fixed(LOOKAHEAD_NS);
       latest = word_end(reached_word) + ns_fixed(LOOKAHEAD_NS);
       stop_first = next_position;
       stop_last = next_position;
+      due = 1;
+
+      // records leave in order, so a record that was not yet due holds back every later one
       for (longint g = next_position; expect_at(g, x); g++) begin
         if (x.sched + ns_fixed(shift_lo) < latest) stop_last = g + 1;
         else break;
-        if (x.sched + ns_fixed(shift_hi) + ns_fixed(stop_slack_ns) < earliest) stop_first = g + 1;
+        if (x.sched + ns_fixed(shift_hi) + ns_fixed(stop_slack_ns) >= earliest) due = 0;
+        if (due) stop_first = g + 1;
       end
     endfunction
 

@@ -758,6 +758,13 @@ module tb;
     if (ref_model.stop_first != 2 || ref_model.stop_last != 2) begin
       fail($sformatf("stop window %0d to %0d records, expected 2", ref_model.stop_first, ref_model.stop_last));
     end
+
+    // A limit near 12,474 to 12,707 ns reaches record 2 of loop 0 at 12,500 ns and record 0 of loop 1
+    // at 12,000 ns, which cannot leave before record 2.
+    ref_model.stop(3310, 3400);
+    if (ref_model.stop_first != 2 || ref_model.stop_last != 4) begin
+      fail($sformatf("stop window %0d to %0d records, expected 2 to 4", ref_model.stop_first, ref_model.stop_last));
+    end
     $display("case ref_list: done");
   endtask
 
