@@ -80,6 +80,12 @@ package stg_replay_ref_pkg;
     int              format_index;
     longint unsigned format_addr;
 
+    // end of emission without a stop, found again only when the capture or its errors change
+    bit              end_known;
+    longint          end_last;
+    rp_state_e       end_state;
+    longint unsigned end_addr;
+
     // observed progress: positions sent or flushed, and the shift interval of the step rule in ns
     longint          next_position;
     longint          shift_lo;
@@ -115,6 +121,7 @@ package stg_replay_ref_pkg;
       image.delete();
       recs.delete();
       bus_errors.delete();
+      end_known = 0;
       base = 0;
       size = 0;
       start = '0;
@@ -158,6 +165,7 @@ package stg_replay_ref_pkg;
       logic [7:0] flags;
       recs.delete();
       format_index = -1;
+      end_known = 0;
       offset = 0;
       while (offset < size) begin
         sec = image_le(offset, 4);
@@ -198,6 +206,7 @@ package stg_replay_ref_pkg;
       loops = loop_count;
       period_ns = period;
       bus_errors.delete();
+      end_known = 0;
       clear_progress();
       parse();
     endfunction
@@ -209,6 +218,7 @@ package stg_replay_ref_pkg;
       e.last = last;
       e.from_loop = from_loop;
       bus_errors.push_back(e);
+      end_known = 0;
     endfunction
 
     function int records_per_loop();
@@ -263,6 +273,11 @@ package stg_replay_ref_pkg;
       longint natural;
       longint bus_position;
       longint unsigned bus_addr;
+      if (end_known) begin
+        state = end_state;
+        err_addr = end_addr;
+        return end_last;
+      end
       natural = (loops == 0) ? -1 : loops * longint'(recs.size());
       state = RP_DONE;
       err_addr = 0;
@@ -276,6 +291,10 @@ package stg_replay_ref_pkg;
         state = RP_BUS_ERROR;
         err_addr = bus_addr;
       end
+      end_known = 1;
+      end_last = natural;
+      end_state = state;
+      end_addr = err_addr;
       return natural;
     endfunction
 
@@ -453,8 +472,8 @@ package stg_replay_ref_pkg;
     // one frame seen on the port, fcs included, and the word of its preamble
     function void check_frame(const ref byte unsigned raw[$], input longint start_word);
       rp_expect_t x;
-      rp_state_e end_state;
-      longint unsigned end_addr;
+      rp_state_e final_state;
+      longint unsigned final_addr;
       longint last;
       byte unsigned body[$];
       byte unsigned want[$];
@@ -477,7 +496,7 @@ package stg_replay_ref_pkg;
       body = raw[0:count-1];
       apply_steps(start_word, body);
 
-      last = end_position(end_state, end_addr);
+      last = end_position(final_state, final_addr);
       if (stop_last >= 0 && (last < 0 || stop_last < last)) last = stop_last;
       if ((last >= 0 && next_position >= last) || !expect_at(next_position, x)) begin
         fail($sformatf("frame of %0d bytes at word %0d after the end of the replay (%0d sent, %0d flushed)",

@@ -669,6 +669,54 @@ module tb;
       previous = w;
     end
     if (tens != 100 || elevens != 99) fail($sformatf("%0d gaps of 10 words and %0d of 11", tens, elevens));
+
+    // random records: rising times, lengths in range, every flag, and a parse that finds them all
+    begin
+      stg_replay_ref ref_model;
+      stg_timeline line;
+      byte unsigned bytes[$];
+      rp_expect_t list[$];
+      int flags_seen[5];
+      longint last_rel;
+      longint unsigned total;
+      capture.clear();
+      capture.random(60, 77, 60, 9600);
+      capture.image(bytes);
+      total = 0;
+      last_rel = 0;
+      foreach (flags_seen[i]) flags_seen[i] = 0;
+      foreach (capture.records[i]) begin
+        stg_record_t q;
+        q = capture.records[i];
+        total += 16 + 16 * ((q.len - 4 + 15) / 16);
+        if (rel_ns(q.sec, q.ns) < last_rel) fail($sformatf("random record %0d goes back in time", i));
+        last_rel = rel_ns(q.sec, q.ns);
+        if (q.len < 60 || q.len > 9600) fail($sformatf("random record %0d of length %0d", i, q.len));
+        if (!udp_ok(q.frame)) fail($sformatf("random record %0d fails its checksums", i));
+        flags_seen[0] += q.bad_fcs;
+        flags_seen[1] += q.ts;
+        flags_seen[2] += q.sig;
+        flags_seen[3] += q.sig_off % 2;
+        flags_seen[4] += (q.spare_flags != 0);
+      end
+      foreach (flags_seen[i]) if (flags_seen[i] == 0 || flags_seen[i] == 60) fail($sformatf("random flag %0d never varies", i));
+      if (bytes.size() != total || total % 16 != 0) fail($sformatf("random image of %0d bytes, records take %0d", bytes.size(), total));
+      line = new();
+      line.add(0, '0, increment_for_ppb(0));
+      ref_model = new(0, line);
+      ref_model.arm(bytes, 48'h0, ns_fixed(100_000), 1, 0);
+      ref_model.expected(list, 1000);
+      if (list.size() != 60) fail($sformatf("%0d of 60 random records parsed", list.size()));
+      foreach (list[i]) begin
+        if (i >= capture.records.size()) break;
+        if (list[i].len != capture.records[i].len || list[i].tag != capture.records[i].tag ||
+            list[i].bad_fcs != capture.records[i].bad_fcs || list[i].ts != capture.records[i].ts ||
+            list[i].sig != capture.records[i].sig || list[i].sig_off != (capture.records[i].sig_off & ~1) ||
+            list[i].sched != ns_fixed(100_000 + rel_ns(capture.records[i].sec, capture.records[i].ns))) begin
+          fail($sformatf("random record %0d parsed differently", i));
+        end
+      end
+    end
     $display("case frames: done");
   endtask
 
