@@ -62,8 +62,8 @@ module stg_axi_mem #(
     longint          order;
   } burst_t;
 
-  // memory, sparse
-  byte unsigned mem[longint unsigned];
+  // memory, sparse, in 64-byte lines by line number
+  logic [511:0] memory[longint unsigned];
 
   // settings
   int unsigned latency_fixed = 0;
@@ -120,15 +120,30 @@ module stg_axi_mem #(
 
   // storage access for the testbench
   function automatic void write_bytes(longint unsigned addr, byte unsigned data[$]);
-    foreach (data[i]) mem[addr+longint'(i)] = data[i];
+    longint unsigned line;
+    longint unsigned at;
+    logic [511:0] value;
+    bit open;
+    open = 0;
+    foreach (data[i]) begin
+      at = addr + longint'(i);
+      if (!open || (at >> 6) != line) begin
+        if (open) memory[line] = value;
+        line = at >> 6;
+        value = memory.exists(line) ? memory[line] : '0;
+        open = 1;
+      end
+      value[8*(at&63)+:8] = data[i];
+    end
+    if (open) memory[line] = value;
   endfunction
 
   function automatic byte unsigned read_byte(longint unsigned addr);
-    return mem.exists(addr) ? mem[addr] : 8'h00;
+    return memory.exists(addr >> 6) ? memory[addr>>6][8*(addr&63)+:8] : 8'h00;
   endfunction
 
   function automatic void clear_memory();
-    mem.delete();
+    memory.delete();
   endfunction
 
   function automatic void set_latency(int unsigned fixed_cycles, int unsigned random_cycles);
@@ -293,7 +308,8 @@ module stg_axi_mem #(
     logic [511:0] data;
     head = queue_of[id][0];
     beat_addr = head.addr + longint'(head.sent) * BEAT_BYTES;
-    for (int k = 0; k < BEAT_BYTES; k++) data[8*k+:8] = read_byte(beat_addr + longint'(k));
+    if (beat_addr[5:0] == 0) data = memory.exists(beat_addr >> 6) ? memory[beat_addr>>6] : '0;
+    else for (int k = 0; k < BEAT_BYTES; k++) data[8*k+:8] = read_byte(beat_addr + longint'(k));
     current_id = id;
     current_valid = 1;
     rvalid_q <= 1;

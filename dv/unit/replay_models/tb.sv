@@ -252,6 +252,10 @@ module tb;
     mem.set_stalls(0, 0);
     mem.set_interleave(0);
     fill(48'h1_0000, 4096, 11);
+    fill(48'h1_1003, 70, 12);
+    for (longint unsigned a = 48'h1_1000; a < 48'h1_1050; a++) begin
+      if (mem.read_byte(a) != shadow_byte(a)) fail($sformatf("read_byte(%h) = %02x, expected %02x", a, mem.read_byte(a), shadow_byte(a)));
+    end
     for (int i = 0; i < 12; i++) begin
       int beats;
       longint unsigned addr;
@@ -572,7 +576,6 @@ module tb;
                                   8'hEF, 8'hBE, 8'hAD, 8'hDE};
     byte unsigned header1[16] = '{8'h00, 8'h00, 8'h00, 8'h00, 8'h40, 8'h42, 8'h0F, 8'h00, 8'h80, 8'h25, 8'h02, 8'h00,
                                   8'h01, 8'h00, 8'h00, 8'h00};
-    int offset;
     capture = new();
     r = capture.make_udp(61, 42, 32'h0102_0304, 32'h0A0B_0C0D, 1, 1, 32'hDEAD_BEEF);
     r.spare_flags = 8'h88;
