@@ -105,6 +105,7 @@ module stg_axi_mem #(
   int     last_beat_id;
   bit     last_beat_valid;
   bit     rready_seen;
+  bit     edge_seen;
 
   logic              rvalid_q;
   logic              arready_q;
@@ -343,11 +344,13 @@ module stg_axi_mem #(
   end
 
   // reset quiet and rready kept high once released
+  // A reset held low from time 0 has no falling edge, so the master's flops take it only at the
+  // first clock edge, and that edge is not checked.
   always @(posedge clk) begin
     if (!rst_n) begin
       release_count = 0;
       rready_seen = 0;
-      if (m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0) begin
+      if (edge_seen && (m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0)) begin
         rule_failed(RULE_RESET_QUIET, $sformatf("arvalid %b rready %b during reset", m_axi_arvalid, m_axi_rready));
       end
     end else begin
@@ -360,6 +363,7 @@ module stg_axi_mem #(
       end
       if (m_axi_rready === 1'b1) rready_seen = 1;
     end
+    edge_seen = 1;
   end
 
   // request rules
