@@ -979,6 +979,71 @@ module tb;
     $display("case ref_step: done");
   endtask
 
+  // end registers after a bus error and after a stop
+  task automatic case_ref_end();
+    stg_capture capture;
+    stg_replay_ref ref_model;
+    stg_timeline line;
+    rp_expect_t x;
+    byte unsigned bytes[$];
+    byte unsigned frame[$];
+    longint w;
+    int prior;
+    capture = new();
+    for (int i = 0; i < 3; i++) capture.add(capture.make_udp(100, 42, 0, 500 * i, 0, 0, i));
+    capture.image(bytes);
+    line = new();
+    line.add(0, '0, increment_for_ppb(0));
+    ref_model = new(3, line);
+    ref_model.quiet = 1;
+
+    // Records take 112 bytes, so the beat at 0x80C0 holds the end of record 1 and the start of
+    // record 2. From loop 1 on it fails, and loop 0 and record 0 of loop 1 are sent.
+    ref_model.arm(bytes, 48'h8000, ns_fixed(64_000), 4, 6400);
+    ref_model.add_bus_error(48'h80C0, 48'h80FF, 1);
+    for (int g = 0; g < 4; g++) begin
+      void'(ref_model.expect_at(g, x));
+      w = line.word_of(x.sched);
+      ref_model.frame_bytes(x, from_fixed(word_time(line.time_of(w))), 0, 0, frame);
+      ref_model.check_frame(frame, w);
+    end
+    ref_model.check_end(RP_BUS_ERROR, 1, 48'h80C0, 4, 400, 0, 0);
+    if (ref_model.errors != 0) fail("bus error end refused");
+    ref_model.check_end(RP_DONE, 1, 48'h80C0, 4, 400, 0, 0);
+    if (ref_model.errors == 0) fail("done accepted after a bus error");
+    prior = ref_model.errors;
+    ref_model.check_end(RP_BUS_ERROR, 1, 48'h8000, 4, 400, 0, 0);
+    if (ref_model.errors == prior) fail("wrong bus error address accepted");
+
+    // Endless loops every 1,500 ns, stopped between 66,000 and 66,100 ns: records below 69,800 ns
+    // are due (positions 0 to 11), and position 12 at 70,000 ns may still be emitted.
+    ref_model.errors = 0;
+    ref_model.arm(bytes, 48'h8000, ns_fixed(64_000), 0, 1500);
+    for (int g = 0; g < 2; g++) begin
+      void'(ref_model.expect_at(g, x));
+      w = line.word_of(x.sched);
+      ref_model.frame_bytes(x, from_fixed(word_time(line.time_of(w))), 0, 0, frame);
+      ref_model.check_frame(frame, w);
+    end
+    ref_model.stop(line.word_of(ns_fixed(66_000)), line.word_of(ns_fixed(66_100)));
+    prior = ref_model.errors;
+    ref_model.check_end(RP_STOPPED, 0, 0, 2, 200, 0, 0);
+    if (ref_model.errors == prior) fail("stop accepted with due records missing");
+    for (longint g = 2; g < ref_model.stop_last; g++) begin
+      void'(ref_model.expect_at(g, x));
+      w = line.word_of(x.sched);
+      ref_model.frame_bytes(x, from_fixed(word_time(line.time_of(w))), 0, 0, frame);
+      ref_model.check_frame(frame, w);
+    end
+    prior = ref_model.errors;
+    ref_model.check_end(RP_STOPPED, ref_model.stop_last / 3, 0, ref_model.stop_last, 100 * ref_model.stop_last, 0, 0);
+    if (ref_model.errors != prior) fail("stopped end refused");
+    if (ref_model.stop_first != 12 || ref_model.stop_last != 13) begin
+      fail($sformatf("stop window %0d to %0d, expected 12 to 13", ref_model.stop_first, ref_model.stop_last));
+    end
+    $display("case ref_end: done");
+  endtask
+
   initial begin
     int total;
     mem.set_seed($urandom);
@@ -997,6 +1062,7 @@ module tb;
         case_ref_list();
         case_ref_check();
         case_ref_step();
+        case_ref_end();
       end
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
