@@ -269,7 +269,9 @@ package stg_capture_pkg;
             bytes[start+8] = 8'(corrupt_len_value[c]);
             bytes[start+9] = 8'(corrupt_len_value[c] >> 8);
           end
-          if (corrupt_ns_value[c] != 0) for (int k = 0; k < 4; k++) bytes[start+4+k] = 8'(corrupt_ns_value[c] >> (8 * k));
+          if (corrupt_ns_value[c] != 0) begin
+            for (int k = 0; k < 4; k++) bytes[start+4+k] = 8'(corrupt_ns_value[c] >> (8 * k));
+          end
         end
       end
       total = size();

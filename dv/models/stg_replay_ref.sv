@@ -503,7 +503,9 @@ package stg_replay_ref_pkg;
                        raw.size(), start_word, sent, flushed));
         return;
       end
-      if (start_word <= last_start_word) fail($sformatf("frame at word %0d not after word %0d", start_word, last_start_word));
+      if (start_word <= last_start_word) begin
+        fail($sformatf("frame at word %0d not after word %0d", start_word, last_start_word));
+      end
       last_start_word = start_word;
 
       // its word, with the step shift narrowed by what the frame shows
@@ -597,7 +599,8 @@ package stg_replay_ref_pkg;
       bit step_after;
       step_after = step_words.size() != 0;
       last = end_position(want, want_addr);
-      if (stop_last >= 0 && (last < 0 || stop_first < last) && (last < 0 || stop_last < last || state == RP_STOPPED)) begin
+      if (stop_last >= 0 && (last < 0 || stop_first < last) &&
+          (last < 0 || stop_last < last || state == RP_STOPPED)) begin
         want = RP_STOPPED;
         want_addr = 0;
         emitted_lo = step_after ? next_position : stop_first;

@@ -214,8 +214,12 @@ module tb;
       for (int k = 0; k < 64; k++) want[8*k+:8] = shadow_byte(beat_addr + longint'(k));
       want_resp = (beat_addr >= err_first && beat_addr <= err_last) ? err_resp : 2'b00;
       if (b.data !== want) fail($sformatf("id %0d beat at %h: data differs", b.id, beat_addr));
-      if (b.resp !== want_resp) fail($sformatf("id %0d beat at %h: resp %0d, expected %0d", b.id, beat_addr, b.resp, want_resp));
-      if (b.last !== (sent[b.id] + 1 == r.beats)) fail($sformatf("id %0d beat at %h: last %0b", b.id, beat_addr, b.last));
+      if (b.resp !== want_resp) begin
+        fail($sformatf("id %0d beat at %h: resp %0d, expected %0d", b.id, beat_addr, b.resp, want_resp));
+      end
+      if (b.last !== (sent[b.id] + 1 == r.beats)) begin
+        fail($sformatf("id %0d beat at %h: last %0b", b.id, beat_addr, b.last));
+      end
       if (previous_id >= 0 && previous_id != b.id && open[previous_id]) interleaved++;
       previous_id = b.id;
       sent[b.id]++;
@@ -232,7 +236,9 @@ module tb;
         open[b.id] = 0;
       end
     end
-    foreach (per_id[i]) if (per_id[i].size() != 0) fail($sformatf("id %0d: %0d bursts not answered", i, per_id[i].size()));
+    foreach (per_id[i]) if (per_id[i].size() != 0) begin
+      fail($sformatf("id %0d: %0d bursts not answered", i, per_id[i].size()));
+    end
   endfunction
 
   function automatic void start_case();
@@ -254,7 +260,9 @@ module tb;
     fill(48'h1_0000, 4096, 11);
     fill(48'h1_1003, 70, 12);
     for (longint unsigned a = 48'h1_1000; a < 48'h1_1050; a++) begin
-      if (mem.read_byte(a) != shadow_byte(a)) fail($sformatf("read_byte(%h) = %02x, expected %02x", a, mem.read_byte(a), shadow_byte(a)));
+      if (mem.read_byte(a) != shadow_byte(a)) begin
+        fail($sformatf("read_byte(%h) = %02x, expected %02x", a, mem.read_byte(a), shadow_byte(a)));
+      end
     end
     for (int i = 0; i < 12; i++) begin
       int beats;
@@ -267,8 +275,12 @@ module tb;
       if (delta != 21) fail($sformatf("first beat %0d cycles after the request, expected 21", delta));
     end
     check_beats(1, 0, 0, interleaved, reordered);
-    if (interleaved != 0 || reordered != 0) fail($sformatf("interleave off: %0d interleaved, %0d reordered", interleaved, reordered));
-    if (mem.bursts != 12 || mem.beats != seen.size()) fail($sformatf("counters: %0d bursts %0d beats", mem.bursts, mem.beats));
+    if (interleaved != 0 || reordered != 0) begin
+      fail($sformatf("interleave off: %0d interleaved, %0d reordered", interleaved, reordered));
+    end
+    if (mem.bursts != 12 || mem.beats != seen.size()) begin
+      fail($sformatf("counters: %0d bursts %0d beats", mem.bursts, mem.beats));
+    end
     $display("case data_latency: %0d beats", seen.size());
   endtask
 
@@ -297,7 +309,9 @@ module tb;
     end
     if (low < 9 || high > 33 + 200) fail($sformatf("latency %0d to %0d, expected from 9", low, high));
     if (high - low < 10) fail($sformatf("latency %0d to %0d shows no random part", low, high));
-    if (ar_stalls - stalls_before < 10) fail($sformatf("arready low for %0d of 40 requests at 40 %%", ar_stalls - stalls_before));
+    if (ar_stalls - stalls_before < 10) begin
+      fail($sformatf("arready low for %0d of 40 requests at 40 %%", ar_stalls - stalls_before));
+    end
 
     // back-to-back bursts: gaps in rvalid while data is pending
     start_case();
@@ -588,10 +602,16 @@ module tb;
     if (capture.size() != 80 + 9616 || bytes.size() != 80 + 9616) begin
       fail($sformatf("image of %0d bytes, size %0d, expected %0d", bytes.size(), capture.size(), 80 + 9616));
     end
-    for (int i = 0; i < 16; i++) if (bytes[i] != header0[i]) fail($sformatf("record 0 header byte %0d is %02x, expected %02x", i, bytes[i], header0[i]));
-    for (int i = 0; i < 57; i++) if (bytes[16+i] != capture.records[0].frame[i]) fail($sformatf("record 0 frame byte %0d", i));
+    for (int i = 0; i < 16; i++) if (bytes[i] != header0[i]) begin
+      fail($sformatf("record 0 header byte %0d is %02x, expected %02x", i, bytes[i], header0[i]));
+    end
+    for (int i = 0; i < 57; i++) if (bytes[16+i] != capture.records[0].frame[i]) begin
+      fail($sformatf("record 0 frame byte %0d", i));
+    end
     for (int i = 73; i < 80; i++) if (bytes[i] != 8'hA5) fail($sformatf("record 0 pad byte %0d is %02x", i, bytes[i]));
-    for (int i = 0; i < 16; i++) if (bytes[80+i] != header1[i]) fail($sformatf("record 1 header byte %0d is %02x, expected %02x", i, bytes[80+i], header1[i]));
+    for (int i = 0; i < 16; i++) if (bytes[80+i] != header1[i]) begin
+      fail($sformatf("record 1 header byte %0d is %02x, expected %02x", i, bytes[80+i], header1[i]));
+    end
     for (int i = 0; i < 9596; i++) if (bytes[96+i] != capture.records[1].frame[i]) begin
       fail($sformatf("record 1 frame byte %0d", i));
       break;
@@ -601,21 +621,27 @@ module tb;
     for (int len = 60; len <= 9600; len++) begin
       int want;
       want = 16 + 16 * ((len - 4 + 15) / 16);
-      if (record_bytes(len) != want) fail($sformatf("record of length %0d takes %0d bytes, expected %0d", len, record_bytes(len), want));
+      if (record_bytes(len) != want) begin
+        fail($sformatf("record of length %0d takes %0d bytes, expected %0d", len, record_bytes(len), want));
+      end
     end
 
     // three 64-byte records: a size that is no multiple of 64
     capture.clear();
     capture.line_rate(3, 64);
     capture.image(bytes);
-    if (bytes.size() != 240 || capture.size() != 240) fail($sformatf("three 64-byte records take %0d bytes", bytes.size()));
+    if (bytes.size() != 240 || capture.size() != 240) begin
+      fail($sformatf("three 64-byte records take %0d bytes", bytes.size()));
+    end
 
     // format faults in place
     capture.corrupt_len(1, 59);
     capture.corrupt_ns(2, 1_000_000_000);
     capture.image(bytes);
     if (bytes[80+8] != 59 || bytes[80+9] != 0) fail("corrupted length not in place");
-    if ({bytes[160+7], bytes[160+6], bytes[160+5], bytes[160+4]} != 32'd1_000_000_000) fail("corrupted ns not in place");
+    if ({bytes[160+7], bytes[160+6], bytes[160+5], bytes[160+4]} != 32'd1_000_000_000) begin
+      fail("corrupted ns not in place");
+    end
     capture.truncate(16);
     capture.image(bytes);
     if (bytes.size() != 224) fail($sformatf("truncated image of %0d bytes", bytes.size()));
@@ -647,7 +673,8 @@ module tb;
       r = capture.make_udp(len, (len >= 66) ? 42 : NO_SIGNATURE, 0, 0, 0, 0, 0, 7);
       if (r.frame.size() != len - 4) fail($sformatf("frame of length %0d has %0d bytes", len, r.frame.size()));
       if (!udp_ok(r.frame)) fail($sformatf("checksums of the %0d-byte frame do not verify", len));
-      if (len >= 66 && (get_be(r.frame, 42, 2) != 16'h0005 || get_be(r.frame, 44, 2) != 7 || get_be(r.frame, 50, 6) != 0 ||
+      if (len >= 66 && (get_be(r.frame, 42, 2) != 16'h0005 || get_be(r.frame, 44, 2) != 7 ||
+                        get_be(r.frame, 50, 6) != 0 ||
                         get_be(r.frame, 56, 4) != 0 || get_be(r.frame, 60, 2) != 0)) begin
         fail($sformatf("placeholder of the %0d-byte frame", len));
       end
@@ -663,7 +690,9 @@ module tb;
       longint w;
       rel = rel_ns(capture.records[i].sec, capture.records[i].ns);
       w = rel * 100 / 256;
-      if (rel * 100 - w * 256 < 28 || rel * 100 - w * 256 > 128) fail($sformatf("record %0d at %0d ns is not inside its word", i, rel));
+      if (rel * 100 - w * 256 < 28 || rel * 100 - w * 256 > 128) begin
+        fail($sformatf("record %0d at %0d ns is not inside its word", i, rel));
+      end
       if (previous >= 0) begin
         if (w - previous == 10) tens++;
         else if (w - previous == 11) elevens++;
@@ -702,8 +731,12 @@ module tb;
         flags_seen[3] += q.sig_off % 2;
         flags_seen[4] += (q.spare_flags != 0);
       end
-      foreach (flags_seen[i]) if (flags_seen[i] == 0 || flags_seen[i] == 60) fail($sformatf("random flag %0d never varies", i));
-      if (bytes.size() != total || total % 16 != 0) fail($sformatf("random image of %0d bytes, records take %0d", bytes.size(), total));
+      foreach (flags_seen[i]) if (flags_seen[i] == 0 || flags_seen[i] == 60) begin
+        fail($sformatf("random flag %0d never varies", i));
+      end
+      if (bytes.size() != total || total % 16 != 0) begin
+        fail($sformatf("random image of %0d bytes, records take %0d", bytes.size(), total));
+      end
       line = new();
       line.add(0, '0, increment_for_ppb(0));
       ref_model = new(0, line);
@@ -753,7 +786,9 @@ module tb;
                        list[i].index, time_str(list[i].sched), list[i].len, list[i].tag));
       end
     end
-    if (!list[0].ts || list[0].bad_fcs || !list[1].bad_fcs || list[2].sig || list[0].sig_off != 42) fail("flags of the expected frames");
+    if (!list[0].ts || list[0].bad_fcs || !list[1].bad_fcs || list[2].sig || list[0].sig_off != 42) begin
+      fail("flags of the expected frames");
+    end
     if (ref_model.end_position(state, addr) != 9 || state != RP_DONE) fail("end of three loops");
 
     // a bad length in record 1: record 0 only, from the first loop
@@ -761,7 +796,8 @@ module tb;
     capture.image(bytes);
     ref_model.arm(bytes, 48'h2000, ns_fixed(10_000), 3, 2000);
     ref_model.expected(list, 100);
-    if (list.size() != 1 || ref_model.end_position(state, addr) != 1 || state != RP_FORMAT_ERROR || addr != 48'h2000 + 80) begin
+    if (list.size() != 1 || ref_model.end_position(state, addr) != 1 || state != RP_FORMAT_ERROR ||
+        addr != 48'h2000 + 80) begin
       fail($sformatf("length error: %0d frames, state %0d at %h", list.size(), state, addr));
     end
 
@@ -773,7 +809,8 @@ module tb;
     capture.image(bytes);
     ref_model.arm(bytes, 48'h2000, ns_fixed(10_000), 3, 2000);
     ref_model.expected(list, 100);
-    if (list.size() != 2 || ref_model.end_position(state, addr) != 2 || state != RP_FORMAT_ERROR || addr != 48'h2000 + 192) begin
+    if (list.size() != 2 || ref_model.end_position(state, addr) != 2 || state != RP_FORMAT_ERROR ||
+        addr != 48'h2000 + 192) begin
       fail($sformatf("ns error: %0d frames, state %0d at %h", list.size(), state, addr));
     end
 
@@ -785,7 +822,8 @@ module tb;
     capture.image(bytes);
     ref_model.arm(bytes, 48'h2000, ns_fixed(10_000), 3, 2000);
     ref_model.expected(list, 100);
-    if (list.size() != 2 || ref_model.end_position(state, addr) != 2 || state != RP_FORMAT_ERROR || addr != 48'h2000 + 192) begin
+    if (list.size() != 2 || ref_model.end_position(state, addr) != 2 || state != RP_FORMAT_ERROR ||
+        addr != 48'h2000 + 192) begin
       fail($sformatf("truncation: %0d frames, state %0d at %h", list.size(), state, addr));
     end
     capture.truncate(0);
@@ -947,7 +985,9 @@ module tb;
     w = line.word_of(moved);
     ref_model.frame_bytes(x, from_fixed(word_time(line.time_of(w))), 0, 1, frame);
     ref_model.check_frame(frame, w);
-    if (ref_model.errors != 0 || ref_model.flushed != 1) fail($sformatf("step restart: %0d errors, %0d flushed", ref_model.errors, ref_model.flushed));
+    if (ref_model.errors != 0 || ref_model.flushed != 1) begin
+      fail($sformatf("step restart: %0d errors, %0d flushed", ref_model.errors, ref_model.flushed));
+    end
 
     // record 4 keeps its 1,000 ns after record 3
     void'(ref_model.expect_at(4, x));
