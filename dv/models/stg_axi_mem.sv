@@ -1,6 +1,25 @@
 // testbench arithmetic mixes int, longint and 128-bit times on purpose
 // verilator lint_off WIDTHEXPAND
 // verilator lint_off WIDTHTRUNC
+package stg_axi_mem_pkg;
+
+  // protocol rules of the read master, counted one by one
+  typedef enum int {
+    RULE_AR_STABLE,
+    RULE_ARLEN,
+    RULE_ARSIZE,
+    RULE_ARBURST,
+    RULE_ARADDR_ALIGN,
+    RULE_1K_CROSS,
+    RULE_ARID,
+    RULE_RREADY_HIGH,
+    RULE_RESET_QUIET,
+    RULE_UNKNOWN,
+    RULES
+  } axi_rule_e;
+
+endpackage
+
 module stg_axi_mem #(
   parameter int ADDR_W = 48,
   parameter int ID_W = 2,
@@ -27,26 +46,12 @@ module stg_axi_mem #(
 );
 
   import stg_dv_pkg::*;
+  import stg_axi_mem_pkg::*;
 
   localparam int IDS = 1 << ID_W;
   localparam int BEAT_BYTES = 64;
   localparam int MAX_BEATS = 16;
   localparam int BOUNDARY_BYTES = 1024;
-
-  // protocol checks, counted per rule
-  typedef enum int {
-    RULE_AR_STABLE,
-    RULE_ARLEN,
-    RULE_ARSIZE,
-    RULE_ARBURST,
-    RULE_ARADDR_ALIGN,
-    RULE_1K_CROSS,
-    RULE_ARID,
-    RULE_RREADY_HIGH,
-    RULE_RESET_QUIET,
-    RULE_UNKNOWN,
-    RULES
-  } rule_e;
 
   typedef struct {
     logic [ID_W-1:0] id;
@@ -57,8 +62,8 @@ module stg_axi_mem #(
     longint          order;
   } burst_t;
 
-  // memory, sparse
-  byte unsigned mem[longint unsigned];
+  // memory, sparse, in 64-byte lines by line number
+  logic [511:0] memory[longint unsigned];
 
   // settings
   int unsigned latency_fixed = 0;
@@ -66,6 +71,8 @@ module stg_axi_mem #(
   int unsigned arready_low_pct = 0;
   int unsigned rvalid_gap_pct = 0;
   bit          interleave = 0;
+  // The core reset is released synchronously inside the block after a delay that the interface
+  // leaves open, so rready may rise up to this many cycles after rst_n and must then stay high.
   int unsigned release_cycles = 4;
   logic [31:0] random_state = 32'h1234_5678;
 
@@ -85,18 +92,20 @@ module stg_axi_mem #(
   longint reordered_bursts;
   longint error_beats;
   int     violations[RULES];
+  int     unexpected_violations;
   bit     expect_violations = 0;
 
   // state
   burst_t queue_of[IDS][$];
   longint cycle;
   longint next_order;
-  longint cycles_since_release;
+  longint release_count;
   int     current_id;
   bit     current_valid;
   int     last_beat_id;
   bit     last_beat_valid;
   bit     rready_seen;
+  bit     edge_seen;
 
   logic              rvalid_q;
   logic              arready_q;
@@ -112,15 +121,30 @@ module stg_axi_mem #(
 
   // storage access for the testbench
   function automatic void write_bytes(longint unsigned addr, byte unsigned data[$]);
-    foreach (data[i]) mem[addr+longint'(i)] = data[i];
+    longint unsigned line;
+    longint unsigned at;
+    logic [511:0] value;
+    bit open;
+    open = 0;
+    foreach (data[i]) begin
+      at = addr + longint'(i);
+      if (!open || (at >> 6) != line) begin
+        if (open) memory[line] = value;
+        line = at >> 6;
+        value = memory.exists(line) ? memory[line] : '0;
+        open = 1;
+      end
+      value[8*(at&63)+:8] = data[i];
+    end
+    if (open) memory[line] = value;
   endfunction
 
   function automatic byte unsigned read_byte(longint unsigned addr);
-    return mem.exists(addr) ? mem[addr] : 8'h00;
+    return memory.exists(addr >> 6) ? memory[addr>>6][8*(addr&63)+:8] : 8'h00;
   endfunction
 
   function automatic void clear_memory();
-    mem.delete();
+    memory.delete();
   endfunction
 
   function automatic void set_latency(int unsigned fixed_cycles, int unsigned random_cycles);
@@ -186,10 +210,14 @@ module stg_axi_mem #(
     return 2'b00;
   endfunction
 
-  function automatic void rule_failed(rule_e rule, string text);
+  function automatic void rule_failed(axi_rule_e rule, string text);
     violations[rule]++;
-    if (expect_violations) $display("axi mem: expected violation of %s: %s", rule.name(), text);
-    else $error("axi mem: %s", text);
+    if (expect_violations) begin
+      $display("axi mem: expected violation of %s: %s", rule.name(), text);
+    end else begin
+      unexpected_violations++;
+      $error("axi mem: %s", text);
+    end
   endfunction
 
   function automatic void reset_state();
@@ -281,7 +309,8 @@ module stg_axi_mem #(
     logic [511:0] data;
     head = queue_of[id][0];
     beat_addr = head.addr + longint'(head.sent) * BEAT_BYTES;
-    for (int k = 0; k < BEAT_BYTES; k++) data[8*k+:8] = read_byte(beat_addr + longint'(k));
+    if (beat_addr[5:0] == 0) data = memory.exists(beat_addr >> 6) ? memory[beat_addr>>6] : '0;
+    else for (int k = 0; k < BEAT_BYTES; k++) data[8*k+:8] = read_byte(beat_addr + longint'(k));
     current_id = id;
     current_valid = 1;
     rvalid_q <= 1;
@@ -296,11 +325,8 @@ module stg_axi_mem #(
     int id;
     if (!rst_n) begin
       reset_state();
-      cycles_since_release = 0;
-      rready_seen = 0;
     end else begin
       cycle++;
-      cycles_since_release++;
 
       // handshakes of the edge
       if (m_axi_rvalid && m_axi_rready) beat_done();
@@ -318,20 +344,26 @@ module stg_axi_mem #(
   end
 
   // reset quiet and rready kept high once released
+  // A reset held low from time 0 has no falling edge, so the master's flops take it only at the
+  // first clock edge, and that edge is not checked.
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0) begin
+      release_count = 0;
+      rready_seen = 0;
+      if (edge_seen && (m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0)) begin
         rule_failed(RULE_RESET_QUIET, $sformatf("arvalid %b rready %b during reset", m_axi_arvalid, m_axi_rready));
       end
     end else begin
       if ($isunknown({m_axi_arvalid, m_axi_rready})) begin
         rule_failed(RULE_UNKNOWN, $sformatf("arvalid %b rready %b unknown outside reset", m_axi_arvalid, m_axi_rready));
       end
-      if (m_axi_rready === 1'b1) rready_seen <= 1;
-      if (m_axi_rready !== 1'b1 && (rready_seen || cycles_since_release >= release_cycles)) begin
-        rule_failed(RULE_RREADY_HIGH, $sformatf("rready low %0d cycles after the reset release", cycles_since_release));
+      release_count++;
+      if (m_axi_rready !== 1'b1 && (rready_seen || release_count > release_cycles)) begin
+        rule_failed(RULE_RREADY_HIGH, $sformatf("rready low %0d cycles after the reset release", release_count));
       end
+      if (m_axi_rready === 1'b1) rready_seen = 1;
     end
+    edge_seen = 1;
   end
 
   // request rules

@@ -80,6 +80,12 @@ package stg_replay_ref_pkg;
     int              format_index;
     longint unsigned format_addr;
 
+    // end of emission without a stop, found again only when the capture or its errors change
+    bit              end_known;
+    longint          end_last;
+    rp_state_e       end_state;
+    longint unsigned end_addr;
+
     // observed progress: positions sent or flushed, and the shift interval of the step rule in ns
     longint          next_position;
     longint          shift_lo;
@@ -92,7 +98,8 @@ package stg_replay_ref_pkg;
     longint          last_start_word;
     rp_ts_entry_t    ts_expected[$];
 
-    // stop window in positions, -1 when no stop
+    // Stop window in positions, -1 when no stop. A record due less than the slack before the stop
+    // may or may not have been emitted, and a slow memory needs a larger slack.
     longint          stop_first;
     longint          stop_last;
     longint          stop_slack_ns = 200;
@@ -114,6 +121,7 @@ package stg_replay_ref_pkg;
       image.delete();
       recs.delete();
       bus_errors.delete();
+      end_known = 0;
       base = 0;
       size = 0;
       start = '0;
@@ -157,6 +165,7 @@ package stg_replay_ref_pkg;
       logic [7:0] flags;
       recs.delete();
       format_index = -1;
+      end_known = 0;
       offset = 0;
       while (offset < size) begin
         sec = image_le(offset, 4);
@@ -197,6 +206,7 @@ package stg_replay_ref_pkg;
       loops = loop_count;
       period_ns = period;
       bus_errors.delete();
+      end_known = 0;
       clear_progress();
       parse();
     endfunction
@@ -208,6 +218,7 @@ package stg_replay_ref_pkg;
       e.last = last;
       e.from_loop = from_loop;
       bus_errors.push_back(e);
+      end_known = 0;
     endfunction
 
     function int records_per_loop();
@@ -262,6 +273,11 @@ package stg_replay_ref_pkg;
       longint natural;
       longint bus_position;
       longint unsigned bus_addr;
+      if (end_known) begin
+        state = end_state;
+        err_addr = end_addr;
+        return end_last;
+      end
       natural = (loops == 0) ? -1 : loops * longint'(recs.size());
       state = RP_DONE;
       err_addr = 0;
@@ -275,6 +291,10 @@ package stg_replay_ref_pkg;
         state = RP_BUS_ERROR;
         err_addr = bus_addr;
       end
+      end_known = 1;
+      end_last = natural;
+      end_state = state;
+      end_addr = err_addr;
       return natural;
     endfunction
 
@@ -285,6 +305,7 @@ package stg_replay_ref_pkg;
       count = recs.size();
       if (count == 0) return 0;
       if (format_index >= 0 && position >= format_index) return 0;
+      if (loops != 0 && position >= loops * longint'(count)) return 0;
       x.position = position;
       x.loop = position / count;
       x.index = int'(position % count);
@@ -320,7 +341,6 @@ package stg_replay_ref_pkg;
       int body;
       logic [15:0] flags;
       logic [31:0] fcs;
-      logic [31:0] sum;
       data.delete();
       body = x.len - 4;
       offset = recs[x.index].addr - base + REC_HDR_BYTES;
@@ -333,9 +353,7 @@ package stg_replay_ref_pkg;
         put_be(data, x.sig_off, 64'(flags), 2);
         put_be(data, x.sig_off + 8, 64'(stamp.sec), 6);
         put_be(data, x.sig_off + 14, 64'(stamp.ns), 4);
-        sum = 32'(stamp.sec[47:32]) + 32'(stamp.sec[31:16]) + 32'(stamp.sec[15:0]) + 32'(stamp.ns[31:16]) +
-              32'(stamp.ns[15:0]) + (is_late ? 32'h8000 : 32'h0) + (32'(epoch) << 4);
-        put_be(data, x.sig_off + 18, 64'(~csum_fold(sum)), 2);
+        put_be(data, x.sig_off + 18, 64'(signature_compensation(stamp, is_late, epoch)), 2);
       end
       fcs = stg_dv_pkg::crc32_bytes(data, body);
       if (x.bad_fcs) fcs = ~fcs;
@@ -361,14 +379,19 @@ package stg_replay_ref_pkg;
       rp_expect_t x;
       fixed_t earliest;
       fixed_t latest;
+      bit due;
       earliest = word_start(issued_word) + ns_fixed(LOOKAHEAD_NS);
       latest = word_end(reached_word) + ns_fixed(LOOKAHEAD_NS);
       stop_first = next_position;
       stop_last = next_position;
+      due = 1;
+
+      // records leave in order, so a record that was not yet due holds back every later one
       for (longint g = next_position; expect_at(g, x); g++) begin
         if (x.sched + ns_fixed(shift_lo) < latest) stop_last = g + 1;
         else break;
-        if (x.sched + ns_fixed(shift_hi) + ns_fixed(stop_slack_ns) < earliest) stop_first = g + 1;
+        if (x.sched + ns_fixed(shift_hi) + ns_fixed(stop_slack_ns) >= earliest) due = 0;
+        if (due) stop_first = g + 1;
       end
     endfunction
 
@@ -449,8 +472,8 @@ package stg_replay_ref_pkg;
     // one frame seen on the port, fcs included, and the word of its preamble
     function void check_frame(const ref byte unsigned raw[$], input longint start_word);
       rp_expect_t x;
-      rp_state_e end_state;
-      longint unsigned end_addr;
+      rp_state_e final_state;
+      longint unsigned final_addr;
       longint last;
       byte unsigned body[$];
       byte unsigned want[$];
@@ -473,14 +496,16 @@ package stg_replay_ref_pkg;
       body = raw[0:count-1];
       apply_steps(start_word, body);
 
-      last = end_position(end_state, end_addr);
+      last = end_position(final_state, final_addr);
       if (stop_last >= 0 && (last < 0 || stop_last < last)) last = stop_last;
       if ((last >= 0 && next_position >= last) || !expect_at(next_position, x)) begin
         fail($sformatf("frame of %0d bytes at word %0d after the end of the replay (%0d sent, %0d flushed)",
                        raw.size(), start_word, sent, flushed));
         return;
       end
-      if (start_word <= last_start_word) fail($sformatf("frame at word %0d not after word %0d", start_word, last_start_word));
+      if (start_word <= last_start_word) begin
+        fail($sformatf("frame at word %0d not after word %0d", start_word, last_start_word));
+      end
       last_start_word = start_word;
 
       // its word, with the step shift narrowed by what the frame shows
@@ -574,7 +599,8 @@ package stg_replay_ref_pkg;
       bit step_after;
       step_after = step_words.size() != 0;
       last = end_position(want, want_addr);
-      if (stop_last >= 0 && (last < 0 || stop_first < last) && (last < 0 || stop_last < last || state == RP_STOPPED)) begin
+      if (stop_last >= 0 && (last < 0 || stop_first < last) &&
+          (last < 0 || stop_last < last || state == RP_STOPPED)) begin
         want = RP_STOPPED;
         want_addr = 0;
         emitted_lo = step_after ? next_position : stop_first;
