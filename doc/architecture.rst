@@ -1009,7 +1009,9 @@ empty, the place after the last record emitted, counts the queue as discarded an
 ``rewind_done`` it latches R from the lookahead limit, reloads the parser at the restart point and
 marks the first record. The hold stage compares that record's L + r with R and forms R - r in one
 stage, and in the next it replaces the time with R and returns R - r to the parser as the new loop
-start when L + r was below R. The parser waits for that answer before it reads the next header.
+start when L + r was below R. The parser waits for that answer before it reads the next header. The
+record then carries R - r as its L, and so does the restart point, so the pending queue and a later
+restart keep the move.
 
 When emission had ended before the event word, a budget equal to the discarded records limits the
 restart to them. Otherwise the budget is zero, so a replay stopped during the sequence sends none of

@@ -203,8 +203,11 @@ module stg_replay_emit
           hold_sched <= norm_sched;
         end
       end
+      // The moved loop start goes with the record, so a later restart at it or after it keeps
+      // the move.
       if (anchor_phase == 2'd2 && anchor_below) begin
         hold_sched <= reanchor;
+        hold_item.place.start <= anchor_start;
         hold_fresh <= 1'b1;
       end
     end
@@ -355,6 +358,13 @@ module stg_replay_emit
           if (ended) begin
             budget <= budget - 1'b1;
           end
+        end
+
+        // A step before the moved record is emitted restarts at that record with the move.
+        if (anchor_valid && anchor_move && !step.valid) begin
+          resume.place <= hold_item.place;
+          resume.place.start <= anchor_start;
+          resume.next_loop <= 1'b0;
         end
 
         if (step.valid) begin
