@@ -351,6 +351,14 @@ package stg_replay_ref_pkg;
       return timeline.time_of(w) + timeline.inc_at(w);
     endfunction
 
+    // end of the times a word contains: the last word before a forward step contains every time
+    // the step jumps over
+    function fixed_t word_limit(longint w);
+      fixed_t next;
+      next = timeline.time_of(w + 1);
+      return (next > word_end(w)) ? next : word_end(w);
+    endfunction
+
     // a step: the event word of the set or step, as the grandmaster applied it
     function void step(longint event_word);
       step_words.push_back(event_word);
@@ -485,7 +493,7 @@ package stg_replay_ref_pkg;
 
       // its word, with the step shift narrowed by what the frame shows
       w_start = word_start(start_word);
-      w_end = word_end(start_word);
+      w_end = word_limit(start_word);
       stamp = from_fixed(word_time(w_start));
       epoch = timeline.epoch_of(start_word);
       lo = x.sched + ns_fixed(shift_lo);
