@@ -2,9 +2,11 @@ Seim-TG known issues
 ====================
 
 Release 1.1 has every feature of the requirements and the receive analyzer, the first item of
-their later work. No test is listed in ``dv/known_failing.txt``, and no hang or data corruption is
-known. The issues below are limitations of the design and checks whose reach is limited, each
-with its reason.
+their later work. Capture replay, the second item, has been added to the RTL and runs at the top
+level, but its closure is not done: the full build has not been synthesized with it, the reduced
+build has not been laid out with it, and it has no proof and no cover points of its own yet. No hang
+or data corruption is known. The issues below are limitations of the design and checks whose reach
+is limited, each with its reason.
 
 Limitations
 -----------
@@ -31,12 +33,6 @@ Limitations
 * The generator's counters clear only at core reset, because no clear register is defined for
   them. Software works with differences between snapshots. ``R_CLEAR`` clears the receive side
   only.
-* The launch mark of a stream records time-triggered starts only, and building a background job
-  of the stream clears it. The specification counts every start. The two differ only when
-  background frames of a stream are followed by time-triggered frames that a step then flushes,
-  which the commit rules prevent, and no test builds that case.
-* ``stg_strm_job.sv`` holds about 960 lines, past the split that the house style asks for at
-  about 600 lines of logic.
 * Calendar entries are not checked for order in hardware. An unsorted calendar fails an assertion
   in simulation, because sorting is the host's duty.
 * A calendar of one or two entries is emitted at one or two entries every three cycles, because
@@ -44,6 +40,21 @@ Limitations
 * Per-stream flushed counters are kept per port and summed on a read, so that four ports flushing
   at once are counted within 1 us. This costs 24 memory macros and about 46,000 registers in the
   full build.
+
+* Capture replay has not been through synthesis or layout. ``stg_replay`` was synthesized alone
+  at the slow corner with ideal clocks (+93 ps), outside ``make synth``. The synthesis and layout
+  figures of the README are those of the release 1.1 RTL.
+* The replay parser takes three cycles a record, because the next header position depends on the
+  length just read, so records with equal times are emitted one every three cycles.
+* The arm's check of the start time compares S with the lead time of the core word before the
+  write reaches the replay unit, one word earlier than the specification's rule.
+* On a replaying port, a stream commit waits while the port's next record header is missing,
+  because the guard band's next time is then unknown and reads as a time-triggered frame below
+  the change time. Background requests of a stream whose old copy is time-triggered on that port
+  are dropped meanwhile. A memory that never answers holds the commit.
+* The segmented 64-bit add of the per-stream statistics rows (``stg_stat_strm``) is a read, add
+  and write through memory and keeps its own function, while the registered per-port and receive
+  counters share ``stg_counter64``.
 
 Checks with limits
 ------------------
@@ -67,8 +78,10 @@ Checks with limits
 * The edge of the change-time window is tested with a margin of the host-to-core latency (about
   22 to 26 words in ``change_in_lookahead``), because the specification does not fix the word in
   which a register write reaches the core.
-* Four mutants are recorded as equivalent rather than killed. ``make mutants`` proves them again
-  from the files in ``dv/mutants/equivalence/``. Rows 31 to 40, drawn over the step logic, were
+* Six mutants are recorded as equivalent rather than killed. ``make mutants`` proves them again
+  from the files in ``dv/mutants/equivalence/``. The proof of row 53 compares the output
+  ``anchor_move`` of ``stg_replay_emit`` only while ``anchor_valid`` is high, because its only
+  reader takes it under that condition, and a guard file checks that the reader is unchanged. Rows 31 to 40, drawn over the step logic, were
   run once before the table was committed.
 * Frames of one stream can leave in another order than they were built when a stream commit moves
   the stream to another port or class, because frames of the old copy can leave late or wait in
@@ -129,3 +142,20 @@ Checks with limits
   mid-traffic are checked by the unit and top-level tests only.
 * No test proves that a start from before a step's event word reaches the launch mark before the
   first rewind of that step. An assertion in ``stg_strm_job`` checks it in every run.
+* The replay pending queue holds 16 records a port, which must cover every replay item of the
+  time-triggered path between the replay unit and the lane. An assertion checks it in every run,
+  and no proof does.
+* The replay reference model knows the re-anchor point R of a step only within the window that the
+  2,000-cycle bound of the step sequence gives, and narrows it with every frame it sees. It takes
+  the number of records a step flushed from the first record it sees after the restart, so two
+  identical consecutive frames in a capture could be told apart wrongly. Captures built by the
+  testbench's capture writer are never identical. With a slow memory, tests must widen the
+  window in which a stop may act.
+* ``rp_review1`` and ``rp_review2`` place their steps against the emission of given records and
+  assert that the case they are built for happened, so a change of the host or pipeline latency
+  can move them off their case and fail them. The arm race in ``rp_arm_race`` is two writes back to
+  back, not in one cycle. A bus error found in a later loop, and a stop or error during a step
+  sequence, are tested in the ``replay`` unit test only. Targets 1 and 2 of capture replay have no
+  ``+long`` line.
+* The ``bg`` unit testbench takes the end time against which it checks ``want_fits`` from a
+  register inside the design, so that register itself is not checked there.
