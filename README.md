@@ -7,17 +7,22 @@ contains its scheduled time, stamped with that word's time. Best-effort streams 
 a guard band. A host configures the block through AXI4-Lite and changes calendars, streams and
 templates while traffic runs. A receive analyzer beside the generator checks the frames that
 arrive on four 25GMII receive ports and keeps per-stream loss, reorder, duplicate, latency and
-jitter figures from their signatures. This is release 1.1. Its limitations are listed in
-doc/known_issues.rst.
+jitter figures from their signatures. Each port can also replay a capture of frames from external
+memory over an AXI4 read master, in place of its calendar, with every frame sent in the word of its
+scheduled time. This is release 1.1 with capture replay added. Capture replay runs at the top level
+and meets its targets, but it has not yet been through synthesis, layout or formal proof. The
+limitations are listed in doc/known_issues.rst.
 
 ```
  AXI4-Lite ──► stg_host ──► register bus, commits, IRQ_STEP_DONE ──────────┐
  (100 MHz)        │                                                        ▼
  pps_in ──► stg_ptc ── lead time, step ──► every core unit            stg_stat
                                                                        ▲    ▲
- stg_cal[p] ── TT requests ──┐  ◄── rewind_done                        │    │ flush
- stg_bg[p]  ── BE requests ──┤                                         │    │ events
-                             ▼                                         │    │
+ stg_cal[p] ── TT requests ──────┐  ◄── rewind_done                    │    │ flush
+ stg_replay ── replay requests ──┤  (port p replaying)                 │    │ events
+  ▲ AXI4 read (AR, R)            │  buffer lines ─► lane[p]            │    │
+ stg_bg[p]  ── BE requests ──────┤                                     │    │
+                                 ▼                                     │    │
               stg_strm request stage ─► job stage ─► TT/BE job FIFO[p] │    │
                              ▲ rewinds                                 │    │
  lane[p]: stg_hdr ─► stg_pay ─► stg_csum ─► stg_stage[p] ─► stg_mac[p] ─► 25GMII tx[p]
@@ -58,6 +63,13 @@ doc/known_issues.rst.
 - PTP clock with fractional increment, ppb adjustment, set, step, PPS out and PPS-in capture.
 - While a stream commit waits, only writes to the marked streams and templates are refused, and a
   busy bit per template shows when its retired copy can be written again.
+- Capture replay per port from external memory through one AXI4 read master (512-bit data, 48-bit
+  addresses, bursts of up to 16 beats, read data of the four ports interleaved), with a 32 KB
+  prefetch buffer per port. Records carry their send time, length from 60 to 9,600 bytes, a bad-FCS,
+  a timestamp and a signature-stamp flag and a tag. Replays loop by count and period, stop, end on
+  format or bus errors with the failing address, restart after a time step without moving an armed
+  start, and hold background frames back while the next record's time is unknown. Arms and calendar
+  commits of one port exclude each other.
 - Receive analyzer on four 25GMII receive ports: starts in lane 0 or 4 and any gap, preamble,
   length, code and FCS checks, four candidate signature offsets checked by pattern, stream,
   compensation word and a plausible launch time, arrival time taken as the launch time is stamped
