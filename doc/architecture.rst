@@ -70,6 +70,10 @@ Units
      - 1
      - Record queues, two banks of per-stream rows with a read-modify-write pipeline each,
        sequence, latency and jitter figures, snapshot and clear, receive stream window
+   * - ``stg_replay``
+     - 1, with 4 port engines
+     - AXI4 read master shared by the ports, prefetch buffers, record parser, emission of replay
+       requests, loops, stop, errors, step restart, replay register window
 
 ``stg_top`` instantiates the units and connects their ports by name. It takes one configuration
 struct parameter (``stg_cfg_t``) holding the numbers of ports, streams, entries, templates and
@@ -1116,6 +1120,9 @@ All memories sit behind ``stg_ram_sp``, single port with registered read, which 
    * - Receive snapshot rows
      - 2 banks x 2,048 x 676 bits
      - Copy on the first update after a snapshot, host reads
+   * - Replay prefetch buffers
+     - 4 ports x 2 banks x 256 x 512 bits (32 KB a port)
+     - Read beats write a row, the line reader reads a row for the lane
 
 Host writes share each memory with the datapath, which has priority. Every datapath user leaves the
 host a free cycle within the register response time.

@@ -115,13 +115,12 @@ simulation.
 
 ## Measured results
 
-Each figure was measured by the make target named beside it. The test, coverage, formal and mutant
-figures come from one `.ci/run` in a fresh clone with an empty HOME on two pinned cores of an
-eight-core machine, with two jobs, on commit 01910b7. Its RTL is that of release 1.1 (commit
-501af8c), and the commits after it change documents only. Every figure that `make test` printed there
-equals the one printed by the same test in the six-core run of commit 12134e6, before the top-level
-testbench was restructured for a faster coverage build. Synthesis and layout ran
-on commit 501af8c.
+Each figure was measured by the make target named beside it. The test figures come from `make test`
+on commit fdafb56, which holds capture replay. The coverage, formal and mutant figures and the CI time
+come from one `.ci/run` of the same commit in a fresh clone with an empty HOME on two pinned cores of
+an eight-core machine, with two jobs. Synthesis and layout ran on commit 501af8c, the RTL of release
+1.1, before capture replay and before the calendar engine and job stage were split into modules of
+their own; they have not been run since.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
@@ -132,7 +131,10 @@ on commit 501af8c.
 | Receive, four ports at the shortest gaps, all 4,096 streams | every frame analyzed, no record lost, every figure equal to the model | 32,768 frames a port (64-byte frames at 8-byte gaps and 67-byte frames at the 5-byte minimum, half of them starting in lane 4), 32,768 records a port, 0 lost, every read figure equal | `make test` (`rx_source_rate`, `+long` line) |
 | Receive, transmit ports wired to receive ports at line rate | latency exactly 0 ns, jitter 0; through a delay of k words, the model's latency | ports 0 and 1 wired straight: 1,416 and 1,453 frames, every latency 0 ns; ports 2 and 3 through 37 and 1,200 words: 94 to 95 ns and 3,072 ns, equal to the model | `make test` (`rx_line_rate`) |
 | Receive, every impairment, two steps, snapshots and a clear | 20,000 frames a port, every figure equal to the model | 22,908 to 23,038 frames a port on the wire, each impairment 82 to 155 times a port, 2 steps, 11 snapshots, 1 clear, every per-port counter and every figure of 64 streams equal | `make test` (`rx_impaired`, `+long` line) |
-| Unit and top-level tests | all pass | 127 test runs and checks, all passed, none listed as known failing | `make test` |
+| Replay, four ports of 64-byte frames at line rate, 1 us read latency, stalls and interleaved read data | every frame in its word, stamped with that word's time, byte-exact, none late | 2,000 frames a port, 0 late, 2,000 exact, average gap 11.998 bytes; 4,982 of 10,000 beats interleaved, 290 bursts completed out of order | `make test` (`rp_line_rate`) |
+| Replay, lengths 60 to 9,600 bytes at line rate, 4 us read latency | none late | 100 frames a port from 60 to 9,600 bytes, 0 late, 100 exact | `make test` (`rp_mixed_lengths`) |
+| Replay with loops, background load, two time steps and a stop | 20,000 frames a port, every frame, counter and timestamp entry equal to the model | 20,103 to 20,216 frames a port, 0 late, every frame exact, 33 to 36 flushed a port, every counter and timestamp entry equal | `make test` (`rp_exact`, `+long` line) |
+| Unit and top-level tests | all pass | 152 test runs and checks, all passed, none listed as known failing | `make test` |
 | Line and branch coverage | 90 % | 97.8 % of lines (907/927), 98.9 % of branches (1,282/1,296), 72 of 72 cover points hit, every run in Verilator passing | `make coverage` |
 | Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity and swap boundary bounded (depths 24, 20, 15, and 24 for a swap between two running calendars under one fixed stimulus), covers reached | `make formal` |
 | Mutants | all killed, at most two waived | 51 rows, 46 killed, 5 proved equivalent, none waived | `make mutants` |
