@@ -772,7 +772,7 @@ the port's next record. With the second step left out the move is kept.
        at the first step, so it moves to R, and its later records keep that move through the
        second step, whose R lies before them. Port 3's records lie beyond R at both steps and
        keep their times.
-     - fails, listed in ``dv/known_failing.txt``
+     - passes
    * - ``rp_review2``
      - RP2. Loop count 1 on four ports, each with 9,600-byte background frames, and a +200 ns
        step whose event comes 10 to 85 ns after each port's last record was emitted. Every
@@ -851,7 +851,7 @@ the port's next record. With the second step left out the move is kept.
      - Replay target 3. Four ports with loops, background load, a forward and a backward step and
        a stop. Every frame, counter and timestamp entry equals the reference. The seed 1 line
        sends about 2,000 frames a port and the ``+long`` line 20,000.
-     - fails, listed in ``dv/known_failing.txt``
+     - passes
 
 Cover points
 ------------
