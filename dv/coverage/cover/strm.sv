@@ -210,7 +210,7 @@ bind stg_strm_job stg_strm_job_cover u_cover (
   .s2_build(s2_build),
   .s3_valid(s3_valid),
   .s3_rewind(s3_rewind),
-  .s3_work(s3_work),
-  .s3_seq_state(s3_seq_state),
+  .s3_work(u_draw.s3_work),
+  .s3_seq_state(u_draw.s3_seq_state),
   .s3_next_seq(s3_next_seq)
 );
