@@ -84,7 +84,8 @@ choose the list, every unit seed and the first line of every top-level test with
 runs) were run under coverage once, on commit d9fbad8 with the unit testbenches as in Results
 below. The unit testbenches alone reached 896 of the 927 lines, 1,276 of the 1,296 branches and
 67 of the 72 test plan points. The 64 top-level runs added 11 lines, 6 branches and the other 5
-points, and the six listed runs reach all of these.
+points, and the six listed runs reach all of these. The 20 capture replay lines of ``dv/top/tests.list`` came after
+this choice and have not been run under coverage.
 
 A new top-level run is added to the list when it reaches a point that no listed run or unit
 testbench reaches, or when a new cover point of the test plan needs it.
@@ -167,12 +168,14 @@ lines without counters.
 Results
 -------
 
-The figures below were measured by ``make coverage`` with two jobs on commit d9fbad8, over every
-unit testbench and the six top-level runs of the list. They equal the figures of the earlier
-measurement over all 77 top-level runs (commit 01910b7), file by file. On d9fbad8 the three
-``mac`` unit runs failed in Verilator with a changed signature checksum, so ``make coverage``
-failed and their data is not merged. The ``strm`` and ``stat`` unit testbenches were built with
-the request's new ``replay`` field added to their assignment patterns, which Verilator requires.
+The figures below were measured by ``make coverage`` with six jobs on commit 322567c, over every
+unit testbench and the six top-level runs of the list. Every run passed. One test plan point,
+``injection_count_reached``, was missed because the split of the job stage had moved the signals of
+its cover property into ``stg_strm_draw`` while the property stayed bound to ``stg_strm_job``, where
+Verilator connected it to nets of its own. Commit beb5369 binds those inputs to the draw stage, and
+the ``strm`` testbench alone then hits the point 81 times. The full measurement was not repeated
+after that commit. The replay top-level tests are not among the listed runs, and ``stg_replay`` is
+measured by its own unit testbench.
 
 .. list-table::
    :header-rows: 1
@@ -183,19 +186,19 @@ the request's new ``replay`` field added to their assignment patterns, which Ver
      - Result
    * - RTL lines
      - 90 %
-     - 97.8 % (907 of 927)
+     - 97.7 % (1,047 of 1,072)
    * - RTL branches
      - 90 %
-     - 98.9 % (1,282 of 1,296)
+     - 98.8 % (1,457 of 1,474)
    * - Test plan cover points
      - all hit
-     - 72 of 72 hit
+     - 71 of 72 hit, the 72nd hit after beb5369 by the ``strm`` testbench
    * - Top-level runs
      - all pass
      - 6 of 6 pass
    * - Unit runs
      - all pass
-     - 45 of 48 pass (``mac`` fails)
+     - every run of every unit testbench passes
 
 The figures per file are these.
 
@@ -214,16 +217,22 @@ The figures per file are these.
      - 100.0 (44/44)
    * - ``rtl/cal/stg_cal.sv``
      - 100.0 (4/4)
-     - 50.0 (1/2)
+     - 87.5 (7/8)
    * - ``rtl/cal/stg_cal_anchor.sv``
      - 91.7 (11/12)
      - 100.0 (20/20)
-   * - ``rtl/cal/stg_cal_engine.sv``
-     - 100.0 (53/53)
-     - 98.8 (85/86)
+   * - ``rtl/cal/stg_cal_bank.sv``
+     - 100.0 (2/2)
+     - 100.0 (10/10)
    * - ``rtl/cal/stg_cal_regs.sv``
      - 100.0 (32/32)
      - 100.0 (42/42)
+   * - ``rtl/cal/stg_cal_swap.sv``
+     - 100.0 (16/16)
+     - 100.0 (38/38)
+   * - ``rtl/cal/stg_cal_walk.sv``
+     - 100.0 (29/29)
+     - 100.0 (34/34)
    * - ``rtl/csum/stg_csum.sv``
      - 100.0 (21/21)
      - 100.0 (40/40)
@@ -231,8 +240,8 @@ The figures per file are these.
      - 100.0 (26/26)
      - 98.1 (53/54)
    * - ``rtl/hdr/stg_hdr_lane.sv``
-     - 100.0 (34/34)
-     - 97.4 (74/76)
+     - 100.0 (35/35)
+     - 97.7 (84/86)
    * - ``rtl/host/stg_host.sv``
      - 100.0 (2/2)
      - 100.0 (2/2)
@@ -240,11 +249,14 @@ The figures per file are these.
      - 100.0 (12/12)
      - 100.0 (30/30)
    * - ``rtl/host/stg_host_core.sv``
-     - 98.5 (65/66)
+     - 98.5 (66/67)
      - 100.0 (44/44)
    * - ``rtl/lib/stg_afifo.sv``
      - 100.0 (6/6)
      - 100.0 (10/10)
+   * - ``rtl/lib/stg_counter64.sv``
+     - 100.0 (4/4)
+     - 100.0 (4/4)
    * - ``rtl/lib/stg_fifo.sv``
      - 100.0 (6/6)
      - 100.0 (8/8)
@@ -269,12 +281,30 @@ The figures per file are these.
    * - ``rtl/ptc/stg_ptc.sv``
      - 91.4 (85/93)
      - 98.6 (73/74)
-   * - ``rtl/rx/stg_rx.sv``
-     - 100.0 (2/2)
-     - --
-   * - ``rtl/rx/stg_rx_port.sv``
+   * - ``rtl/replay/stg_replay.sv``
      - 100.0 (21/21)
-     - 97.8 (45/46)
+     - 97.1 (33/34)
+   * - ``rtl/replay/stg_replay_buf.sv``
+     - 100.0 (5/5)
+     - 100.0 (4/4)
+   * - ``rtl/replay/stg_replay_emit.sv``
+     - 100.0 (21/21)
+     - 100.0 (54/54)
+   * - ``rtl/replay/stg_replay_fetch.sv``
+     - 100.0 (8/8)
+     - 100.0 (16/16)
+   * - ``rtl/replay/stg_replay_lines.sv``
+     - 100.0 (10/10)
+     - 100.0 (16/16)
+   * - ``rtl/replay/stg_replay_parse.sv``
+     - 86.7 (26/30)
+     - 86.4 (19/22)
+   * - ``rtl/replay/stg_replay_port.sv``
+     - 98.0 (50/51)
+     - 100.0 (22/22)
+   * - ``rtl/rx/stg_rx_port.sv``
+     - 100.0 (19/19)
+     - 97.6 (41/42)
    * - ``rtl/rx/stg_rx_port_data.sv``
      - 100.0 (8/8)
      - 100.0 (18/18)
@@ -285,7 +315,7 @@ The figures per file are these.
      - 100.0 (12/12)
      - 100.0 (18/18)
    * - ``rtl/rx/stg_rx_sig.sv``
-     - 100.0 (21/21)
+     - 100.0 (20/20)
      - 100.0 (10/10)
    * - ``rtl/rx/stg_rx_sig_diff.sv``
      - 100.0 (4/4)
@@ -307,7 +337,7 @@ The figures per file are these.
      - 100.0 (8/8)
    * - ``rtl/stat/stg_stat.sv``
      - 98.0 (49/50)
-     - 96.5 (83/86)
+     - 95.9 (71/74)
    * - ``rtl/stat/stg_stat_strm.sv``
      - 100.0 (8/8)
      - 100.0 (28/28)
@@ -317,9 +347,12 @@ The figures per file are these.
    * - ``rtl/strm/stg_strm.sv``
      - 100.0 (10/10)
      - 100.0 (10/10)
+   * - ``rtl/strm/stg_strm_draw.sv``
+     - 100.0 (18/18)
+     - 100.0 (18/18)
    * - ``rtl/strm/stg_strm_job.sv``
-     - 100.0 (46/46)
-     - 98.5 (65/66)
+     - 100.0 (29/29)
+     - 98.0 (49/50)
    * - ``rtl/strm/stg_strm_jump.sv``
      - 50.0 (4/8)
      - 100.0 (4/4)
@@ -329,18 +362,18 @@ The figures per file are these.
    * - ``rtl/strm/stg_strm_next.sv``
      - 100.0 (25/25)
      - 96.7 (29/30)
+   * - ``rtl/strm/stg_strm_out.sv``
+     - 100.0 (5/5)
+     - 100.0 (10/10)
    * - ``rtl/strm/stg_strm_rand.sv``
      - 100.0 (11/11)
      - 100.0 (6/6)
    * - ``rtl/strm/stg_strm_regs.sv``
-     - 100.0 (62/62)
-     - 100.0 (78/78)
+     - 100.0 (58/58)
+     - 100.0 (74/74)
    * - ``rtl/strm/stg_strm_req.sv``
      - 100.0 (37/37)
-     - 100.0 (56/56)
-   * - Total
-     - 97.8 (907/927)
-     - 98.9 (1282/1296)
+     - 100.0 (58/58)
 
 The files without points (``stg_top.sv``, the packages and the PRBS jump table) are left out of
 the table.
@@ -348,7 +381,7 @@ the table.
 Uncovered code
 --------------
 
-``$(BUILD)/coverage/misses.txt`` lists every point that no run reached. The 20 lines and 14
+``$(BUILD)/coverage/misses.txt`` lists every point that no run reached. The 25 lines and 17
 branches fall in these files. The reasons have not been traced one by one in this measurement.
 
 .. list-table::
@@ -361,6 +394,9 @@ branches fall in these files. The reasons have not been traced one by one in thi
    * - ``rtl/ptc/stg_ptc.sv``
      - 8
      - 1
+   * - ``rtl/replay/stg_replay_parse.sv``
+     - 4
+     - 3
    * - ``rtl/mac/stg_mac.sv``
      - 4
      - 1
@@ -379,9 +415,6 @@ branches fall in these files. The reasons have not been traced one by one in thi
    * - ``rtl/cal/stg_cal_anchor.sv``
      - 1
      - 0
-   * - ``rtl/cal/stg_cal_engine.sv``
-     - 0
-     - 1
    * - ``rtl/hdr/stg_hdr.sv``
      - 0
      - 1
@@ -389,6 +422,12 @@ branches fall in these files. The reasons have not been traced one by one in thi
      - 1
      - 0
    * - ``rtl/pay/stg_pay.sv``
+     - 1
+     - 0
+   * - ``rtl/replay/stg_replay.sv``
+     - 0
+     - 1
+   * - ``rtl/replay/stg_replay_port.sv``
      - 1
      - 0
    * - ``rtl/rx/stg_rx_port.sv``

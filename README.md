@@ -116,9 +116,10 @@ simulation.
 ## Measured results
 
 Each figure was measured by the make target named beside it. The test figures come from `make test`
-on commit fdafb56, which holds capture replay. The coverage, formal and mutant figures and the CI time
-come from one `.ci/run` of the same commit in a fresh clone with an empty HOME on two pinned cores of
-an eight-core machine, with two jobs. Synthesis and layout ran on commit 501af8c, the RTL of release
+on commit fdafb56, which holds capture replay. The coverage, formal and mutant figures come from
+`make coverage`, `make formal` and `make mutants` on commit 322567c, whose RTL and testbench differ
+from fdafb56 only in a mutant proof's guard file, and the CI time from one `.ci/run` of 322567c in a
+fresh clone with an empty HOME on two pinned cores of an eight-core machine, with two jobs. Synthesis and layout ran on commit 501af8c, the RTL of release
 1.1, before capture replay and before the calendar engine and job stage were split into modules of
 their own; they have not been run since.
 
@@ -135,9 +136,9 @@ their own; they have not been run since.
 | Replay, lengths 60 to 9,600 bytes at line rate, 4 us read latency | none late | 100 frames a port from 60 to 9,600 bytes, 0 late, 100 exact | `make test` (`rp_mixed_lengths`) |
 | Replay with loops, background load, two time steps and a stop | 20,000 frames a port, every frame, counter and timestamp entry equal to the model | 20,103 to 20,216 frames a port, 0 late, every frame exact, 33 to 36 flushed a port, every counter and timestamp entry equal | `make test` (`rp_exact`, `+long` line) |
 | Unit and top-level tests | all pass | 152 test runs and checks, all passed, none listed as known failing | `make test` |
-| Line and branch coverage | 90 % | 97.8 % of lines (907/927), 98.9 % of branches (1,282/1,296), 72 of 72 cover points hit, every run in Verilator passing | `make coverage` |
+| Line and branch coverage | 90 % | 97.7 % of lines (1,047/1,072), 98.8 % of branches (1,457/1,474), every unit testbench and the six top-level runs of `dv/coverage/top_runs` passing; 71 of 72 cover points hit on commit 322567c, the 72nd (`injection_count_reached`, unbound by the job stage split) hit 81 times by the `strm` bench once rebound on commit beb5369 | `make coverage` |
 | Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity and swap boundary bounded (depths 24, 20, 15, and 24 for a swap between two running calendars under one fixed stimulus), covers reached | `make formal` |
-| Mutants | all killed, at most two waived | 51 rows, 46 killed, 5 proved equivalent, none waived | `make mutants` |
+| Mutants | all killed, at most two waived | 63 rows (12 new over `stg_replay`, 6 of them in control logic), 57 killed, 6 proved equivalent, none waived | `make mutants` |
 | Full build, cells and registers | | 1,114,122 cells, 270,495 registers | `make synth` |
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +46.25 ps with ideal clocks before repair, +81 ps by the layout estimate | `make synth` |
 | Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +233.37 ps (WC), +1,222.04 ps (BC); hold +35.68 ps (WC), +12.48 ps (BC) | `make pnr` |
