@@ -959,8 +959,9 @@ Coverage and mutants
 --------------------
 
 Line and branch coverage of the RTL must reach 90 %, with every exclusion given a reason.
-``make coverage`` measures it with Verilator over every unit and top-level test, and gave the
-figures below in ``.ci/run`` on commit d56f037. The Seim-TG coverage document gives them per file.
+``make coverage`` measures it with Verilator over every unit testbench and the top-level runs of
+``dv/coverage/top_runs``, and gave the figures below on commit 322567c. The Seim-TG coverage
+document gives them per file, lists the runs and says which cover point was missed there.
 
 .. list-table::
    :header-rows: 1
@@ -971,26 +972,27 @@ figures below in ``.ci/run`` on commit d56f037. The Seim-TG coverage document gi
      - Result
    * - RTL lines
      - 90 %
-     - 97.4 % (723 of 742)
+     - 97.7 % (1,047 of 1,072)
    * - RTL branches
      - 90 %
-     - 98.8 % (1,027 of 1,040)
+     - 98.8 % (1,457 of 1,474)
    * - Plan cover points
-     - 47 hit
-     - 47 hit
+     - 72 hit
+     - 71 hit, and the 72nd once rebound (commit beb5369)
    * - Top-level runs in Verilator
      - all pass
-     - 43 of 43 pass
+     - 6 of 6 pass
    * - Unit runs in Verilator
      - all pass
-     - 42 of 42 pass
+     - all pass
 
 Each mutant is a one-line RTL fault from ``dv/mutants/table.csv``, applied to a copy of the RTL
 and run against the test named in its row. The first 30 rows were drawn once across the units,
 half in control logic. Rows 31 to 40 were drawn later over the lines changed for the step
-sequence, and row 15 left the table because its line is gone. A survivor gets a new test or is
-proved equivalent, and at most two may be waived. ``make mutants``, a step of ``make ci``, gave
-these results.
+sequence, rows 41 to 52 over the receive analyzer and rows 53 to 64 over ``stg_replay``, and row
+15 left the table because its line is gone. A survivor gets a new test or is proved equivalent,
+and at most two may be waived. ``make mutants``, a step of ``make ci``, gave these results on
+commit 322567c.
 
 .. list-table::
    :header-rows: 1
@@ -999,11 +1001,15 @@ these results.
    * - Result (``make mutants``)
      - Rows
    * - Killed
-     - 35 of 39, rows 31 to 40 all by unit tests
+     - 57 of 63
    * - Proved equivalent
-     - 4 (rows 7, 8, 13 and 26)
+     - 6 (rows 7, 8, 13, 26, 49 and 53)
    * - Waived
      - none
+
+Rows 53 and 64 survived their first run. Row 64, a reset removed from ``RP_REFUSAL``, is killed by
+the check of every replay register's reset value that the ``replay`` unit test gained for it. Row
+53, a reset removed from a data register of the emission stage, is proved equivalent.
 
 The equivalence proofs are described in the Seim-TG formal properties document, and ``make
 mutants`` runs them again on every run. The seeds of a row run one at a time, and a row is killed
