@@ -104,25 +104,21 @@ Checks with limits
   specification states for a signature sent in part. The capture check of this test therefore
   expects bad frames and does not tell which frames they are. The scoreboard still checks every
   byte of every frame.
-* ``make ci`` takes longer than the 30 minutes at which CI aims, and longer than 45 minutes. One
-  ``.ci/run`` in a fresh clone with an empty HOME, on two pinned cores with two jobs (commit
-  01910b7), took 124 minutes and 247 minutes of processor time, which is also past the 120 minutes that CI
-  allows on a two-core machine. The tree before would have
-  needed about 3.5 hours there (91 minutes and 427 minutes of processor time on six cores). The
-  top-level coverage build took 1,180 seconds in this run, against 55 minutes on six cores before,
-  and the top-level runs in Verilator take about half their former time. The proofs, the mutant
-  rows, the capture check and the order of the tests were made cheaper as well, and no test, seed,
-  check, cover point or proof depth was dropped. Most of what remains is the top-level runs in
-  Verilator, which repeat every top-level test of ``make test`` with coverage counters and take
-  about 5,700 seconds of one core, twice the simulator's time for the same runs. About 40 % of such
-  a run goes to Verilator's wide-word helpers and a third to the design's own evaluation. One of the
-  larger costs is the 3,072-bit ``job_released`` vector of ``stg_strm_regs``, rebuilt with
-  variable part-selects on every evaluation, which was left as it is because the RTL of the release
-  is kept as synthesized. ``make coverage`` also let ``tt_exact`` with ``+long``, its longest run,
-  wait for a job behind the unit builds, so that it ran near the end. The other costs are ``make
-  test`` (3554 seconds of wall time on about one job), the proofs (``swap_all`` at depth 15 alone took 441 seconds) and the builds of
-  the unit testbenches. On a loaded machine ``swap_all`` can come near the 30-minute limit of a
-  proof task.
+* ``make ci`` takes longer than the 120 minutes that CI allows on a two-core machine, so a
+  submission cannot land there. One ``.ci/run`` of commit 322567c in a fresh clone with an empty
+  HOME, on two pinned cores of an eight-core machine with two jobs, had not finished after 100
+  minutes: ``make formal`` had passed in 1,135 seconds, ``make coverage`` had ended after 5,193
+  seconds (failing on the one cover point that commit beb5369 rebinds, which changes neither the
+  build nor the runs), ``make test`` had finished 65 of its 152 runs and checks, and ``make mutants``
+  was running. From that progress the whole run would take about 130 minutes. Coverage now runs
+  every unit testbench and six top-level runs instead of every top-level run, which saved about
+  5,400 seconds of processor time, but capture replay added 20 top-level runs, a unit testbench, a
+  model self-test and 12 mutant rows. The largest costs are ``make test``, whose simulator runs
+  take more than one core each (about 141 minutes of processor time for the 152 runs and checks
+  with five jobs on eight cores), the unit coverage builds (``rx_port`` and ``strm`` generate 1.0
+  and 0.5 million lines of C++, because Verilator copies every module task into each call), the
+  top-level coverage build and the proofs. ABC ``bmc3``, Yices and ``btormc`` on ``swap_all``, and
+  PDR on the guard proof, were slower than the engines in use or did not finish.
 * The receive top-level tests feed the reference model each receive word 2,048 cycles after it
   arrives, because the testbench learns the time line of a set or step only when it reads the
   event latch back. Every receive test ends with a check that the model has taken every word.

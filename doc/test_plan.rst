@@ -18,14 +18,14 @@ where the test says so.
 first. One run of each testbench fills the simulator's compile cache before its other runs start,
 and runs of other testbenches use the free jobs meanwhile. The status columns below give the
 outcome of ``make test``. Every unit and
-top-level test passes, and ``dv/known_failing.txt`` lists none. ``make ci`` runs ``lint``,
+top-level test passes in ``make test`` on eight cores, and ``dv/known_failing.txt`` lists none. ``make ci`` runs ``lint``,
 ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``, and each step runs even when an
 earlier one fails.
 
 The steps run side by side on one budget of jobs, the one with the longest chain first. One
-``.ci/run`` on two pinned cores with two jobs (commit 01910b7), in a fresh clone with an empty HOME,
-took 124 minutes and 247 minutes of processor time. CI aims at 30 minutes. The wall time of each step
-in that run is given below. The steps overlap, so the times do not add up to the whole.
+``.ci/run`` on two pinned cores with two jobs (commit 322567c), in a fresh clone with an empty HOME,
+had not finished after 100 minutes, as the known issues describe. CI aims at 30 minutes. The wall
+time of the steps that had ended is given below.
 
 .. list-table::
    :header-rows: 1
@@ -33,18 +33,16 @@ in that run is given below. The steps overlap, so the times do not add up to the
 
    * - Make target
      - Wall time (s)
-   * - ``lint``
-     - 142
-   * - ``test``
-     - 3,554
-   * - ``elab``
-     - 6
-   * - ``coverage``
-     - 7,456
    * - ``formal``
-     - 1,068
+     - 1,135
+   * - ``coverage``
+     - 5,193, failed on one cover point since rebound
+   * - ``test``
+     - not finished, 65 of 152 runs and checks done
    * - ``mutants``
-     - 586
+     - not finished
+   * - ``lint``, ``elab``
+     - not started
 
 Testbench
 ---------

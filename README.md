@@ -119,7 +119,8 @@ Each figure was measured by the make target named beside it. The test figures co
 on commit fdafb56, which holds capture replay. The coverage, formal and mutant figures come from
 `make coverage`, `make formal` and `make mutants` on commit 322567c, whose RTL and testbench differ
 from fdafb56 only in a mutant proof's guard file, and the CI time from one `.ci/run` of 322567c in a
-fresh clone with an empty HOME on two pinned cores of an eight-core machine, with two jobs. Synthesis and layout ran on commit 501af8c, the RTL of release
+fresh clone with an empty HOME on two pinned cores of an eight-core machine, with two jobs, which
+had not finished when it was read. Synthesis and layout ran on commit 501af8c, the RTL of release
 1.1, before capture replay and before the calendar engine and job stage were split into modules of
 their own; they have not been run since.
 
@@ -143,4 +144,4 @@ their own; they have not been run since.
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +46.25 ps with ideal clocks before repair, +81 ps by the layout estimate | `make synth` |
 | Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +233.37 ps (WC), +1,222.04 ps (BC); hold +35.68 ps (WC), +12.48 ps (BC) | `make pnr` |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one test passes | routed netlist equal to the synthesized netlist and to the RTL; every control output known after reset from X; `one_port_one_stream` and `rx_one_port` pass on the netlist | `make pnr` |
-| CI run, all steps | 30 minutes on two cores | 124 minutes on two pinned cores with two jobs, 247 minutes of processor time, over the 45 minutes sought and the 120 minutes that CI allows on two cores (doc/known_issues.rst) | `.ci/run`, `make ci` |
+| CI run, all steps | 30 minutes on two cores | not finished after 100 minutes on two pinned cores with two jobs (formal 1,135 s, coverage 5,193 s, 65 of 152 test runs done), about 130 minutes expected, over the 120 minutes that CI allows on two cores (doc/known_issues.rst) | `.ci/run`, `make ci` |
