@@ -109,7 +109,7 @@ Checks with limits
   HOME, on two pinned cores of an eight-core machine with two jobs, had not finished after 100
   minutes: ``make formal`` had passed in 1,135 seconds, ``make coverage`` had ended after 5,193
   seconds (failing on the one cover point that commit beb5369 rebinds, which changes neither the
-  build nor the runs), ``make test`` had finished 65 of its 152 runs and checks, and ``make mutants``
+  build nor the runs), ``make test`` had finished 68 of its 152 runs and checks, and ``make mutants``
   was running. From that progress the whole run would take about 130 minutes. Coverage now runs
   every unit testbench and six top-level runs instead of every top-level run, which saved about
   5,400 seconds of processor time, but capture replay added 20 top-level runs, a unit testbench, a

@@ -38,7 +38,7 @@ time of the steps that had ended is given below.
    * - ``coverage``
      - 5,193, failed on one cover point since rebound
    * - ``test``
-     - not finished, 65 of 152 runs and checks done
+     - not finished, 68 of 152 runs and checks done
    * - ``mutants``
      - not finished
    * - ``lint``, ``elab``

@@ -144,4 +144,4 @@ their own; they have not been run since.
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +46.25 ps with ideal clocks before repair, +81 ps by the layout estimate | `make synth` |
 | Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +233.37 ps (WC), +1,222.04 ps (BC); hold +35.68 ps (WC), +12.48 ps (BC) | `make pnr` |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one test passes | routed netlist equal to the synthesized netlist and to the RTL; every control output known after reset from X; `one_port_one_stream` and `rx_one_port` pass on the netlist | `make pnr` |
-| CI run, all steps | 30 minutes on two cores | not finished after 100 minutes on two pinned cores with two jobs (formal 1,135 s, coverage 5,193 s, 65 of 152 test runs done), about 130 minutes expected, over the 120 minutes that CI allows on two cores (doc/known_issues.rst) | `.ci/run`, `make ci` |
+| CI run, all steps | 30 minutes on two cores | not finished after 100 minutes on two pinned cores with two jobs (formal 1,135 s, coverage 5,193 s, 68 of 152 test runs done), about 130 minutes expected, over the 120 minutes that CI allows on two cores (doc/known_issues.rst) | `.ci/run`, `make ci` |
