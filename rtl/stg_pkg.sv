@@ -152,6 +152,27 @@ package stg_pkg;
     return !time_lt(a, b);
   endfunction
 
+  // Lead time plus the lookahead, for a lookahead below one second. Both nanosecond sums are
+  // formed and the borrow of the second selects, with the seconds increment formed in two halves
+  // side by side, because a compare in front of one shared adder was the slower path in synthesis.
+  function automatic stg_time_t lookahead_limit(stg_time_t t, logic [NS_W-1:0] lookahead);
+    logic      [   NS_W:0] ns_wrap;
+    logic      [SEC_W-1:0] sec_inc;
+    stg_time_t             result;
+    ns_wrap = {1'b0, t.ns} - {1'b0, NS_PER_SEC - lookahead};
+    sec_inc[SEC_W/2-1:0] = t.sec[SEC_W/2-1:0] + 1'b1;
+    sec_inc[SEC_W-1:SEC_W/2] = (&t.sec[SEC_W/2-1:0]) ? t.sec[SEC_W-1:SEC_W/2] + 1'b1
+                                                     : t.sec[SEC_W-1:SEC_W/2];
+    if (!ns_wrap[NS_W]) begin
+      result.ns  = ns_wrap[NS_W-1:0];
+      result.sec = sec_inc;
+    end else begin
+      result.ns  = t.ns + lookahead;
+      result.sec = t.sec;
+    end
+    return result;
+  endfunction
+
   // register bus, core domain; one request in flight, answered by exactly one unit
   localparam int unsigned REG_ADDR_W = 22;
   localparam int unsigned REG_DATA_W = 32;

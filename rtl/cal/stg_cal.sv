@@ -34,35 +34,16 @@ module stg_cal
   localparam int unsigned INDEX_W = (CFG.entries > 1) ? $clog2(CFG.entries) : 1;
   localparam int unsigned COUNT_W = $clog2(CFG.entries + 1);
   localparam logic [NS_W-1:0] LOOKAHEAD_NS = NS_W'(CFG.lookahead_ns);
-  localparam logic [NS_W-1:0] WRAP_NS = NS_PER_SEC - LOOKAHEAD_NS;
-  localparam int unsigned SEC_LOW_W = SEC_W / 2;
 
   // The limit is formed from tl in one cycle, so the engines can compare against it a cycle
   // before they use it.
-  stg_time_t             limit_next;
-  logic      [ NS_W-1:0] tl_ns_plus;
-  logic      [   NS_W:0] tl_ns_wrap;
-  logic      [SEC_W-1:0] tl_sec_inc;
-
-  // Both sums are formed and the borrow of the second one selects. A compare in front of one
-  // shared adder was the slower path in synthesis.
-  assign tl_ns_plus = tl.ns + LOOKAHEAD_NS;
-  assign tl_ns_wrap = {1'b0, tl.ns} - {1'b0, WRAP_NS};
-
-  // seconds plus one with the two halves formed side by side
-  assign tl_sec_inc[SEC_LOW_W-1:0] = tl.sec[SEC_LOW_W-1:0] + 1'b1;
-  assign tl_sec_inc[SEC_W-1:SEC_LOW_W] = (&tl.sec[SEC_LOW_W-1:0]) ? tl.sec[SEC_W-1:SEC_LOW_W] + 1'b1
-                                                                  : tl.sec[SEC_W-1:SEC_LOW_W];
+  stg_time_t limit_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_next <= '0;
-    end else if (!tl_ns_wrap[NS_W]) begin
-      limit_next.ns  <= tl_ns_wrap[NS_W-1:0];
-      limit_next.sec <= tl_sec_inc;
     end else begin
-      limit_next.ns  <= tl_ns_plus;
-      limit_next.sec <= tl.sec;
+      limit_next <= lookahead_limit(tl, LOOKAHEAD_NS);
     end
   end
 

@@ -55,36 +55,19 @@ module stg_replay #(
   localparam int unsigned PORT_SEL_W = $clog2(MAX_PORTS);
   localparam int unsigned STRIDE_W = $clog2(REPLAY_PORT_STRIDE);
   localparam logic [NS_W-1:0] LOOKAHEAD_NS = NS_W'(CFG.lookahead_ns);
-  localparam logic [NS_W-1:0] WRAP_NS = NS_PER_SEC - LOOKAHEAD_NS;
   localparam logic [2:0] SIZE_64 = 3'd6;
   localparam logic [1:0] BURST_INCR = 2'd1;
   localparam logic [11:0] ATTR_RESET = 12'h002;
   localparam logic [11:0] ATTR_MASK = 12'hF7F;
 
-  // lookahead limit TL + 4,000 ns, a register behind tl; both sums are formed and the borrow of
-  // the second selects, with the seconds increment split in halves
-  localparam int unsigned SEC_LOW_W = SEC_W / 2;
-
-  stg_time_t             limit;
-  logic      [ NS_W-1:0] tl_ns_plus;
-  logic      [SEC_W-1:0] tl_sec_inc;
-  logic      [   NS_W:0] tl_ns_wrap;
-
-  assign tl_ns_wrap = {1'b0, tl.ns} - {1'b0, WRAP_NS};
-  assign tl_ns_plus = tl.ns + LOOKAHEAD_NS;
-  assign tl_sec_inc[SEC_LOW_W-1:0] = tl.sec[SEC_LOW_W-1:0] + 1'b1;
-  assign tl_sec_inc[SEC_W-1:SEC_LOW_W] = (&tl.sec[SEC_LOW_W-1:0]) ? tl.sec[SEC_W-1:SEC_LOW_W] + 1'b1
-                                                                  : tl.sec[SEC_W-1:SEC_LOW_W];
+  // lookahead limit TL + 4,000 ns, a register behind tl
+  stg_time_t limit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit <= '0;
-    end else if (!tl_ns_wrap[NS_W]) begin
-      limit.ns  <= tl_ns_wrap[NS_W-1:0];
-      limit.sec <= tl_sec_inc;
     end else begin
-      limit.ns  <= tl_ns_plus;
-      limit.sec <= tl.sec;
+      limit <= lookahead_limit(tl, LOOKAHEAD_NS);
     end
   end
 
