@@ -122,7 +122,10 @@ from fdafb56 only in a mutant proof's guard file, and the CI time from one `.ci/
 fresh clone with an empty HOME on two pinned cores of an eight-core machine, with two jobs, which
 had not finished when it was read. Synthesis and layout ran on commit 501af8c, the RTL of release
 1.1, before capture replay and before the calendar engine and job stage were split into modules of
-their own; they have not been run since.
+their own; they have not been run since. Commit cdaecc9, after these runs, forms the lookahead limit of the calendars and
+the replay with one package function; after it `make lint`, `make elab`, the `cal`, `cal_anchor` and
+`replay` unit tests and four top-level tests (`change_in_lookahead`, `cal_commit`, `rp_refusals`,
+`rp_line_rate`) were run and pass, and the other steps were not repeated.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
