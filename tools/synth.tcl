@@ -56,6 +56,7 @@ foreach parameter $parameters {
   lappend options -parameter $parameter
 }
 set_design_rules -same_polarity
+set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 1}]
 read_rtl {*}$options $sources
 link_design $top
 

@@ -7,7 +7,8 @@ SIM_BUILD_CMD = poppy sim --lint-only --top tb -f {filelist} {plusargs}
 ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
 
 # synthesis: $(call SYNTH_CMD,top,output folder,sdc,file list,parameters)
-SYNTH_CMD = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
+SYNTH_THREADS ?= 2
+SYNTH_CMD = SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
 
 TOOL_COMMANDS = poppy gatesyn
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
