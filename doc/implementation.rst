@@ -33,6 +33,12 @@ are cut.
      - max 3,000, min 0
    * - ``gmii_txd``, ``gmii_txc``, ``pps_out`` (``clk_core``)
      - max 640, min 0
+   * - ``gmii_rxd``, ``gmii_rxc`` (``clk_core``)
+     - max 640, min 100
+   * - AXI4 read master outputs, ``m_axi_ar*`` and ``m_axi_rready`` (``clk_core``)
+     - max 640, min 0
+   * - AXI4 read master inputs, ``m_axi_arready`` and ``m_axi_r*`` (``clk_core``)
+     - max 640, min 100
    * - ``rst_core_n``, ``pps_in`` (``clk_core``)
      - max 640, min 100
    * - ``rst_host_n`` (``clk_host``)
@@ -99,45 +105,51 @@ Full build
 threshold) and writes its reports to ``build/synth/``. Synthesis gives two setup figures. The
 estimate of the layout counts the buffers, wires and clock tree that layout will add. The static
 timing report takes ideal clocks and wires by fan-out alone, before any buffer is placed, so it is
-the pessimistic one. The table gives both for the RTL of release 1.1 (commit 501af8c, with the
-receive analyzer), for the release 1.0 RTL of commit cd4d1ed, for the RTL of commit d08f2e3
-before the step sequence was built, and for commit ccc9e0b, before the calendar and stream paths
-were pipelined.
+the pessimistic one. The table gives both for commit a503da9, with capture replay, for the RTL of
+release 1.1 (commit 501af8c, with the receive analyzer), for the release 1.0 RTL of commit
+cd4d1ed, for the RTL of commit d08f2e3 before the step sequence was built, and for commit ccc9e0b,
+before the calendar and stream paths were pipelined.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - a503da9
      - 501af8c
      - cd4d1ed
      - d08f2e3
      - ccc9e0b
      - Target
    * - Cells
+     - 1,242,238
      - 1,114,122
      - 928,427
      - 653,111
      - 643,834
      - ``synth``
    * - Registers
+     - 303,614
      - 270,495
      - 221,140
      - 151,480
      - 149,791
      - ``synth``
    * - Area, all cells (um\ :sup:`2`)
+     - 1,474,158
      - 1,410,642
      - 1,109,977
      - 948,111
      - 946,639
      - ``synth``
    * - Worst setup slack at the slow corner, layout estimate (ps)
+     - +97
      - +81
      - +153
      - +97
      - +85
      - ``synth``
    * - Worst setup slack at the slow corner, ideal clocks and no buffers (ps)
+     - +62.42
      - +46.25
      - +89.9
      - -55.4
@@ -146,15 +158,28 @@ were pipelined.
    * - Total negative setup slack, ideal clocks and no buffers (ps)
      - 0
      - 0
+     - 0
      - -378
      - -2,381
      - ``synth``
    * - Worst crossing path, ``clk_host`` to ``clk_core`` and back (ps, against 2,560)
+     - +1,110, +2,160
      - +1,086, +2,160
      - +1,153, +2,183
      - not bounded
      - not bounded
      - ``synth``
+
+Commit a503da9 holds the RTL of commit 47ef9a9, with capture replay and with the calendar engine
+and the job stage split into modules. No endpoint misses the clock, so no path was changed. The
+worst endpoint with ideal clocks is the seconds of the moved loop start in the step restart of
+``stg_replay_emit`` (``anchor_sec_borrow``, +62.42 ps), a 48-bit subtract with borrow from the held
+record. The latest path of the layout estimate is the update stage of ``stg_rx_stream``. Outside
+``stg_replay`` the worst endpoints are the split change-time compares of the stream commit check
+in ``stg_strm_req`` (``held_split``, +81.1 ps) and the receive CRC of ``stg_rx_port_data``
+(+87.5 ps). The build has 33,119 registers more than release 1.1.
+Every ``m_axi_*`` port has a maximum and a minimum delay, and synthesis reported no constraint line
+that it could not apply.
 
 The receive analyzer adds 78 memory macros of 2,048 x 39 bits to the full build (the live and
 snapshot rows of ``stg_rx_stream``, 21 and 18 a bank) and about 30,000 registers in its four ports,
@@ -244,6 +269,11 @@ the step sequence was built they are kept per port, so that each port's flush qu
 event every two cycles or faster whatever streams it names, and a read of ``SS_FLUSHED`` sums the
 four ports. They add 32 fakeram7_2048x39 macros (4 ports, 2 banks, live and snapshot).
 
+Capture replay adds the rows from "Replay prefetch buffers" down, as ``make synth`` built them on
+commit a503da9. Each port has one of each. The prefetch buffers take 16 fakeram7_256x256 macros of
+44,030 um\ :sup:`2` in all, and the four queues of a port are kept in flops, 4,502 bits a port and
+18,008 bits in the full build.
+
 .. list-table::
    :header-rows: 1
 
@@ -289,6 +319,21 @@ four ports. They add 32 fakeram7_2048x39 macros (4 ports, 2 banks, live and snap
    * - Timestamp FIFO
      - fakeram7_256x32
      - 8
+   * - Replay prefetch buffers (4 ports, 2 banks of 256 x 512 bits)
+     - fakeram7_256x256
+     - 16
+   * - Replay pending queue (16 x 184 bits)
+     - flops
+     - 4
+   * - Replay row FIFO of the line reader (2 x 541 bits)
+     - flops
+     - 4
+   * - Replay request FIFO (2 x 158 bits)
+     - flops
+     - 4
+   * - Replay taken records of the line reader (4 x 40 bits)
+     - flops
+     - 4
 
 Reduced build
 -------------
