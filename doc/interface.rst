@@ -497,7 +497,7 @@ Calendar commit registers of port p are at 0x100 + 0x20 x p.
      - ``G_VERSION``
      - [31:0]
      - RO
-     - 0x0001_0100
+     - 0x0001_0200
      - Version, major in [31:16] and minor in [15:8]
    * - 0x008
      - ``G_CFG_SIZE``

@@ -79,7 +79,7 @@ package stg_regmap_pkg;
   localparam int unsigned G_CAL_STATUS = 'h10;
 
   localparam logic [31:0] ID_VALUE = 32'h5354_4731;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
 
   // irq bits
   localparam int unsigned IRQ_CAL_DONE = 0;

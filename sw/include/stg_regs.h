@@ -80,7 +80,7 @@
 #define STG_G_CAL_COMMIT 0xCu
 #define STG_G_CAL_STATUS 0x10u
 #define STG_ID_VALUE 0x53544731u
-#define STG_VERSION_VALUE 0x10100u
+#define STG_VERSION_VALUE 0x10200u
 
 /* irq bits */
 #define STG_IRQ_CAL_DONE 0u
