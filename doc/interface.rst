@@ -2350,7 +2350,7 @@ The master runs in the core domain and resets with it. It has the read channels 
    * - ``m_axi_rlast``
      - in
      - 1
-     - Last beat of a burst
+     - Last beat of a burst. Not read: the master counts the beats of each burst.
 
 A burst has 1 to 16 beats and never crosses a 1 KB boundary. At most one burst is requested a
 cycle, and the ports that have bytes left to read and free buffer space take turns. The master
