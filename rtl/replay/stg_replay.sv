@@ -351,6 +351,12 @@ module stg_replay #(
     else $error("stg_replay: port %0d passed over %0d times", p, passed[p]);
   end
 
+  // The arm checks are formed from the registers a cycle ahead, so an arm in the cycle after a
+  // parameter write would be checked against the old value. The host leaves that cycle free.
+  request_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_req.valid |=> !reg_req.valid)
+  else $error("stg_replay: register requests in consecutive cycles");
+
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ar_grant))
   else $error("stg_replay: two read address grants in one cycle");
