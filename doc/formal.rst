@@ -106,14 +106,33 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
      - cover, depth 24
      - pass
      - ``rxq_reach``
+   * - Replay buffer: rows reserved and not yet freed never exceed the buffer
+       (``space_never_exceeded``), every beat taken is written once, in the next cycle and into
+       the buffer of its ID only (``beat_written_once``), at the row after the previous beat of
+       its ID and with its data (``beat_in_place``), and a followed beat keeps its row until the
+       line reader frees it (``tracked_beat_intact``, ``tracked_row_kept``,
+       ``tracked_row_written``)
+     - ``stg_replay`` (2 ports, 8 rows, bursts of 4)
+     - bmc, depth 20
+     - pass
+     - ``replay_buffer``
+   * - Replay reach: a row at the end of a loop (step 11), a full buffer (step 11), a followed
+       beat freed (step 12), bursts outstanding on both IDs, beats of one ID between beats of the
+       other, and a burst that completes before an older burst of the other ID (step 16), both
+       buffers full (step 17), a beat in the row after the buffer's last (step 19)
+     - ``stg_replay`` (2 ports, 8 rows, bursts of 4)
+     - cover, depth 20
+     - pass
+     - ``replay_reach``
 
-All tasks use the smtbmc engine with bitwuzla. The bounded staging and swap-pair tasks and the
+All tasks except the replay tasks use the smtbmc engine with bitwuzla. The bounded staging and swap-pair tasks and the
 three cover tasks model memories as registers (``--nomem``) instead of solver arrays, which is the
 same model and solved two to three times faster, and the cover tasks write each trace's waveform by
 replaying it in Yosys (``vcd_sim``) instead of reading every signal back from the solver, which had
 taken most of their time. The guard proof runs bitwuzla without its abstraction of wide
 multipliers, which saved about a tenth. ``swap_all`` and the record queue proof keep solver arrays,
-because registers were not faster there.
+because registers were not faster there. The replay tasks use yices, which reached the
+bounded steps of that harness faster than bitwuzla when both ran side by side.
 
 The times below were measured by ``make formal`` in one ``.ci/run`` on two pinned cores (commit
 01910b7), where the step shared the two jobs with the coverage step and took 1,068 seconds of wall
@@ -378,6 +397,90 @@ It follows about 2,400 first and 1,100 second records, 600 pairs of them on one 
 a free slot for about 3,300 host reads. In the twin the input constraints are checked by
 concurrent assertions at each clock edge instead of being assumed.
 
+Capture replay buffer
+~~~~~~~~~~~~~~~~~~~~~
+
+The harness instantiates the whole ``stg_replay`` with two ports, a buffer of 8 rows (512 bytes)
+per port and bursts of up to 4 beats, and drives its register window, its AXI4 read channels and
+the time-triggered path of both ports. The proof script cuts out each port's parser, emission stage
+and line reader before any cells are merged, so every output of theirs that the fetch, the buffer
+or the port's state machine reads becomes a free input. The fetch, the buffer with its bank
+arbitration, the port's registers and state machine, and the unit's read address arbiter and beat
+register stay as written.
+
+The register bus writes any value to any register of the window, with at least one idle cycle
+between two requests. The memory model keeps the bursts of each ID in the order they were
+accepted. It returns a beat only for an ID with a burst outstanding, in the order of that ID's
+bursts, and sets RLAST on the last beat of each burst. ARREADY and RRESP are free, and beats of
+the two IDs interleave in any way, so bursts of different IDs complete in any order. The free row
+of each port's line reader returns to 0 after the port starts, never moves back and never passes
+the port's written row. The simulation twin checks the same rule on the real line reader at every
+edge.
+
+The harness counts for each port, since its latest start, the rows asked on the address channel,
+the burst waiting there included, and the beats taken on the read channel. Every beat taken must
+be written in the next cycle into the buffer of its ID and of no other port, exactly once, at the
+row that follows the previous beat of that ID, modulo the buffer, with its data. The rows asked
+and not yet freed must never exceed the buffer. One beat, picked when it is taken, is followed
+until the line reader frees its row. It must be written with its own data, and its row must not be
+written again before it is freed. The pick is free, so the proof covers every beat. The write path
+never looks at beat data, so the proof drives bit 0 of ``RDATA``, which is 1 on the followed beat
+and 0 on every other, and holds the other bits at zero.
+
+The induction is strengthened by these invariants, each also an assertion:
+
+* the fetch's reservation counter equals the rows asked, and its written counter plus a beat in
+  the write register equals the beats taken;
+* the beats owed by the memory model equal the beats of its outstanding bursts less those already
+  returned, every burst has 1 to 4 beats and no ID has more than 8 bursts outstanding;
+* a port whose replay is not armed, running or draining owes no beat and writes none, and its
+  fetch has stopped or ended, so a port starts only with its buffer quiet;
+* a running fetch has rows left in its loop, no more than the loop holds;
+* the read address register holds a burst of at most 4 beats for one of the two ports, and the
+  rotating pointer names one of them;
+* a followed beat that was written lies below the written row of its port.
+
+The fetch and the buffer count rows modulo 2,048 at every buffer size. The buffer size enters only
+the space compare, the row index and the bank split, so 8 rows and bursts of up to 4 reach every
+relation between a burst and the space left that 512 rows and bursts of 16 have: a burst that fits
+exactly, one that waits for rows to be freed, and bursts cut short by the 1 KB boundary or the end
+of a loop. Each beat is routed by comparing its ID with the port number, and every relation that
+the properties are about is between two IDs, which two ports give: beats of one ID between beats
+of the other, and a burst that completes before an older burst of the other ID. The ID field keeps
+its two bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stand-in
+     - Hidden from the proof
+   * - Parser, emission stage and line reader cut out, with the free row constrained as above
+     - Whether the line reader frees only rows of records it has copied, and whether the parser
+       and the emission stage read only rows that are written. The twin runs the real units and
+       checks the free-row rule, and the replay unit test compares every frame byte with the
+       capture.
+   * - Emission, error and drain inputs of the port's state machine free
+     - Nothing: the state machine sees every sequence of them, real or not.
+   * - Register requests with at least one idle cycle between them
+     - Nothing. The host keeps one request in flight, so its requests are further apart. Requests
+       in consecutive cycles would let an arm be checked against the parameters of the cycle
+       before a write, which the host never does.
+   * - No time step and no reset after the start
+     - A step acts on the parser, the emission stage and the line reader, which are cut out, and
+       not on the fetch or the buffer. A reset in mid-traffic gives no defined result by the
+       specification.
+
+The simulation twin drives the same harness, with the real parser, emission stage and line reader,
+through 40 rounds in which both ports replay captures of 2 to 14 valid records, 1 to 4 loops, from
+a memory model that returns the beats of ready IDs in random interleaving. Every other round the
+memory is slow, so that both IDs have bursts outstanding, one round in four stops a port early and
+one in four returns some beats with ``SLVERR``. In the twin the memory rules and the free-row rule
+are checked by concurrent assertions at each clock edge instead of being assumed. It takes
+about 3,500 beats, follows about 270 of them to the freeing of their rows, and sees about 70
+beats of one ID between beats of the other, 45 bursts that complete before an older burst of the
+other ID and 76 first rows after a wrap of the buffer.
+
 Mutant equivalence proofs
 -------------------------
 
@@ -459,6 +562,15 @@ No proof bounds the step sequence of ``stg_stage``. Its bound of 2,000 core cycl
 an assertion in simulation only. A harness for it needs the whole ``stg_stage`` with its
 512-entry rewind queue, and bounds on how long the stream unit and the lanes hold their old flags,
 and it has not been written.
+
+The replay buffer proof is bounded at depth 20. Its traces hold a full buffer on both ports, beats
+of the two IDs interleaved, a burst that completes before an older one and the first row written
+after the buffer wraps (step 19), but not a second pass over the buffer or the wrap of the row
+counters at 2,048 rows, which the twin passes many times. k-induction with the invariants listed
+under the harness, at depths 2 and 3, did not finish on the shared machine in the time there was,
+so whether they close the proof was not found out. At depth 1 the induction fails on an arm whose
+parameter check, formed a cycle ahead, does not match a parameter written in the cycle before. That
+state is not reachable, because two requests never come in consecutive cycles.
 
 No queue of the receive analyzer ever holds two records, so no cover reaches a queue with two
 entries, and the second entry of each queue is never used. The proof runs at 8 streams only.
