@@ -118,7 +118,7 @@ for filelist in formal/*/sim.f; do
 done >> "$out/jobs.list"
 
 # the slowest proofs start first, so that none of them is left running alone at the end
-awk -v slowest="swap_all guard stage_integrity rxq_queue swap_reach swap_pair" '
+awk -v slowest="swap_all guard replay_buffer stage_integrity rxq_queue swap_reach swap_pair" '
   BEGIN { count = split(slowest, names, " "); for (rank = 1; rank <= count; rank++) first[names[rank]] = rank }
   { print ($4 in first ? first[$4] : count + 1), NR, $0 }' "$out/jobs.list" \
   | sort -n -k1,1 -k2,2 | cut -d " " -f 3- > "$out/order.list"
