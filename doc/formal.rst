@@ -125,14 +125,14 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
      - pass
      - ``replay_reach``
 
-All tasks except the replay tasks use the smtbmc engine with bitwuzla. The bounded staging and swap-pair tasks and the
-three cover tasks model memories as registers (``--nomem``) instead of solver arrays, which is the
-same model and solved two to three times faster, and the cover tasks write each trace's waveform by
-replaying it in Yosys (``vcd_sim``) instead of reading every signal back from the solver, which had
-taken most of their time. The guard proof runs bitwuzla without its abstraction of wide
-multipliers, which saved about a tenth. ``swap_all`` and the record queue proof keep solver arrays,
-because registers were not faster there. The replay tasks use yices, which reached the
-bounded steps of that harness faster than bitwuzla when both ran side by side.
+All tasks except the replay tasks use the smtbmc engine with bitwuzla. The bounded staging and
+swap-pair tasks and the three cover tasks model memories as registers (``--nomem``) instead of
+solver arrays, which is the same model and solved two to three times faster, and the cover tasks
+write each trace's waveform by replaying it in Yosys (``vcd_sim``) instead of reading every signal
+back from the solver, which had taken most of their time. The guard proof runs bitwuzla without its
+abstraction of wide multipliers, which saved about a tenth. ``swap_all`` and the record queue proof
+keep solver arrays, because registers were not faster there. The replay tasks use yices, which
+reached the bounded steps of that harness faster than bitwuzla when both ran side by side.
 
 The times below were measured by ``make formal`` in one ``.ci/run`` on two pinned cores (commit
 01910b7), where the step shared the two jobs with the coverage step and took 1,068 seconds of wall
@@ -168,6 +168,11 @@ time. Each simulation twin took a second or less.
      - 36
    * - ``swap_reach``
      - 27
+
+The replay tasks were added after that run. Each was run alone by ``formal/run.sh`` on the same
+two pinned cores while other work kept both of them busy, so their wall times are long and their
+processor times are the figures to compare: ``replay_buffer`` took 361 s of processor time (2,228 s
+wall) and ``replay_reach`` 22 s (232 s wall). The replay twin took 5 s.
 
 The simulation twins pass. The staging twin follows about 400 frames to the wire and 280 flushed
 frames. It first failed on the buffer's own checker ``only_flushed_lines_skipped``, which lost a

@@ -306,11 +306,12 @@ module tb;
     repeat (20) @(negedge clk);
     if (followed < 200 || freed < 100 || interleaved < 50 || overtaken < 10 || full < 50
         || wrapped < 20 || loop_wraps < 10) begin
-      $error("too few cases: %0d followed, %0d freed, %0d interleaved, %0d overtaken, %0d full, %0d wrapped, %0d loop wraps",
-             followed, freed, interleaved, overtaken, full, wrapped, loop_wraps);
+      $error("too few cases: %0d/%0d/%0d/%0d/%0d/%0d/%0d", followed, freed, interleaved,
+             overtaken, full, wrapped, loop_wraps);
     end
-    $display("%0d beats, %0d followed, %0d freed, %0d interleaved, %0d bursts overtaken, %0d full, %0d wrapped, %0d loop wraps",
-             beats, followed, freed, interleaved, overtaken, full, wrapped, loop_wraps);
+    $display("%0d beats, %0d followed, %0d freed", beats, followed, freed);
+    $display("%0d interleaved, %0d bursts overtaken, %0d full, %0d wrapped, %0d loop wraps",
+             interleaved, overtaken, full, wrapped, loop_wraps);
     $display("TEST PASSED");
     $finish;
   end
