@@ -432,7 +432,8 @@ written again before it is freed. The pick is free, so the proof covers every be
 never looks at beat data, so the proof drives bit 0 of ``RDATA``, which is 1 on the followed beat
 and 0 on every other, and holds the other bits at zero.
 
-The induction is strengthened by these invariants, each also an assertion:
+The harness also asserts these invariants, which were written to strengthen an induction (see
+Limits) and hold in the bounded proof and in the twin:
 
 * the fetch's reservation counter equals the rows asked, and its written counter plus a beat in
   the write register equals the beats taken;
