@@ -574,9 +574,10 @@ of the two IDs interleaved, a burst that completes before an older one and the f
 after the buffer wraps (step 19), but not a second pass over the buffer or the wrap of the row
 counters at 2,048 rows, which the twin passes many times. k-induction with the invariants listed
 under the harness was stopped undecided at depths 2, 3 and 4, after at most a minute of solver time
-each, and PDR after about 100 s, so whether the invariants close the proof was not found out. At depth 1 the induction fails on an arm whose
-parameter check, formed a cycle ahead, does not match a parameter written in the cycle before. That
-state is not reachable, because two requests never come in consecutive cycles.
+each, and PDR after about 100 s, so whether the invariants close the proof was not found out. At
+depth 1 the induction fails on an arm whose parameter check, formed a cycle ahead, does not match a
+parameter written in the cycle before. That state is not reachable, because two requests never come
+in consecutive cycles.
 
 No queue of the receive analyzer ever holds two records, so no cover reaches a queue with two
 entries, and the second entry of each queue is never used. The proof runs at 8 streams only.
