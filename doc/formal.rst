@@ -571,8 +571,8 @@ and it has not been written.
 
 The replay buffer proof is bounded at depth 20. Its traces hold a full buffer on both ports, beats
 of the two IDs interleaved, a burst that completes before an older one and the first row written
-after the buffer wraps (step 19), but not a second pass over the buffer or the wrap of the row
-counters at 2,048 rows, which the twin passes many times. k-induction with the invariants listed
+after the buffer wraps (step 19), but not a second pass over the buffer, which the twin makes many
+times, or the wrap of the row counters at 2,048 rows, which neither reaches. k-induction with the invariants listed
 under the harness was stopped undecided at depths 2, 3 and 4, after at most a minute of solver time
 each, and PDR after about 100 s, so whether the invariants close the proof was not found out. At
 depth 1 the induction fails on an arm whose parameter check, formed a cycle ahead, does not match a
