@@ -931,24 +931,34 @@ module tb;
     reg_read(rp_addr(0, RP_STATE), rdata);
   endtask
 
-  // format errors: bad length, bad nanoseconds, a record running past the end
+  // format errors: length below 60, nanoseconds of 10^9 or more, a record running past the end,
+  // and a length above 9,600
   task automatic test_format(int kind);
     longint start;
     int bad;
     $display("format error %0d", kind);
     start = now_ns() + 20_000;
     cap[1].delete();
-    for (int i = 0; i < 7; i++) cap[1].push_back(make_record(150 * i, $urandom_range(60, 700)));
+    for (int i = 0; i < 7; i++) begin
+      // the two records after a length of 9,601 are long, so its 9,616 bytes end inside the capture
+      cap[1].push_back(make_record(150 * i, (kind == 3 && i > 4) ? 9600 : $urandom_range(60, 700)));
+    end
     bad = 4;
     set_lane(1, 80, 80, 80);
     write_capture(1, 64'h70_0000);
     case (kind)
       0: mem[cap_base[1] + cap_offset[1][bad] + 8] = 8'd59;
       1: mem[cap_base[1] + cap_offset[1][bad] + 7] = 8'h3C;
-      default: bad = 6;
+      2: bad = 6;
+      default: mem[cap_base[1] + cap_offset[1][bad] + 8] = 8'(9601);
     endcase
-    if (kind == 0) begin
-      mem[cap_base[1] + cap_offset[1][bad] + 9] = 8'd0;
+    if (kind == 0 || kind == 3) begin
+      mem[cap_base[1] + cap_offset[1][bad] + 9] = (kind == 3) ? 8'(9601 >> 8) : 8'd0;
+    end
+    if (kind == 3 && cap_offset[1][bad] + record_bytes(9601) > cap_size[1]) begin
+      $error("a record of 9,601 bytes at %0d runs past the capture of %0d bytes", cap_offset[1][bad],
+             cap_size[1]);
+      errors++;
     end
     rp_start[1] = start;
     rp_period[1] = 2000;
@@ -969,22 +979,39 @@ module tb;
                "error address high");
   endtask
 
-  // a bus error on a beat inside a record's frame bytes, or on the beat of its header
-  task automatic test_bus(bit on_header);
+  // a bus error on a beat inside a record's frame bytes, on the beat of its header, or on a beat
+  // that starts with its header and holds no byte of the record before
+  task automatic test_bus(int kind);
     longint start;
     longint beat;
     int first;
-    $display("bus error on a %s beat", on_header ? "header" : "data");
+    int target;
+    case (kind)
+      0: $display("bus error on a data beat");
+      1: $display("bus error on a header beat");
+      default: $display("bus error on a beat that starts with a header");
+    endcase
     start = now_ns() + 20_000;
+    // four records of 80 bytes put the header of record 4 at 320, a multiple of 64
+    target = (kind == 2) ? 4 : 5;
     cap[2].delete();
     for (int i = 0; i < 9; i++) begin
-      cap[2].push_back(make_record(120 * i, (i == 5) ? 1000 : $urandom_range(60, 400)));
+      int len;
+      if (i == target) len = 1000;
+      else if (kind == 2 && i < target) len = 64;
+      else len = $urandom_range(60, 400);
+      cap[2].push_back(make_record(120 * i, len));
     end
     set_lane(2, 70, 70, 70);
     bad_beat.delete();
     write_capture(2, 64'h1_2345_8000);
-    if (on_header) beat = (cap_base[2] + cap_offset[2][5]) & ~longint'(63);
-    else beat = (cap_base[2] + cap_offset[2][5] + 16 + 256) & ~longint'(63);
+    if (kind != 0) beat = (cap_base[2] + cap_offset[2][target]) & ~longint'(63);
+    else beat = (cap_base[2] + cap_offset[2][target] + 16 + 256) & ~longint'(63);
+    if (kind == 2 && beat != cap_base[2] + cap_offset[2][target]) begin
+      $error("header of record %0d at %0h does not start its beat", target,
+             cap_base[2] + cap_offset[2][target]);
+      errors++;
+    end
     bad_beat[beat] = 2'($urandom_range(2, 3));
     first = 0;
     while (cap_offset[2][first] + record_bytes(cap[2][first].len) <= beat - cap_base[2]) first++;
@@ -1053,6 +1080,9 @@ module tb;
     arm(3, 64'h90_0000, start, 3, 30_000);
     while (exp_next[3] < 5) @(posedge clk);
     if (stopped_first) begin
+      // the lane takes nothing, so the step discards records emitted before the stop
+      set_lane(3, 100, 0, 100);
+      while (path_q[3].size() == 0) @(posedge clk);
       next_skip[3] = 1'b1;
       reg_write(rp_addr(3, RP_CTRL), 2);
       repeat (20) @(posedge clk);
@@ -1061,6 +1091,13 @@ module tb;
     end
     // a backward step keeps every time, a forward one moves the stale records
     step_port(3, -300, 30);
+    if (stopped_first) begin
+      if (exp_next[3] >= exp_end[3]) begin
+        $error("the step after the stop discarded no record to send again");
+        errors++;
+      end
+      set_lane(3, 100, 3, 100);
+    end
     while (exp_next[3] < 9 && (exp_end[3] < 0 || exp_next[3] < exp_end[3])) @(posedge clk);
     step_port(3, 500_000, 50);
     set_lane(3, 100, 80, 100);
@@ -1298,9 +1335,8 @@ module tb;
     test_traffic(3);
     test_rows();
     test_stop();
-    for (int k = 0; k < 3; k++) test_format(k);
-    test_bus(1'b0);
-    test_bus(1'b1);
+    for (int k = 0; k < 4; k++) test_format(k);
+    for (int k = 0; k < 3; k++) test_bus(k);
     test_step(1'b0);
     test_step(1'b1);
     test_step_armed();
