@@ -911,6 +911,15 @@ any is missed.
        (``rx_impaired``, ``rx_stream``), read of a copied row (``rx_clear_copy``, ``rx_stream``),
        records of four ports for one stream in one word, the deepest record queue and a record
        waiting 7 cycles or more (``rx_snapshot_meets``, ``rx_stream``)
+   * - Replay
+     - Read data beats of two IDs interleaved, a beat write meeting a lane read of one port's
+       buffer on the same bank and on the other bank, a loop wrap of a capture whose size is not
+       a multiple of 64 in the read requests and in the parser, each format error alone (length
+       below 60, length above 9,600, nanoseconds of 10^9 or more, record past base + size), the
+       bus error on a beat that starts with a header and on a beat of frame bytes, the step
+       restart with its record moved to R and with its record kept at its own time, a stop
+       during a step sequence (``replay``), an unknown next time holding back a background
+       frame (``rp_background``)
 
 The last coverage run, made before the latest fixes, hit 45 of the 47 plan points. Some points are
 measured with limits (the drop reasons, for one, are counted together). The Seim-TG coverage
