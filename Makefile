@@ -28,7 +28,11 @@ CI_STEPS := check-tools coverage formal test mutants lint elab
 
 VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
 SLANG_LINT := slang -Werror --quiet
-RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+# Simulator runs are held to one core each, which the test runners of one make call, the mutant
+# rows among them, claim through lock files in one folder.
+CORE_LOCKS ?= $(abspath $(BUILD))/cores
+export CORE_LOCKS
+RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --core-locks $(CORE_LOCKS)
 RTL_FILES := $(sort $(shell find rtl -name '*.sv'))
 FORMAT := verible-verilog-format --flagfile=lint/verible.flags
 

@@ -2,6 +2,7 @@
 """Run the unit and top-level tests and the extra checks, and print one line a test."""
 
 import argparse
+import fcntl
 import os
 import pathlib
 import queue
@@ -96,6 +97,65 @@ class JobSlots:
             return function(*args)
         finally:
             self.release(token)
+
+
+class Cores:
+    """One core of this process's own set for each run.
+
+    Where the simulator may use more than one core it starts helper threads, which cost more
+    processor time than they save once its cache holds the testbench's optimized code. A core is
+    claimed through a lock file in lock_dir, which the runners of one make call share, so that
+    runs side by side, the mutant rows among them, take different cores while one is free."""
+
+    def __init__(self, lock_dir):
+        self.cores = sorted(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else []
+        self.lock_dir = pathlib.Path(lock_dir) if lock_dir else None
+        self.mutex = threading.Lock()
+        self.held = {core: 0 for core in self.cores}
+        self.turn = 0
+        if self.lock_dir:
+            self.lock_dir.mkdir(parents=True, exist_ok=True)
+
+    def claim(self):
+        """Pin the calling thread, whose children inherit it, and return what release takes."""
+        if len(self.cores) < 2:
+            return None
+        with self.mutex:
+            core, lock = self.free_core()
+            if core is None:
+                # more runs than cores: the next of ours in turn
+                core = min(self.cores, key=lambda core: (self.held[core], (core - self.turn) % len(self.cores)))
+                self.turn = core + 1
+            self.held[core] += 1
+        os.sched_setaffinity(0, {core})
+        return core, lock
+
+    def free_core(self):
+        for core in sorted(self.cores, key=lambda core: (core - self.turn) % len(self.cores)):
+            if self.held[core]:
+                continue
+            if self.lock_dir is None:
+                self.turn = core + 1
+                return core, None
+            lock = os.open(self.lock_dir / f"core{core}.lock", os.O_RDWR | os.O_CREAT, 0o644)
+            try:
+                fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except OSError:
+                os.close(lock)
+                continue
+            self.turn = core + 1
+            return core, lock
+        return None, None
+
+    def release(self, claim):
+        if claim is None:
+            return
+        core, lock = claim
+        os.sched_setaffinity(0, self.cores)
+        with self.mutex:
+            self.held[core] -= 1
+            if lock is not None:
+                os.close(lock)
 
 
 def read_lines(path):
@@ -239,10 +299,11 @@ def run(test, timeout):
     return test
 
 
-def dispatch(tests, slots, timeout, report):
-    # The last run of each testbench in the order, a short one since the longest come first, fills
-    # the compile cache alone, and the other runs of that testbench start once it has ended. Two
-    # runs that start on an empty cache would each compile the same image.
+def dispatch(tests, slots, cores, timeout, report):
+    # The last run of each testbench in the order fills the compile cache alone, and the other runs
+    # of that testbench start once it has ended. Two runs that start on an empty cache would each
+    # compile the same image, and on one core each would also build the same optimized code in its
+    # own thread.
     primers = {}
     for test in tests:
         if test.bench is not None and not test.missing:
@@ -263,12 +324,15 @@ def dispatch(tests, slots, timeout, report):
         report(test)
 
     def work(test, token):
+        claim = None
         try:
+            claim = cores.claim()
             run(test, timeout)
         except Exception as error:
             test.passed = False
             test.reason = f"runner error: {error}"
         finally:
+            cores.release(claim)
             slots.release(token)
             ended.put(test)
 
@@ -303,6 +367,7 @@ def main():
     parser.add_argument("--known-failing", default="dv/known_failing.txt")
     parser.add_argument("--only", help="run this test alone, on all its seeds")
     parser.add_argument("--build-only", metavar="COMMAND", help="compile with this command, run nothing")
+    parser.add_argument("--core-locks", metavar="DIR", help="lock files by which runners side by side share cores")
     args = parser.parse_args()
 
     out = pathlib.Path(args.out)
@@ -334,7 +399,7 @@ def main():
             failed += 1
             print(f"FAIL   {test.label}: {test.reason}, log {test.log}", flush=True)
 
-    dispatch(tests, JobSlots(args.jobs), args.timeout, report)
+    dispatch(tests, JobSlots(args.jobs), Cores(args.core_locks), args.timeout, report)
 
     if expected:
         print(f"{expected} known failing (XFAIL), not counted below")
