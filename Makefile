@@ -24,7 +24,7 @@ COVERAGE_BUILD_TIMEOUT ?= 4800
 # A sub-make under make -j takes its jobs from the caller's jobserver, so -j is given only to a
 # make run alone.
 PARALLEL = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
-CI_STEPS := check-tools coverage formal test mutants lint elab
+CI_STEPS := check-tools coverage formal test lint elab mutants
 
 VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
 SLANG_LINT := slang -Werror --quiet
@@ -43,8 +43,9 @@ FORMAT := verible-verilog-format --flagfile=lint/verible.flags
 .PHONY: full-design mutant-build mutant-test
 
 # Every step runs even after one fails, and the target fails if any did. The steps run side by
-# side on one budget of JOBS jobs, the one with the longest chain first, and each step's output
-# is printed in one piece when it ends.
+# side on one budget of JOBS jobs, the one with the longest chain first and the mutant rows, many
+# and short, last, so that they fill the cores to the end. Each step's output is printed in one
+# piece when it ends.
 ci:
 	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=recurse $(addprefix ci-,$(CI_STEPS)) \
 	  || { echo "make ci failed"; exit 1; }
@@ -177,13 +178,14 @@ elab-reduced: full-design
 	  || { cat $(BUILD)/elab/stg_top_reduced.log; exit 1; }
 
 # Under make ci the rows run one at a time, because every row's make would count on a job of its
-# own, and the tests of a row take their extra jobs from the jobserver.
+# own, and the tests of a row take their extra jobs from the jobserver. The clean tree's runs share
+# the cache of make test, so a testbench that make test has compiled is not compiled again.
 mutants:
 	@if [ ! -f dv/mutants/table.csv ]; then \
 	  echo "mutants: dv/mutants/table.csv does not exist yet, so no mutant was run"; \
 	else \
 	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_OUT=$(BUILD)/mutants JOBS=$(JOBS) \
-	    MUTANT_JOBS=$(if $(PARALLEL),$(JOBS),1) \
+	    MUTANT_JOBS=$(if $(PARALLEL),$(JOBS),1) MUTANT_SIM_CACHE=$(abspath $(SIM_CACHE)) \
 	    bash dv/mutants/run.sh --active; \
 	fi
 
