@@ -33,6 +33,7 @@ class Test:
         self.post_expect_fail = False
         self.top = False
         self.bench = None
+        self.one_core = True
 
     @property
     def label(self):
@@ -100,12 +101,14 @@ class JobSlots:
 
 
 class Cores:
-    """One core of this process's own set for each run.
+    """One core of this process's own set for each run that is held to one.
 
     Where the simulator may use more than one core it starts helper threads, which cost more
-    processor time than they save once its cache holds the testbench's optimized code. A core is
-    claimed through a lock file in lock_dir, which the runners of one make call share, so that
-    runs side by side, the mutant rows among them, take different cores while one is free."""
+    processor time than they save once its cache holds the testbench's optimized code. On one core
+    that code is built in the run's own thread, which the longest runs cannot afford within the
+    time limit, so tests.list marks them +all_cores. A core is claimed through a lock file in
+    lock_dir, which the runners of one make call share, so that runs side by side, the mutant rows
+    among them, take different cores while one is free."""
 
     def __init__(self, lock_dir):
         self.cores = sorted(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else []
@@ -207,7 +210,8 @@ def collect(args, out):
                 if word.startswith("+script="):
                     label = "script_" + pathlib.Path(word.split("=", 1)[1]).stem
             expect_bad = "+pcap_expect_bad" in plusargs
-            plusargs = [word for word in plusargs if word != "+pcap_expect_bad"]
+            all_cores = "+all_cores" in plusargs
+            plusargs = [word for word in plusargs if word not in ("+pcap_expect_bad", "+all_cores")]
             captures = out / "top"
             captures.mkdir(parents=True, exist_ok=True)
             plusargs = [f"+test={name}", f"+seed={seed}", f"+out={captures}"] + plusargs
@@ -220,7 +224,12 @@ def collect(args, out):
             ]
             tests[-1].post_expect_fail = expect_bad
             tests[-1].top = True
-            tests[-1].bench = str(top_filelist)
+            tests[-1].one_core = not all_cores
+
+            # The simulator keeps one image for one core and another for more. The runs on all
+            # cores start at once, though the first two compile the same image, because waiting
+            # for one of these long runs to end would leave the others last.
+            tests[-1].bench = None if all_cores else str(top_filelist)
 
     for check in args.check:
         name, _, command = check.partition("=")
@@ -326,7 +335,8 @@ def dispatch(tests, slots, cores, timeout, report):
     def work(test, token):
         claim = None
         try:
-            claim = cores.claim()
+            if test.one_core:
+                claim = cores.claim()
             run(test, timeout)
         except Exception as error:
             test.passed = False
