@@ -10,7 +10,9 @@ LIB_MODULES := stg_sync stg_reset_sync stg_fifo stg_afifo stg_ram_sp stg_counter
 
 SEEDS ?= 1 2
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 600
+# The limit only catches a hung simulator, since every test has its own cycle watchdog. On two
+# cores shared with the coverage builds the longest runs took up to six minutes.
+TEST_TIMEOUT ?= 1200
 MUTANT_TIMEOUT ?= 900
 
 # A top-level run with full traffic takes about twice its simulator time in Verilator, and more
