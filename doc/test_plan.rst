@@ -750,11 +750,10 @@ addresses. It checks the master's protocol in every test. Frames of a replay por
 the replay reference, background frames of the same port by the scoreboard. A replay frame may
 leave late only in the word in which the wire frees after the frame before it.
 
-Two tests fail against the design. In ``rp_review1`` and ``rp_exact`` a replay frame due up to
-390 ns after the event word of a forward step starts in the word before that event word, stamped
-with that word's time, so it leaves early. In ``rp_review1`` a move of port 2's loop start made at
-the restart of the first step is undone at the restart of the second step, whose R lies before
-the port's next record. With the second step left out the move is kept.
+The top-level tests found two faults, both fixed. A move of a port's loop start made at the
+restart of one step was undone at the restart of the next step (``rp_review1``), and the reference
+model ended a word across a forward step at its own time plus the increment instead of at the
+next word's time (``rp_exact``).
 
 .. list-table::
    :header-rows: 1
@@ -921,9 +920,8 @@ any is missed.
        during a step sequence (``replay``), an unknown next time holding back a background
        frame (``rp_background``)
 
-The last coverage run, made before the latest fixes, hit 45 of the 47 plan points. Some points are
-measured with limits (the drop reasons, for one, are counted together). The Seim-TG coverage
-document lists those limits, the points missed and the final figures of the run now being made.
+Some points are measured with limits (the drop reasons, for one, are counted together). The
+Seim-TG coverage document lists those limits and the figures of the last run.
 
 Formal properties
 -----------------
@@ -952,6 +950,10 @@ or is left undecided, and on any cover that is not reached.
    * - Guard band
      - A BE frame granted in word w ends with its gap before the word of the next TT frame.
      - proved by k-induction
+   * - Replay buffer
+     - Rows reserved and not yet freed never exceed a port's buffer, and every read data beat is
+       written once, in order, into the buffer of its own port, across interleaved IDs.
+     - bounded, depth 20, passes
    * - Progress
      - A step sequence ends within its bound with any mix of full FIFOs.
      - no proof, checked in simulation by ``sequence_bounded``
