@@ -1,12 +1,24 @@
   // tests of the fixes made after the release review
   task automatic run_fix_test(string name);
     fork
+`ifndef STG_TB_SKIP_move_late_order
       if (chosen(name, "move_late_order")) test_move_late(0);
+`endif
+`ifndef STG_TB_SKIP_move_late_step
       if (chosen(name, "move_late_step")) test_move_late(1);
+`endif
+`ifndef STG_TB_SKIP_move_be_order
       if (chosen(name, "move_be_order")) test_move_be_order();
+`endif
+`ifndef STG_TB_SKIP_inject_restart_step
       if (chosen(name, "inject_restart_step")) test_inject_restart_step();
+`endif
+`ifndef STG_TB_SKIP_template_busy
       if (chosen(name, "template_busy")) test_template_busy();
+`endif
+`ifndef STG_TB_SKIP_commit_pending_writes
       if (chosen(name, "commit_pending_writes")) test_commit_pending_writes();
+`endif
     join
   endtask
 

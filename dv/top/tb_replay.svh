@@ -1465,25 +1465,63 @@
 
   task automatic run_replay_test(string name);
     fork
+`ifndef STG_TB_SKIP_rp_review1
       if (chosen(name, "rp_review1")) test_rp_review1();
+`endif
+`ifndef STG_TB_SKIP_rp_review2
       if (chosen(name, "rp_review2")) test_rp_review2();
+`endif
+`ifndef STG_TB_SKIP_rp_review3
       if (chosen(name, "rp_review3")) test_rp_review3();
+`endif
+`ifndef STG_TB_SKIP_rp_review4
       if (chosen(name, "rp_review4")) test_rp_review4();
+`endif
+`ifndef STG_TB_SKIP_rp_review5
       if (chosen(name, "rp_review5")) test_rp_review5();
+`endif
+`ifndef STG_TB_SKIP_rp_refusals
       if (chosen(name, "rp_refusals")) test_rp_refusals();
+`endif
+`ifndef STG_TB_SKIP_rp_arm_race
       if (chosen(name, "rp_arm_race")) test_rp_arm_race();
+`endif
+`ifndef STG_TB_SKIP_rp_stop
       if (chosen(name, "rp_stop")) test_rp_stop();
+`endif
+`ifndef STG_TB_SKIP_rp_format_errors
       if (chosen(name, "rp_format_errors")) test_rp_format_errors();
+`endif
+`ifndef STG_TB_SKIP_rp_bus_errors
       if (chosen(name, "rp_bus_errors")) test_rp_bus_errors();
+`endif
+`ifndef STG_TB_SKIP_rp_reset_core_mid
       if (chosen(name, "rp_reset_core_mid")) test_rp_reset_core_mid();
+`endif
+`ifndef STG_TB_SKIP_rp_reset_host_mid
       if (chosen(name, "rp_reset_host_mid")) test_rp_reset_host_mid();
+`endif
+`ifndef STG_TB_SKIP_rp_analyzer
       if (chosen(name, "rp_analyzer")) test_rp_analyzer();
+`endif
+`ifndef STG_TB_SKIP_rp_timestamps
       if (chosen(name, "rp_timestamps")) test_rp_timestamps();
+`endif
+`ifndef STG_TB_SKIP_rp_background
       if (chosen(name, "rp_background")) test_rp_background();
+`endif
+`ifndef STG_TB_SKIP_rp_short_period
       if (chosen(name, "rp_short_period")) test_rp_short_period();
+`endif
+`ifndef STG_TB_SKIP_rp_line_rate
       if (chosen(name, "rp_line_rate")) test_rp_line_rate();
+`endif
+`ifndef STG_TB_SKIP_rp_mixed_lengths
       if (chosen(name, "rp_mixed_lengths")) test_rp_mixed_lengths();
+`endif
+`ifndef STG_TB_SKIP_rp_exact
       if (chosen(name, "rp_exact")) test_rp_exact();
+`endif
     join
     if (test_found) rp_account();
   endtask

@@ -1386,21 +1386,51 @@
 
   task automatic run_rx_test(string name);
     fork
+`ifndef STG_TB_SKIP_rx_self
       if (chosen(name, "rx_self")) test_rx_self();
+`endif
+`ifndef STG_TB_SKIP_rx_source_rate
       if (chosen(name, "rx_source_rate")) test_rx_source_rate();
+`endif
+`ifndef STG_TB_SKIP_rx_line_rate
       if (chosen(name, "rx_line_rate")) test_rx_line_rate();
+`endif
+`ifndef STG_TB_SKIP_rx_impaired
       if (chosen(name, "rx_impaired")) test_rx_impaired();
+`endif
+`ifndef STG_TB_SKIP_rx_false_signature
       if (chosen(name, "rx_false_signature")) test_rx_false_signature();
+`endif
+`ifndef STG_TB_SKIP_rx_clear_copy
       if (chosen(name, "rx_clear_copy")) test_rx_clear_copy();
+`endif
+`ifndef STG_TB_SKIP_rx_order
       if (chosen(name, "rx_order")) test_rx_order();
+`endif
+`ifndef STG_TB_SKIP_rx_wide
       if (chosen(name, "rx_wide")) test_rx_wide();
+`endif
+`ifndef STG_TB_SKIP_rx_seconds
       if (chosen(name, "rx_seconds")) test_rx_seconds();
+`endif
+`ifndef STG_TB_SKIP_rx_reset_mid
       if (chosen(name, "rx_reset_mid")) test_rx_reset_mid();
+`endif
+`ifndef STG_TB_SKIP_rx_snapshot_meets
       if (chosen(name, "rx_snapshot_meets")) test_rx_snapshot_meets();
+`endif
+`ifndef STG_TB_SKIP_rx_seq_wrap
       if (chosen(name, "rx_seq_wrap")) test_rx_seq_wrap();
+`endif
+`ifndef STG_TB_SKIP_rx_steps
       if (chosen(name, "rx_steps")) test_rx_steps();
+`endif
+`ifndef STG_TB_SKIP_rx_injected
       if (chosen(name, "rx_injected")) test_rx_injected();
+`endif
+`ifndef STG_TB_SKIP_rx_rules
       if (chosen(name, "rx_rules")) test_rx_rules();
+`endif
     join
     if (!test_found) run_rx_net_test(name);
     if (test_found) rx_check_consumed();

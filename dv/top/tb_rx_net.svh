@@ -88,6 +88,8 @@
 
   task automatic run_rx_net_test(string name);
     fork
+`ifndef STG_TB_SKIP_rx_one_port
       if (chosen(name, "rx_one_port")) test_rx_one_port();
+`endif
     join
   endtask

@@ -747,6 +747,8 @@
   // own instead of inlining every test into one. The simulator seeds a fork branch from its parent,
   // so the chosen branch takes back the dispatcher's random state and the test draws the numbers it
   // drew before. Verilator draws from one generator for every process, which a fork leaves alone.
+  // The coverage build defines STG_TB_SKIP_<test> for every test it does not run, and leaves those
+  // tests out of the build, which it then compiles in a fraction of the time.
   bit    test_found;
   string test_randstate;
 
@@ -765,47 +767,129 @@
     test_randstate = process::self().get_randstate();
 `endif
     fork
+`ifndef STG_TB_SKIP_self_crc
       if (chosen(name, "self_crc")) test_self_crc();
+`endif
+`ifndef STG_TB_SKIP_self_loopback
       if (chosen(name, "self_loopback")) test_self_loopback(0);
+`endif
+`ifndef STG_TB_SKIP_self_loopback_fault
       if (chosen(name, "self_loopback_fault")) test_self_loopback(1);
+`endif
+`ifndef STG_TB_SKIP_one_port_one_stream
       if (chosen(name, "one_port_one_stream")) test_one_port_one_stream();
+`endif
+`ifndef STG_TB_SKIP_four_port_many
       if (chosen(name, "four_port_many")) test_four_port_many();
+`endif
+`ifndef STG_TB_SKIP_line_rate
       if (chosen(name, "line_rate")) test_line_rate();
+`endif
+`ifndef STG_TB_SKIP_be_fill
       if (chosen(name, "be_fill")) test_be_fill();
+`endif
+`ifndef STG_TB_SKIP_cal_commit
       if (chosen(name, "cal_commit")) test_cal_commit();
+`endif
+`ifndef STG_TB_SKIP_reset_host_mid
       if (chosen(name, "reset_host_mid")) test_reset_host_mid();
+`endif
+`ifndef STG_TB_SKIP_reset_core_mid
       if (chosen(name, "reset_core_mid")) test_reset_core_mid();
+`endif
+`ifndef STG_TB_SKIP_script
       if (chosen(name, "script")) test_script();
+`endif
+`ifndef STG_TB_SKIP_clock_slew
       if (chosen(name, "clock_slew")) test_clock_slew();
+`endif
+`ifndef STG_TB_SKIP_time_step
       if (chosen(name, "time_step")) test_time_step();
+`endif
+`ifndef STG_TB_SKIP_tt_exact
       if (chosen(name, "tt_exact")) test_tt_exact();
+`endif
+`ifndef STG_TB_SKIP_reconfig
       if (chosen(name, "reconfig")) test_reconfig(1);
+`endif
+`ifndef STG_TB_SKIP_reconfig_nostep
       if (chosen(name, "reconfig_nostep")) test_reconfig(0);
+`endif
+`ifndef STG_TB_SKIP_inject
       if (chosen(name, "inject")) test_inject();
+`endif
+`ifndef STG_TB_SKIP_stats
       if (chosen(name, "stats")) test_stats();
+`endif
+`ifndef STG_TB_SKIP_rev2_case1
       if (chosen(name, "rev2_case1")) test_rev2_case1();
+`endif
+`ifndef STG_TB_SKIP_rev2_case2
       if (chosen(name, "rev2_case2")) test_rev2_case2();
+`endif
+`ifndef STG_TB_SKIP_rev2_case3
       if (chosen(name, "rev2_case3")) test_rev2_case3();
+`endif
+`ifndef STG_TB_SKIP_rev2_case4
       if (chosen(name, "rev2_case4")) test_rev2_case4();
+`endif
+`ifndef STG_TB_SKIP_rev2_case5
       if (chosen(name, "rev2_case5")) test_rev2_case5();
+`endif
+`ifndef STG_TB_SKIP_rev2_case6
       if (chosen(name, "rev2_case6")) test_rev2_case6();
+`endif
+`ifndef STG_TB_SKIP_cycle_overrun
       if (chosen(name, "cycle_overrun")) test_cycle_overrun();
+`endif
+`ifndef STG_TB_SKIP_change_in_lookahead
       if (chosen(name, "change_in_lookahead")) test_change_in_lookahead();
+`endif
+`ifndef STG_TB_SKIP_delete_staged
       if (chosen(name, "delete_staged")) test_delete_staged();
+`endif
+`ifndef STG_TB_SKIP_adjust_short_cycle
       if (chosen(name, "adjust_short_cycle")) test_adjust_short_cycle();
+`endif
+`ifndef STG_TB_SKIP_cut_fields
       if (chosen(name, "cut_fields")) test_cut_fields();
+`endif
+`ifndef STG_TB_SKIP_step_back_multi_cycle
       if (chosen(name, "step_back_multi_cycle")) test_step_back_multi_cycle();
+`endif
+`ifndef STG_TB_SKIP_step_forward
       if (chosen(name, "step_forward")) test_step_forward();
+`endif
+`ifndef STG_TB_SKIP_step_restart
       if (chosen(name, "step_restart")) test_step_restart();
+`endif
+`ifndef STG_TB_SKIP_step_set
       if (chosen(name, "step_set")) test_step_set();
+`endif
+`ifndef STG_TB_SKIP_step_commits
       if (chosen(name, "step_commits")) test_step_commits();
+`endif
+`ifndef STG_TB_SKIP_overload_port_step
       if (chosen(name, "overload_port_step")) test_overload_port_step();
+`endif
+`ifndef STG_TB_SKIP_step_full_buffer
       if (chosen(name, "step_full_buffer")) test_step_full_buffer();
+`endif
+`ifndef STG_TB_SKIP_step_injected
       if (chosen(name, "step_injected")) test_step_injected();
+`endif
+`ifndef STG_TB_SKIP_class_change
       if (chosen(name, "class_change")) test_class_change();
+`endif
+`ifndef STG_TB_SKIP_class_change_step
       if (chosen(name, "class_change_step")) test_class_change_step();
+`endif
+`ifndef STG_TB_SKIP_port_move_prbs
       if (chosen(name, "port_move_prbs")) test_port_move_prbs();
+`endif
+`ifndef STG_TB_SKIP_random_mix
       if (chosen(name, "random_mix")) test_random_mix();
+`endif
     join
     if (!test_found) run_fix_test(name);
     if (!test_found) run_rx_test(name);
