@@ -12,6 +12,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
@@ -21,6 +22,8 @@ PASS_LINE = "TEST PASSED"
 VERILATOR_MESSAGE = re.compile(r"^- (S i m u l a t i o n|Verilator:|\S+:\d+: Verilog \$finish)")
 COVER_DIR = pathlib.Path("dv/coverage/cover")
 POINT_FIELDS = re.compile("\x01([^\x02]+)\x02([^\x01']*)")
+DISPATCH = re.compile(r'chosen\(name, "(\w+)"\)')
+IMPLICIT_IN_COVER = re.compile(rf"^%Warning-IMPLICIT: {COVER_DIR}/.*$", re.M)
 HUGE_SOURCE_LINES = 200_000
 
 # A unit's seeds run for seconds at most, so its model is compiled without optimization, which takes
@@ -40,6 +43,7 @@ BUILD_OPTIONS = [
     "tb",
     "-Wno-fatal",
     "-Wno-lint",
+    "-Wwarn-IMPLICIT",
     "-Wno-style",
 ]
 
@@ -54,6 +58,7 @@ class Bench:
         self.error = ""
         self.sources = set()
         self.seconds = 0.0
+        self.defines = []
 
 
 class Run:
@@ -137,6 +142,9 @@ def collect(args):
     benches = []
     runs = []
     for filelist in sorted(pathlib.Path("dv/unit").glob("*/sim.f")):
+        if not reads_rtl_module(filelist):
+            args.no_rtl.append(filelist.parent.name)
+            continue
         bench = Bench(filelist.parent.name, filelist)
         opt_file = filelist.parent / "coverage_opt"
         bench.opt_fast = " ".join(read_lines(opt_file)) if opt_file.exists() else UNIT_OPT_FAST
@@ -162,6 +170,16 @@ def collect(args):
             if selected.count(words) > 1 or len(words) < 2:
                 sys.exit(f"{args.top_runs}: cannot read line '{line}'")
         args.top_counts = (len(selected), len(listed))
+
+        # the tests that no listed run names are left out of the build
+        dispatched = set()
+        for source in sorted(pathlib.Path("dv/top").glob("*.sv*")):
+            dispatched |= set(DISPATCH.findall(source.read_text()))
+        for words in selected:
+            if words[0] not in dispatched:
+                sys.exit(f"{args.top_runs}: no test named {words[0]} in dv/top")
+        needed = {words[0] for words in selected}
+        bench.defines = [f"+define+STG_TB_SKIP_{name}" for name in sorted(dispatched - needed)]
         for words in selected:
             name, seed, plusargs = words[0], words[1], words[2:]
             label = f"top {name} seed {seed}"
@@ -183,6 +201,68 @@ def collect(args):
     return benches, runs
 
 
+def reads_rtl_module(filelist):
+    """A testbench that reads no RTL module, only packages, measures nothing of the RTL."""
+    for path in listed_files(filelist):
+        if path.startswith("rtl/") and path.endswith(".sv") and os.path.isfile(path):
+            if re.search(r"^\s*module\b", pathlib.Path(path).read_text(), re.M):
+                return True
+    return False
+
+
+class Runtime:
+    """Verilator's runtime library, compiled once and copied into every testbench's build."""
+
+    def __init__(self, folder):
+        self.folder = folder
+        self.lock = threading.Lock()
+        self.objects = None
+        self.command = None
+
+    def provide(self, obj, make, step, handle):
+        names = global_objects(obj)
+        command = dry_run(make, names)
+        with self.lock:
+            if self.objects is None:
+                status = step(make + names, handle)
+                if status != 0:
+                    return status
+                self.folder.mkdir(parents=True, exist_ok=True)
+                for name in names:
+                    shutil.copyfile(obj / name, self.folder / name)
+                self.objects = names
+                self.command = command
+                return 0
+
+        # copied after the model's own makefile was written, so make takes them as up to date
+        if names != self.objects or command != self.command:
+            return step(make + names, handle)
+        for name in names:
+            shutil.copyfile(self.folder / name, obj / name)
+        return 0
+
+
+def global_objects(obj):
+    names = []
+    collecting = False
+    for line in (obj / "Vtb_classes.mk").read_text().splitlines():
+        if line.startswith("VM_GLOBAL_"):
+            collecting = True
+            continue
+        word = line.strip().rstrip("\\").strip()
+        if collecting and word and not line.startswith("VM_"):
+            names.append(word + ".o")
+        elif not line.startswith(" "):
+            collecting = False
+    return sorted(names)
+
+
+def dry_run(make, names):
+    """The compiler commands that make would run for these objects."""
+    result = subprocess.run(make + ["--no-print-directory", "-n", "-B"] + names, capture_output=True, text=True)
+    return result.stdout
+
+
 def read_known_failing(path):
     known = {}
     if path.exists():
@@ -201,7 +281,7 @@ def first_errors(log_text, count=6):
     return "\n".join(lines[:count]) or "no error message; see the log"
 
 
-def build(bench, out, config, build_jobs, timeout):
+def build(bench, out, config, build_jobs, timeout, runtime):
     obj = out / "obj" / bench.name
     log = out / "logs" / f"{bench.name}.build.log"
     start = time.monotonic()
@@ -221,17 +301,19 @@ def build(bench, out, config, build_jobs, timeout):
         ["verilator"]
         + BUILD_OPTIONS
         + ["-Mdir", str(obj), "-o", "Vtb"]
+        + bench.defines
         + ["-f", str(bench.filelist), str(config)]
         + bench.covers
     )
     make = ["make", "-C", str(obj), "-f", "coverage.mk"]
     if build_jobs:
         make += ["-j", str(build_jobs)]
-    if shutil.which("ccache"):
-        # every testbench compiles the same simulator runtime, so it is compiled once
-        make.append("OBJCACHE=ccache")
     with open(log, "w") as handle:
         status = step(verilate, handle)
+        # a cover bind that names a signal its target lacks would watch an implicit net of its own
+        if status == 0 and IMPLICIT_IN_COVER.search(log.read_text(errors="replace")):
+            handle.write("%Error: a cover bind connects a signal that its target does not have\n")
+            status = 1
 
         # A file of several hundred thousand lines, as the top-level test sequence once became, was
         # not optimized by the compiler in 15 minutes. Such a file is compiled without optimization
@@ -270,7 +352,8 @@ def build(bench, out, config, build_jobs, timeout):
             # Every fast object waits for the precompiled header, and once it was made, make went on
             # with the other objects and left the large one to the end. The header is therefore made
             # in a call of its own.
-            if goals:
+            status = runtime.provide(obj, make, step, handle)
+            if status == 0 and goals:
                 status = step(make + ["Vtb__pch.h.fast.gch"], handle)
             if status == 0:
                 status = step(make + goals + ["coverage_binary"], handle)
@@ -442,7 +525,9 @@ def main():
     exclusions = read_exclusions(pathlib.Path(args.exclusions))
     config = out / "exclusions.vlt"
     write_exclusion_config(exclusions, config)
+    args.no_rtl = []
     benches, runs = collect(args)
+    runtime = Runtime(out / "obj" / "runtime")
     known = read_known_failing(pathlib.Path(args.known_failing))
     failures = []
     expected = []
@@ -458,7 +543,8 @@ def main():
     build_jobs = max(1, args.jobs) if slots.alone else None
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as build_pool:
-            futures = [build_pool.submit(slots.call, build, bench, out, config, build_jobs, args.build_timeout)
+            futures = [build_pool.submit(slots.call, build, bench, out, config, build_jobs, args.build_timeout,
+                                   runtime)
                        for bench in benches]
             for future in concurrent.futures.as_completed(futures):
                 bench = future.result()
@@ -561,6 +647,8 @@ def main():
     if hasattr(args, "top_counts"):
         print(f"{args.top_counts[0]} of the {args.top_counts[1]} top-level runs of make test are measured "
               f"(the lines of {args.top_runs}), and the others are not run under coverage")
+    if args.no_rtl:
+        print(f"not built, because they read no RTL module: {', '.join(args.no_rtl)}")
     if expected:
         print(f"{len(expected)} known failing runs (XFAIL) are not merged")
     print(f"annotated sources in {out}/annotated, summary in {out}/report.txt, "
