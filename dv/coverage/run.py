@@ -58,6 +58,7 @@ class Bench:
         self.error = ""
         self.sources = set()
         self.seconds = 0.0
+        self.cpu = 0.0
         self.defines = []
 
 
@@ -72,6 +73,7 @@ class Run:
         self.data = None
         self.log = None
         self.seconds = 0.0
+        self.cpu = 0.0
 
 
 def read_lines(path):
@@ -218,13 +220,16 @@ class Runtime:
         self.lock = threading.Lock()
         self.objects = None
         self.command = None
+        self.cpu = 0.0
 
-    def provide(self, obj, make, step, handle):
+    def provide(self, bench, obj, make, step, handle):
         names = global_objects(obj)
         command = dry_run(make, names)
         with self.lock:
             if self.objects is None:
+                before = bench.cpu
                 status = step(make + names, handle)
+                self.cpu = bench.cpu - before
                 if status != 0:
                     return status
                 self.folder.mkdir(parents=True, exist_ok=True)
@@ -274,6 +279,25 @@ def read_known_failing(path):
     return known
 
 
+def timed_call(command, handle, timeout):
+    """Exit status, None after the timeout, and the processor seconds of a command and its children."""
+    process = subprocess.Popen(
+        command, stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, start_new_session=True,
+    )
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(process.pid, 0)
+            process.returncode = -signal.SIGKILL
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+
+
 def first_errors(log_text, count=6):
     lines = [line for line in log_text.splitlines() if line.startswith("%Error")]
     if not lines:
@@ -289,13 +313,9 @@ def build(bench, out, config, build_jobs, timeout, runtime):
     def step(command, handle):
         handle.write("# " + shlex.join(command) + "\n")
         handle.flush()
-        try:
-            return subprocess.run(
-                command, stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                timeout=max(1.0, timeout - (time.monotonic() - start)),
-            ).returncode
-        except subprocess.TimeoutExpired:
-            return None
+        status, cpu = timed_call(command, handle, max(1.0, timeout - (time.monotonic() - start)))
+        bench.cpu += cpu
+        return status
 
     verilate = (
         ["verilator"]
@@ -352,7 +372,7 @@ def build(bench, out, config, build_jobs, timeout, runtime):
             # Every fast object waits for the precompiled header, and once it was made, make went on
             # with the other objects and left the large one to the end. The header is therefore made
             # in a call of its own.
-            status = runtime.provide(obj, make, step, handle)
+            status = runtime.provide(bench, obj, make, step, handle)
             if status == 0 and goals:
                 status = step(make + ["Vtb__pch.h.fast.gch"], handle)
             if status == 0:
@@ -389,16 +409,7 @@ def run(item, out, timeout):
     with open(item.log, "w") as handle:
         handle.write("# " + shlex.join(command) + "\n")
         handle.flush()
-        process = subprocess.Popen(
-            command, stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-            start_new_session=True,
-        )
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = None
+        status, item.cpu = timed_call(command, handle, timeout)
     item.seconds = time.monotonic() - start
 
     lines = [line.strip() for line in item.log.read_text(errors="replace").splitlines()[1:]]
@@ -550,10 +561,10 @@ def main():
                 bench = future.result()
                 if bench.error:
                     failures.append(f"build {bench.name} failed:\n{bench.error}")
-                    print(f"BUILD FAIL {bench.name} ({bench.seconds:.0f} s), "
+                    print(f"BUILD FAIL {bench.name} ({bench.seconds:.0f} s, processor {bench.cpu:.0f} s), "
                           f"log {out}/logs/{bench.name}.build.log", flush=True)
                     continue
-                print(f"BUILD      {bench.name} ({bench.seconds:.0f} s)", flush=True)
+                print(f"BUILD      {bench.name} ({bench.seconds:.0f} s, processor {bench.cpu:.0f} s)", flush=True)
                 for item in runs:
                     if item.bench is bench:
                         runnable.append(item)
@@ -567,9 +578,10 @@ def main():
                 failures.append(f"run {item.label} failed: {item.error}")
                 print(f"RUN FAIL   {item.label}: {item.error}, log {item.log}", flush=True)
             elif item.name in known:
-                print(f"RUN XPASS  {item.label} ({item.seconds:.1f} s), listed as known failing", flush=True)
+                print(f"RUN XPASS  {item.label} ({item.seconds:.1f} s, processor {item.cpu:.1f} s), listed as known failing",
+                      flush=True)
             else:
-                print(f"RUN        {item.label} ({item.seconds:.1f} s)", flush=True)
+                print(f"RUN        {item.label} ({item.seconds:.1f} s, processor {item.cpu:.1f} s)", flush=True)
 
     # merge the passing runs
     passed = [item for item in runnable if not item.error]
@@ -662,6 +674,10 @@ def main():
             failures.append(f"RTL {kind} coverage {percent(hit, total)} % is below the target of {args.target} %")
     if args.bench:
         failures.append(f"only {', '.join(args.bench)} ran, so the figures above are partial")
+    built = [bench for bench in benches if bench.cpu]
+    print(f"processor time {sum(bench.cpu for bench in built):.0f} s in {len(built)} builds "
+          f"(the runtime library {runtime.cpu:.0f} s of it, compiled once) and "
+          f"{sum(item.cpu for item in runnable):.0f} s in {len(runnable)} runs")
     print(f"wall time {time.monotonic() - started:.0f} s")
     if failures:
         print()
