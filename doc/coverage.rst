@@ -12,9 +12,12 @@ Measurement
 -----------
 
 Every testbench with a file list ``dv/unit/<name>/sim.f`` is built once and run on each seed of
-its ``seeds`` file, or on seeds 1 and 2 without one. The top-level testbench ``dv/top/sim.f`` is
-built once and runs the lines of ``dv/coverage/top_runs`` (see Top-level runs below), each of
-which must be a line of ``dv/top/tests.list``. A run passes when it exits with status 0 and its
+its ``seeds`` file, or on seeds 1 and 2 without one. A unit testbench whose file list reads no RTL
+module, only packages, has nothing of the RTL to measure and is not built under coverage. This
+leaves out ``replay_models``, the self-check of the reference models, which still runs in ``make
+test``. The top-level testbench ``dv/top/sim.f`` is built once and runs the lines of
+``dv/coverage/top_runs`` (see Top-level runs below), each of which must be a line of
+``dv/top/tests.list``. A run passes when it exits with status 0 and its
 last line is ``TEST PASSED``, and only the data of passing runs is merged. A testbench that does
 not build, or a run that fails, fails ``make coverage``. A test listed in
 ``dv/known_failing.txt`` is reported as a known failure instead, and its data is not merged. The
@@ -112,31 +115,48 @@ edge of the clock of the side they reset, and start a reset high so that it fall
 Build
 -----
 
+Nearly all of the processor time of ``make coverage`` goes into building the models, so the
+build does as little as it can without leaving out anything that the figures need.
+
 Verilator copies a module task into every call, and a class method it compiles once. The host
 model's bus accesses and the larger configuration and check helpers of the top-level testbench are
 therefore class methods behind module tasks of the same names, and each top-level test runs in a
-fork branch of its own, which Verilator turns into a function of its own. Before this the whole
-test sequence was one coroutine of 1.25 million lines of C++, compiled without optimization in up
-to 12 GB, and the top-level build took 55 minutes in the six-core CI run of commit 12134e6. The
-generated code is now about 790,000 lines in 191 files with no function over 25,000 lines, and its
-compile with Verilator's default optimization took 1,045 seconds of processor time, measured alone
-with one job. A generated file of more than 200,000 lines would still be
-compiled without optimization.
+fork branch of its own, which Verilator turns into a function of its own.
+
+The top-level testbench is built with only the tests of ``dv/coverage/top_runs`` in it. Every test
+of the dispatchers in ``dv/top`` that no listed run names gets a define ``STG_TB_SKIP_<test>``,
+which takes its dispatch line, and with it the only call of its test task, out of the build. A run
+of a test left out would end with ``unknown test`` and fail. The build of ``make test`` defines
+none of them and keeps every test. With the six listed runs the generated code of the top level
+shrank from about 1,000,000 to 585,000 lines, and what is left is mostly the design at its full
+size with its coverage counters.
+
+Verilator's runtime library (``verilated.cpp`` and the coverage, timing and thread support) is the
+same in every model, so it is compiled once, by the first build that gets to it, and copied into
+the other builds, which link it unchanged. A build whose compiler commands for it differ compiles
+its own. Before this each of the 21 builds compiled it again, at about 25 seconds of processor
+time each. The build uses no ccache, because the CI runs start from an empty cache.
 
 The seeds of most unit testbenches run for seconds, so their models are compiled without
 optimization, which takes about a third of the compile time at the default level. A unit
 testbench whose seeds run longer names its level in a ``coverage_opt`` file in its folder (``bg``
-and ``strm`` use ``-O1``). The simulator runtime keeps the default level in every testbench and is
-compiled once through ccache where it is installed.
+and ``strm`` use ``-O1``). A generated file of more than 200,000 lines would still be compiled
+without optimization.
 
 The objects compiled without optimization hold their own copies of the runtime's inline helpers,
 and the linker keeps the first copy it meets. Linked through Verilator's archive, those unoptimized
 copies were kept, and a top-level run took about 45 % longer (``rx_source_rate`` 370 s against
 255 s of one core). The objects compiled with optimization are therefore linked first.
 
+Lint warnings are off in these builds, except ``IMPLICIT``. A cover bind that connects a signal
+its target module does not have makes Verilator create an implicit net in the target, and the
+cover point then watches that net and is never hit. Such a warning in a file of
+``dv/coverage/cover/`` fails the build.
+
 The top-level testbench is built first and the unit testbenches after it, largest first, and the
 top-level runs start first, in the order of their list, which names the longest first. Under
-``make ci`` the builds and runs take their jobs from the budget that all steps share.
+``make ci`` the builds and runs take their jobs from the budget that all steps share. The output
+gives the wall time and the processor time of every build and run, and their totals.
 
 Exclusions
 ----------

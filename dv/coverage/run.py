@@ -31,6 +31,11 @@ HUGE_SOURCE_LINES = 200_000
 # coverage_opt file.
 UNIT_OPT_FAST = "-O0"
 
+# Verilator's gate optimization took 850 of the 875 s of processor time that the host testbench
+# took to verilate, and inlined three signals. Unit models are built without it, and the top level,
+# whose runs are long, keeps it.
+UNIT_OPTIONS = ["-fno-gate"]
+
 BUILD_OPTIONS = [
     "--cc",
     "--exe",
@@ -59,7 +64,7 @@ class Bench:
         self.sources = set()
         self.seconds = 0.0
         self.cpu = 0.0
-        self.defines = []
+        self.options = []
 
 
 class Run:
@@ -150,6 +155,7 @@ def collect(args):
         bench = Bench(filelist.parent.name, filelist)
         opt_file = filelist.parent / "coverage_opt"
         bench.opt_fast = " ".join(read_lines(opt_file)) if opt_file.exists() else UNIT_OPT_FAST
+        bench.options = UNIT_OPTIONS
         benches.append(bench)
         seeds_file = filelist.parent / "seeds"
         seeds = read_lines(seeds_file) if seeds_file.exists() else args.seeds
@@ -181,7 +187,7 @@ def collect(args):
             if words[0] not in dispatched:
                 sys.exit(f"{args.top_runs}: no test named {words[0]} in dv/top")
         needed = {words[0] for words in selected}
-        bench.defines = [f"+define+STG_TB_SKIP_{name}" for name in sorted(dispatched - needed)]
+        bench.options = [f"+define+STG_TB_SKIP_{name}" for name in sorted(dispatched - needed)]
         for words in selected:
             name, seed, plusargs = words[0], words[1], words[2:]
             label = f"top {name} seed {seed}"
@@ -321,7 +327,7 @@ def build(bench, out, config, build_jobs, timeout, runtime):
         ["verilator"]
         + BUILD_OPTIONS
         + ["-Mdir", str(obj), "-o", "Vtb"]
-        + bench.defines
+        + bench.options
         + ["-f", str(bench.filelist), str(config)]
         + bench.covers
     )
