@@ -140,8 +140,17 @@ time each. The build uses no ccache, because the CI runs start from an empty cac
 The seeds of most unit testbenches run for seconds, so their models are compiled without
 optimization, which takes about a third of the compile time at the default level. A unit
 testbench whose seeds run longer names its level in a ``coverage_opt`` file in its folder (``bg``
-and ``strm`` use ``-O1``). A generated file of more than 200,000 lines would still be compiled
+uses ``-O1``). The ``strm`` testbench is compiled without optimization too, because one of its
+generated files took 8.6 s of processor time to compile at ``-O0`` against 23.2 s at ``-O1``,
+and its three seeds took about 20 s each at ``-O1``. The top level keeps the default level,
+because its runs are long. A generated file of more than 200,000 lines would still be compiled
 without optimization.
+
+The unit testbenches are verilated without Verilator's gate optimization (``-fno-gate``). In the
+``host`` testbench that pass took 852 of the 875 s of processor time that verilation took, and it
+inlined three signals. Without it verilation took 4 s and gave the same 177,000 lines of code. The
+``rx_port`` testbench had taken 686 s of processor time to verilate. The top level keeps the
+pass, because its runs are long.
 
 The objects compiled without optimization hold their own copies of the runtime's inline helpers,
 and the linker keeps the first copy it meets. Linked through Verilator's archive, those unoptimized
