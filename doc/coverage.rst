@@ -134,7 +134,7 @@ size with its coverage counters.
 Verilator's runtime library (``verilated.cpp`` and the coverage, timing and thread support) is the
 same in every model, so it is compiled once, by the first build that gets to it, and copied into
 the other builds, which link it unchanged. A build whose compiler commands for it differ compiles
-its own. Before this each of the 21 builds compiled it again, at about 25 seconds of processor
+its own. Before this each of the 22 builds compiled it again, at 20 to 30 seconds of processor
 time each. The build uses no ccache, because the CI runs start from an empty cache.
 
 The seeds of most unit testbenches run for seconds, so their models are compiled without

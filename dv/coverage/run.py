@@ -65,6 +65,7 @@ class Bench:
         self.seconds = 0.0
         self.cpu = 0.0
         self.options = []
+        self.one_file = False
 
 
 class Run:
@@ -156,6 +157,7 @@ def collect(args):
         opt_file = filelist.parent / "coverage_opt"
         bench.opt_fast = " ".join(read_lines(opt_file)) if opt_file.exists() else UNIT_OPT_FAST
         bench.options = UNIT_OPTIONS
+        bench.one_file = True
         benches.append(bench)
         seeds_file = filelist.parent / "seeds"
         seeds = read_lines(seeds_file) if seeds_file.exists() else args.seeds
@@ -334,6 +336,11 @@ def build(bench, out, config, build_jobs, timeout, runtime):
     make = ["make", "-C", str(obj), "-f", "coverage.mk"]
     if build_jobs:
         make += ["-j", str(build_jobs)]
+
+    # Each generated file of a unit model took about 0.9 s of processor time at -O0 however small
+    # it was, most of it for the headers, so a unit model is compiled as one file.
+    if bench.one_file:
+        make += ["VM_PARALLEL_BUILDS=0"]
     with open(log, "w") as handle:
         status = step(verilate, handle)
         # a cover bind that names a signal its target lacks would watch an implicit net of its own
@@ -350,7 +357,7 @@ def build(bench, out, config, build_jobs, timeout, runtime):
         if bench.opt_fast is not None:
             rules.append(f"OPT_FAST = {bench.opt_fast}")
         if status == 0:
-            for source in sorted(obj.glob("*.cpp")):
+            for source in sorted(obj.glob("*.cpp")) if not bench.one_file else []:
                 with open(source, errors="replace") as text:
                     huge = sum(1 for _ in text) > HUGE_SOURCE_LINES
                 if huge:
