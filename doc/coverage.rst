@@ -146,6 +146,13 @@ and its three seeds took about 20 s each at ``-O1``. The top level keeps the def
 because its runs are long. A generated file of more than 200,000 lines would still be compiled
 without optimization.
 
+Every unit model is compiled as one file (Verilator's ``__ALL.cpp``), without the parallel build
+of one object per generated file. At ``-O0`` each generated file took about 0.9 s of processor time
+however small it was, most of it for the headers, and the unit models had 668 such files. The
+``rx_stream`` build took 118 s of processor time in files and 30 s as one file, and ``lane`` 98 s
+against 54 s, with the runtime library left out of both figures. The top level keeps one object
+per file, which its make compiles two at a time.
+
 The unit testbenches are verilated without Verilator's gate optimization (``-fno-gate``). In the
 ``host`` testbench that pass took 852 of the 875 s of processor time that verilation took, and it
 inlined three signals. Without it verilation took 4 s and gave the same 177,000 lines of code. The
