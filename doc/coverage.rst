@@ -140,15 +140,17 @@ time each. The build uses no ccache, because the CI runs start from an empty cac
 The seeds of most unit testbenches run for seconds, so their models are compiled without
 optimization, which takes about a third of the compile time at the default level. A unit
 testbench whose seeds run longer names its level in a ``coverage_opt`` file in its folder (``bg``
-uses ``-O1``). The ``strm`` testbench is compiled without optimization too, because one of its
-generated files took 8.6 s of processor time to compile at ``-O0`` against 23.2 s at ``-O1``,
-and its three seeds took about 20 s each at ``-O1``. The top level keeps the default level,
-because its runs are long. A generated file of more than 200,000 lines would still be compiled
-without optimization.
+and ``strm`` use ``-O1``). One generated file of ``strm`` took 8.6 s of processor time to compile
+at ``-O0`` against 23.2 s at ``-O1``, but its seeds, which take about 20 s each at ``-O1``, ran
+for more than 4 minutes each at ``-O0``, so it keeps ``-O1``. The top level keeps the default
+level, because its runs are long. A generated file of more than 200,000 lines would still be
+compiled without optimization.
 
 Every unit model is compiled as one file (Verilator's ``__ALL.cpp``), without the parallel build
 of one object per generated file. At ``-O0`` each generated file took about 0.9 s of processor time
-however small it was, most of it for the headers, and the unit models had 668 such files. The
+however small it was, most of it for the headers, and the unit models had 668 such files. A unit
+model of 300,000 generated lines or more (``strm`` and ``rx_port``) is still compiled one object
+per file, so that its make keeps two jobs busy. The
 ``rx_stream`` build took 118 s of processor time in files and 30 s as one file, and ``lane`` 98 s
 against 54 s, with the runtime library left out of both figures. The top level keeps one object
 per file, which its make compiles two at a time.

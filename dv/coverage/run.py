@@ -25,6 +25,7 @@ POINT_FIELDS = re.compile("\x01([^\x02]+)\x02([^\x01']*)")
 DISPATCH = re.compile(r'chosen\(name, "(\w+)"\)')
 IMPLICIT_IN_COVER = re.compile(rf"^%Warning-IMPLICIT: {COVER_DIR}/.*$", re.M)
 HUGE_SOURCE_LINES = 200_000
+ONE_FILE_LINES = 300_000
 
 # A unit's seeds run for seconds at most, so its model is compiled without optimization, which takes
 # about a third of the compile time at -Os. A unit whose runs are long names its own level in its
@@ -336,17 +337,24 @@ def build(bench, out, config, build_jobs, timeout, runtime):
     make = ["make", "-C", str(obj), "-f", "coverage.mk"]
     if build_jobs:
         make += ["-j", str(build_jobs)]
-
-    # Each generated file of a unit model took about 0.9 s of processor time at -O0 however small
-    # it was, most of it for the headers, so a unit model is compiled as one file.
-    if bench.one_file:
-        make += ["VM_PARALLEL_BUILDS=0"]
     with open(log, "w") as handle:
         status = step(verilate, handle)
         # a cover bind that names a signal its target lacks would watch an implicit net of its own
         if status == 0 and IMPLICIT_IN_COVER.search(log.read_text(errors="replace")):
             handle.write("%Error: a cover bind connects a signal that its target does not have\n")
             status = 1
+
+        # Each generated file of a unit model took about 0.9 s of processor time at -O0 however small
+        # it was, most of it for the headers, so a unit model is compiled as one file unless it is
+        # large enough to keep both jobs busy.
+        if status == 0 and bench.one_file:
+            lines = 0
+            for source in obj.glob("*.cpp"):
+                with open(source, errors="replace") as text:
+                    lines += sum(1 for _ in text)
+            bench.one_file = lines < ONE_FILE_LINES
+        if bench.one_file:
+            make += ["VM_PARALLEL_BUILDS=0"]
 
         # A file of several hundred thousand lines, as the top-level test sequence once became, was
         # not optimized by the compiler in 15 minutes. Such a file is compiled without optimization
