@@ -206,14 +206,13 @@ lines without counters.
 Results
 -------
 
-The figures below were measured by ``make coverage`` with six jobs on commit 322567c, over every
-unit testbench and the six top-level runs of the list. Every run passed. One test plan point,
-``injection_count_reached``, was missed because the split of the job stage had moved the signals of
-its cover property into ``stg_strm_draw`` while the property stayed bound to ``stg_strm_job``, where
-Verilator connected it to nets of its own. Commit beb5369 binds those inputs to the draw stage, and
-the ``strm`` testbench alone then hits the point 81 times. The full measurement was not repeated
-after that commit. The replay top-level tests are not among the listed runs, and ``stg_replay`` is
-measured by its own unit testbench.
+The figures below were measured by ``make coverage`` with two jobs (``JOBS=2``), pinned to two
+cores that other work shared, on commit ae80aab, over every unit testbench but ``replay_models``
+and the six top-level runs of the list. Every build and every run passed.
+That commit still built the unit models one object per generated file and ``strm`` at ``-O0``.
+The two commits after it compile every unit model below 300,000 generated lines as one file and
+``strm`` at ``-O1`` again, which changes no figure of coverage. They were measured on the
+``rx_stream`` and ``lane`` testbenches alone, and the whole measurement was not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -224,19 +223,77 @@ measured by its own unit testbench.
      - Result
    * - RTL lines
      - 90 %
-     - 97.7 % (1,047 of 1,072)
+     - 97.7 % (1,041 of 1,066)
    * - RTL branches
      - 90 %
-     - 98.8 % (1,457 of 1,474)
+     - 99.0 % (1,459 of 1,474)
    * - Test plan cover points
      - all hit
-     - 71 of 72 hit, the 72nd hit after beb5369 by the ``strm`` testbench
+     - 72 of 72 hit
    * - Top-level runs
      - all pass
      - 6 of 6 pass
-   * - Unit runs
-     - all pass
-     - every run of every unit testbench passes
+   * - Builds
+     -
+     - 21, 2,316 s of processor time, the runtime library 21 s of it
+   * - Runs
+     -
+     - 57, 1,695 s of processor time
+   * - ``make coverage`` in all
+     -
+     - 5,961 s wall time, 4,016 s of processor time
+
+The processor time of each build was this, in seconds. The ``strm`` seeds took 274 to 329 s of
+processor time each at ``-O0``, against about 20 s at ``-O1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Testbench
+     - Build, processor s
+   * - ``top``
+     - 972
+   * - ``strm``
+     - 341
+   * - ``rx_port``
+     - 207
+   * - ``rx_stream``
+     - 118
+   * - ``rx_stream_reduced``
+     - 110
+   * - ``lane``
+     - 98
+   * - ``host``
+     - 78
+   * - ``bg``
+     - 74
+   * - ``cal``
+     - 57
+   * - ``replay``
+     - 51
+   * - ``mac``
+     - 45
+   * - ``stat``
+     - 37
+   * - ``stage``
+     - 35
+   * - ``ptc``
+     - 33
+   * - ``cal_anchor``
+     - 23
+   * - ``lib_ram_macro``
+     - 7
+   * - ``lib_ram``
+     - 7
+   * - ``lib_afifo``
+     - 6
+   * - ``lib_afifo_reset``
+     - 6
+   * - ``lib_fifo``
+     - 6
+   * - ``lib_sync``
+     - 5
 
 The figures per file are these.
 
@@ -254,14 +311,20 @@ The figures per file are these.
      - 100.0 (49/49)
      - 100.0 (44/44)
    * - ``rtl/cal/stg_cal.sv``
-     - 100.0 (4/4)
-     - 87.5 (7/8)
+     - 100.0 (1/1)
+     - 100.0 (8/8)
    * - ``rtl/cal/stg_cal_anchor.sv``
      - 91.7 (11/12)
      - 100.0 (20/20)
    * - ``rtl/cal/stg_cal_bank.sv``
      - 100.0 (2/2)
      - 100.0 (10/10)
+   * - ``rtl/cal/stg_cal_engine.sv``
+     - no points
+     - no points
+   * - ``rtl/cal/stg_cal_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/cal/stg_cal_regs.sv``
      - 100.0 (32/32)
      - 100.0 (42/42)
@@ -280,6 +343,9 @@ The figures per file are these.
    * - ``rtl/hdr/stg_hdr_lane.sv``
      - 100.0 (35/35)
      - 97.7 (84/86)
+   * - ``rtl/hdr/stg_lane_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/host/stg_host.sv``
      - 100.0 (2/2)
      - 100.0 (2/2)
@@ -320,8 +386,8 @@ The figures per file are these.
      - 91.4 (85/93)
      - 98.6 (73/74)
    * - ``rtl/replay/stg_replay.sv``
-     - 100.0 (21/21)
-     - 97.1 (33/34)
+     - 100.0 (18/18)
+     - 100.0 (34/34)
    * - ``rtl/replay/stg_replay_buf.sv``
      - 100.0 (5/5)
      - 100.0 (4/4)
@@ -337,9 +403,18 @@ The figures per file are these.
    * - ``rtl/replay/stg_replay_parse.sv``
      - 86.7 (26/30)
      - 86.4 (19/22)
+   * - ``rtl/replay/stg_replay_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/replay/stg_replay_port.sv``
      - 98.0 (50/51)
      - 100.0 (22/22)
+   * - ``rtl/rx/stg_rx.sv``
+     - 100.0 (2/2)
+     - no points
+   * - ``rtl/rx/stg_rx_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/rx/stg_rx_port.sv``
      - 100.0 (19/19)
      - 97.6 (41/42)
@@ -349,6 +424,9 @@ The figures per file are these.
    * - ``rtl/rx/stg_rx_port_frame.sv``
      - 100.0 (14/14)
      - 100.0 (20/20)
+   * - ``rtl/rx/stg_rx_port_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/rx/stg_rx_row_update.sv``
      - 100.0 (12/12)
      - 100.0 (18/18)
@@ -376,12 +454,27 @@ The figures per file are these.
    * - ``rtl/stat/stg_stat.sv``
      - 98.0 (49/50)
      - 95.9 (71/74)
+   * - ``rtl/stat/stg_stat_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/stat/stg_stat_strm.sv``
      - 100.0 (8/8)
      - 100.0 (28/28)
    * - ``rtl/stat/stg_stat_ts.sv``
      - 100.0 (2/2)
      - 100.0 (12/12)
+   * - ``rtl/stg_pkg.sv``
+     - no points
+     - no points
+   * - ``rtl/stg_regmap_pkg.sv``
+     - no points
+     - no points
+   * - ``rtl/stg_top.sv``
+     - no points
+     - no points
+   * - ``rtl/strm/stg_prbs_jump_table.sv``
+     - no points
+     - no points
    * - ``rtl/strm/stg_strm.sv``
      - 100.0 (10/10)
      - 100.0 (10/10)
@@ -403,6 +496,9 @@ The figures per file are these.
    * - ``rtl/strm/stg_strm_out.sv``
      - 100.0 (5/5)
      - 100.0 (10/10)
+   * - ``rtl/strm/stg_strm_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/strm/stg_strm_rand.sv``
      - 100.0 (11/11)
      - 100.0 (6/6)
@@ -419,7 +515,7 @@ the table.
 Uncovered code
 --------------
 
-``$(BUILD)/coverage/misses.txt`` lists every point that no run reached. The 25 lines and 17
+``$(BUILD)/coverage/misses.txt`` lists every point that no run reached. The 25 lines and 15
 branches fall in these files. The reasons have not been traced one by one in this measurement.
 
 .. list-table::
@@ -447,9 +543,6 @@ branches fall in these files. The reasons have not been traced one by one in thi
    * - ``rtl/hdr/stg_hdr_lane.sv``
      - 0
      - 2
-   * - ``rtl/cal/stg_cal.sv``
-     - 0
-     - 1
    * - ``rtl/cal/stg_cal_anchor.sv``
      - 1
      - 0
@@ -462,9 +555,6 @@ branches fall in these files. The reasons have not been traced one by one in thi
    * - ``rtl/pay/stg_pay.sv``
      - 1
      - 0
-   * - ``rtl/replay/stg_replay.sv``
-     - 0
-     - 1
    * - ``rtl/replay/stg_replay_port.sv``
      - 1
      - 0
