@@ -12,9 +12,12 @@ Measurement
 -----------
 
 Every testbench with a file list ``dv/unit/<name>/sim.f`` is built once and run on each seed of
-its ``seeds`` file, or on seeds 1 and 2 without one. The top-level testbench ``dv/top/sim.f`` is
-built once and runs the lines of ``dv/coverage/top_runs`` (see Top-level runs below), each of
-which must be a line of ``dv/top/tests.list``. A run passes when it exits with status 0 and its
+its ``seeds`` file, or on seeds 1 and 2 without one. A unit testbench whose file list reads no RTL
+module, only packages, has nothing of the RTL to measure and is not built under coverage. This
+leaves out ``replay_models``, the self-check of the reference models, which still runs in ``make
+test``. The top-level testbench ``dv/top/sim.f`` is built once and runs the lines of
+``dv/coverage/top_runs`` (see Top-level runs below), each of which must be a line of
+``dv/top/tests.list``. A run passes when it exits with status 0 and its
 last line is ``TEST PASSED``, and only the data of passing runs is merged. A testbench that does
 not build, or a run that fails, fails ``make coverage``. A test listed in
 ``dv/known_failing.txt`` is reported as a known failure instead, and its data is not merged. The
@@ -112,31 +115,66 @@ edge of the clock of the side they reset, and start a reset high so that it fall
 Build
 -----
 
+Nearly all of the processor time of ``make coverage`` goes into building the models, so the
+build does as little as it can without leaving out anything that the figures need.
+
 Verilator copies a module task into every call, and a class method it compiles once. The host
 model's bus accesses and the larger configuration and check helpers of the top-level testbench are
 therefore class methods behind module tasks of the same names, and each top-level test runs in a
-fork branch of its own, which Verilator turns into a function of its own. Before this the whole
-test sequence was one coroutine of 1.25 million lines of C++, compiled without optimization in up
-to 12 GB, and the top-level build took 55 minutes in the six-core CI run of commit 12134e6. The
-generated code is now about 790,000 lines in 191 files with no function over 25,000 lines, and its
-compile with Verilator's default optimization took 1,045 seconds of processor time, measured alone
-with one job. A generated file of more than 200,000 lines would still be
-compiled without optimization.
+fork branch of its own, which Verilator turns into a function of its own.
+
+The top-level testbench is built with only the tests of ``dv/coverage/top_runs`` in it. Every test
+of the dispatchers in ``dv/top`` that no listed run names gets a define ``STG_TB_SKIP_<test>``,
+which takes its dispatch line, and with it the only call of its test task, out of the build. A run
+of a test left out would end with ``unknown test`` and fail. The build of ``make test`` defines
+none of them and keeps every test. With the six listed runs the generated code of the top level
+shrank from about 1,000,000 to 585,000 lines, and what is left is mostly the design at its full
+size with its coverage counters.
+
+Verilator's runtime library (``verilated.cpp`` and the coverage, timing and thread support) is the
+same in every model, so it is compiled once, by the first build that gets to it, and copied into
+the other builds, which link it unchanged. A build whose compiler commands for it differ compiles
+its own. Before this each of the 22 builds compiled it again, at 20 to 30 seconds of processor
+time each. The build uses no ccache, because the CI runs start from an empty cache.
 
 The seeds of most unit testbenches run for seconds, so their models are compiled without
 optimization, which takes about a third of the compile time at the default level. A unit
 testbench whose seeds run longer names its level in a ``coverage_opt`` file in its folder (``bg``
-and ``strm`` use ``-O1``). The simulator runtime keeps the default level in every testbench and is
-compiled once through ccache where it is installed.
+and ``strm`` use ``-O1``). One generated file of ``strm`` took 8.6 s of processor time to compile
+at ``-O0`` against 23.2 s at ``-O1``, but its seeds, which take about 20 s each at ``-O1``, ran
+for more than 4 minutes each at ``-O0``, so it keeps ``-O1``. The top level keeps the default
+level, because its runs are long. A generated file of more than 200,000 lines would still be
+compiled without optimization.
+
+Every unit model is compiled as one file (Verilator's ``__ALL.cpp``), without the parallel build
+of one object per generated file. At ``-O0`` each generated file took about 0.9 s of processor time
+however small it was, most of it for the headers, and the unit models had 668 such files. A unit
+model of 300,000 generated lines or more (``strm`` and ``rx_port``) is still compiled one object
+per file, so that its make keeps two jobs busy. The
+``rx_stream`` build took 118 s of processor time in files and 30 s as one file, and ``lane`` 98 s
+against 54 s, with the runtime library left out of both figures. The top level keeps one object
+per file, which its make compiles two at a time.
+
+The unit testbenches are verilated without Verilator's gate optimization (``-fno-gate``). In the
+``host`` testbench that pass took 852 of the 875 s of processor time that verilation took, and it
+inlined three signals. Without it verilation took 4 s and gave the same 177,000 lines of code. The
+``rx_port`` testbench had taken 686 s of processor time to verilate. The top level keeps the
+pass, because its runs are long.
 
 The objects compiled without optimization hold their own copies of the runtime's inline helpers,
 and the linker keeps the first copy it meets. Linked through Verilator's archive, those unoptimized
 copies were kept, and a top-level run took about 45 % longer (``rx_source_rate`` 370 s against
 255 s of one core). The objects compiled with optimization are therefore linked first.
 
+Lint warnings are off in these builds, except ``IMPLICIT``. A cover bind that connects a signal
+its target module does not have makes Verilator create an implicit net in the target, and the
+cover point then watches that net and is never hit. Such a warning in a file of
+``dv/coverage/cover/`` fails the build.
+
 The top-level testbench is built first and the unit testbenches after it, largest first, and the
 top-level runs start first, in the order of their list, which names the longest first. Under
-``make ci`` the builds and runs take their jobs from the budget that all steps share.
+``make ci`` the builds and runs take their jobs from the budget that all steps share. The output
+gives the wall time and the processor time of every build and run, and their totals.
 
 Exclusions
 ----------
@@ -168,14 +206,13 @@ lines without counters.
 Results
 -------
 
-The figures below were measured by ``make coverage`` with six jobs on commit 322567c, over every
-unit testbench and the six top-level runs of the list. Every run passed. One test plan point,
-``injection_count_reached``, was missed because the split of the job stage had moved the signals of
-its cover property into ``stg_strm_draw`` while the property stayed bound to ``stg_strm_job``, where
-Verilator connected it to nets of its own. Commit beb5369 binds those inputs to the draw stage, and
-the ``strm`` testbench alone then hits the point 81 times. The full measurement was not repeated
-after that commit. The replay top-level tests are not among the listed runs, and ``stg_replay`` is
-measured by its own unit testbench.
+The figures below were measured by ``make coverage`` with two jobs (``JOBS=2``), pinned to two
+cores that other work shared, on commit ae80aab, over every unit testbench but ``replay_models``
+and the six top-level runs of the list. Every build and every run passed.
+That commit still built the unit models one object per generated file and ``strm`` at ``-O0``.
+The two commits after it compile every unit model below 300,000 generated lines as one file and
+``strm`` at ``-O1`` again, which changes no figure of coverage. They were measured on the
+``rx_stream`` and ``lane`` testbenches alone, and the whole measurement was not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -186,19 +223,77 @@ measured by its own unit testbench.
      - Result
    * - RTL lines
      - 90 %
-     - 97.7 % (1,047 of 1,072)
+     - 97.7 % (1,041 of 1,066)
    * - RTL branches
      - 90 %
-     - 98.8 % (1,457 of 1,474)
+     - 99.0 % (1,459 of 1,474)
    * - Test plan cover points
      - all hit
-     - 71 of 72 hit, the 72nd hit after beb5369 by the ``strm`` testbench
+     - 72 of 72 hit
    * - Top-level runs
      - all pass
      - 6 of 6 pass
-   * - Unit runs
-     - all pass
-     - every run of every unit testbench passes
+   * - Builds
+     -
+     - 21, 2,316 s of processor time, the runtime library 21 s of it
+   * - Runs
+     -
+     - 57, 1,695 s of processor time
+   * - ``make coverage`` in all
+     -
+     - 5,961 s wall time, 4,016 s of processor time
+
+The processor time of each build was this, in seconds. The ``strm`` seeds took 274 to 329 s of
+processor time each at ``-O0``, against about 20 s at ``-O1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Testbench
+     - Build, processor s
+   * - ``top``
+     - 972
+   * - ``strm``
+     - 341
+   * - ``rx_port``
+     - 207
+   * - ``rx_stream``
+     - 118
+   * - ``rx_stream_reduced``
+     - 110
+   * - ``lane``
+     - 98
+   * - ``host``
+     - 78
+   * - ``bg``
+     - 74
+   * - ``cal``
+     - 57
+   * - ``replay``
+     - 51
+   * - ``mac``
+     - 45
+   * - ``stat``
+     - 37
+   * - ``stage``
+     - 35
+   * - ``ptc``
+     - 33
+   * - ``cal_anchor``
+     - 23
+   * - ``lib_ram_macro``
+     - 7
+   * - ``lib_ram``
+     - 7
+   * - ``lib_afifo``
+     - 6
+   * - ``lib_afifo_reset``
+     - 6
+   * - ``lib_fifo``
+     - 6
+   * - ``lib_sync``
+     - 5
 
 The figures per file are these.
 
@@ -216,14 +311,20 @@ The figures per file are these.
      - 100.0 (49/49)
      - 100.0 (44/44)
    * - ``rtl/cal/stg_cal.sv``
-     - 100.0 (4/4)
-     - 87.5 (7/8)
+     - 100.0 (1/1)
+     - 100.0 (8/8)
    * - ``rtl/cal/stg_cal_anchor.sv``
      - 91.7 (11/12)
      - 100.0 (20/20)
    * - ``rtl/cal/stg_cal_bank.sv``
      - 100.0 (2/2)
      - 100.0 (10/10)
+   * - ``rtl/cal/stg_cal_engine.sv``
+     - no points
+     - no points
+   * - ``rtl/cal/stg_cal_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/cal/stg_cal_regs.sv``
      - 100.0 (32/32)
      - 100.0 (42/42)
@@ -242,6 +343,9 @@ The figures per file are these.
    * - ``rtl/hdr/stg_hdr_lane.sv``
      - 100.0 (35/35)
      - 97.7 (84/86)
+   * - ``rtl/hdr/stg_lane_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/host/stg_host.sv``
      - 100.0 (2/2)
      - 100.0 (2/2)
@@ -282,8 +386,8 @@ The figures per file are these.
      - 91.4 (85/93)
      - 98.6 (73/74)
    * - ``rtl/replay/stg_replay.sv``
-     - 100.0 (21/21)
-     - 97.1 (33/34)
+     - 100.0 (18/18)
+     - 100.0 (34/34)
    * - ``rtl/replay/stg_replay_buf.sv``
      - 100.0 (5/5)
      - 100.0 (4/4)
@@ -299,9 +403,18 @@ The figures per file are these.
    * - ``rtl/replay/stg_replay_parse.sv``
      - 86.7 (26/30)
      - 86.4 (19/22)
+   * - ``rtl/replay/stg_replay_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/replay/stg_replay_port.sv``
      - 98.0 (50/51)
      - 100.0 (22/22)
+   * - ``rtl/rx/stg_rx.sv``
+     - 100.0 (2/2)
+     - no points
+   * - ``rtl/rx/stg_rx_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/rx/stg_rx_port.sv``
      - 100.0 (19/19)
      - 97.6 (41/42)
@@ -311,6 +424,9 @@ The figures per file are these.
    * - ``rtl/rx/stg_rx_port_frame.sv``
      - 100.0 (14/14)
      - 100.0 (20/20)
+   * - ``rtl/rx/stg_rx_port_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/rx/stg_rx_row_update.sv``
      - 100.0 (12/12)
      - 100.0 (18/18)
@@ -338,12 +454,27 @@ The figures per file are these.
    * - ``rtl/stat/stg_stat.sv``
      - 98.0 (49/50)
      - 95.9 (71/74)
+   * - ``rtl/stat/stg_stat_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/stat/stg_stat_strm.sv``
      - 100.0 (8/8)
      - 100.0 (28/28)
    * - ``rtl/stat/stg_stat_ts.sv``
      - 100.0 (2/2)
      - 100.0 (12/12)
+   * - ``rtl/stg_pkg.sv``
+     - no points
+     - no points
+   * - ``rtl/stg_regmap_pkg.sv``
+     - no points
+     - no points
+   * - ``rtl/stg_top.sv``
+     - no points
+     - no points
+   * - ``rtl/strm/stg_prbs_jump_table.sv``
+     - no points
+     - no points
    * - ``rtl/strm/stg_strm.sv``
      - 100.0 (10/10)
      - 100.0 (10/10)
@@ -365,6 +496,9 @@ The figures per file are these.
    * - ``rtl/strm/stg_strm_out.sv``
      - 100.0 (5/5)
      - 100.0 (10/10)
+   * - ``rtl/strm/stg_strm_pkg.sv``
+     - no points
+     - no points
    * - ``rtl/strm/stg_strm_rand.sv``
      - 100.0 (11/11)
      - 100.0 (6/6)
@@ -381,7 +515,7 @@ the table.
 Uncovered code
 --------------
 
-``$(BUILD)/coverage/misses.txt`` lists every point that no run reached. The 25 lines and 17
+``$(BUILD)/coverage/misses.txt`` lists every point that no run reached. The 25 lines and 15
 branches fall in these files. The reasons have not been traced one by one in this measurement.
 
 .. list-table::
@@ -409,9 +543,6 @@ branches fall in these files. The reasons have not been traced one by one in thi
    * - ``rtl/hdr/stg_hdr_lane.sv``
      - 0
      - 2
-   * - ``rtl/cal/stg_cal.sv``
-     - 0
-     - 1
    * - ``rtl/cal/stg_cal_anchor.sv``
      - 1
      - 0
@@ -424,9 +555,6 @@ branches fall in these files. The reasons have not been traced one by one in thi
    * - ``rtl/pay/stg_pay.sv``
      - 1
      - 0
-   * - ``rtl/replay/stg_replay.sv``
-     - 0
-     - 1
    * - ``rtl/replay/stg_replay_port.sv``
      - 1
      - 0
