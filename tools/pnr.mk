@@ -28,7 +28,8 @@ PNR_SYNTH_CMD = gatesyn --top $(PNR_TOP) $(addprefix --lib ,$(PNR_SLOW_LIBS)) \
 PNR_REF_CMD = gatesyn ref --top $(PNR_TOP) $(addprefix --lib ,$(PNR_SLOW_LIBS)) \
   -D STG_ASAP7_MACROS --findings $(PNR_OUT)/synth/ref.found -o $(PNR_OUT)/synth/ref.v $(PNR_SOURCES)
 
-PNR_SIM_CMD = poppy sim --top tb --seed 1 -nospecify $(PNR_NETLIST) $(ASAP7_CELL_MODELS)
+PNR_SIM_CMD = poppy sim --threads $(PNR_THREADS) --top tb --seed 1 -nospecify $(PNR_NETLIST) \
+  $(ASAP7_CELL_MODELS)
 
 .PHONY: pnr-synth pnr-layout pnr-equivalence pnr-reset-check pnr-top-test
 
@@ -44,8 +45,9 @@ pnr-synth: full-design
 pnr-layout:
 	@echo "place and route of $(PNR_TOP)"
 	@rm -rf $(PNR_OUT)/flow
-	@OPENROAD_EXE=$$(command -v laypnr) bash syn/pnr.sh $(PNR_NETLIST) $(PNR_OUT)/flow \
-	  > $(PNR_OUT)/layout.log 2>&1 || { tail -30 $(PNR_OUT)/layout.log; exit 1; }
+	@NUM_CORES=$(PNR_THREADS) OPENROAD_EXE=$$(command -v laypnr) \
+	  bash syn/pnr.sh $(PNR_NETLIST) $(PNR_OUT)/flow > $(PNR_OUT)/layout.log 2>&1 \
+	  || { tail -30 $(PNR_OUT)/layout.log; exit 1; }
 	@cat $(PNR_REPORTS)/signoff.txt
 
 # Only exit status 0 is a proof; 1 is a difference and 2 no answer within the budget. The routed
@@ -79,7 +81,7 @@ pnr-reset-check:
 pnr-top-test:
 	@mkdir -p $(PNR_OUT)/sim/top
 	@status=0; \
-	for test in one_port_one_stream rx_one_port; do \
+	for test in one_port_one_stream rx_one_port rp_short_period; do \
 	  echo "top-level test $$test on the synthesized netlist"; \
 	  log=$(PNR_OUT)/sim/top_$$test.log; \
 	  $(PNR_SIM_CMD) -f dv/netlist/top.f +test=$$test +out=$(PNR_OUT)/sim/top > $$log 2>&1 \
