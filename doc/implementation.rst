@@ -37,6 +37,10 @@ are cut.
      - max 640, min 100
    * - ``rst_host_n`` (``clk_host``)
      - max 3,000, min 300
+   * - AXI4 read master outputs (``clk_core``)
+     - max 640, min 0
+   * - AXI4 read master inputs (``clk_core``)
+     - max 640, min 100
 
 Clock crossings
 ~~~~~~~~~~~~~~~
@@ -310,67 +314,67 @@ Results
 ~~~~~~~
 
 ``make pnr`` runs the steps below in order, and fails if any of them fails. The figures are those
-of release 1.1 (commit 501af8c, whose reduced build has one receive port beside its transmit
-port) and of release 1.0 (commit cd4d1ed).
+of commit 80ccda4, whose reduced build has the replay port and the AXI4 read master beside the
+transmit and receive ports, and of release 1.1 (commit 501af8c).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - 80ccda4
      - 501af8c
-     - cd4d1ed
      - Target
    * - Cells after synthesis
+     - 388,306, of them 94,796 registers
      - 351,275, of them 85,148 registers
-     - 286,306, of them 68,679 registers
      - ``pnr-synth``
    * - Memory macros
+     - 272 (80 fakeram7_2048x39, 40 fakeram7_256x256, 152 fakeram7_256x32)
      - 268 (80 fakeram7_2048x39, 36 fakeram7_256x256, 152 fakeram7_256x32)
-     - 250 (80 fakeram7_2048x39, 22 fakeram7_256x256, 148 fakeram7_256x32)
      - ``pnr-synth``
    * - Setup slack by the synthesis estimate (ps)
+     - +48
      - +5
-     - +18
      - ``pnr-synth``
    * - Design area after layout, utilization
+     - 502,177 um\ :sup:`2`, 56 %, after detailed placement
      - 487,452 um\ :sup:`2`, 56 %
-     - 434,437 um\ :sup:`2`, 56 %
      - ``pnr-layout``
    * - Signal nets, unrouted nets
+     - not reached
      - 448,231, 0
-     - 359,306, 0
      - ``pnr-layout``
    * - Router DRC violations
-     - 0
+     - not reached
      - 0
      - ``pnr-layout``
    * - Worst setup slack, WC and BC (ps)
+     - met after the clock tree repair, not final
      - +233.37, +1,222.04
-     - +292.74, +1,198.87
      - ``pnr-layout``
    * - Worst hold slack, WC and BC (ps)
+     - -627.79 in the clock tree repair, not final
      - +35.68, +12.48
-     - +41.89, +4.47
      - ``pnr-layout``
    * - Total negative slack, setup and hold, both corners (ps)
-     - 0
+     - not reached
      - 0
      - ``pnr-layout``
    * - Ports without both a minimum and a maximum delay
-     - 0
+     - not reached
      - 0
      - ``pnr-layout``
    * - Routed netlist against synthesized netlist
-     - equivalent, register by register
+     - not run
      - equivalent, register by register
      - ``pnr-equivalence``
    * - Routed netlist against RTL
-     - equivalent
+     - not run
      - equivalent
      - ``pnr-equivalence``
    * - Synthesized netlist from X through both resets
      - passed
-     - passed
+     - passed, without the AXI4 read master
      - ``pnr-reset-check``
    * - Top-level test ``one_port_one_stream`` on the synthesized netlist
      - passed
@@ -378,21 +382,40 @@ port) and of release 1.0 (commit cd4d1ed).
      - ``pnr-top-test``
    * - Top-level test ``rx_one_port`` on the synthesized netlist
      - passed
+     - passed
+     - ``pnr-top-test``
+   * - Top-level test ``rp_short_period`` on the synthesized netlist
+     - passed
      - not built then
      - ``pnr-top-test``
 
+The layout of commit 80ccda4 did not reach routing in the time given to it, so its layout and
+equivalence rows are open. It ran with two threads on two cores that other simulation and proof
+runs shared (load average 8 to 25). Synthesis took 12 minutes and the layout was in clock tree
+synthesis 2 hours later, with global placement alone at 51 minutes. The netlist tests ran on the
+same synthesized netlist with ``make pnr-reset-check`` and ``make pnr-top-test`` beside the
+layout, with one thread, in 2.5 and 79 minutes. After detailed placement the worst setup path ran
+from a descriptor memory read of ``stg_strm`` to the request stage's drop decision (-57 ps at WC),
+and the setup repair after the clock tree ended with no violating endpoint. The hold repair after
+the clock tree then found 4,145 endpoints short of hold, the worst at -843 ps. The worst endpoints
+it reported were first the receive registers that take ``gmii_rxd`` from the port and then the
+read data register of ``stg_replay`` (``beat_data``, 512 bits, loaded from ``m_axi_rdata``), both
+behind a minimum input delay of 100 ps. The receive registers were repaired, but ``beat_data``
+stayed at -628 ps, because the rows around it had no room for the 569 hold fixes the repair
+wanted.
+
 On commit afde5b0 the worst crossing path at WC ran from the storage of the request FIFO of
 ``stg_host`` to a response register of the core side and arrived at 1,420 ps, against its bound of
-2,560 ps. Hold is repaired to the margin of ``HOLD_SLACK_MARGIN`` and is met at both corners.
-``make pnr`` took 41 minutes with six threads on commit 501af8c, on six cores that the CI steps
-shared, and 26 minutes with three threads on commit cd4d1ed, on a machine that ran the CI steps on
-its other cores. The worst path of the synthesis estimate runs from a descriptor memory
-read of ``stg_strm`` to the request stage's drop decision, which now reads both descriptor copies.
-Earlier commits also passed ``make pnr``: afde5b0 with setup slacks of +128.03 and +1,232.76 ps
-and hold slacks of +34.09 and +12.48 ps, and d2fe0f1 and d56f037 with setup slacks of +286.17 and
-+245.10 ps and hold slacks of +7.57 and +0.39 ps at the corners where each was smallest. Synthesis keeps every macro
-even where it finds the outputs unused (``--keep-macros`` in ``tools/pnr.mk``), so that the
-reference and the netlist hold the same macros.
+2,560 ps. Hold is repaired to the margin of ``HOLD_SLACK_MARGIN``. ``make pnr`` took 41 minutes
+with six threads on commit 501af8c, on six cores that the CI steps shared, and 26 minutes with
+three threads on commit cd4d1ed, on a machine that ran the CI steps on its other cores. Earlier
+commits also passed ``make pnr``: cd4d1ed (286,306 cells) with setup slacks of +292.74 and
++1,198.87 ps and hold slacks of +41.89 and +4.47 ps at WC and BC, afde5b0 with setup slacks of
++128.03 and +1,232.76 ps and hold slacks of +34.09 and +12.48 ps, and d2fe0f1 and d56f037 with
+setup slacks of +286.17 and +245.10 ps and hold slacks of +7.57 and +0.39 ps at the corners where
+each was smallest. Synthesis keeps every macro even where it finds the outputs unused
+(``--keep-macros`` in ``tools/pnr.mk``), so that the reference and the netlist hold the same
+macros.
 
 Equivalence
 ~~~~~~~~~~~
@@ -408,7 +431,7 @@ these conditions:
 * An x of the reference may be any value. The reference has x where a FIFO of a depth that is not
   a power of two, or a row select of a single-row macro tile, is read past its end.
 * With two clocks, glitches on clocks and resets and the clock-domain crossings are not checked.
-* The 250 macros are compared at their pins only.
+* The macros are compared at their pins only.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
@@ -418,13 +441,19 @@ without specify blocks, in four states and with every register starting at x.
 
 The reset test (``dv/netlist/tb.sv``) holds both resets for 40 core cycles and then releases them
 apart and off the clock edges. From the eighth core cycle of reset on, every control output must
-be known: ``gmii_txc``, ``gmii_txd``, ``pps_out``, the AXI4-Lite ready and valid signals and
-``irq``, and the response fields while a response is valid. During reset every port must be idle
-and the AXI4-Lite port must accept nothing. After 2,000 core cycles the test reads ``G_ID``,
-``G_CFG_SIZE`` and ``G_CFG_PORTS`` against the reduced configuration and writes and reads back
-``G_SCRATCH``. Idle AXI4-Lite address and data lines carry random known values.
+be known: ``gmii_txc``, ``gmii_txd``, ``pps_out``, the AXI4-Lite ready and valid signals, ``irq``,
+``m_axi_arvalid`` and ``m_axi_rready``, the response fields while a response is valid and the read
+request fields while ``m_axi_arvalid`` is asserted. During reset every port must be idle, the
+AXI4-Lite port must accept nothing and the AXI4 read master must neither request nor take data.
+From core cycle 1,040 on, with no replay armed, ``m_axi_arvalid`` must stay low and
+``m_axi_rready`` high. After 2,000 core cycles the test reads ``G_ID``, ``G_CFG_SIZE`` and
+``G_CFG_PORTS`` against the reduced configuration and writes and reads back ``G_SCRATCH``. Idle
+AXI4-Lite address and data lines and the inputs of the read master carry random known values.
 
-The top-level test runs the top-level testbench on ``dv/netlist/stg_top.sv``, which stands in for
+The top-level tests run the top-level testbench on ``dv/netlist/stg_top.sv``, which stands in for
 ``stg_top`` and holds the netlist. With ``STG_TB_NETLIST`` defined the testbench takes the reduced
-configuration, and ``make pnr-top-test`` runs ``one_port_one_stream`` and ``rx_one_port`` on it
-unchanged.
+configuration, with its AXI4 memory model and replay reference, and ``make pnr-top-test`` runs
+``one_port_one_stream``, ``rx_one_port`` and ``rp_short_period`` on it unchanged.
+``rp_short_period`` is a short replay test that uses port 0 alone. It replays 8 records in
+three loops from the memory model and checks every frame, its stamp and its timestamp entry
+against the replay reference, and the replay counters and interrupt at the end.
