@@ -337,7 +337,7 @@ transmit and receive ports, and of release 1.1 (commit 501af8c).
      - +5
      - ``pnr-synth``
    * - Design area after layout, utilization
-     - 502,177 um\ :sup:`2`, 56 %, after detailed placement
+     - 504,642 um\ :sup:`2`, 56 %, after clock tree synthesis
      - 487,452 um\ :sup:`2`, 56 %
      - ``pnr-layout``
    * - Signal nets, unrouted nets
@@ -349,11 +349,11 @@ transmit and receive ports, and of release 1.1 (commit 501af8c).
      - 0
      - ``pnr-layout``
    * - Worst setup slack, WC and BC (ps)
-     - met after the clock tree repair, not final
+     - +153.93 after clock tree synthesis, not final
      - +233.37, +1,222.04
      - ``pnr-layout``
    * - Worst hold slack, WC and BC (ps)
-     - -627.79 in the clock tree repair, not final
+     - -413.70 after clock tree synthesis, not final
      - +35.68, +12.48
      - ``pnr-layout``
    * - Total negative slack, setup and hold, both corners (ps)
@@ -389,20 +389,20 @@ transmit and receive ports, and of release 1.1 (commit 501af8c).
      - not built then
      - ``pnr-top-test``
 
-The layout of commit 80ccda4 did not reach routing in the time given to it, so its layout and
-equivalence rows are open. It ran with two threads on two cores that other simulation and proof
-runs shared (load average 8 to 25). Synthesis took 12 minutes and the layout was in clock tree
-synthesis 2 hours later, with global placement alone at 51 minutes. The netlist tests ran on the
-same synthesized netlist with ``make pnr-reset-check`` and ``make pnr-top-test`` beside the
-layout, with one thread, in 2.5 and 79 minutes. After detailed placement the worst setup path ran
+The layout of commit 80ccda4 did not reach detailed routing in the time given to it, so its
+layout and equivalence rows are open. It ran with two threads on two cores that other simulation
+and proof runs shared (load average 8 to 25). Synthesis took 12 minutes, and the layout was in
+global routing 2.5 hours later, after 51 minutes of global placement and 52 of clock tree
+synthesis. The netlist tests ran on the same synthesized netlist with ``make pnr-reset-check``
+and ``make pnr-top-test`` beside the layout, with one thread, in 2.5 and 79 minutes. After detailed placement the worst setup path ran
 from a descriptor memory read of ``stg_strm`` to the request stage's drop decision (-57 ps at WC),
 and the setup repair after the clock tree ended with no violating endpoint. The hold repair after
 the clock tree then found 4,145 endpoints short of hold, the worst at -843 ps. The worst endpoints
 it reported were first the receive registers that take ``gmii_rxd`` from the port and then the
 read data register of ``stg_replay`` (``beat_data``, 512 bits, loaded from ``m_axi_rdata``), both
 behind a minimum input delay of 100 ps. The receive registers were repaired, but ``beat_data``
-stayed at -628 ps, because the rows around it had no room for the 569 hold fixes the repair
-wanted.
+ended at -414 ps (TNS -36,356 ps after the stage), because the rows around it had no room for
+the 569 hold fixes the repair wanted, even with the 18,235 hold buffers it placed. The clock tree of ``clk_core`` has 24 levels for its 94,640 sinks.
 
 On commit afde5b0 the worst crossing path at WC ran from the storage of the request FIFO of
 ``stg_host`` to a response register of the core side and arrived at 1,420 ps, against its bound of
