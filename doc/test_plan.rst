@@ -506,7 +506,7 @@ Every test runs on seed 1 unless the table names other seeds.
      - passes
    * - ``gate_level`` (``make pnr``)
      - The synthesized reduced netlist started from X leaves reset with every control output
-       known, and runs ``one_port_one_stream`` and ``rx_one_port``.
+       known, and runs ``one_port_one_stream``, ``rx_one_port`` and ``rp_short_period``.
      - see the implementation document
 
 The receive reference of the testbench takes each word at the receive pins 2,048 cycles late,
