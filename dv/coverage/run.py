@@ -12,6 +12,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
@@ -21,12 +22,19 @@ PASS_LINE = "TEST PASSED"
 VERILATOR_MESSAGE = re.compile(r"^- (S i m u l a t i o n|Verilator:|\S+:\d+: Verilog \$finish)")
 COVER_DIR = pathlib.Path("dv/coverage/cover")
 POINT_FIELDS = re.compile("\x01([^\x02]+)\x02([^\x01']*)")
+DISPATCH = re.compile(r'chosen\(name, "(\w+)"\)')
+IMPLICIT_IN_COVER = re.compile(rf"^%Warning-IMPLICIT: {COVER_DIR}/.*$", re.M)
 HUGE_SOURCE_LINES = 200_000
 
 # A unit's seeds run for seconds at most, so its model is compiled without optimization, which takes
 # about a third of the compile time at -Os. A unit whose runs are long names its own level in its
 # coverage_opt file.
 UNIT_OPT_FAST = "-O0"
+
+# Verilator's gate optimization took 850 of the 875 s of processor time that the host testbench
+# took to verilate, and inlined three signals. Unit models are built without it, and the top level,
+# whose runs are long, keeps it.
+UNIT_OPTIONS = ["-fno-gate"]
 
 BUILD_OPTIONS = [
     "--cc",
@@ -40,6 +48,7 @@ BUILD_OPTIONS = [
     "tb",
     "-Wno-fatal",
     "-Wno-lint",
+    "-Wwarn-IMPLICIT",
     "-Wno-style",
 ]
 
@@ -54,6 +63,8 @@ class Bench:
         self.error = ""
         self.sources = set()
         self.seconds = 0.0
+        self.cpu = 0.0
+        self.options = []
 
 
 class Run:
@@ -67,6 +78,7 @@ class Run:
         self.data = None
         self.log = None
         self.seconds = 0.0
+        self.cpu = 0.0
 
 
 def read_lines(path):
@@ -137,9 +149,13 @@ def collect(args):
     benches = []
     runs = []
     for filelist in sorted(pathlib.Path("dv/unit").glob("*/sim.f")):
+        if not reads_rtl_module(filelist):
+            args.no_rtl.append(filelist.parent.name)
+            continue
         bench = Bench(filelist.parent.name, filelist)
         opt_file = filelist.parent / "coverage_opt"
         bench.opt_fast = " ".join(read_lines(opt_file)) if opt_file.exists() else UNIT_OPT_FAST
+        bench.options = UNIT_OPTIONS
         benches.append(bench)
         seeds_file = filelist.parent / "seeds"
         seeds = read_lines(seeds_file) if seeds_file.exists() else args.seeds
@@ -162,6 +178,16 @@ def collect(args):
             if selected.count(words) > 1 or len(words) < 2:
                 sys.exit(f"{args.top_runs}: cannot read line '{line}'")
         args.top_counts = (len(selected), len(listed))
+
+        # the tests that no listed run names are left out of the build
+        dispatched = set()
+        for source in sorted(pathlib.Path("dv/top").glob("*.sv*")):
+            dispatched |= set(DISPATCH.findall(source.read_text()))
+        for words in selected:
+            if words[0] not in dispatched:
+                sys.exit(f"{args.top_runs}: no test named {words[0]} in dv/top")
+        needed = {words[0] for words in selected}
+        bench.options = [f"+define+STG_TB_SKIP_{name}" for name in sorted(dispatched - needed)]
         for words in selected:
             name, seed, plusargs = words[0], words[1], words[2:]
             label = f"top {name} seed {seed}"
@@ -183,6 +209,71 @@ def collect(args):
     return benches, runs
 
 
+def reads_rtl_module(filelist):
+    """A testbench that reads no RTL module, only packages, measures nothing of the RTL."""
+    for path in listed_files(filelist):
+        if path.startswith("rtl/") and path.endswith(".sv") and os.path.isfile(path):
+            if re.search(r"^\s*module\b", pathlib.Path(path).read_text(), re.M):
+                return True
+    return False
+
+
+class Runtime:
+    """Verilator's runtime library, compiled once and copied into every testbench's build."""
+
+    def __init__(self, folder):
+        self.folder = folder
+        self.lock = threading.Lock()
+        self.objects = None
+        self.command = None
+        self.cpu = 0.0
+
+    def provide(self, bench, obj, make, step, handle):
+        names = global_objects(obj)
+        command = dry_run(make, names)
+        with self.lock:
+            if self.objects is None:
+                before = bench.cpu
+                status = step(make + names, handle)
+                self.cpu = bench.cpu - before
+                if status != 0:
+                    return status
+                self.folder.mkdir(parents=True, exist_ok=True)
+                for name in names:
+                    shutil.copyfile(obj / name, self.folder / name)
+                self.objects = names
+                self.command = command
+                return 0
+
+        # copied after the model's own makefile was written, so make takes them as up to date
+        if names != self.objects or command != self.command:
+            return step(make + names, handle)
+        for name in names:
+            shutil.copyfile(self.folder / name, obj / name)
+        return 0
+
+
+def global_objects(obj):
+    names = []
+    collecting = False
+    for line in (obj / "Vtb_classes.mk").read_text().splitlines():
+        if line.startswith("VM_GLOBAL_"):
+            collecting = True
+            continue
+        word = line.strip().rstrip("\\").strip()
+        if collecting and word and not line.startswith("VM_"):
+            names.append(word + ".o")
+        elif not line.startswith(" "):
+            collecting = False
+    return sorted(names)
+
+
+def dry_run(make, names):
+    """The compiler commands that make would run for these objects."""
+    result = subprocess.run(make + ["--no-print-directory", "-n", "-B"] + names, capture_output=True, text=True)
+    return result.stdout
+
+
 def read_known_failing(path):
     known = {}
     if path.exists():
@@ -194,6 +285,25 @@ def read_known_failing(path):
     return known
 
 
+def timed_call(command, handle, timeout):
+    """Exit status, None after the timeout, and the processor seconds of a command and its children."""
+    process = subprocess.Popen(
+        command, stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, start_new_session=True,
+    )
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(process.pid, 0)
+            process.returncode = -signal.SIGKILL
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+
+
 def first_errors(log_text, count=6):
     lines = [line for line in log_text.splitlines() if line.startswith("%Error")]
     if not lines:
@@ -201,7 +311,7 @@ def first_errors(log_text, count=6):
     return "\n".join(lines[:count]) or "no error message; see the log"
 
 
-def build(bench, out, config, build_jobs, timeout):
+def build(bench, out, config, build_jobs, timeout, runtime):
     obj = out / "obj" / bench.name
     log = out / "logs" / f"{bench.name}.build.log"
     start = time.monotonic()
@@ -209,29 +319,27 @@ def build(bench, out, config, build_jobs, timeout):
     def step(command, handle):
         handle.write("# " + shlex.join(command) + "\n")
         handle.flush()
-        try:
-            return subprocess.run(
-                command, stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                timeout=max(1.0, timeout - (time.monotonic() - start)),
-            ).returncode
-        except subprocess.TimeoutExpired:
-            return None
+        status, cpu = timed_call(command, handle, max(1.0, timeout - (time.monotonic() - start)))
+        bench.cpu += cpu
+        return status
 
     verilate = (
         ["verilator"]
         + BUILD_OPTIONS
         + ["-Mdir", str(obj), "-o", "Vtb"]
+        + bench.options
         + ["-f", str(bench.filelist), str(config)]
         + bench.covers
     )
     make = ["make", "-C", str(obj), "-f", "coverage.mk"]
     if build_jobs:
         make += ["-j", str(build_jobs)]
-    if shutil.which("ccache"):
-        # every testbench compiles the same simulator runtime, so it is compiled once
-        make.append("OBJCACHE=ccache")
     with open(log, "w") as handle:
         status = step(verilate, handle)
+        # a cover bind that names a signal its target lacks would watch an implicit net of its own
+        if status == 0 and IMPLICIT_IN_COVER.search(log.read_text(errors="replace")):
+            handle.write("%Error: a cover bind connects a signal that its target does not have\n")
+            status = 1
 
         # A file of several hundred thousand lines, as the top-level test sequence once became, was
         # not optimized by the compiler in 15 minutes. Such a file is compiled without optimization
@@ -270,7 +378,8 @@ def build(bench, out, config, build_jobs, timeout):
             # Every fast object waits for the precompiled header, and once it was made, make went on
             # with the other objects and left the large one to the end. The header is therefore made
             # in a call of its own.
-            if goals:
+            status = runtime.provide(bench, obj, make, step, handle)
+            if status == 0 and goals:
                 status = step(make + ["Vtb__pch.h.fast.gch"], handle)
             if status == 0:
                 status = step(make + goals + ["coverage_binary"], handle)
@@ -306,16 +415,7 @@ def run(item, out, timeout):
     with open(item.log, "w") as handle:
         handle.write("# " + shlex.join(command) + "\n")
         handle.flush()
-        process = subprocess.Popen(
-            command, stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-            start_new_session=True,
-        )
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = None
+        status, item.cpu = timed_call(command, handle, timeout)
     item.seconds = time.monotonic() - start
 
     lines = [line.strip() for line in item.log.read_text(errors="replace").splitlines()[1:]]
@@ -442,7 +542,9 @@ def main():
     exclusions = read_exclusions(pathlib.Path(args.exclusions))
     config = out / "exclusions.vlt"
     write_exclusion_config(exclusions, config)
+    args.no_rtl = []
     benches, runs = collect(args)
+    runtime = Runtime(out / "obj" / "runtime")
     known = read_known_failing(pathlib.Path(args.known_failing))
     failures = []
     expected = []
@@ -458,16 +560,17 @@ def main():
     build_jobs = max(1, args.jobs) if slots.alone else None
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as build_pool:
-            futures = [build_pool.submit(slots.call, build, bench, out, config, build_jobs, args.build_timeout)
+            futures = [build_pool.submit(slots.call, build, bench, out, config, build_jobs, args.build_timeout,
+                                   runtime)
                        for bench in benches]
             for future in concurrent.futures.as_completed(futures):
                 bench = future.result()
                 if bench.error:
                     failures.append(f"build {bench.name} failed:\n{bench.error}")
-                    print(f"BUILD FAIL {bench.name} ({bench.seconds:.0f} s), "
+                    print(f"BUILD FAIL {bench.name} ({bench.seconds:.0f} s, processor {bench.cpu:.0f} s), "
                           f"log {out}/logs/{bench.name}.build.log", flush=True)
                     continue
-                print(f"BUILD      {bench.name} ({bench.seconds:.0f} s)", flush=True)
+                print(f"BUILD      {bench.name} ({bench.seconds:.0f} s, processor {bench.cpu:.0f} s)", flush=True)
                 for item in runs:
                     if item.bench is bench:
                         runnable.append(item)
@@ -481,9 +584,10 @@ def main():
                 failures.append(f"run {item.label} failed: {item.error}")
                 print(f"RUN FAIL   {item.label}: {item.error}, log {item.log}", flush=True)
             elif item.name in known:
-                print(f"RUN XPASS  {item.label} ({item.seconds:.1f} s), listed as known failing", flush=True)
+                print(f"RUN XPASS  {item.label} ({item.seconds:.1f} s, processor {item.cpu:.1f} s), listed as known failing",
+                      flush=True)
             else:
-                print(f"RUN        {item.label} ({item.seconds:.1f} s)", flush=True)
+                print(f"RUN        {item.label} ({item.seconds:.1f} s, processor {item.cpu:.1f} s)", flush=True)
 
     # merge the passing runs
     passed = [item for item in runnable if not item.error]
@@ -561,6 +665,8 @@ def main():
     if hasattr(args, "top_counts"):
         print(f"{args.top_counts[0]} of the {args.top_counts[1]} top-level runs of make test are measured "
               f"(the lines of {args.top_runs}), and the others are not run under coverage")
+    if args.no_rtl:
+        print(f"not built, because they read no RTL module: {', '.join(args.no_rtl)}")
     if expected:
         print(f"{len(expected)} known failing runs (XFAIL) are not merged")
     print(f"annotated sources in {out}/annotated, summary in {out}/report.txt, "
@@ -574,6 +680,10 @@ def main():
             failures.append(f"RTL {kind} coverage {percent(hit, total)} % is below the target of {args.target} %")
     if args.bench:
         failures.append(f"only {', '.join(args.bench)} ran, so the figures above are partial")
+    built = [bench for bench in benches if bench.cpu]
+    print(f"processor time {sum(bench.cpu for bench in built):.0f} s in {len(built)} builds "
+          f"(the runtime library {runtime.cpu:.0f} s of it, compiled once) and "
+          f"{sum(item.cpu for item in runnable):.0f} s in {len(runnable)} runs")
     print(f"wall time {time.monotonic() - started:.0f} s")
     if failures:
         print()
