@@ -58,7 +58,7 @@ The run writes these files to ``$(BUILD)/coverage/``:
 Top-level runs
 --------------
 
-Every unit testbench runs on all its seeds, and the top-level testbench runs the six lines of
+Every unit testbench runs on all its seeds, and the top-level testbench runs the seven lines of
 ``dv/coverage/top_runs``. These are the only top-level runs that count in the figures below.
 
 .. list-table::
@@ -80,6 +80,10 @@ Every unit testbench runs on all its seeds, and the top-level testbench runs the
      - ``commit_done_idle_calendar``
    * - ``rx_seconds`` seed 1
      - ``receive_seconds_six_refused``, which only this test reaches
+   * - ``rp_background`` seed 1
+     - ``replay_unknown_holds_background``, a background frame held back by an unknown replay
+       time, which needs the guard band of the top level. ``rp_exact`` reaches it too, at more
+       than twice the run time
 
 The other top-level runs of ``make test`` are not run under coverage. They are every ``+long``
 run, every seed past the first of a test, and every test that the list above leaves out. To
@@ -87,8 +91,11 @@ choose the list, every unit seed and the first line of every top-level test with
 runs) were run under coverage once, on commit d9fbad8 with the unit testbenches as in Results
 below. The unit testbenches alone reached 896 of the 927 lines, 1,276 of the 1,296 branches and
 67 of the 72 test plan points. The 64 top-level runs added 11 lines, 6 branches and the other 5
-points, and the six listed runs reach all of these. The 20 capture replay lines of ``dv/top/tests.list`` came after
-this choice and have not been run under coverage.
+points, and the six listed runs reach all of these. The 20 capture replay lines of
+``dv/top/tests.list`` came after this choice. Their cover points are reached by the ``replay`` unit
+testbench and ``rp_background``, and the other replay runs are not run under coverage. Outside
+coverage, 14 of them were run in the simulator with the replay cover points counted, to find the
+run for the last point.
 
 A new top-level run is added to the list when it reaches a point that no listed run or unit
 testbench reaches, or when a new cover point of the test plan needs it.
@@ -127,7 +134,7 @@ The top-level testbench is built with only the tests of ``dv/coverage/top_runs``
 of the dispatchers in ``dv/top`` that no listed run names gets a define ``STG_TB_SKIP_<test>``,
 which takes its dispatch line, and with it the only call of its test task, out of the build. A run
 of a test left out would end with ``unknown test`` and fail. The build of ``make test`` defines
-none of them and keeps every test. With the six listed runs the generated code of the top level
+none of them and keeps every test. With the six runs then listed the generated code of the top level
 shrank from about 1,000,000 to 585,000 lines, and what is left is mostly the design at its full
 size with its coverage counters.
 
@@ -206,13 +213,9 @@ lines without counters.
 Results
 -------
 
-The figures below were measured by ``make coverage`` with two jobs (``JOBS=2``), pinned to two
-cores that other work shared, on commit ae80aab, over every unit testbench but ``replay_models``
-and the six top-level runs of the list. Every build and every run passed.
-That commit still built the unit models one object per generated file and ``strm`` at ``-O0``.
-The two commits after it compile every unit model below 300,000 generated lines as one file and
-``strm`` at ``-O1`` again, which changes no figure of coverage. They were measured on the
-``rx_stream`` and ``lane`` testbenches alone, and the whole measurement was not repeated.
+The figures below were measured by ``make coverage`` as a step of one ``.ci/run`` of commit
+e46c7e9, with four jobs on four pinned cores, over every unit testbench but ``replay_models`` and
+the seven top-level runs of the list. Every build and every run passed.
 
 .. list-table::
    :header-rows: 1
@@ -229,22 +232,28 @@ The two commits after it compile every unit model below 300,000 generated lines 
      - 99.0 % (1,459 of 1,474)
    * - Test plan cover points
      - all hit
-     - 72 of 72 hit
+     - 84 of 84 hit
    * - Top-level runs
      - all pass
-     - 6 of 6 pass
+     - 7 of 7 pass
    * - Builds
      -
-     - 21, 2,316 s of processor time, the runtime library 21 s of it
+     - 21, 2,364 s of processor time, the runtime library 28 s of it
    * - Runs
      -
-     - 57, 1,695 s of processor time
+     - 58, 803 s of processor time
    * - ``make coverage`` in all
      -
-     - 5,961 s wall time, 4,016 s of processor time
+     - 2,232 s wall time beside the other steps, 3,167 s of processor time
 
-The processor time of each build was this, in seconds. The ``strm`` seeds took 274 to 329 s of
-processor time each at ``-O0``, against about 20 s at ``-O1``.
+In the two-core ``.ci/run`` of commit 50e8c16, which still compiled ``strm`` at ``-O0`` and each
+unit model one object per generated file, the step took 3,859 s of wall time and 3,818 s of
+processor time (2,152 s of builds and 1,666 s of runs) with the same figures.
+
+The processor time of each build in that run was this, in seconds. The ``strm`` model has more
+than 300,000 generated lines, so it is compiled in parts at ``-O1``, and its parts ran side by
+side. Its seeds had taken 274 to 329 s of processor time each at ``-O0``, against about 20 s at
+``-O1``.
 
 .. list-table::
    :header-rows: 1
@@ -253,47 +262,47 @@ processor time each at ``-O0``, against about 20 s at ``-O1``.
    * - Testbench
      - Build, processor s
    * - ``top``
-     - 972
+     - 1,078
    * - ``strm``
-     - 341
+     - 641
    * - ``rx_port``
-     - 207
-   * - ``rx_stream``
-     - 118
-   * - ``rx_stream_reduced``
-     - 110
+     - 255
    * - ``lane``
-     - 98
-   * - ``host``
-     - 78
-   * - ``bg``
-     - 74
+     - 71
    * - ``cal``
-     - 57
+     - 42
+   * - ``bg``
+     - 42
    * - ``replay``
-     - 51
-   * - ``mac``
-     - 45
+     - 38
+   * - ``host``
+     - 36
+   * - ``rx_stream``
+     - 30
+   * - ``rx_stream_reduced``
+     - 26
    * - ``stat``
-     - 37
-   * - ``stage``
-     - 35
+     - 18
    * - ``ptc``
-     - 33
+     - 18
+   * - ``stage``
+     - 17
+   * - ``mac``
+     - 12
    * - ``cal_anchor``
-     - 23
+     - 8
    * - ``lib_ram_macro``
-     - 7
-   * - ``lib_ram``
-     - 7
-   * - ``lib_afifo``
      - 6
-   * - ``lib_afifo_reset``
+   * - ``lib_ram``
      - 6
    * - ``lib_fifo``
-     - 6
-   * - ``lib_sync``
      - 5
+   * - ``lib_afifo_reset``
+     - 5
+   * - ``lib_afifo``
+     - 5
+   * - ``lib_sync``
+     - 4
 
 The figures per file are these.
 
@@ -580,8 +589,8 @@ Cover points
 
 Each test plan point is measured by the cover points that ``dv/coverage/plan_points`` names.
 Points that need state from two units are read at the unit that holds the decision, and the step
-points read the step sequence signals of the staging, lane, stream and calendar units. 72 of
-the 72 are hit. The 1 s cycle is committed by a directed case of the ``cal`` unit testbench, and the flushed
+points read the step sequence signals of the staging, lane, stream and calendar units. All 84
+are hit. The 1 s cycle is committed by a directed case of the ``cal`` unit testbench, and the flushed
 injected frame by the top-level test ``step_injected``, which steps the clock forward and back
 while frames with a bad FCS, from a stream that injects into every frame, are staged.
 
