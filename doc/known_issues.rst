@@ -1,12 +1,9 @@
 Seim-TG known issues
 ====================
 
-Release 1.1 has every feature of the requirements and the receive analyzer, the first item of
-their later work. Capture replay, the second item, has been added to the RTL and runs at the top
-level, but its closure is not done: the full build has not been synthesized with it, the reduced
-build has not been laid out with it, and it has no proof and no cover points of its own yet. No hang
-or data corruption is known. The issues below are limitations of the design and checks whose reach
-is limited, each with its reason.
+Release 1.2 has every feature of the requirements, the receive analyzer and capture replay, the
+first two items of their later work. No hang or data corruption is known. The issues below are
+limitations of the design and checks whose reach is limited, each with its reason.
 
 Limitations
 -----------
@@ -41,9 +38,8 @@ Limitations
   at once are counted within 1 us. This costs 24 memory macros and about 46,000 registers in the
   full build.
 
-* Capture replay has not been through synthesis or layout. ``stg_replay`` was synthesized alone
-  at the slow corner with ideal clocks (+93 ps), outside ``make synth``. The synthesis and layout
-  figures of the README are those of the release 1.1 RTL.
+* The replay read master counts the beats of each burst and does not read ``m_axi_rlast``, so a
+  memory that ends a burst early or late is not detected.
 * The replay parser takes three cycles a record, because the next header position depends on the
   length just read, so records with equal times are emitted one every three cycles.
 * The arm's check of the start time compares S with the lead time of the core word before the
@@ -58,6 +54,17 @@ Limitations
 
 Checks with limits
 ------------------
+
+* The layout of the reduced build with its replay port (``make pnr`` on commit 80ccda4, one
+  attempt) has not been finished. Synthesis, the reset check from X and the three top-level tests on
+  the synthesized netlist (``rp_short_period`` among them) pass. The layout ran with two threads on
+  two shared cores and was still in global routing after 2.5 hours. After clock tree synthesis the
+  worst setup slack at WC was +153.93 ps, but hold failed by 413.70 ps at the replay read data
+  register ``beat_data``, which takes ``m_axi_rdata`` behind a minimum input delay of 100 ps and a
+  clock tree of 24 levels, because the hold repair found no room in the rows around it. Routing,
+  the router's DRC count, the signoff slacks at both corners and the equivalence of the routed
+  netlist with the RTL are therefore not measured for this build. A lower placement density or a
+  shallower clock tree are the next settings to try.
 
 * The formal proofs of staging integrity and of the swap boundary are bounded (see the Seim-TG
   formal properties document for the depths, the times and the steps their covers reach), and the
@@ -104,21 +111,19 @@ Checks with limits
   specification states for a signature sent in part. The capture check of this test therefore
   expects bad frames and does not tell which frames they are. The scoreboard still checks every
   byte of every frame.
-* ``make ci`` takes longer than the 120 minutes that CI allows on a two-core machine, so a
-  submission cannot land there. One ``.ci/run`` of commit 322567c in a fresh clone with an empty
-  HOME, on two pinned cores of an eight-core machine with two jobs, had not finished after 100
-  minutes: ``make formal`` had passed in 1,135 seconds, ``make coverage`` had ended after 5,193
-  seconds (failing on the one cover point that commit beb5369 rebinds, which changes neither the
-  build nor the runs), ``make test`` had finished 68 of its 152 runs and checks, and ``make mutants``
-  was running. From that progress the whole run would take about 130 minutes. Coverage now runs
-  every unit testbench and six top-level runs instead of every top-level run, which saved about
-  5,400 seconds of processor time, but capture replay added 20 top-level runs, a unit testbench, a
-  model self-test and 12 mutant rows. The largest costs are ``make test``, whose simulator runs
-  take more than one core each (about 141 minutes of processor time for the 152 runs and checks
-  with five jobs on eight cores), the unit coverage builds (``rx_port`` and ``strm`` generate 1.0
-  and 0.5 million lines of C++, because Verilator copies every module task into each call), the
-  top-level coverage build and the proofs. ABC ``bmc3``, Yices and ``btormc`` on ``swap_all``, and
-  PDR on the guard proof, were slower than the engines in use or did not finish.
+* CI misses its limit of 60 minutes on two cores, and the requirements' aim of ten minutes. One ``.ci/run`` of
+  commit 50e8c16 in a fresh clone with an empty HOME, on two pinned cores with two jobs, passed in
+  6,007 seconds (100 minutes, 197 minutes of processor time): ``make test`` 4,599 s, ``make
+  coverage`` 3,859 s, ``make formal`` 1,401 s, ``make mutants`` 804 s, ``make lint`` 177 s and
+  ``make elab`` 5 s, side by side. This is the second attempt. The first (commit 322567c) was
+  about 130 minutes. Coverage took 3,818 s of processor time (2,152 s of builds and 1,666 s of
+  runs), and the simulator runs of ``make test``, which keep every test, seed and ``+long`` line,
+  most of the rest. Since commit 50e8c16, the ``strm`` coverage
+  model is compiled at ``-O1`` again, which had run its seeds about ten times slower at ``-O0``
+  (about 800 s of processor time), and each unit coverage model is compiled as one file. The
+  two-core run was not repeated after these changes. The next cuts would be in the simulator's time
+  per top-level run, which no profile has broken down yet, and in the proofs
+  (``swap_all``, ``guard`` and ``replay_buffer`` take most of ``make formal``).
 * The receive top-level tests feed the reference model each receive word 2,048 cycles after it
   arrives, because the testbench learns the time line of a set or step only when it reads the
   event latch back. Every receive test ends with a check that the model has taken every word.
@@ -138,6 +143,14 @@ Checks with limits
   mid-traffic are checked by the unit and top-level tests only.
 * No test proves that a start from before a step's event word reaches the launch mark before the
   first rewind of that step. An assertion in ``stg_strm_job`` checks it in every run.
+* The replay buffer proof (``formal/replay``, ``make formal``) is bounded at depth 20, at two
+  ports, 8 rows a port and bursts of up to 4 beats. Its traces reach a full buffer on both ports,
+  interleaved beats and one wrap of the buffer, but not a second pass over it or the wrap of the
+  row counters, which the simulation twin reaches. k-induction with the listed invariants stopped
+  undecided at depths 2 to 4, and PDR was stopped after about 100 seconds.
+* The replay unit forms its arm checks from the registers a cycle ahead, so an arm in the cycle
+  right after a parameter write would be checked against the old value. The host never issues two
+  requests in consecutive cycles, which an assertion in ``stg_replay`` checks in every run.
 * The replay pending queue holds 16 records a port, which must cover every replay item of the
   time-triggered path between the replay unit and the lane. An assertion checks it in every run,
   and no proof does.
@@ -150,8 +163,10 @@ Checks with limits
 * ``rp_review1`` and ``rp_review2`` place their steps against the emission of given records and
   assert that the case they are built for happened, so a change of the host or pipeline latency
   can move them off their case and fail them. The arm race in ``rp_arm_race`` is two writes back to
-  back, not in one cycle. A bus error found in a later loop, and a stop or error during a step
-  sequence, are tested in the ``replay`` unit test only. Targets 1 and 2 of capture replay have no
+  back, not in one cycle. A bus error found in a later loop, a bus error on a beat that starts
+  with a header, and a stop or error during a step sequence, are tested in the ``replay`` unit test
+  only. The record of 9,601 bytes in ``rp_format_errors`` also runs past base + size, so the length
+  rule alone is tested in the ``replay`` unit test only. Targets 1 and 2 of capture replay have no
   ``+long`` line.
 * The ``bg`` unit testbench takes the end time against which it checks ``want_fits`` from a
   register inside the design, so that register itself is not checked there.
