@@ -9,9 +9,10 @@ templates while traffic runs. A receive analyzer beside the generator checks the
 arrive on four 25GMII receive ports and keeps per-stream loss, reorder, duplicate, latency and
 jitter figures from their signatures. Each port can also replay a capture of frames from external
 memory over an AXI4 read master, in place of its calendar, with every frame sent in the word of its
-scheduled time. This is release 1.1 with capture replay added. Capture replay runs at the top level
-and meets its targets, but it has not yet been through synthesis, layout or formal proof. The
-limitations are listed in doc/known_issues.rst.
+scheduled time. This is release 1.2, which adds capture replay. The full build with capture replay
+meets the clock in synthesis. The layout of the reduced build with its replay port has not been
+finished, and CI on two cores takes longer than its 30-minute aim. Both are described in
+doc/known_issues.rst with the other limitations.
 
 ```
  AXI4-Lite ──► stg_host ──► register bus, commits, IRQ_STEP_DONE ──────────┐
@@ -115,17 +116,15 @@ simulation.
 
 ## Measured results
 
-Each figure was measured by the make target named beside it. The test figures come from `make test`
-on commit fdafb56, which holds capture replay. The coverage, formal and mutant figures come from
-`make coverage`, `make formal` and `make mutants` on commit 322567c, whose RTL and testbench differ
-from fdafb56 only in a mutant proof's guard file, and the CI time from one `.ci/run` of 322567c in a
-fresh clone with an empty HOME on two pinned cores of an eight-core machine, with two jobs, which
-had not finished when it was read. Synthesis and layout ran on commit 501af8c, the RTL of release
-1.1, before capture replay and before the calendar engine and job stage were split into modules of
-their own; they have not been run since. Commit cdaecc9, after these runs, forms the lookahead limit of the calendars and
-the replay with one package function; after it `make lint`, `make elab`, the `cal`, `cal_anchor` and
-`replay` unit tests and four top-level tests (`change_in_lookahead`, `cal_commit`, `rp_refusals`,
-`rp_line_rate`) were run and pass, and the other steps were not repeated.
+Each figure was measured by the make target named beside it. The test, coverage, formal and mutant
+figures come from one `.ci/run` of commit e46c7e9 in a fresh clone with an empty HOME, on four
+pinned cores with four jobs, and the CI time from one `.ci/run` of commit 50e8c16 on two pinned
+cores with two jobs, which passed with the same test, coverage and mutant results. Commit e46c7e9
+adds to 50e8c16 cheaper coverage builds, the test runner's handling of cores, a longer hang limit
+for a test run, an assertion in the replay unit, the messages of a proof's simulation twin and
+documents. Synthesis of the full build ran on commit a503da9 and the layout steps on commit 80ccda4,
+both with the RTL of commit 47ef9a9. The RTL has since changed only in the version register's value
+and an assertion of the replay unit.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
@@ -140,11 +139,11 @@ the replay with one package function; after it `make lint`, `make elab`, the `ca
 | Replay, lengths 60 to 9,600 bytes at line rate, 4 us read latency | none late | 100 frames a port from 60 to 9,600 bytes, 0 late, 100 exact | `make test` (`rp_mixed_lengths`) |
 | Replay with loops, background load, two time steps and a stop | 20,000 frames a port, every frame, counter and timestamp entry equal to the model | 20,103 to 20,216 frames a port, 0 late, every frame exact, 33 to 36 flushed a port, every counter and timestamp entry equal | `make test` (`rp_exact`, `+long` line) |
 | Unit and top-level tests | all pass | 152 test runs and checks, all passed, none listed as known failing | `make test` |
-| Line and branch coverage | 90 % | 97.7 % of lines (1,047/1,072), 98.8 % of branches (1,457/1,474), every unit testbench and the six top-level runs of `dv/coverage/top_runs` passing; 71 of 72 cover points hit on commit 322567c, the 72nd (`injection_count_reached`, unbound by the job stage split) hit 81 times by the `strm` bench once rebound on commit beb5369 | `make coverage` |
-| Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity and swap boundary bounded (depths 24, 20, 15, and 24 for a swap between two running calendars under one fixed stimulus), covers reached | `make formal` |
-| Mutants | all killed, at most two waived | 63 rows (12 new over `stg_replay`, 6 of them in control logic), 57 killed, 6 proved equivalent, none waived | `make mutants` |
-| Full build, cells and registers | | 1,114,122 cells, 270,495 registers | `make synth` |
-| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +46.25 ps with ideal clocks before repair, +81 ps by the layout estimate | `make synth` |
-| Reduced build, layout | every net routed, no DRC, no negative slack | 0 unrouted, 0 router DRC; setup +233.37 ps (WC), +1,222.04 ps (BC); hold +35.68 ps (WC), +12.48 ps (BC) | `make pnr` |
-| Reduced build, equivalence and netlist | proved, outputs known after reset, one test passes | routed netlist equal to the synthesized netlist and to the RTL; every control output known after reset from X; `one_port_one_stream` and `rx_one_port` pass on the netlist | `make pnr` |
-| CI run, all steps | 30 minutes on two cores | not finished after 100 minutes on two pinned cores with two jobs (formal 1,135 s, coverage 5,193 s, 68 of 152 test runs done), about 130 minutes expected, over the 120 minutes that CI allows on two cores (doc/known_issues.rst) | `.ci/run`, `make ci` |
+| Line and branch coverage | 90 % | 97.7 % of lines (1,041/1,066), 99.0 % of branches (1,459/1,474), 84 of 84 cover points, every unit testbench and the seven top-level runs of `dv/coverage/top_runs` passing | `make coverage` |
+| Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity, swap boundary and replay buffer bounded (depths 24, 20, 15, 24 for a swap between two running calendars under one fixed stimulus, and 20), covers reached | `make formal` |
+| Mutants | all killed, at most two waived | 63 rows (12 over `stg_replay`, 6 of them in control logic), 57 killed, 6 proved equivalent, none waived | `make mutants` |
+| Full build, cells and registers | | 1,242,238 cells, 303,614 registers, 1,474,158 um2 | `make synth` |
+| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +62.42 ps with ideal clocks before repair (the step restart's seconds borrow in `stg_replay_emit`), +97 ps by the layout estimate, no negative slack | `make synth` |
+| Reduced build with its replay port, layout | every net routed, no DRC, no negative slack | not finished: setup +153.93 ps and hold -413.70 ps at WC after clock tree synthesis (the replay read data register `beat_data` behind `m_axi_rdata`), routing not reached (doc/known_issues.rst) | `make pnr` (`pnr-layout`) |
+| Reduced build, equivalence and netlist | proved, outputs known after reset, one replay test passes | equivalence not run (no routed netlist); every control output known after reset from X on the synthesized netlist; `one_port_one_stream`, `rx_one_port` and `rp_short_period` pass on it | `make pnr` (`pnr-reset-check`, `pnr-top-test`) |
+| CI run, all steps | aim ten minutes, at most 60 minutes on two cores | 100 minutes (6,007 s) on two pinned cores with two jobs, commit 50e8c16: `make test` 4,599 s, `make coverage` 3,859 s, `make formal` 1,401 s, `make mutants` 804 s, `make lint` 177 s, `make elab` 5 s, side by side; over the limit (doc/known_issues.rst) | `.ci/run`, `make ci` |
