@@ -146,4 +146,4 @@ and an assertion of the replay unit.
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +62.42 ps with ideal clocks before repair (the step restart's seconds borrow in `stg_replay_emit`), +97 ps by the layout estimate, no negative slack | `make synth` |
 | Reduced build with its replay port, layout | every net routed, no DRC, no negative slack | not finished: setup +153.93 ps and hold -413.70 ps at WC after clock tree synthesis (the replay read data register `beat_data` behind `m_axi_rdata`), routing not reached (doc/known_issues.rst) | `make pnr` (`pnr-layout`) |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one replay test passes | equivalence not run (no routed netlist); every control output known after reset from X on the synthesized netlist; `one_port_one_stream`, `rx_one_port` and `rp_short_period` pass on it | `make pnr` (`pnr-reset-check`, `pnr-top-test`) |
-| CI run, all steps | aim ten minutes, at most 60 minutes on two cores | 100 minutes (6,007 s) on two pinned cores with two jobs, commit 50e8c16: `make test` 4,599 s, `make coverage` 3,859 s, `make formal` 1,401 s, `make mutants` 804 s, `make lint` 177 s, `make elab` 5 s, side by side; over the limit (doc/known_issues.rst) | `.ci/run`, `make ci` |
+| CI run, all steps | aim ten minutes, at most 60 minutes on two cores | 100 minutes (6,007 s) on two pinned cores with two jobs, commit 50e8c16: `make test` 4,599 s, `make coverage` 3,859 s, `make formal` 1,401 s, `make mutants` 804 s, `make lint` 177 s, `make elab` 5 s, side by side; over the limit (doc/known_issues.rst). On four pinned cores with four jobs, commit e46c7e9: 3,141 s | `.ci/run`, `make ci` |
