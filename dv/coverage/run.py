@@ -347,12 +347,13 @@ def build(bench, out, config, build_jobs, timeout, runtime):
         # Each generated file of a unit model took about 0.9 s of processor time at -O0 however small
         # it was, most of it for the headers, so a unit model is compiled as one file unless it is
         # large enough to keep both jobs busy.
-        if status == 0 and bench.one_file:
-            lines = 0
-            for source in obj.glob("*.cpp"):
+        source_lines = {}
+        if status == 0:
+            for source in sorted(obj.glob("*.cpp")):
                 with open(source, errors="replace") as text:
-                    lines += sum(1 for _ in text)
-            bench.one_file = lines < ONE_FILE_LINES
+                    source_lines[source] = sum(1 for _ in text)
+        if status == 0 and bench.one_file:
+            bench.one_file = sum(source_lines.values()) < ONE_FILE_LINES
         if bench.one_file:
             make += ["VM_PARALLEL_BUILDS=0"]
 
@@ -365,10 +366,8 @@ def build(bench, out, config, build_jobs, timeout, runtime):
         if bench.opt_fast is not None:
             rules.append(f"OPT_FAST = {bench.opt_fast}")
         if status == 0:
-            for source in sorted(obj.glob("*.cpp")) if not bench.one_file else []:
-                with open(source, errors="replace") as text:
-                    huge = sum(1 for _ in text) > HUGE_SOURCE_LINES
-                if huge:
+            for source, lines in source_lines.items() if not bench.one_file else []:
+                if lines > HUGE_SOURCE_LINES:
                     target = source.with_suffix(".o").name
                     goals.append(target)
                     rules += [f"{target}: private OPT_FAST = -O0", f"{target}: private VK_PCH_I_FAST ="]
