@@ -70,7 +70,7 @@ for capture in $readable; do
     status=1
   elif [ "$4" -ne 0 ]; then
     echo "$capture: $4 bad frames"
-        tshark $options -r "$capture" -Y "$bad_filter" 2>/dev/null
+    tshark $options -r "$capture" -Y "$bad_filter" 2>/dev/null
     status=1
   else
     echo "$capture: $2 frames, $3 with a valid udp checksum"
