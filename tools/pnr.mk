@@ -45,7 +45,7 @@ pnr-synth: full-design
 pnr-layout:
 	@echo "place and route of $(PNR_TOP)"
 	@rm -rf $(PNR_OUT)/flow
-	@NUM_CORES=$(PNR_THREADS) OPENROAD_EXE=$$(command -v laypnr) \
+	@NUM_CORES=$(PNR_THREADS) OPENROAD_EXE=$$(command -v laypnr) PNR_ALIGN_VIRTUAL_CLOCKS=1 \
 	  bash syn/pnr.sh $(PNR_NETLIST) $(PNR_OUT)/flow > $(PNR_OUT)/layout.log 2>&1 \
 	  || { tail -30 $(PNR_OUT)/layout.log; exit 1; }
 	@cat $(PNR_REPORTS)/signoff.txt
