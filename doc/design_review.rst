@@ -10,8 +10,8 @@ replaced the newest-first rewind by plain writes with an order-free rewind, and 
 review of the stream commit after its background drops, its started-frame condition and the count
 per template copy were added. R33 comes from a review of release 1.0, which also led to the fixes
 now recorded against R26, R27, R30 and R32. RX1 to RX5 come from the review of the receive analyzer
-and RP1 to RP5 from the review of capture replay, each read by a reviewer who had no part in that
-plan.
+and RP1 to RP5 from the review of capture replay. Each review worked from the requirements and the
+plan under review alone.
 The fixes are described in the Seim-TG architecture document and the resulting rules in the Seim-TG
 interface specification.
 
@@ -36,7 +36,7 @@ interface specification.
      - high
      - Every BE frame is followed by the gap that returns the deficit idle count to zero, and the
        guard band counts that gap.
-     - ``bg`` unit test, ``formal/guard`` proof and top-level ``be_fill``
+     - ``bg`` unit test, the guard band proof (``guard``) and top-level ``be_fill``
    * - R3
      - A stream commit completes while a BE or late TT job still names the retired template copy,
        and an idle calendar keeps a commit pending for ever.
@@ -51,7 +51,7 @@ interface specification.
        the swap instant is still being computed.
      - high
      - From acceptance until S is known, no old entry at or after C is emitted.
-     - ``cal`` unit test and the ``formal/swap`` bounded proof
+     - ``cal`` unit test, and the bounded swap proof (``swap_all``) for no old request at or after S
    * - R5
      - A skipped-sequence injection repeats the next number, and a flushed frame that carried a
        set-count skip loses the requested gap.
@@ -100,7 +100,8 @@ interface specification.
      - medium
      - Sum and sum minus 10^9 formed in parallel with seconds plus one precomputed, and
        ``tl_next`` exported as a register.
-     - ``ptc`` unit test for function. Timing by ``make synth`` (see the implementation document)
+     - ``ptc`` unit test for function. Timing by ``make synth`` (Seim-TG implementation, Full
+       build)
    * - R12
      - With a one-bit snapshot epoch, a stream idle across two snapshots reads a copy two
        snapshots old.
@@ -142,8 +143,8 @@ interface specification.
      - high
      - The old calendar stays locked and the commit pending until TL passes S, and a step before
        that restores the old calendar with the swap pending.
-     - ``cal`` unit test, the ``formal/swap`` proof for the restore, and top-level
-       ``rev2_case5``
+     - ``cal`` unit test (lock until S, restore of the old calendar) and top-level
+       ``rev2_case5``. The swap proof holds no time step, so it does not reach this case.
    * - R18
      - Build state has no start value at first use or after a mode change, so a PRBS state can
        lock at zero and a list index can run past a shorter list.
@@ -245,8 +246,9 @@ interface specification.
      - A step lands in the words in which the commit's registered conditions are still true, so
        the commit completes with the time below T.
      - low
-     - The specification defines the meeting: the commit completes.
-     - none
+     - None in hardware. The specification defines the meeting: the commit completes.
+     - None. No directed test places a step in those two words, and no cover point counts the
+       case.
    * - R32
      - Writes to a retired template copy answer ``SLVERR`` for as long as a background job made
        from it waits, with no register that shows when that ends, so a script can leave the copy
@@ -309,7 +311,7 @@ plan was changed before design.
      - medium
      - Records are applied by end word, then port number, through the fixed record latency and
        an oldest-first choice in each bank.
-     - ``rx_order``, ``rx_stream`` unit test, ``formal/rxq``
+     - ``rx_order``, ``rx_stream`` unit test, the record queue proof (``rxq_queue``)
    * - RX4
      - One stream of 64-byte frames at line rate, all late or all duplicated, fills a 32-bit
        counter in under two minutes while the generator's own counter keeps counting.
