@@ -10,25 +10,28 @@ A bounded harness also holds cover statements, run as a task of their own, which
 which each event that its properties are about is first reached, so that the bounded depth can be
 compared with it.
 
-Each property is written twice in its harness: once as an immediate assertion, which the proof
-uses, and once as a concurrent SVA assertion. The concurrent form runs in simulation, in a
-testbench of the same folder that drives the harness with random stimulus inside the same
-assumptions.
+Each property is written in its harness as an immediate assertion, which the proof uses, and
+again as a concurrent SVA assertion. Both forms run in simulation, in a testbench of the same folder
+that drives the harness with random stimulus inside the same assumptions. Some concurrent
+assertions join several immediate ones, for example the queue invariants of the record queue
+harness. Two properties have no concurrent form and run in the twin as immediate assertions only:
+``swap_instant`` of the swap harness and ``busy_bounded`` of the guard band harness.
 
-``make formal`` runs ``formal/run.sh``, which runs ``JOBS`` proofs and simulation twins at once,
-or under ``make ci`` as many as the jobs shared by all steps allow, with the slowest proofs first.
-It writes every log to ``build/formal/`` and prints one line for each proof task and twin. A proof
-line names the method: proved by k-induction or PDR, bounded with its depth, or the steps at which
-the covers were reached. The line of a proof task is followed by the assertions that the task
-holds, as named in the solver's model. The target fails if any proof fails, ends in an error or a time-out, is
+``make formal`` runs ``formal/run.sh``, which runs ``JOBS`` proofs and simulation twins at once, or
+under ``make ci`` as many as the jobs shared by all steps allow, with the slowest proofs first. It
+writes every log to ``build/formal/`` and prints one line for each proof task and twin. A proof line
+names the method: proved by k-induction or PDR, bounded with its depth, or the steps at which the
+covers were reached. The line of a proof task is followed by the assertions that the task holds, as
+named in the solver's model. The target fails if any proof fails, ends in an error or a time-out, is
 left undecided, or leaves a cover unreached, and if any twin fails. The time of each task is given
 under Results.
 
 Results
 -------
 
-A depth counts solver steps from reset. The asynchronous FIFO runs with both clocks free, so its
-24 steps hold about a dozen edges of each clock.
+Every task and simulation twin below passed in ``make formal`` as a step of the ``.ci/run`` of
+commit e46c7e9 on four pinned cores. A depth counts solver steps from reset. The asynchronous FIFO
+runs with both clocks free, so its 24 steps hold about a dozen edges of each clock.
 
 .. list-table::
    :header-rows: 1
@@ -125,18 +128,23 @@ A depth counts solver steps from reset. The asynchronous FIFO runs with both clo
      - pass
      - ``replay_reach``
 
-All tasks except the replay tasks use the smtbmc engine with bitwuzla. The bounded staging and
-swap-pair tasks and the three cover tasks model memories as registers (``--nomem``) instead of
-solver arrays, which is the same model and solved two to three times faster, and the cover tasks
-write each trace's waveform by replaying it in Yosys (``vcd_sim``) instead of reading every signal
-back from the solver, which had taken most of their time. The guard proof runs bitwuzla without its
-abstraction of wide multipliers, which saved about a tenth. ``swap_all`` and the record queue proof
-keep solver arrays, because registers were not faster there. The replay tasks use yices, which
-reached the bounded steps of that harness faster than bitwuzla when both ran side by side.
+The library FIFO tasks use the abc engines (PDR for ``stg_fifo``, bmc3 for ``stg_afifo``), the
+replay tasks use smtbmc with yices, and every other task uses smtbmc with bitwuzla. The bounded
+staging and swap-pair tasks and the staging, swap and record queue cover tasks model memories as
+registers (``--nomem``) instead of solver arrays, which is the same model and solved two to three
+times faster, and the cover tasks write each trace's waveform by replaying it in Yosys (``vcd_sim``)
+instead of reading every signal back from the solver, which had taken most of their time. The guard
+proof runs bitwuzla without its abstraction of wide multipliers, which saved about a tenth.
+``swap_all`` and the record queue proof keep solver arrays, because registers were not faster there.
+The replay tasks use yices, which reached the bounded steps of that harness faster than bitwuzla
+when both ran side by side.
 
 The times below were measured by ``make formal`` in one ``.ci/run`` on two pinned cores (commit
 01910b7), where the step shared the two jobs with the coverage step and took 1,068 seconds of wall
-time. Each simulation twin took a second or less.
+time. Each simulation twin took a second or less. The swap harness and the calendar engine it
+holds have changed since that run, and the times of single tasks were not recorded again. In the
+two-core ``.ci/run`` of commit 50e8c16 the whole ``make formal`` step, replay tasks included, took
+1,401 s of wall time beside the other steps.
 
 .. list-table::
    :header-rows: 1
@@ -169,15 +177,16 @@ time. Each simulation twin took a second or less.
    * - ``swap_reach``
      - 27
 
-The replay tasks were added after that run. Each was run alone by ``formal/run.sh`` on the same
-two pinned cores while other work kept both of them busy, so their wall times are long and their
-processor times are the figures to compare: ``replay_buffer`` took 361 s of processor time (2,228 s
-wall) and ``replay_reach`` 22 s (232 s wall). The replay twin took 5 s.
+The replay tasks were added after that run (commit e9304d6), and their times were recorded with
+commit 327a028. Each was run alone by ``formal/run.sh``, the script of ``make formal``, on the
+same two pinned cores while other work kept both of them busy, so their wall times are long and
+their processor times are the figures to compare: ``replay_buffer`` took 361 s of processor time
+(2,228 s wall) and ``replay_reach`` 22 s (232 s wall). The replay twin took 5 s.
 
-The simulation twins pass. The staging twin follows about 400 frames to the wire and 280 flushed
-frames. It first failed on the buffer's own checker ``only_flushed_lines_skipped``, which lost a
-flush mark when a flushed frame reused the place of a line dropped from the prefetch in the same
-cycle. The checker was fixed, and the buffer itself had skipped that line correctly.
+The staging twin follows about 400 frames to the wire and 280 flushed frames. It first failed on the
+buffer's own checker ``only_flushed_lines_skipped``, which lost a flush mark when a flushed frame
+reused the place of a line dropped from the prefetch in the same cycle. The checker was fixed, and
+the buffer itself had skipped that line correctly.
 
 Harnesses
 ---------
@@ -523,6 +532,13 @@ A mutant of the mutant table that no test can kill is recorded as equivalent onl
      - The line only sums the records lost to a full queue. The harness shows on the mutated
        copy, under the input rule of the receive ports, that no queue ever fills, so the line sums
        zeros as the original does.
+   * - 53
+     - SymbiYosys k-induction on a miter of the emission stage of ``stg_replay`` and its mutant,
+       from reset (``miter_replay_emit.sv``)
+     - The mutant leaves ``hold_sched`` without a reset. Every output of the two copies agrees,
+       except ``anchor_move`` before the register's first load, so ``anchor_move`` is compared
+       only while ``anchor_valid`` is high, the only cycle in which the parser reads it. The proof
+       checks first that the design still reads ``anchor_move`` at that one place.
 
 Limits
 ------
@@ -572,12 +588,12 @@ and it has not been written.
 The replay buffer proof is bounded at depth 20. Its traces hold a full buffer on both ports, beats
 of the two IDs interleaved, a burst that completes before an older one and the first row written
 after the buffer wraps (step 19), but not a second pass over the buffer, which the twin makes many
-times, or the wrap of the row counters at 2,048 rows, which neither reaches. k-induction with the invariants listed
-under the harness was stopped undecided at depths 2, 3 and 4, after at most a minute of solver time
-each, and PDR after about 100 s, so whether the invariants close the proof was not found out. At
-depth 1 the induction fails on an arm whose parameter check, formed a cycle ahead, does not match a
-parameter written in the cycle before. That state is not reachable, because two requests never come
-in consecutive cycles.
+times, or the wrap of the row counters at 2,048 rows, which neither reaches. k-induction with the
+invariants listed under the harness was stopped undecided at depths 2, 3 and 4, after at most a
+minute of solver time each, and PDR after about 100 s, so whether the invariants close the proof was
+not found out. At depth 1 the induction fails on an arm whose parameter check, formed a cycle ahead,
+does not match a parameter written in the cycle before. That state is not reachable, because two
+requests never come in consecutive cycles.
 
 No queue of the receive analyzer ever holds two records, so no cover reaches a queue with two
 entries, and the second entry of each queue is never used. The proof runs at 8 streams only.
