@@ -246,14 +246,10 @@ the seven top-level runs of the list. Every build and every run passed.
      -
      - 2,232 s wall time beside the other steps, 3,167 s of processor time
 
-In the two-core ``.ci/run`` of commit 50e8c16, which still compiled ``strm`` at ``-O0`` and each
-unit model one object per generated file, the step took 3,859 s of wall time and 3,818 s of
-processor time (2,152 s of builds and 1,666 s of runs) with the same figures.
-
-The processor time of each build in that run was this, in seconds. The ``strm`` model has more
-than 300,000 generated lines, so it is compiled in parts at ``-O1``, and its parts ran side by
-side. Its seeds had taken 274 to 329 s of processor time each at ``-O0``, against about 20 s at
-``-O1``.
+The processor time of each build in the run of commit e46c7e9 was this, in seconds. The ``strm``
+model has more than 300,000 generated lines, so it is compiled in parts at ``-O1``, and its parts
+ran side by side. Its seeds had taken 274 to 329 s of processor time each at ``-O0``, against about
+20 s at ``-O1``.
 
 .. list-table::
    :header-rows: 1
@@ -304,7 +300,11 @@ side. Its seeds had taken 274 to 329 s of processor time each at ``-O0``, agains
    * - ``lib_sync``
      - 4
 
-The figures per file are these.
+In the two-core ``.ci/run`` of commit 50e8c16, which still compiled ``strm`` at ``-O0`` and each
+unit model one object per generated file, the step took 3,859 s of wall time and 3,818 s of
+processor time (2,152 s of builds and 1,666 s of runs) with the same figures.
+
+The figures per file of the run of commit e46c7e9 are these.
 
 .. list-table::
    :header-rows: 1
@@ -518,8 +518,8 @@ The figures per file are these.
      - 100.0 (37/37)
      - 100.0 (58/58)
 
-The files without points (``stg_top.sv``, the packages and the PRBS jump table) are left out of
-the table.
+Files without points (``stg_top.sv``, ``stg_cal_engine.sv``, the packages and the PRBS jump table)
+hold only declarations, instances and continuous assignments, and are listed with no points.
 
 Uncovered code
 --------------
@@ -587,12 +587,13 @@ counted. They are candidates for an exclusion once that is confirmed.
 Cover points
 ------------
 
-Each test plan point is measured by the cover points that ``dv/coverage/plan_points`` names.
-Points that need state from two units are read at the unit that holds the decision, and the step
-points read the step sequence signals of the staging, lane, stream and calendar units. All 84
-are hit. The 1 s cycle is committed by a directed case of the ``cal`` unit testbench, and the flushed
-injected frame by the top-level test ``step_injected``, which steps the clock forward and back
-while frames with a bad FCS, from a stream that injects into every frame, are staged.
+Each test plan point is measured by the cover points that ``dv/coverage/plan_points`` names. Points
+that need state from two units are read at the unit that holds the decision, and the step points
+read the step sequence signals of the staging, lane, stream and calendar units. All 84 were hit in
+the run of commit e46c7e9. The 1 s cycle is committed by a directed case of the ``cal`` unit
+testbench, and the flushed injected frame by the top-level test ``step_injected``, which steps the
+clock forward and back while frames with a bad FCS, from a stream that injects into every frame, are
+staged.
 
 These points are measured with limits:
 
@@ -636,47 +637,13 @@ top-level testbench does. They are read as follows:
 * ``receive_four_ports_one_stream`` and ``receive_queue_deepest`` count only in builds with
   several ports, because with one port they would hold for every record.
 
-The table below was measured by ``dv/coverage/run.py`` over the unit testbenches alone. ``make
-coverage`` in the two-core ``.ci/run`` of commit 01910b7, with every testbench, the top level
-included, gave 97.8 % of the RTL's lines (907 of 927) and 98.9 % of its branches (1,282 of 1,296),
-with the same figures for the receive files below, both line points of ``stg_rx.sv`` reached, and
-every one of the 72 test plan points hit. Every run passed, ``rx_wide`` among them.
+The figures of the receive files are those of the per-file table under Results.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 46 27 27
-
-   * - File
-     - Lines, % (hit/total)
-     - Branches, % (hit/total)
-   * - ``rtl/rx/stg_rx_port.sv``
-     - 100.0 (21/21)
-     - 97.8 (45/46)
-   * - ``rtl/rx/stg_rx_port_data.sv``
-     - 100.0 (8/8)
-     - 100.0 (18/18)
-   * - ``rtl/rx/stg_rx_port_frame.sv``
-     - 100.0 (14/14)
-     - 100.0 (20/20)
-   * - ``rtl/rx/stg_rx_row_update.sv``
-     - 100.0 (12/12)
-     - 100.0 (18/18)
-   * - ``rtl/rx/stg_rx_sig.sv``
-     - 100.0 (21/21)
-     - 100.0 (10/10)
-   * - ``rtl/rx/stg_rx_sig_diff.sv``
-     - 100.0 (4/4)
-     - 100.0 (8/8)
-   * - ``rtl/rx/stg_rx_stream.sv``
-     - 100.0 (19/19)
-     - 100.0 (32/32)
-   * - ``rtl/rx/stg_rx_stream_bank.sv``
-     - 100.0 (30/30)
-     - 100.0 (34/34)
-
-The missed branch of ``stg_rx_port`` is the low-word read of a stream figure past the streams of
-the build. The stream window holds 4,096 streams, so the branch is reached only in a build with
-fewer streams, and no testbench builds the receive port at the reduced size. Every receive point
-but ``receive_seconds_six_refused`` was hit by the unit testbenches. That point is meant for the
+In an earlier measurement over the unit testbenches alone, the one missed branch of
+``stg_rx_port`` was the low-word read of a stream figure past the streams of the build. The stream
+window holds 4,096 streams, so that branch is reached only in a build with fewer streams, and no
+testbench builds the receive port at the reduced size. The missed branch of the run of commit
+e46c7e9 was not traced again. In that earlier measurement every receive point but
+``receive_seconds_six_refused`` was hit by the unit testbenches. That point is meant for the
 top-level test ``rx_seconds``, because the ``rx_port`` testbench sends launch times no more than
 2^32 ns before arrival.
