@@ -109,6 +109,10 @@ Data flow
                                                         ▲
                           stg_bg[p] guard band ─────────┘
 
+   AXI4 read ──► stg_replay ── replay requests ──► stg_cal[p], in place of the engine's
+   (AR, R)          │                              requests while rp_active[p] is high
+                    └── buffer lines ──► lane[p] ── rp_taken ──► stg_replay
+
    25GMII rx[p] ──► stg_rx_port[p] ── record ──► stg_rx_stream ◄── S_SNAPSHOT, R_CLEAR
                          ▲                         (two banks of rows)
                          └── pin time, epoch, step marks from stg_ptc
@@ -328,20 +332,20 @@ Stream commit
 From acceptance of a stream commit with change time T, the request stage chooses the new copy for a
 marked stream or template when the TT scheduled time, or TL for a BE request, is at or after T.
 ``stg_strm`` counts jobs per template and template copy, from the request stage until the lane
-reports ``tmpl_release`` with the job's template and copy after reading its last template line.
-Each of the 1,024 counters compares its own template and copy with the take and the four releases
-of the cycle.
-The counts are at most 60, the jobs that four ports can hold in their TT and BE job FIFOs (six and
-four places) and their lanes (five jobs). The commit completes when every calendar has emitted past
-T, no TT request scheduled below T remains in a request FIFO, the request stage or the FIFO between
-the stages, no port has a TT frame below T that has not started (from the four guard band bounds,
-as for the background drop above), TL is at or after T, and these have held for two cycles, the longest that a request granted before the checks saw T takes to reach the
-take. The marked version bits then flip in one cycle and the marks clear. The counts do not hold
-the commit, because a background job can wait in its lane for as long as the guard band keeps its
-buffer full. Instead, a registered bit per template shows a job on the copy that the host writes.
-The bit is formed from the version bits of the next cycle, so it covers a retired copy from the
-first cycle after the flip. The last take of that copy is at least two cycles before the flip and
-is already counted.
+reports ``tmpl_release`` with the job's template and copy after reading its last template line. Each
+of the 1,024 counters compares its own template and copy with the take and the four releases of the
+cycle. The counts are at most 60, the jobs that four ports can hold in their TT and BE job FIFOs
+(six and four places) and their lanes (five jobs). The commit completes when every calendar has
+emitted past T, no TT request scheduled below T remains in a request FIFO, the request stage or the
+FIFO between the stages, no port has a TT frame below T that has not started (from the four guard
+band bounds, as for the background drop above), TL is at or after T, and these have held for two
+cycles, the longest that a request granted before the checks saw T takes to reach the take. The
+marked version bits then flip in one cycle and the marks clear. The counts do not hold the commit,
+because a background job can wait in its lane for as long as the guard band keeps its buffer full.
+Instead, a registered bit per template shows a job on the copy that the host writes. The bit is
+formed from the version bits of the next cycle, so it covers a retired copy from the first cycle
+after the flip. The last take of that copy is at least two cycles before the flip and is already
+counted.
 
 The busy vector (``tmpl_busy``) is that bit ORed with the template's mark while a commit is
 pending. ``stg_strm`` refuses modifier definition and list writes, and ``stg_hdr`` template byte and
@@ -414,13 +418,13 @@ at the pins in cycle c + 4 (``LAUNCH_LATENCY``). The MAC's start permission is c
 The MAC sends the preamble word, the data with the signature patched and the compensation word
 written, the FCS and the terminate character. The signature is patched only when the record's
 ``sig_en`` is set, at its ``sig_off`` of up to 254 bytes, and bytes of a signature that would fall
-in the FCS are not sent. The signature takes the launch time, the late bit and
-the time-line epoch of the launch cycle, which is the epoch of the preamble word. The epoch comes
-from ``tl_epoch`` and not from the record, because a background frame built before a step can
-leave after it. The CRC-32 step is the package function ``crc32_bytes``, which the receive ports
-share. The share of each word's data is formed a stage ahead, so only the share of the running
-value stays in the word-to-word loop. It sends a launch event to ``stg_stat`` in cycle
-L + 1, with the record's replay bit. It keeps the deficit idle count, counts the terminate character as the first gap byte, and
+in the FCS are not sent. The signature takes the launch time, the late bit and the time-line epoch
+of the launch cycle, which is the epoch of the preamble word. The epoch comes from ``tl_epoch`` and
+not from the record, because a background frame built before a step can leave after it. The CRC-32
+step is the package function ``crc32_bytes``, which the receive ports share. The share of each
+word's data is formed a stage ahead, so only the share of the running value stays in the
+word-to-word loop. It sends a launch event to ``stg_stat`` in cycle L + 1, with the record's replay
+bit. It keeps the deficit idle count, counts the terminate character as the first gap byte, and
 turns the gap rule of the interface specification into the first word at which the next frame may
 start.
 
@@ -431,15 +435,15 @@ Guard band
 words, end before the next TT launch, using 41/16 ns per word as the bound on the increment. The
 next TT launch is the first present of the TT buffer head, the TT job in the lane, the TT job FIFO,
 the request stage, the calendar's request FIFO and its next unemitted entry, which are in scheduled
-order. The frame end and the latest allowed TL are formed two cycles ahead of the word they
-grant, so 6 ns are added to the wire time for those two words. The bounds of the four sources are
-registered together and compared source by source, so a hand-over between two sources stays
-seamless and the bound used is one word old. The first present source is picked by one function of
-the shared package, which ``stg_strm`` uses for its started-frame condition as well. Between steps the next TT frame only moves later, so
-the old bound is still a lower bound. No grant is given in the event word of a step or the word
-after it, and a forward step also moves TL past the allowed value. ``be_grant`` also needs the BE
-head present with the same length for three cycles. ``stg_stage`` registers its own bound as
-well, which keeps the record queue read off the grant path.
+order. The frame end and the latest allowed TL are formed two cycles ahead of the word they grant,
+so 6 ns are added to the wire time for those two words. The bounds of the four sources are
+registered together and compared source by source, so a hand-over between two sources stays seamless
+and the bound used is one word old. The first present source is picked by one function of the shared
+package, which ``stg_strm`` uses for its started-frame condition as well. Between steps the next TT
+frame only moves later, so the old bound is still a lower bound. No grant is given in the event word
+of a step or the word after it, and a forward step also moves TL past the allowed value.
+``be_grant`` also needs the BE head present with the same length for three cycles. ``stg_stage``
+registers its own bound as well, which keeps the record queue read off the grant path.
 
 Each slot may have two requests outstanding, which lets one slot keep up with 64-byte frames
 across the job latency. A free-running 64-cycle counter refills slot s when it equals s, and a
@@ -477,19 +481,19 @@ back-to-back issues of one stream carries the row that was kept. Work and rewind
 job stage while old work is held, so old work reaches its lane within a few cycles.
 
 A rewind also leaves the stored counters alone when its frame is at or below the stream's launch
-mark, which makes the frame a gap. The marks sit in ``stg_strm_mark``, a 4,096 x 32-bit memory with a valid bit per stream in
-flops, cleared by reset. Each TT launch event from the MACs is held in a one-entry register per
-port and then read, compared and written back in three cycles, keeping the later number in modular
-order. A start of the same stream in the compare cycle takes the number being written. Because the
-write takes the single port, two starts are recorded every four cycles, against at most four in 10
-cycles from the wire. Background starts are not recorded. Instead, every background job of a
-stream clears its valid bit in stage 1 of the job stage, so a mark never falls 2^31 or more behind
-its counter while a stream runs in the background. The commit rules build no background job of a
-stream while a TT frame of its old copy waits to start, and a stream that returns to TT carries
-numbers above every background frame, so no gap is lost. The interface specification states this
-rule. A simulation model of the specified mark in ``stg_strm_job``, fed with every start, checks
-at each rewind that it finds the same gap as the recorded mark. Starts and rewinds of replay frames
-touch no mark.
+mark, which makes the frame a gap. The marks sit in ``stg_strm_mark``, a 4,096 x 32-bit memory with
+a valid bit per stream in flops, cleared by reset. Each TT launch event from the MACs is held in a
+one-entry register per port and then read, compared and written back in three cycles, keeping the
+later number in modular order. A start of the same stream in the compare cycle takes the number
+being written. Because the write takes the single port, two starts are recorded every four cycles,
+against at most four in 10 cycles from the wire. Background starts are not recorded. Instead, every
+background job of a stream clears its valid bit in stage 1 of the job stage, so a mark never falls
+2^31 or more behind its counter while a stream runs in the background. The commit rules build no
+background job of a stream while a TT frame of its old copy waits to start, and a stream that
+returns to TT carries numbers above every background frame, so no gap is lost. The interface
+specification states this rule. A simulation model of the specified mark in ``stg_strm_job``, fed
+with every start, checks at each rewind that it finds the same gap as the recorded mark. Starts and
+rewinds of replay frames touch no mark.
 
 A rewind issues only while the mark memory has no start in flight, and the mark is read in the
 rewind's issue slot. The gap test then compares the mark with the number in the rewind's row, 32
@@ -499,11 +503,13 @@ result is the one the interface specification gives for the carried number. A TT
 reach the memory after the first rewind of a step, because starts stop in the event word and new
 TT requests wait for every rewind.
 
-Synthesis of ``stg_strm_mark`` alone at the slow corner gives 9,960 um2, of which 6,710 um2 are
-the two 2,048 x 39 macros that hold the marks, and 4,368 registers, mostly the valid bits. Its
-longest path, the same-stream test, the forwarding multiplexer and the 32-bit compare into the
-written mark, has 350 ps of slack. The ``restart`` field adds two bits to each sequence row and to
-each row carried by jobs, records and flush events, which was not measured separately.
+A synthesis of ``stg_strm_mark`` alone at the slow corner, which no make target runs, was recorded
+with commit 19bd7a7. It gave 9,960 um2, of which 6,710 um2 are the two 2,048 x 39 macros that hold
+the marks, and 4,368 registers, mostly the valid bits. Its longest path, the same-stream test, the
+forwarding multiplexer and the 32-bit compare into the written mark, had 350 ps of slack. The unit
+has changed since (the replay events and a lint waiver) and was not synthesized alone again.
+``make synth`` times it within the full build. The ``restart`` field adds two bits to each sequence
+row and to each row carried by jobs, records and flush events, which was not measured separately.
 
 Every rewind, gap or not, ORs the ``restart`` bits of its row into the stored row. A step that
 flushes the first job of a new copy therefore makes the next job of that copy restart the
@@ -557,13 +563,13 @@ words in which their frames ended, with no tag carried from the port.
 Receive port
 ~~~~~~~~~~~~
 
-Each port has one ``stg_rx_port``. It decodes the 25GMII receive word, checks every frame, finds
-its signature and keeps the per-port counters. Good frames with a valid signature leave as one
-record each, exactly ``RX_REC_LATENCY`` (11) core cycles after the word that holds the frame's
-terminate is at ``gmii_rxd``. The port takes one word every cycle and never stalls, so any pattern
-of characters on the wire is decoded at full rate. It is built from four units: ``stg_rx_port_frame``
-(framing), ``stg_rx_port_data`` (CRC and capture), ``stg_rx_sig`` with three ``stg_rx_sig_diff``
-per candidate (checks) and the register and counter logic of ``stg_rx_port`` itself.
+Each port has one ``stg_rx_port``. It decodes the 25GMII receive word, checks every frame, finds its
+signature and keeps the per-port counters. Good frames with a valid signature leave as one record
+each, exactly ``RX_REC_LATENCY`` (11) core cycles after the word that holds the frame's terminate is
+at ``gmii_rxd``. The port takes one word every cycle and never stalls, so any pattern of characters
+on the wire is decoded at full rate. It is built from four units: ``stg_rx_port_frame`` (framing),
+``stg_rx_port_data`` (CRC and capture), ``stg_rx_sig`` with three ``stg_rx_sig_diff`` per candidate
+(checks) and the register and counter logic of ``stg_rx_port`` itself.
 
 Framing
 ^^^^^^^
@@ -611,15 +617,16 @@ ends.
 Checks
 ^^^^^^
 
-The check pipeline takes one frame summary a cycle. Each time difference (arrival less launch,
-old time at the step less launch, and arrival less the new time at the step) is formed by its own
+The check pipeline takes one frame summary a cycle. Each time difference (arrival less launch, old
+time at the step less launch, and arrival less the new time at the step) is formed by its own
 three-stage unit. The first stage subtracts the seconds in two 24-bit halves, each with its own
-borrow, and the nanoseconds as a signed 33-bit number. The second tests for a seconds difference
-of 0 to 5, which a difference that wraps the 48-bit seconds never passes, and picks its constant
-of 0 to 5 x 10^9. The third adds the two in 35 bits, and the compare against ``R_LAT_MAX``
-follows in the next stage. The compensation word takes three stages beside them: the 19-bit sum
-of the launch time words, the late bit and the epoch (the package function ``sig_sum``, which the
-MAC and ``sig_comp`` also use), then the one's complement fold, then the compare. A nanoseconds field of 10^9 or more fails the field checks of its candidate.
+borrow, and the nanoseconds as a signed 33-bit number. The second tests for a seconds difference of
+0 to 5, which a difference that wraps the 48-bit seconds never passes, and picks its constant of 0
+to 5 x 10^9. The third adds the two in 35 bits, and the compare against ``R_LAT_MAX`` follows in the
+next stage. The compensation word takes three stages beside them: the 19-bit sum of the launch time
+words, the late bit and the epoch (the package function ``sig_sum``, which the MAC and ``sig_comp``
+also use), then the one's complement fold, then the compare. A nanoseconds field of 10^9 or more
+fails the field checks of its candidate.
 
 Counters
 ^^^^^^^^
@@ -707,14 +714,16 @@ Timing
 ^^^^^^
 
 The port was synthesized alone at the ASAP7 slow corner against a 2,560 ps clock, with 640 ps of
-input and output delay on its ports, and the register-to-register paths then set the worst slack.
-The first run missed the clock by 6 ps in the counter update. Registering the increments left a
-ripple through both counter halves that missed by 107 ps, which the 16-bit pieces removed. The
-other paths within 300 ps of the clock were the CRC data share with its byte shift, the CRC loop
-with its first-word mux and the compensation sum and fold in one stage. The byte shift moved into
-the framing stage, the data share was split into two halves, the first-word mux left the loop and
-the compensation word was split into three stages, all without changing ``RX_REC_LATENCY``. The
-final run has a worst slack of +204 ps, in the CRC loop, and no path within 100 ps of the clock.
+input and output delay on its ports, and the register-to-register paths then set the worst slack. No
+make target runs this synthesis. Its figures were recorded with commit a55ada1, and the port has
+changed since only in its counters, which now use ``stg_counter64``. ``make synth`` times the port
+within the full build. The first run missed the clock by 6 ps in the counter update. Registering the
+increments left a ripple through both counter halves that missed by 107 ps, which the 16-bit pieces
+removed. The other paths within 300 ps of the clock were the CRC data share with its byte shift, the
+CRC loop with its first-word mux and the compensation sum and fold in one stage. The byte shift
+moved into the framing stage, the data share was split into two halves, the first-word mux left the
+loop and the compensation word was split into three stages, all without changing ``RX_REC_LATENCY``.
+The final run has a worst slack of +204 ps, in the CRC loop, and no path within 100 ps of the clock.
 One port has 24,171 cells, 7,521 of them registers. The synthesis estimate of the layout (wires,
 clock tree and port buffers) leaves 45 ps on the data share. No layout of the port alone was run.
 
@@ -942,8 +951,8 @@ Capture replay
 --------------
 
 ``stg_replay`` is one instance in the core clock domain. It holds the AXI4 read master, the register
-window and the lookahead limit TL + 4,000 ns, which are shared, and one ``stg_replay_port`` per port.
-A port engine is built from five blocks: the fetch (``stg_replay_fetch``), the prefetch buffer
+window and the lookahead limit TL + 4,000 ns, which are shared, and one ``stg_replay_port`` per
+port. A port engine is built from five blocks: the fetch (``stg_replay_fetch``), the prefetch buffer
 (``stg_replay_buf``), the record parser (``stg_replay_parse``), the emission stage with the restart
 logic (``stg_replay_emit``) and the line reader that feeds the lane (``stg_replay_lines``). The
 port's replay state machine and its registers sit in ``stg_replay_port``.
@@ -992,11 +1001,11 @@ at a loop end. A format error, or a header in or after the first failed row, bec
 that follows the records before it.
 
 Emission is three stages: the sum L + r as separate nanosecond and second sums, the normalization
-with its carry into the seconds, and a hold stage. The hold stage compares the scheduled time with the lookahead limit
-into a register, so a record leaves one cycle after the compare. It emits when the compare is true,
-the record's last row is written and not at or after a failed beat, the two-entry request FIFO has
-room and the pending queue has room. An error item, or a record that holds a byte of a failed beat,
-ends emission there instead.
+with its carry into the seconds, and a hold stage. The hold stage compares the scheduled time with
+the lookahead limit into a register, so a record leaves one cycle after the compare. It emits when
+the compare is true, the record's last row is written and not at or after a failed beat, the
+two-entry request FIFO has room and the pending queue has room. An error item, or a record that
+holds a byte of a failed beat, ends emission there instead.
 
 Every emitted record enters the pending queue, 16 entries of {buffer position, capture offset, loop,
 L, next position, length}. ``rp_taken`` moves the head to the line reader. Between the engine and
@@ -1036,12 +1045,14 @@ The guard band's next time is the head of the request FIFO, else the time of the
 stage, else unknown (valid with time 0) while records may still be emitted, and not valid after the
 end of emission.
 
-Synthesis of ``stg_replay`` alone in the full build, at the slow corner with ideal clocks and 640 ps
-of delay on every input and output, gives 62,300 um2 and 30,400 registers. The 16 macros of 256 x
-256 bits take 44,000 um2 of that area. The worst setup slack is 93 ps, on the seconds of the next
-loop start. Every add of a 32-bit value to 48-bit seconds or to an address forms the low word first
-and picks the high half by its carry, because synthesis did not always meet the cycle with a 48-bit
-carry chain. The unit was not placed and routed.
+A synthesis of ``stg_replay`` alone in the full build, at the slow corner with ideal clocks and 640
+ps of delay on every input and output, was recorded with commit 914e3cc. No make target runs it. It
+gave 62,300 um2, 44,000 um2 of it in the 16 macros of 256 x 256 bits, 30,400 registers and a worst
+setup slack of 93 ps, on the seconds of the next loop start. The unit has changed since and was not
+synthesized alone again. ``make synth`` times it within the full build. Every add of a 32-bit value
+to 48-bit seconds or to an address forms the low word first and picks the high half by its carry,
+because synthesis did not always meet the cycle with a 48-bit carry chain. The unit was not placed
+and routed.
 
 Register access takes three cycles: decode, the port's answer, and the response register. The
 arm checks use flags registered from the parameters, the calendar state and the lookahead limit, so

@@ -3,25 +3,25 @@ Seim-TG coverage
 
 Line and branch coverage of the RTL and the cover points of the Seim-TG test plan are measured with
 Verilator. It builds every unit testbench and the top-level testbench with coverage counters, runs
-every unit testbench on its fixed seeds and runs a chosen set of the top-level tests. ``make
-coverage`` runs the whole measurement and is one step of ``make ci``. The rest of the flow uses
-another simulator, which counts no line or branch coverage, so every testbench is kept running in
-both simulators.
+every unit testbench on its fixed seeds and runs a chosen set of the top-level tests.
+``make coverage`` runs the whole measurement and is one step of ``make ci``. The rest of the flow
+uses another simulator, which counts no line or branch coverage, so every testbench is kept running
+in both simulators.
 
 Measurement
 -----------
 
-Every testbench with a file list ``dv/unit/<name>/sim.f`` is built once and run on each seed of
-its ``seeds`` file, or on seeds 1 and 2 without one. A unit testbench whose file list reads no RTL
+Every testbench with a file list ``dv/unit/<name>/sim.f`` is built once and run on each seed of its
+``seeds`` file, or on seeds 1 and 2 without one. A unit testbench whose file list reads no RTL
 module, only packages, has nothing of the RTL to measure and is not built under coverage. This
-leaves out ``replay_models``, the self-check of the reference models, which still runs in ``make
-test``. The top-level testbench ``dv/top/sim.f`` is built once and runs the lines of
+leaves out ``replay_models``, the self-check of the reference models, which still runs in
+``make test``. The top-level testbench ``dv/top/sim.f`` is built once and runs the lines of
 ``dv/coverage/top_runs`` (see Top-level runs below), each of which must be a line of
-``dv/top/tests.list``. A run passes when it exits with status 0 and its
-last line is ``TEST PASSED``, and only the data of passing runs is merged. A testbench that does
-not build, or a run that fails, fails ``make coverage``. A test listed in
-``dv/known_failing.txt`` is reported as a known failure instead, and its data is not merged. The
-capture check with tshark belongs to ``make test`` and is not repeated here.
+``dv/top/tests.list``. A run passes when it exits with status 0 and its last line is
+``TEST PASSED``, and only the data of passing runs is merged. A testbench that does not build, or a
+run that fails, fails ``make coverage``. A test listed in ``dv/known_failing.txt`` is reported as a
+known failure instead, and its data is not merged. The capture check with tshark belongs to
+``make test`` and is not repeated here.
 
 A line is one of Verilator's line points, a block of statements that runs as a unit. A branch is
 one arm of an ``if`` or of the conditional operator. A module that is built with several parameter
