@@ -1612,7 +1612,7 @@ reason being the first in this order:
 #. a calendar commit of the port is pending (busy);
 #. C is below W plus the lookahead at the word in which the request reaches the core (time);
 #. the administrative cycle time is outside 1,000 to 10^9 ns, the base nanoseconds are 10^9 or
-   more, or the entry count exceeds the entries of the build (parameter).
+   more, or the entry count exceeds the entries of the build (parameter);
 #. the port's replay is armed, running or draining and the administrative entry count is not 0
    (replay).
 
