@@ -198,10 +198,10 @@ the current one, so the last entry of a cycle waits until it is ready and a cale
 least three cycles. A skipped entry travels down the pipeline with the next cycle start as its time
 and raises ``skip_evt`` when that time comes within the limit.
 
-The engine exports ``cal_next`` to the guard band: the FIFO head when there is one, otherwise a
-registered lower bound for its next request. During a commit the bound is held at C or S, and
-during a re-anchor at the re-anchor point P. Host accesses to the administrative bank are answered
-exactly three cycles after the request.
+The engine exports ``cal_next`` to the guard band. It is the FIFO head when there is one, and
+otherwise a registered lower bound for the engine's next request. During a commit the bound is held
+at C or S, and during a re-anchor at the re-anchor point A. Host accesses to the administrative bank
+are answered exactly three cycles after the request.
 
 Finding the swap instant and re-anchoring need a remainder by the cycle time. One anchor unit per
 engine, shared by commits and steps, computes the first boundary at or after a point. It forms the
@@ -651,7 +651,7 @@ Cycles are counted from the word at the pins that holds the frame's terminate.
    * - 0
      - Word at ``gmii_rxd``
    * - 1
-     - Input register; start detection, preamble check, lane alignment, end and limit detection,
+     - Input register. Start detection, preamble check, lane alignment, end and limit detection,
        last word moved to the top lanes
    * - 2
      - Data share of the CRC, capture hits
@@ -670,7 +670,7 @@ Cycles are counted from the word at the pins that holds the frame's terminate.
    * - 9
      - Counter increments registered, record formed
    * - 10
-     - Counters updated; a record whose terminate was in the word at the pins waits here
+     - Counters updated. A record whose terminate was in the word at the pins waits here
    * - 11
      - Record out (``rec_valid``)
 
@@ -1162,8 +1162,8 @@ Budgets
      - The calendar emits 1,562 cycles (4,000 ns) ahead. A BE build already running (600
        cycles), the pipeline (20) and a 9,216-byte TT build (576) take 1,196.
    * - Space wait
-     - Two back-to-back 9,216-byte TT frames: the second waits 256 cycles for 128 lines of the
-       first to drain and is ready at cycle 852, against its word at about 1,155. No BE build
+     - Of two back-to-back 9,216-byte TT frames, the second waits 256 cycles for 128 lines of
+       the first to drain and is ready at cycle 852, against its word at about 1,155. No BE build
        can start during the wait.
    * - Step
      - Four full TT buffers of 64-byte frames give 4 x 262 flushes. Flushing takes about 520

@@ -180,7 +180,7 @@ two-core ``.ci/run`` of commit 50e8c16 the whole ``make formal`` step, replay ta
 The replay tasks were added after that run (commit e9304d6), and their times were recorded with
 commit 327a028. Each was run alone by ``formal/run.sh``, the script of ``make formal``, on the
 same two pinned cores while other work kept both of them busy, so their wall times are long and
-their processor times are the figures to compare: ``replay_buffer`` took 361 s of processor time
+their processor times are the figures to compare. ``replay_buffer`` took 361 s of processor time
 (2,228 s wall) and ``replay_reach`` 22 s (232 s wall). The replay twin took 5 s.
 
 The staging twin follows about 400 frames to the wire and 280 flushed frames. It first failed on the
@@ -225,7 +225,7 @@ and not again.
 Staging buffer
 ~~~~~~~~~~~~~~
 
-The lane model builds one frame at a time as the lanes do: it reserves the frame's lines, writes
+The lane model builds one frame at a time as the lanes do. It reserves the frame's lines, writes
 every reserved line exactly once in any order, and pushes the record after the last line. Frame
 lengths run from 60 bytes to a full buffer. The egress model starts a primed head once the
 previous frame has sent its words, and flushes the head, primed or not, in any cycle in which it
@@ -307,7 +307,7 @@ The harness drives ``stg_cal_engine`` directly. The host model writes the admini
 only while no commit is pending, never in the cycle of a commit, and commits with a change time
 at or past the lookahead limit, a cycle time from 1,000 to 8,191 ns, and entries sorted by offset
 with every offset below 4,096 ns. A reference walk, fed from the harness copy of both banks,
-predicts every request: it steps through the valid entries of the calendar in force, moves to the
+predicts every request. It steps through the valid entries of the calendar in force, moves to the
 armed calendar at its swap instant S once the next old entry is at or after S, and is compared
 with each request taken from the engine.
 
@@ -335,15 +335,14 @@ with each request taken from the engine.
      - A commit overtaking a pending swap, which the host interface refuses.
 
 The ``swap_pair`` and ``swap_reach`` tasks add assumptions to those of the general task
-(``swap_all``), so each of their traces is also a trace of the general
-proofs. They keep reset released after the first
-cycle, the request stage ready and the banks unwritten, and fix one stimulus: a start time of
-1,000 ns, an increment of 700 ns a word, offsets 0 and 100 ns in both banks, and commits of two
-entries with a cycle time of 8,191 ns, the change time at the lookahead limit and the base at the
-change time. The commit cycles and the stream numbers stay free. Under this stimulus the cover
-reaches the first request of a calendar at step 13 and a swap between two running calendars at
-step 23, and ``swap_pair`` checks all six properties to depth 24, so its traces hold that swap. The
-general task leaves the stimulus free and runs to depth 15.
+(``swap_all``), so each of their traces is also a trace of the general proofs. They keep reset
+released after the first cycle, the request stage ready and the banks unwritten, and fix one
+stimulus: a start time of 1,000 ns, an increment of 700 ns a word, offsets 0 and 100 ns in both
+banks, and commits of two entries with a cycle time of 8,191 ns, the change time at the lookahead
+limit and the base at the change time. The commit cycles and the stream numbers stay free. Under
+this stimulus the cover reaches the first request of a calendar at step 13 and a swap between two
+running calendars at step 23, and ``swap_pair`` checks all six properties to depth 24, so its traces
+hold that swap. The general task leaves the stimulus free and runs to depth 15.
 
 The simulation twin uses the real anchor unit and runs 100,000 cycles with about 300 swaps.
 
