@@ -123,7 +123,10 @@ Build
 -----
 
 Nearly all of the processor time of ``make coverage`` goes into building the models, so the
-build does as little as it can without leaving out anything that the figures need.
+build does as little as it can without leaving out anything that the figures need. The times in
+this section compare one build or run with and without a choice. Each was measured when the choice
+was made and is recorded with the commit that made it (48d8064, 1a8a4ea, 814bf53, 845be2b and
+57a02cf), and none was measured again since.
 
 Verilator copies a module task into every call, and a class method it compiles once. The host
 model's bus accesses and the larger configuration and check helpers of the top-level testbench are
