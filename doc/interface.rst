@@ -1082,6 +1082,7 @@ Timestamp FIFO
      - RO
      - Port
    * -
+     -
      - [30]
      - RO
      - Replay frame, with the stream field 0 and the tag in ``T_SEQ``
@@ -2649,8 +2650,8 @@ that time is unknown and no background frame starts on the port.
 A slow memory can therefore hold background traffic back but never delays a replay frame. In the
 draining state the guard band sees only the frames already emitted.
 
-Time step
-~~~~~~~~~
+Replay across a time step
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A set or step runs the port's step sequence as for a calendar (see `Time step`_). A replay frame
 that has been built or is being built is flushed and counts once in ``S_FLUSHED`` and
