@@ -1082,6 +1082,7 @@ Timestamp FIFO
      - RO
      - Port
    * -
+     -
      - [30]
      - RO
      - Replay frame, with the stream field 0 and the tag in ``T_SEQ``
@@ -1612,7 +1613,7 @@ reason being the first in this order:
 #. a calendar commit of the port is pending (busy);
 #. C is below W plus the lookahead at the word in which the request reaches the core (time);
 #. the administrative cycle time is outside 1,000 to 10^9 ns, the base nanoseconds are 10^9 or
-   more, or the entry count exceeds the entries of the build (parameter).
+   more, or the entry count exceeds the entries of the build (parameter);
 #. the port's replay is armed, running or draining and the administrative entry count is not 0
    (replay).
 
@@ -2649,8 +2650,8 @@ that time is unknown and no background frame starts on the port.
 A slow memory can therefore hold background traffic back but never delays a replay frame. In the
 draining state the guard band sees only the frames already emitted.
 
-Time step
-~~~~~~~~~
+Replay across a time step
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A set or step runs the port's step sequence as for a calendar (see `Time step`_). A replay frame
 that has been built or is being built is flushed and counts once in ``S_FLUSHED`` and
