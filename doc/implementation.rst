@@ -6,7 +6,7 @@ slow corner. The reduced build (one port, 512 streams, 1,024 entries, ``syn/stg_
 is placed and routed, proved equal to its RTL and simulated as a netlist. Both use the ASAP7
 reference flow with the regular threshold cells. Memories over 4,096 bits are built from the
 PDK's fakeram macros behind the RAM wrapper (``STG_ASAP7_MACROS``). Which program runs each step,
-and its version, is listed in ``tools/README.rst``.
+and its version, is listed in the Tools document of the tools folder.
 
 The release figures below were measured on commit cd4d1ed, whose RTL is the release RTL.
 Older figures name their commits. Each figure names the make target that produced it.
@@ -18,41 +18,49 @@ The constraints are in ``syn/constraints.sdc``, in picoseconds. Every port has a
 maximum delay. The resets and ``pps_in`` reach only synchronizers, so their paths from the ports
 are cut.
 
+The port delays are given against two virtual clocks, ``clk_core_port`` and ``clk_host_port``,
+with the periods of ``clk_core`` and ``clk_host``. They stand for the registers of the neighbouring
+blocks (the AXI4 interconnect, the host bus and the 25GMII side of the PCS), which hang on the
+same balanced clock trees as the block's own registers. Layout gives each virtual clock the arrival
+of its clock tree at the block's registers as a source latency (the Tools document of the tools
+folder names the step that aligns them), so that a port is timed against a neighbour clocked like
+the block itself. Synthesis sees no clock tree and times the ports against
+the ideal edge. An integration whose neighbours see the clock earlier than this block's registers
+must time the ports again, because the minimum delays then no longer hold. Before commit cf60985
+the delays were given against ``clk_core`` and ``clk_host`` themselves, with no latency at the
+port, and the hold repair of the replay read data register did not close (see Results below).
+
 .. list-table::
    :header-rows: 1
 
    * - Clock or ports
      - Period or delay (ps)
-   * - ``clk_core``
+   * - ``clk_core``, ``clk_core_port``
      - period 2,560
-   * - ``clk_host``
+   * - ``clk_host``, ``clk_host_port``
      - period 10,000
-   * - AXI4-Lite inputs (``clk_host``)
+   * - AXI4-Lite inputs (``clk_host_port``)
      - max 3,000, min 300
-   * - AXI4-Lite outputs and ``irq`` (``clk_host``)
+   * - AXI4-Lite outputs and ``irq`` (``clk_host_port``)
      - max 3,000, min 0
-   * - ``gmii_txd``, ``gmii_txc``, ``pps_out`` (``clk_core``)
+   * - ``gmii_txd``, ``gmii_txc``, ``pps_out`` (``clk_core_port``)
      - max 640, min 0
-   * - ``gmii_rxd``, ``gmii_rxc`` (``clk_core``)
+   * - ``gmii_rxd``, ``gmii_rxc`` (``clk_core_port``)
      - max 640, min 100
-   * - AXI4 read master outputs, ``m_axi_ar*`` and ``m_axi_rready`` (``clk_core``)
+   * - AXI4 read master outputs, ``m_axi_ar*`` and ``m_axi_rready`` (``clk_core_port``)
      - max 640, min 0
-   * - AXI4 read master inputs, ``m_axi_arready`` and ``m_axi_r*`` (``clk_core``)
+   * - AXI4 read master inputs, ``m_axi_arready`` and ``m_axi_r*`` (``clk_core_port``)
      - max 640, min 100
-   * - ``rst_core_n``, ``pps_in`` (``clk_core``)
+   * - ``rst_core_n``, ``pps_in`` (``clk_core_port``)
      - max 640, min 100
-   * - ``rst_host_n`` (``clk_host``)
+   * - ``rst_host_n`` (``clk_host_port``)
      - max 3,000, min 300
-   * - AXI4 read master outputs (``clk_core``)
-     - max 640, min 0
-   * - AXI4 read master inputs (``clk_core``)
-     - max 640, min 100
 
 Clock crossings
 ~~~~~~~~~~~~~~~
 
-The two clocks are asynchronous to each other. Every path from one clock to the other has a
-maximum delay of 2,560 ps, one period of ``clk_core``, the faster clock. It is given with
+The two clocks are asynchronous to each other. Every path from one clock or its virtual copy to
+the other has a maximum delay of 2,560 ps, one period of ``clk_core``, the faster clock. It is given with
 ``-ignore_clock_latency``, so that once the clock tree is built it bounds the data path alone.
 This is the form that OpenROAD and the synthesis take, since neither reads ``-datapath_only``. The
 hold and removal checks between the two clocks are cut, because no common edge defines them.
@@ -458,8 +466,7 @@ commits also passed ``make pnr``: cd4d1ed (286,306 cells) with setup slacks of +
 +1,198.87 ps and hold slacks of +41.89 and +4.47 ps at WC and BC, afde5b0 with setup slacks of
 +128.03 and +1,232.76 ps and hold slacks of +34.09 and +12.48 ps, and d2fe0f1 and d56f037 with
 setup slacks of +286.17 and +245.10 ps and hold slacks of +7.57 and +0.39 ps at the corners where
-each was smallest. Synthesis keeps every macro even where it finds the outputs unused
-(``--keep-macros`` in ``tools/pnr.mk``), so that the reference and the netlist hold the same
+each was smallest. Synthesis keeps every macro even where it finds the outputs unused, so that the reference and the netlist hold the same
 macros.
 
 Equivalence

@@ -138,12 +138,12 @@ Checks with limits
   2^32 is not shown, and ``rx_wide`` shows the 64-bit figures through ``RS_LOST``,
   ``RS_LAT_SUM`` and ``RS_JITTER`` instead. ``R_OVERFLOWS`` cannot be made to count, because the
   design never loses a record.
-* The record queue proof (``formal/rxq``) follows a record from the port to the bank's write
+* The record queue proof (``rxq_queue``) follows a record from the port to the bank's write
   register, at four ports and 8 streams. The row update itself, snapshots, clears and reset in
   mid-traffic are checked by the unit and top-level tests only.
 * No test proves that a start from before a step's event word reaches the launch mark before the
   first rewind of that step. An assertion in ``stg_strm_job`` checks it in every run.
-* The replay buffer proof (``formal/replay``, ``make formal``) is bounded at depth 20, at two
+* The replay buffer proof (``replay_buffer``, ``make formal``) is bounded at depth 20, at two
   ports, 8 rows a port and bursts of up to 4 beats. Its traces reach a full buffer on both ports,
   interleaved beats and one wrap of the buffer, but not a second pass over it or the wrap of the
   row counters, which the simulation twin reaches. k-induction with the listed invariants stopped

@@ -12,7 +12,7 @@ memory over an AXI4 read master, in place of its calendar, with every frame sent
 scheduled time. This is release 1.2, which adds capture replay. The full build with capture replay
 meets the clock in synthesis. The layout of the reduced build with its replay port has not been
 finished, and CI on two cores takes longer than its 30-minute aim. Both are described in
-doc/known_issues.rst with the other limitations.
+the Seim-TG known issues with the other limitations.
 
 ```
  AXI4-Lite ──► stg_host ──► register bus, commits, IRQ_STEP_DONE ──────────┐
