@@ -5,6 +5,7 @@ PNR_SOURCES = -f rtl/stg.f -f rtl/stg_macros.f syn/stg_top_reduced.sv
 PNR_NETLIST = $(PNR_OUT)/synth/$(PNR_TOP).v
 PNR_RESULTS = $(PNR_OUT)/flow/results/asap7/stg/base
 PNR_REPORTS = $(PNR_OUT)/flow/reports/asap7/stg/base
+PNR_HOOK_CTS = $(abspath tools/hooks/ports_follow_tree.tcl)
 
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_CELL_MODELS = $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 \
@@ -45,7 +46,7 @@ pnr-synth: full-design
 pnr-layout:
 	@echo "place and route of $(PNR_TOP)"
 	@rm -rf $(PNR_OUT)/flow
-	@NUM_CORES=$(PNR_THREADS) OPENROAD_EXE=$$(command -v laypnr) PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+	@NUM_CORES=$(PNR_THREADS) OPENROAD_EXE=$$(command -v laypnr) PRE_CTS_TCL=$(PNR_HOOK_CTS) \
 	  bash syn/pnr.sh $(PNR_NETLIST) $(PNR_OUT)/flow > $(PNR_OUT)/layout.log 2>&1 \
 	  || { tail -30 $(PNR_OUT)/layout.log; exit 1; }
 	@cat $(PNR_REPORTS)/signoff.txt
