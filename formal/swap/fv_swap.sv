@@ -420,6 +420,34 @@ module fv_swap #(
   end
 
 `ifndef FORMAL
+  // base of the armed commit
+  ns_t armed_base;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_base <= '0;
+    end else if (commit_valid) begin
+      armed_base <= ns_t'(base_ns);
+    end
+  end
+
+  // the first boundary B + k CT (k >= 0) at or after C
+  function automatic logic is_swap_instant(stg_time_t instant, ns_t change, ns_t origin,
+                                           logic [12:0] period);
+    longint at;
+    longint since_origin;
+    at = longint'(instant.ns);
+    since_origin = at - longint'(origin);
+    return instant.sec == '0 && since_origin >= 0 && since_origin % longint'(period) == 0
+        && at >= longint'(change)
+        && (since_origin == 0 || at - longint'(period) < longint'(change));
+  endfunction
+
+  swap_instant_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phase == stg_cal_pkg::PHASE_ARMED
+    |-> is_swap_instant(swap_time, armed_change, armed_base, armed_cycle));
+
   request_in_order_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
     transfer |-> view_has && req.sched == as_time(expect_sched) && req.stream == expect_stream);
