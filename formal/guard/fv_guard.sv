@@ -255,6 +255,10 @@ module fv_guard #(
   tt_word_free_sva :
   assert property (@(posedge clk) disable iff (!rst_n) busy_words != '0 |-> tt_pending && budget_kept);
 
+  busy_bounded_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (busy_words != '0) [* MAX_FRAME_WORDS] |-> 1'b0);
+
   grant_before_next_tt_sva :
   assert property (@(posedge clk) disable iff (!rst_n) be_grant |-> grant_in_rule);
 `endif
