@@ -12,10 +12,14 @@ compared with it.
 
 Each property is written in its harness as an immediate assertion, which the proof uses, and
 again as a concurrent SVA assertion. Both forms run in simulation, in a testbench of the same folder
-that drives the harness with random stimulus inside the same assumptions. Some concurrent
+that drives the harness with random stimulus inside the same assumptions. The proof reads the
+immediate forms only, and the concurrent forms are left out of it, because its SystemVerilog
+reader rejects the property implications that most of them use. Some concurrent
 assertions join several immediate ones, for example the queue invariants of the record queue
-harness. Two properties have no concurrent form and run in the twin as immediate assertions only:
-``swap_instant`` of the swap harness and ``busy_bounded`` of the guard band harness.
+harness. Two are stronger than their immediate form. The concurrent ``swap_instant`` checks the
+swap instant against its definition in every cycle of the armed phase, and the concurrent
+``busy_bounded`` checks that the wire is busy for fewer successive words than the longest frame
+and its gap take, where the immediate form checks only the value of the busy count.
 
 ``make formal`` runs ``formal/run.sh``, which runs ``JOBS`` proofs and simulation twins at once, or
 under ``make ci`` as many as the jobs shared by all steps allow, with the slowest proofs first. It
@@ -182,6 +186,13 @@ commit 327a028. Each was run alone by ``formal/run.sh``, the script of ``make fo
 same two pinned cores while other work kept both of them busy, so their wall times are long and
 their processor times are the figures to compare. ``replay_buffer`` took 361 s of processor time
 (2,228 s wall) and ``replay_reach`` 22 s (232 s wall). The replay twin took 5 s.
+
+The concurrent forms of ``swap_instant`` and ``busy_bounded`` were added with commits c03fe86 and
+5dcd575. They are left out of the proof, and the proof models of the swap and guard band harnesses
+read with them are the same as before. Afterwards the two twins, ``swap_pair``, ``swap_reach`` and
+``guard`` were run again alone by ``formal/run.sh`` on three pinned cores shared with other work,
+and all passed. ``guard`` took 429 s of processor time (1,124 s wall), ``swap_pair`` 71 s of wall
+time and ``swap_reach`` 51 s. ``swap_all`` was not run again.
 
 The staging twin follows about 400 frames to the wire and 280 flushed frames. It first failed on the
 buffer's own checker ``only_flushed_lines_skipped``, which lost a flush mark when a flushed frame
@@ -578,6 +589,14 @@ by the simulation twin. An engine changed to stop holding old entries at or afte
 general tasks in an earlier run, and fails ``swap_pair`` on ``request_in_order`` as well as the
 simulation twin. Time steps, second rollover and reset in mid-traffic are outside the staging and
 swap harnesses.
+
+The immediate ``swap_instant`` is checked only while the reference walk holds the commit armed.
+The walk takes the new calendar as soon as its next old entry is at or after S, and at once when
+no old calendar runs, which often comes before the anchor unit answers. The proof therefore checks
+the swap instant of a first calendar only through the requests that follow it
+(``request_in_order``). In a copy of the twin that counted the cases, 109 of 304 entries into the
+armed phase came while the walk still held the commit armed. The concurrent form is checked in
+every cycle of the armed phase, in the twin only.
 
 No proof bounds the step sequence of ``stg_stage``. Its bound of 2,000 core cycles is checked by
 an assertion in simulation only. A harness for it needs the whole ``stg_stage`` with its
