@@ -854,15 +854,16 @@ next word's time (``rp_exact``).
      - passes
    * - ``rp_step_jumbo``
      - A capture of 16 records of 9,600 bytes at line rate, one loop, read with about 100 cycles
-       of latency, is replayed on three ports in turn: without a step, across a +200 ns step
-       30 us after its start and across a -200 ns step 31.5 us after its start. Both steps come
-       while a frame emitted behind the one on the wire waits for room in the staging buffer.
-       Every frame is a record of the capture, byte-exact, in order and sent once. The records
-       not sent are exactly those after the last one that started before the event, one or two,
-       and are counted in ``S_RP_FLUSHED``. The restart leaves no frame within a lookahead of the
-       event, no frame is late, and each replay ends done with its interrupt bit and counters
-       equal to the reference. Background frames on another port and the ended replay of the
-       first port are left as they were.
+       of latency, is replayed on three ports. The first replay has no step and ends before the
+       second is stepped by +200 ns 30 us into its capture. The third is armed after that step
+       and stepped by -200 ns 31.5 us into its capture. Both steps come while a frame emitted
+       behind the one on the wire waits for room in the staging buffer. Every frame is a record
+       of the capture, byte-exact, in order and sent once. The records not sent are exactly those
+       after the last one that started before the event, one or two, and are counted in
+       ``S_RP_FLUSHED``. The restart leaves no frame within a lookahead of the event, no frame is
+       late, and each replay ends done with its interrupt bit and counters equal to the
+       reference. The first replay is checked after both steps, which must leave it as it
+       ended, and background frames on the fourth port are left undisturbed.
      - fails
 
 Cover points

@@ -1,7 +1,9 @@
   // time steps while 9,600-byte replay frames fill the staging buffer
   localparam int JUMBO_RECORDS = 16;
   localparam int JUMBO_LEN = 9_600;
-  localparam int JUMBO_PHASES = 3;
+
+  // the control capture ends 49.2 us after its start, before the forward step
+  localparam longint JUMBO_FORWARD_DELAY_NS = 24_000;
 
   // capture records seen on the wire in each phase, by index, and their start words
   int     jumbo_index[PORTS][$];
@@ -132,44 +134,32 @@
     end
   endtask
 
-  // one phase: the capture on port p from 7 us ahead, a step fired at fire_ns after the start
-  // unless the offset is 0, and every check at the end
-  task automatic jumbo_phase(string name, int p, stg_capture_pkg::stg_capture cap, longint unsigned base,
-                             longint offset_ns, longint fire_ns);
-    fixed_t start;
-    longint event_at;
+  // records of a replay that has ended against the reference and the rules of its step
+  task automatic jumbo_finish(string name, int p, longint event_at, int flush_limit);
+    jumbo_wait_end(p, 80_000);
+    rp_end_check(p);
+    jumbo_check_phase(name, p, event_at, flush_limit);
+  endtask
+
+  task automatic jumbo_load(int p, stg_capture_pkg::stg_capture cap, longint unsigned base);
     jumbo_index[p].delete();
     jumbo_word[p].delete();
     rp_prepare(p, cap, rp_setup(base, cap, '0, 1, 0));
-    start = rp_grid_start(7_000);
-    rp_arm_at(p, start);
-    event_at = -1;
-    if (offset_ns != 0) jumbo_step_at(offset_ns, start + ns_fixed(fire_ns), event_at);
-    jumbo_wait_end(p, 80_000);
-    rp_end_check(p);
-    jumbo_check_phase(name, p, event_at, 2);
   endtask
 
-  // port counters and replay registers of a port that has ended, to show later steps left it alone
-  task automatic jumbo_snapshot(int p, output longint values[RP_COUNTERS + 2]);
-    logic [31:0] data;
-    for (int c = 0; c < RP_COUNTERS; c++) port_counter(p, RP_COUNTER_OFFSET[c], values[c]);
-    rp_read(p, RP_STATE, data);
-    values[RP_COUNTERS] = longint'(data);
-    rp_read(p, RP_LOOPS_DONE, data);
-    values[RP_COUNTERS+1] = longint'(data);
-  endtask
-
+  // The control replay runs without a step and ends before the forward step, which comes while
+  // the forward port is 30 us into its capture. The backward port is armed after the forward step
+  // and stepped 31.5 us into its capture, after the forward port has ended.
   task automatic test_rp_step_jumbo();
     mod_cfg_t none[$];
     stg_capture_pkg::stg_capture cap;
-    string names[JUMBO_PHASES] = '{"no_step", "forward", "backward"};
-    int ports[JUMBO_PHASES] = '{2, 0, 3};
-    longint offsets[JUMBO_PHASES] = '{0, 200, -200};
-    longint fire[JUMBO_PHASES] = '{0, 30_000, 31_500};
-    longint held[RP_COUNTERS + 2];
-    longint again[RP_COUNTERS + 2];
+    int control;
+    int forward;
+    int backward;
     int background;
+    fixed_t start;
+    longint forward_event;
+    longint backward_event;
     longint value;
     watchdog_words = 400_000;
     boot();
@@ -178,24 +168,30 @@
     mem.set_latency(90, 20);
     cap = new();
     cap.line_rate(JUMBO_RECORDS, JUMBO_LEN, 0, 17, 0, stg_capture_pkg::UDP_PAYLOAD_OFF);
+    control = 2;
+    forward = 0;
+    backward = 3;
+    background = 1;
 
     // background frames on a port without replay, checked by the scoreboard across both steps
-    background = 1;
     rp_background(background, 41, 64, 600, 160, 4_096);
-    jumbo_run_until(now() + ns_fixed(5_000));
 
-    // the same capture without a step, then a forward and a backward step on other ports
-    for (int phase = 0; phase < JUMBO_PHASES; phase++) begin
-      jumbo_phase(names[phase], ports[phase], cap, 64'h100_0000 * (phase + 1), offsets[phase], fire[phase]);
-      if (phase == 0) jumbo_snapshot(ports[0], held);
-    end
+    jumbo_load(control, cap, 64'h100_0000);
+    jumbo_load(forward, cap, 64'h200_0000);
+    start = rp_grid_start(7_000);
+    rp_arm_at(control, start);
+    rp_arm_at(forward, start + ns_fixed(JUMBO_FORWARD_DELAY_NS));
+    jumbo_step_at(200, start + ns_fixed(JUMBO_FORWARD_DELAY_NS + 30_000), forward_event);
 
-    // the control port kept its end state and counters through both steps
-    jumbo_snapshot(ports[0], again);
-    for (int c = 0; c < RP_COUNTERS + 2; c++) begin
-      expect_true(again[c] == held[c], $sformatf("port %0d: value %0d of its ended replay moved from %0d to %0d",
-                                                 ports[0], c, held[c], again[c]));
-    end
+    jumbo_load(backward, cap, 64'h300_0000);
+    start = rp_grid_start(7_000);
+    rp_arm_at(backward, start);
+    jumbo_step_at(-200, start + ns_fixed(31_500), backward_event);
+
+    // the control replay is checked last, so that both steps have passed it
+    jumbo_finish("backward", backward, backward_event, 2);
+    jumbo_finish("forward", forward, forward_event, 2);
+    jumbo_finish("no_step", control, -1, 0);
 
     // background traffic ran on and its port saw no replay and no flush
     disable_slot(background, 0);
