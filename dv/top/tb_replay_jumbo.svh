@@ -10,7 +10,7 @@
   longint jumbo_word[PORTS][$];
 
   // the capture record a received frame carries, or -1
-  function automatic int jumbo_record_of(int p, const ref byte unsigned raw[$]);
+  function automatic int jumbo_record_of(int p, byte unsigned raw[$]);
     stg_replay_ref_pkg::rp_expect_t x;
     byte unsigned body[$];
     if (raw.size() < 5) return -1;
