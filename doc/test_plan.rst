@@ -852,6 +852,19 @@ next word's time (``rp_exact``).
        a stop. Every frame, counter and timestamp entry equals the reference. The seed 1 line
        sends about 2,000 frames a port and the ``+long`` line 20,000.
      - passes
+   * - ``rp_step_jumbo``
+     - A capture of 16 records of 9,600 bytes at line rate, one loop, read with about 100 cycles
+       of latency, is replayed on three ports. The first replay has no step and ends before the
+       second is stepped by +200 ns 30 us into its capture. The third is armed after that step
+       and stepped by -200 ns 31.5 us into its capture. Both steps come while a frame emitted
+       behind the one on the wire waits for room in the staging buffer. Every frame is a record
+       of the capture, byte-exact, in order and sent once. The records not sent are exactly those
+       after the last one that started before the event, one or two, and are counted in
+       ``S_RP_FLUSHED``. The restart leaves no frame within a lookahead of the event, no frame is
+       late, and each replay ends done with its interrupt bit and counters equal to the
+       reference. The first replay is checked after both steps, which must leave it as it
+       ended, and background frames on the fourth port are left undisturbed.
+     - fails
 
 Cover points
 ------------
