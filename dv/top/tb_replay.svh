@@ -578,6 +578,8 @@
     fixed_t fire_first;
     fixed_t fire_second;
     longint event_at;
+    longint moved_lo;
+    longint moved_hi;
     watchdog_words = 400_000;
     boot();
     rp_models();
@@ -598,6 +600,14 @@
     rp_start(3, far, rp_setup(64'h4_0000, far, t0 + ns_fixed(30_000), 1, 1_000_000));
     rp_step_at(200, fire_first, event_at);
     expect_true(rp_first_beat[0] >= 0 && rp_first_beat[0] < event_at, "port 0: nothing fetched before the step");
+
+    // the move of port 2 as its record 1 shows it, which its later records must keep, because the
+    // second step widens the reference's window to the longest step sequence
+    rp_run_until(fire_second - ns_fixed(2_000));
+    expect_true(rp_ref[2].next_position == 2, $sformatf("port 2 sent %0d records before the second step, 2 expected",
+                                                        rp_ref[2].next_position));
+    moved_lo = rp_ref[2].shift_lo;
+    moved_hi = rp_ref[2].shift_hi;
     rp_step_at(10_000, fire_second, event_at);
     for (int p = 0; p < 4; p++) rp_finish(p, 150_000);
     $display("FIGURE rp_review1 shift_ns port 0 %0d to %0d, port 1 %0d to %0d, port 2 %0d to %0d, port 3 %0d to %0d",
@@ -605,6 +615,9 @@
              rp_ref[2].shift_hi, rp_ref[3].shift_lo, rp_ref[3].shift_hi);
     expect_true(rp_ref[0].shift_hi == 0 && rp_ref[3].shift_hi == 0, "an armed or sparse replay moved at a step");
     expect_true(rp_ref[1].shift_lo > 0 && rp_ref[2].shift_lo > 0, "a replay behind R did not move at a step");
+    expect_true(rp_ref[2].shift_lo <= moved_hi && rp_ref[2].shift_hi >= moved_lo,
+                $sformatf("port 2 moved by %0d to %0d ns at the first step and by %0d to %0d ns in all", moved_lo,
+                          moved_hi, rp_ref[2].shift_lo, rp_ref[2].shift_hi));
   endtask
 
   // loop count 1, the last record behind a long background build when the step comes
@@ -757,6 +770,7 @@
     fixed_t swap;
     logic [31:0] data;
     logic [1:0] resp;
+    longint bursts;
     watchdog_words = 400_000;
     sb.strict_on_time = 1;
     boot();
@@ -814,7 +828,7 @@
     rp_arm(0, RPR_PARAM);
     host.expect_read(22'(rp_reg(0, RP_STATE)), 32'(RPS_IDLE));
 
-    // calendar in force on port 1, ahead of time
+    // calendar in force on port 1, behind the parameters and ahead of time
     write_stream_desc(stream_default(300, 1, 0, 80));
     commit_streams(8_000);
     offset = '{500, 3_000};
@@ -823,6 +837,10 @@
     cfg_flush();
     commit_calendar(1, 12_000, 0, CR_NONE, swap);
     run_until(swap + ns_fixed(2_000));
+    bad = rp_setup(64'h20_0000, cap, rp_start_after(40_000), 1, 0);
+    bad.size = 0;
+    rp_program(1, bad);
+    rp_arm(1, RPR_PARAM);
     bad = rp_setup(64'h20_0000, cap, rp_start_after(-1_000), 1, 0);
     rp_program(1, bad);
     rp_arm(1, RPR_CALENDAR);
@@ -845,7 +863,9 @@
     rp_ref[0].arm(image, s.base, s.start, 1, 0, s.size);
     rp_divert[0] = 1;
     rp_baseline(0);
+    expect_true(mem.bursts == 0, $sformatf("%0d capture reads after refused arms alone", mem.bursts));
     rp_arm(0);
+    host.expect_read(22'(rp_reg(0, RP_REFUSAL)), 32'(RPR_PARAM));
     rp_arm(0, RPR_BUSY);
     rp_write(0, RP_SIZE, 32'd64, 1);
     rp_write(0, RP_BASE_LO, 32'h40_0000, 1);
@@ -861,10 +881,11 @@
     host.read(22'(WIN_GLOBAL_BASE + G_IRQ_STATUS), data, resp);
     expect_true(data[IRQ_CAL_REFUSED], "calendar commit refused for a replay without IRQ_CAL_REFUSED of port 0");
 
-    // a commit with no entries is taken while the replay is armed
+    // a commit with no entries is taken while the replay is armed, and busy goes ahead of it
     write_calendar(0, to_fixed('{sec: 11, ns: 0}), 10_000, no_offset, no_stream);
     cfg_flush();
     commit_calendar(0, 12_000, 0, CR_NONE, swap);
+    rp_arm(0, RPR_BUSY);
     rp_finish(0, 80_000);
 
     // the top of the address space is in range, and memory that reads zero is a format error
@@ -881,6 +902,20 @@
     rp_baseline(3);
     rp_arm(3);
     rp_finish(3, 60_000);
+
+    // refused arms of ended replays keep their registers and read nothing
+    rp_write(3, RP_SIZE, 32'd0);
+    bursts = mem.bursts;
+    rp_arm(3, RPR_PARAM);
+    host.expect_read(22'(rp_reg(3, RP_ERR_ADDR_LO)), s.base[31:0]);
+    host.expect_read(22'(rp_reg(3, RP_ERR_ADDR_HI)), 32'(s.base[47:32]));
+    host.expect_read(22'(rp_reg(0, RP_LOOPS_DONE)), 32'd1);
+    rp_program(0, rp_setup(64'h10_0000, cap, rp_start_after(-1_000), 1, 0));
+    rp_arm(0, RPR_TIME);
+    host.expect_read(22'(rp_reg(0, RP_LOOPS_DONE)), 32'd1);
+    rp_run_ns(5_000);
+    expect_true(mem.bursts == bursts, $sformatf("%0d capture reads after refused arms of ended replays",
+                                                mem.bursts - bursts));
 
     // a done replay arms again
     s = rp_setup(64'h10_0000, cap, rp_start_after(30_000), 1, 0);
@@ -943,6 +978,11 @@
     host.read(22'(commit_base + G_CAL_STATUS), data, resp);
     expect_true(data[1:0] == CS_PENDING || data[1:0] == CS_DONE, $sformatf("port 0 commit state %0d", data[1:0]));
     swap = model.cal_commit(0, change);
+
+    // the refused arm leaves port 0 idle and reads nothing
+    host.expect_read(22'(rp_reg(0, RP_STATE)), 32'(RPS_IDLE));
+    rp_run_ns(2_000);
+    expect_true(mem.bursts == 0, $sformatf("%0d capture reads after a refused arm", mem.bursts));
 
     // port 1: the arm first, then the commit, which is refused for the replay
     offset = '{900};
@@ -1182,7 +1222,7 @@
     rx_check_consumed();
   endtask
 
-  // timestamp entries of replay frames, with a late one and a bad fcs
+  // timestamp entries of replay frames, with a late one and a bad fcs, both flagged
   task automatic test_rp_timestamps();
     stg_capture_pkg::stg_capture cap[2];
     watchdog_words = 400_000;
@@ -1194,8 +1234,8 @@
       for (int i = 0; i < 16; i++) begin
         longint t;
         t = (i == 9) ? 600 * 8 - 100 : 600 * i;
-        cap[p].add(rp_record_l2(96 + 8 * i, t, 60 + p, i, 32'hA500_0000 + p * 256 + i, 1, i % 2 == 0 || i == 9,
-                                i == 11));
+        cap[p].add(rp_record_l2(96 + 8 * i, t, 60 + p, i, 32'hA500_0000 + p * 256 + i, 1,
+                                i % 2 == 0 || i == 9 || i == 11, i == 11));
       end
       rp_allow_late[p] = 0;
       rp_start(p, cap[p], rp_setup(64'h10_0000 * (p + 1), cap[p], rp_start_after(15_000), 2, 12_000));
@@ -1205,7 +1245,7 @@
     $display("FIGURE rp_timestamps entries %0d late %0d %0d", rp_ts_expected(), rp_late[0], rp_late[1]);
     expect_true(rp_late[0] == 2 && rp_late[1] == 2, $sformatf("%0d and %0d late frames, 2 each expected", rp_late[0],
                                                                rp_late[1]));
-    rp_check_timestamps(18 * 2);
+    rp_check_timestamps(20 * 2);
     rp_end_check(0);
     rp_end_check(1);
   endtask
