@@ -1498,6 +1498,8 @@
                rp_frames[p], rp_late[p], rp_exact[p], flushed, rp_be_frames[p], (p == PORTS - 1) ? 0 : loops);
       expect_true(rp_frames[p] >= target, $sformatf("port %0d sent %0d replay frames, %0d wanted", p, rp_frames[p],
                                                     target));
+      expect_true(rp_late[p] == 0, $sformatf("port %0d: %0d replay frames late beside background traffic", p,
+                                             rp_late[p]));
       expect_true(rp_be_frames[p] > 0, $sformatf("port %0d: no background frame", p));
     end
     rp_memory_figure("rp_exact");
