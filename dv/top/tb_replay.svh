@@ -1259,6 +1259,7 @@
     int held;
     int ahead;
     int after_header;
+    logic [1:0] resp;
     watchdog_words = 600_000;
     boot();
     rp_models();
@@ -1279,11 +1280,16 @@
     expect_true(rp_late[0] == 0, $sformatf("%0d replay frames late beside background traffic", rp_late[0]));
     expect_true(rp_be_frames[0] > 40, $sformatf("%0d background frames beside 40 replay frames", rp_be_frames[0]));
 
-    // 8 us read latency: no background frame starts between the arm and the first beat
+    // 8 us read latency: no background frame starts between the arm and the first beat, counted
+    // from the arm's response
     mem.set_latency(3_125, 0);
     rp_run_ns(10_000);
-    rp_start(0, cap, rp_setup(64'h10_0000, cap, rp_start_after(30_000), 1, 0));
+    rp_prepare(0, cap, rp_setup(64'h10_0000, cap, rp_start_after(30_000), 1, 0));
+    rp_ref[0].arm(rp_image[0], rp_setups[0].base, rp_setups[0].start, 1, 0, rp_setups[0].size);
+    rp_first_beat[0] = -1;
+    host.write(22'(rp_reg(0, RP_CTRL)), 32'(1 << RP_CTRL_ARM), resp);
     armed_word = word;
+    expect_true(resp == 2'b00, $sformatf("port 0 arm answered %0d", resp));
     rp_run_ns(12_000);
     held = 0;
     ahead = 0;
