@@ -1440,6 +1440,7 @@
                                                                       rp_frames[p], count, rp_late[p]));
     end
     rp_memory_figure("rp_mixed_lengths");
+    expect_true(mem.interleaved_beats > 0, "read data of the four ports never interleaved");
   endtask
 
   // target: at least 20,000 frames a port with loops, background load, two steps and a stop, every
