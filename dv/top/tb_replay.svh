@@ -885,6 +885,8 @@
     write_calendar(0, to_fixed('{sec: 11, ns: 0}), 10_000, no_offset, no_stream);
     cfg_flush();
     commit_calendar(0, 12_000, 0, CR_NONE, swap);
+    host.read(22'(WIN_GLOBAL_BASE + G_CAL_COMMIT_BASE + G_CAL_STATUS), data, resp);
+    expect_true(data[1:0] == CS_PENDING, $sformatf("port 0 commit state %0d, pending expected", data[1:0]));
     rp_arm(0, RPR_BUSY);
     rp_finish(0, 80_000);
 
