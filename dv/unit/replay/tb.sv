@@ -306,6 +306,7 @@ module tb;
   int stopped_seen[P];
   int error_seen[P];
   bit path_hold = 1'b0;
+  bit take_forced[P];
   int next_known = 0;
   int copy_lag_max = 0;
   bit next_skip[P];
@@ -458,8 +459,15 @@ module tb;
           errors++;
         end
 
-        // take the oldest emitted record
-        if (!path_hold && !step.valid && !rp_taken[gp] && path_q[gp].size() != 0
+        // take the oldest emitted record, or the one a review case hands to the lane
+        if (take_forced[gp] && !rp_taken[gp] && path_q[gp].size() != 0) begin
+          item_t head;
+          rp_taken[gp] <= 1'b1;
+          head = path_q[gp].pop_front();
+          head.taken_at = cycle;
+          copy_q[gp].push_back(head);
+          take_forced[gp] = 1'b0;
+        end else if (!path_hold && !step.valid && !rp_taken[gp] && path_q[gp].size() != 0
             && copy_q[gp].size() < 2 && $urandom_range(0, 99) < take_pct[gp]) begin
           item_t head;
           rp_taken[gp] <= 1'b1;
@@ -1319,6 +1327,10 @@ module tb;
     end
   endtask
 
+`ifdef REPLAY_REVIEW
+`include "review_cases.svh"
+`endif
+
   initial begin
     for (int p = 0; p < P; p++) begin
       exp_end[p] = -1;
@@ -1329,6 +1341,9 @@ module tb;
       set_lane(p, 100, 100, 100);
     end
     do_reset();
+`ifdef REPLAY_REVIEW
+    review_cases();
+`else
     test_reset_values();
     test_carry();
     test_registers();
@@ -1358,6 +1373,7 @@ module tb;
       $error("interleaving, reorder, a write meeting a read, or a step case not exercised");
       errors++;
     end
+`endif
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
