@@ -89,7 +89,51 @@
     end
   endtask
 
+  // RP_ERR_ADDR must read 0 until a format error is taken and the header address from then on.
+  // The host pace with random gaps moves the reads against the cycle of the error.
+  task automatic review_error_address_window(int run);
+    longint base;
+    longint expected;
+    int unsigned rdata;
+    int hits;
+    $display("format error address polled, run %0d", run);
+    base = 64'h7_0000_0000 + 64'h1_0000 * run;
+    cap[1].delete();
+    for (int i = 0; i < 7; i++) cap[1].push_back(make_record(150 * i, 200 + 40 * i));
+    set_lane(1, 100, 100, 100);
+    write_capture(1, base);
+    mem[cap_base[1] + cap_offset[1][4] + 8] = 8'd59;
+    mem[cap_base[1] + cap_offset[1][4] + 9] = 8'd0;
+    expected = cap_base[1] + cap_offset[1][4];
+    rp_start[1] = now_ns() + 12_000;
+    rp_period[1] = 0;
+    rp_loops[1] = 1;
+    shift[1] = 0;
+    exp_next[1] = 0;
+    exp_end[1] = 4;
+    done_seen[1] = 0;
+    stopped_seen[1] = 0;
+    error_seen[1] = 0;
+    program_port(1, cap_base[1], cap_size[1], rp_start[1], 1, 0);
+    reg_write(rp_addr(1, RP_CTRL), 1);
+    hits = 0;
+    for (int i = 0; i < 20_000 && hits < 4; i++) begin
+      reg_read(rp_addr(1, RP_ERR_ADDR_LO), rdata);
+      repeat ($urandom_range(0, 4)) @(posedge clk);
+      if (rdata == 32'(expected)) hits++;
+      else if (rdata != 0) begin
+        $error("RP_ERR_ADDR_LO read %0h, neither 0 nor the header address %0h", rdata,
+               32'(expected));
+        errors++;
+      end
+    end
+    wait_state(1, RPS_FORMAT_ERROR, 100_000);
+    check_end(1, RPS_FORMAT_ERROR, 4);
+    expect_reg(rp_addr(1, RP_ERR_ADDR_LO), 32'(expected), "error address");
+  endtask
+
   task automatic review_cases();
     review_rready_after_reset();
+    for (int k = 0; k < 20; k++) review_error_address_window(k);
     review_take_in_sequence();
   endtask
