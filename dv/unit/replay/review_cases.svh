@@ -1,5 +1,3 @@
-  // directed cases of the replay review, run by the replay_review test
-
   // m_axi_rready must be high in every cycle outside reset, the first one after it included
   task automatic review_rready_after_reset();
     $display("rready in the first cycle after reset");
