@@ -60,16 +60,15 @@ module stg_replay_emit
 
   localparam int unsigned REQ_DEPTH = 2;
 
-  typedef enum logic [2:0] {
-    RESTART_IDLE    = 3'd0,
-    RESTART_CAPTURE = 3'd1,
-    RESTART_WAIT    = 3'd2,
-    RESTART_LIMIT   = 3'd3,
-    RESTART_LOAD    = 3'd4
+  typedef enum logic [1:0] {
+    RESTART_IDLE  = 2'd0,
+    RESTART_WAIT  = 2'd1,
+    RESTART_LIMIT = 2'd2,
+    RESTART_LOAD  = 2'd3
   } restart_state_e;
 
   restart_state_e                           restart;
-  logic                                     rewind_seen;
+  logic                                     capture;
   stg_time_t                                reanchor;
   rp_resume_t                               resume;
   logic           [             PEND_W-1:0] budget;
@@ -279,7 +278,7 @@ module stg_replay_emit
   assign pend_push.place = hold_item.place;
   assign pend_push.next_pos = hold_item.next_pos;
   assign pend_push.len = hold_item.attr.len;
-  assign pend_flush = start || (restart != RESTART_IDLE);
+  assign pend_flush = start || capture;
 
   stg_fifo #(
       .T    (rp_pend_t),
@@ -302,7 +301,11 @@ module stg_replay_emit
   assign copy.next_pos = pend_head.next_pos;
   assign copy.len = pend_head.len;
 
-  assign discard_valid = (restart == RESTART_CAPTURE);
+  // The pending queue is kept until the rewind ends, because a job that asked for lines before the
+  // step can still be granted them and take the queue's head during the sequence. No take comes
+  // with rewind_done, since the sequence ends only when the lane holds no old job.
+  assign capture = (restart == RESTART_WAIT) && rewind_done && !step.valid;
+  assign discard_valid = capture;
   assign discard_count = pend_count;
 
   // restart after a step
@@ -323,7 +326,6 @@ module stg_replay_emit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart     <= RESTART_IDLE;
-      rewind_seen <= 1'b0;
       reanchor    <= '0;
       resume      <= '0;
       budget      <= '0;
@@ -339,7 +341,6 @@ module stg_replay_emit
 
       if (start) begin
         restart            <= RESTART_IDLE;
-        rewind_seen        <= 1'b0;
         resume             <= '0;
         resume.place.start <= start_time;
         budget             <= '0;
@@ -368,8 +369,7 @@ module stg_replay_emit
         end
 
         if (step.valid) begin
-          restart     <= RESTART_CAPTURE;
-          rewind_seen <= 1'b0;
+          restart <= RESTART_WAIT;
           // Only a replay that had ended before the event word sends its discarded records again.
           // A stop needs an armed or running replay, so one inside the sequence leaves this clear.
           if (restart == RESTART_IDLE) begin
@@ -377,18 +377,14 @@ module stg_replay_emit
           end
         end else begin
           case (restart)
-            RESTART_CAPTURE: begin
-              if (pend_valid) begin
-                resume.place <= pend_head.place;
-                resume.next_loop <= 1'b0;
-              end
-              budget <= budget_keep ? budget + pend_count : '0;
-              rewind_seen <= rewind_done;
-              restart <= RESTART_WAIT;
-            end
-
+            // restart at the oldest record not taken, the rest of the queue discarded
             RESTART_WAIT: begin
-              if (rewind_done || rewind_seen) begin
+              if (capture) begin
+                if (pend_valid) begin
+                  resume.place <= pend_head.place;
+                  resume.next_loop <= 1'b0;
+                end
+                budget  <= budget_keep ? budget + pend_count : '0;
                 restart <= RESTART_LIMIT;
               end
             end
@@ -431,34 +427,107 @@ module stg_replay_emit
   assign unused_signals = ^{req_count, hold_item.anchor};
 
 `ifndef SYNTHESIS
+  // Model of the records emitted and not yet taken, kept apart from the queue and its gating. It
+  // gives the place where each emission must follow on, and the last record before the end.
+  typedef struct packed {
+    logic [RP_OFF_W-1:0]  offset;
+    logic [RP_LOOP_W-1:0] loop;
+  } model_place_t;
+
+  model_place_t                model_pend       [$];
+  int unsigned                 model_count;
+  model_place_t                model_next;
+  model_place_t                model_last;
+  model_place_t                emitted_place;
+  rp_row_t                     emitted_last_row;
+  logic         [   LEN_W-1:0] emitted_lines;
+  logic         [RP_OFF_W-1:0] emitted_bytes;
+
+  assign emitted_place.offset = hold_item.place.offset;
+  assign emitted_place.loop = hold_item.place.loop;
+  assign emitted_lines = (hold_item.attr.len + LEN_W'(11)) >> 4;
+  assign emitted_bytes = RP_OFF_W'(RP_SLOT_BYTES) * (RP_OFF_W'(1) + RP_OFF_W'(emitted_lines));
+  assign emitted_last_row = RP_ROWC_W'((hold_item.place.pos + RP_SLOTC_W'(emitted_lines)) >> 2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || start) begin
+      model_pend.delete();
+      model_next <= '0;
+      model_last <= '0;
+    end else begin
+      if (taken && model_pend.size() != 0) begin
+        void'(model_pend.pop_front());
+      end
+      if (emit) begin
+        model_pend.push_back(emitted_place);
+        if (!ended) begin
+          model_last <= emitted_place;
+        end
+        if (hold_item.loop_end) begin
+          model_next.offset <= '0;
+          model_next.loop   <= emitted_place.loop + 1'b1;
+        end else begin
+          model_next.offset <= emitted_place.offset + emitted_bytes;
+          model_next.loop   <= emitted_place.loop;
+        end
+      end
+      if (capture) begin
+        if (model_pend.size() != 0) begin
+          model_next <= model_pend[0];
+        end
+        model_pend.delete();
+      end
+    end
+    model_count <= model_pend.size();
+  end
+
   /* verilator lint_off SYNCASYNCNET */
-  pend_never_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> pend_in_ready)
-  else $error("stg_replay_emit: pending queue full at an emission");
+  pend_within_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    model_count <= PEND_DEPTH && 32'(pend_count) == model_count)
+  else
+    $error(
+        "stg_replay_emit: %0d records pending, queue counts %0d of %0d",
+        model_count,
+        pend_count,
+        PEND_DEPTH
+    );
 
   taken_is_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) taken |-> pend_valid && restart == RESTART_IDLE)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    taken |-> model_count != 0 && !capture
+              && (restart == RESTART_IDLE || restart == RESTART_WAIT))
   else $error("stg_replay_emit: record taken that was not emitted or was discarded");
 
-  one_emission_a_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !error_take)
-  else $error("stg_replay_emit: emission and error in one cycle");
+  emitted_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> emitted_place == model_next)
+  else
+    $error(
+        "stg_replay_emit: record at offset %0h of loop %0d emitted, %0h of loop %0d next",
+        emitted_place.offset,
+        emitted_place.loop,
+        model_next.offset,
+        model_next.loop
+    );
 
   emitted_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> time_lt(hold_sched, limit))
   else $error("stg_replay_emit: record emitted at or past the lookahead limit");
 
   emitted_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !row_before(
-      written_row, hold_item.end_row
-  ) && !(error_valid && row_before(
-      error_row, hold_item.end_row
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> row_before(
+      emitted_last_row, written_row
+  ) && !(error_valid && !row_before(
+      emitted_last_row, error_row
   )))
   else $error("stg_replay_emit: record emitted before all its rows were written without error");
 
-  budget_only_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) emit && ended |-> budget != '0)
-  else $error("stg_replay_emit: emission after the end with no record to send again");
+  reemitted_before_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    emit && ended |-> emitted_place.loop < model_last.loop
+                      || (emitted_place.loop == model_last.loop
+                          && emitted_place.offset <= model_last.offset))
+  else $error("stg_replay_emit: record after the last one before the end emitted again");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
