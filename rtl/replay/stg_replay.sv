@@ -230,32 +230,31 @@ module stg_replay #(
   assign m_axi_arburst = BURST_INCR;
 
   // read data: every beat is taken, registered, then written to its port's next row
-  logic                 rready_q;
   logic [CFG.ports-1:0] beat_valid;
   logic                 beat_error;
   logic [RP_DATA_W-1:0] beat_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rready_q   <= 1'b0;
       beat_valid <= '0;
       beat_error <= 1'b0;
     end else begin
-      rready_q <= 1'b1;
       for (int p = 0; p < CFG.ports; p++) begin
-        beat_valid[p] <= m_axi_rvalid && rready_q && (32'(m_axi_rid) == p);
+        beat_valid[p] <= m_axi_rvalid && (32'(m_axi_rid) == p);
       end
       beat_error <= m_axi_rresp[1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (m_axi_rvalid && rready_q) begin
+    if (m_axi_rvalid) begin
       beat_data <= m_axi_rdata;
     end
   end
 
-  assign m_axi_rready = rready_q;
+  // Ready is the reset register itself, so it is high from the first cycle after reset. A flop
+  // set behind that register would rise a cycle late.
+  assign m_axi_rready = rst_n;
 
   // ports
   for (genvar p = 0; p < CFG.ports; p++) begin : g_port
@@ -323,14 +322,9 @@ module stg_replay #(
   else
     $error("stg_replay: burst of %0d beats at 0x%0h crosses 1 KB", m_axi_arlen + 1, m_axi_araddr);
 
-  // rready rises in the first cycle after reset and stays high
-  rready_stays_high :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready |=> m_axi_rready)
-  else $error("stg_replay: rready dropped outside reset");
-
-  beat_never_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rready)
-  else $error("stg_replay: beat offered while rready is low");
+  beat_for_a_port :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> 32'(m_axi_rid) < CFG.ports)
+  else $error("stg_replay: beat with ID %0d, which no port requests", m_axi_rid);
 
   // a port that keeps its request waits for at most one grant to each other port
   int unsigned passed[CFG.ports];
