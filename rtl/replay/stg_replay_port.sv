@@ -75,7 +75,6 @@ module stg_replay_port
   logic          [              2:0] outcome;
   logic          [              2:0] refusal;
   logic                              ended;
-  logic                              format_fresh;
   logic          [RP_ADDR_W_MAX-1:0] error_addr;
   logic          [   INFLIGHT_W-1:0] inflight;
 
@@ -330,7 +329,7 @@ module stg_replay_port
         state <= RPS_DRAINING;
         if (error_kind == RP_ITEM_FORMAT) begin
           outcome    <= RPS_FORMAT_ERROR;
-          error_addr <= RP_ADDR_W_MAX'(error_offset);
+          error_addr <= wide_add(base, error_offset, 1'b0);
         end else begin
           outcome    <= RPS_BUS_ERROR;
           error_addr <= bus_error_addr;
@@ -339,23 +338,12 @@ module stg_replay_port
         ended   <= 1'b1;
         outcome <= RPS_DONE;
         state   <= RPS_DRAINING;
-      end else if (outcome == RPS_FORMAT_ERROR && format_fresh) begin
-        error_addr <= wide_add(base, error_addr[RP_OFF_W-1:0], 1'b0);
       end else if (state == RPS_DRAINING && drained) begin
         state       <= outcome;
         done_evt    <= (outcome == RPS_DONE);
         stopped_evt <= (outcome == RPS_STOPPED);
         error_evt   <= (outcome == RPS_FORMAT_ERROR) || (outcome == RPS_BUS_ERROR);
       end
-    end
-  end
-
-  // the base is added to the offset of a format error in the cycle after it is taken
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      format_fresh <= 1'b0;
-    end else begin
-      format_fresh <= error_take && !end_now && (error_kind == RP_ITEM_FORMAT);
     end
   end
 
