@@ -129,9 +129,3 @@
     check_end(1, RPS_FORMAT_ERROR, 4);
     expect_reg(rp_addr(1, RP_ERR_ADDR_LO), 32'(expected), "error address");
   endtask
-
-  task automatic review_cases();
-    review_rready_after_reset();
-    for (int k = 0; k < 20; k++) review_error_address_window(k);
-    review_take_in_sequence();
-  endtask

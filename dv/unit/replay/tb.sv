@@ -1327,9 +1327,7 @@ module tb;
     end
   endtask
 
-`ifdef REPLAY_REVIEW
 `include "review_cases.svh"
-`endif
 
   initial begin
     for (int p = 0; p < P; p++) begin
@@ -1341,9 +1339,7 @@ module tb;
       set_lane(p, 100, 100, 100);
     end
     do_reset();
-`ifdef REPLAY_REVIEW
-    review_cases();
-`else
+    review_rready_after_reset();
     test_reset_values();
     test_carry();
     test_registers();
@@ -1356,6 +1352,8 @@ module tb;
     test_step(1'b1);
     test_step_armed();
     test_step_stop();
+    review_take_in_sequence();
+    for (int k = 0; k < 20; k++) review_error_address_window(k);
     test_reset();
     test_arbiter();
     test_slow_memory();
@@ -1373,7 +1371,6 @@ module tb;
       $error("interleaving, reorder, a write meeting a read, or a step case not exercised");
       errors++;
     end
-`endif
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

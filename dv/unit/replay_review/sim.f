@@ -1,5 +1,0 @@
-+define+REPLAY_REVIEW
--f rtl/stg_common.f
--f rtl/replay/replay.f
-+incdir+dv/unit/replay
-dv/unit/replay/tb.sv
