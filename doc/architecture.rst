@@ -960,7 +960,8 @@ it is empty or accepted in the same cycle. The grant reserves the rows at once (
 the last burst of a loop is granted the fetch returns to the base, so the next loop follows without
 a gap, and it stops after the last loop, at the end of emission or at the first bus error.
 
-``m_axi_rready`` rises in the first cycle after reset and stays high. Every beat is registered with
+``m_axi_rready`` is the core reset register itself, so it is low in reset and high from the first
+cycle after it. Every beat is registered with
 its ID and response and written one cycle later into its port's next row (``written_row``). A
 second walk over the capture, advanced per beat, gives each beat its address, which the fetch
 latches with the row at the first beat with ``SLVERR`` or ``DECERR``.
@@ -1007,11 +1008,15 @@ does not limit emission. A full queue would hold emission back rather than lose 
 Step restart
 ~~~~~~~~~~~~
 
-A step empties the request FIFO in its event word and holds the parser and the emission stages. In
-the next cycle the engine takes the pending queue's head as its restart point, or, with the queue
-empty, the place after the last record emitted, counts the queue as discarded and empties it. After
-``rewind_done`` it latches R from the lookahead limit, reloads the parser at the restart point and
-marks the first record. The hold stage compares that record's L + r with R and forms R - r in one
+A step empties the request FIFO in its event word and holds the parser and the emission stages. The
+pending queue is kept through the sequence, because a job that asked the stage for lines before the
+step keeps its request and can be granted them during the sequence. Its ``rp_taken`` then pops the
+head as usual, and the frame is copied, staged and flushed with a count. No take comes with or after
+``rewind_done``, since the sequence ends only when the lane holds no old job. In the cycle of
+``rewind_done`` the engine takes the queue's head as its restart point, or, with the queue empty,
+the place after the last record emitted, counts the queue as discarded and empties it. In the next
+cycle it latches R from the lookahead limit, then reloads the parser at the restart point and marks
+the first record. The hold stage compares that record's L + r with R and forms R - r in one
 stage, and in the next it replaces the time with R and returns R - r to the parser as the new loop
 start when L + r was below R. The parser waits for that answer before it reads the next header. The
 record then carries R - r as its L, and so does the restart point, so the pending queue and a later
