@@ -301,10 +301,10 @@ module stg_replay_emit
   assign copy.next_pos = pend_head.next_pos;
   assign copy.len = pend_head.len;
 
-  // The pending queue is kept until the rewind ends, because a job that asked for lines before the
-  // step can still be granted them and take the queue's head during the sequence. No take comes
-  // with rewind_done, since the sequence ends only when the lane holds no old job.
-  assign capture = (restart == RESTART_WAIT) && rewind_done && !step.valid;
+  // The pending queue is kept until the rewind has ended, because a job that asked for lines before
+  // the step can still be granted them and take the queue's head during the sequence. It is read
+  // in the cycle after rewind_done, when the lane holds no replay job that could take it.
+  assign capture = (restart == RESTART_LIMIT);
   assign discard_valid = capture;
   assign discard_count = pend_count;
 
@@ -368,6 +368,16 @@ module stg_replay_emit
           resume.next_loop <= 1'b0;
         end
 
+        // A step in the capture cycle still takes the restart point, and its own rewind end then
+        // finds the queue empty.
+        if (capture) begin
+          if (pend_valid) begin
+            resume.place <= pend_head.place;
+            resume.next_loop <= 1'b0;
+          end
+          budget <= budget_keep ? budget + pend_count : '0;
+        end
+
         if (step.valid) begin
           restart <= RESTART_WAIT;
           // Only a replay that had ended before the event word sends its discarded records again.
@@ -377,14 +387,8 @@ module stg_replay_emit
           end
         end else begin
           case (restart)
-            // restart at the oldest record not taken, the rest of the queue discarded
             RESTART_WAIT: begin
-              if (capture) begin
-                if (pend_valid) begin
-                  resume.place <= pend_head.place;
-                  resume.next_loop <= 1'b0;
-                end
-                budget  <= budget_keep ? budget + pend_count : '0;
+              if (rewind_done) begin
                 restart <= RESTART_LIMIT;
               end
             end
