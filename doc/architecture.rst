@@ -1011,12 +1011,11 @@ Step restart
 A step empties the request FIFO in its event word and holds the parser and the emission stages. The
 pending queue is kept through the sequence, because a job that asked the stage for lines before the
 step keeps its request and can be granted them during the sequence. Its ``rp_taken`` then pops the
-head as usual, and the frame is copied, staged and flushed with a count. No take comes with or after
-``rewind_done``, since the sequence ends only when the lane holds no old job. In the cycle of
-``rewind_done`` the engine takes the queue's head as its restart point, or, with the queue empty,
-the place after the last record emitted, counts the queue as discarded and empties it. In the next
-cycle it latches R from the lookahead limit, then reloads the parser at the restart point and marks
-the first record. The hold stage compares that record's L + r with R and forms R - r in one
+head as usual, and the frame is copied, staged and flushed with a count. The sequence ends only when
+the lane holds no old job, so no take comes after ``rewind_done``. In the next cycle the engine takes
+the queue's head as its restart point, or, with the queue empty, the place after the last record
+emitted, counts the queue as discarded and empties it. In the same cycle it latches R from the
+lookahead limit, and it then reloads the parser at the restart point and marks the first record. The hold stage compares that record's L + r with R and forms R - r in one
 stage, and in the next it replaces the time with R and returns R - r to the parser as the new loop
 start when L + r was below R. The parser waits for that answer before it reads the next header. The
 record then carries R - r as its L, and so does the restart point, so the pending queue and a later
