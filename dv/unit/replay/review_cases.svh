@@ -16,14 +16,16 @@
   // A record whose lane asked for staging lines before a step keeps its request and is granted
   // them inside the step sequence, so the lane takes and copies it and the stage flushes it with
   // a count. Its lines must be its own, and the restart begins at the oldest record not copied,
-  // the one after it.
-  task automatic review_take_in_sequence();
+  // the one after it. The take comes take_delay cycles after the event word, 0 being the event word
+  // itself, and rewind_done rewind_gap cycles after the frame's flush event.
+  task automatic review_take_in_sequence(int take_delay, int rewind_gap);
     longint oldest;
     longint reanchor;
     longint s0;
     longint asked;
     int unsigned flushed_count;
-    $display("record taken inside a step sequence");
+    $display("record taken %0d cycles after a step's event word, rewind end %0d cycles later",
+             take_delay, rewind_gap);
     cap[0].delete();
     for (int i = 0; i < 6; i++) cap[0].push_back(make_record(3000 * i, 900 + 100 * i));
     set_lane(0, 100, 0, 100);
@@ -36,12 +38,13 @@
     while (copy_q[0].size() != 0) @(posedge clk);
     while (launch_wait[0].size() != 0) @(posedge clk);
 
-    // step, then the grant of record 1 three cycles after the event word
+    // step, then the grant of record 1
     @(posedge clk);
     path_hold = 1'b1;
     step_delta_ps = 500 * 1000;
     step_now <= 1'b1;
-    repeat (5) @(posedge clk);
+    repeat (take_delay) @(posedge clk);
+    @(negedge clk);
     asked = path_q[0][0].index;
     take_forced[0] = 1'b1;
     while (take_forced[0]) @(posedge clk);
@@ -64,7 +67,7 @@
     flushed_count = 32'(flushed[0]);
 
     // rewind end and the restart point
-    repeat (40) @(posedge clk);
+    repeat (rewind_gap) @(posedge clk);
     rewind_done <= '1;
     @(negedge clk);
     reanchor = from_time(tl) + LOOKAHEAD;
