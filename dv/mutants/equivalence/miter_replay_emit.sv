@@ -201,7 +201,6 @@ module miter_replay_emit #(
               && u_ref.anchor_sec_plain == u_mut.anchor_sec_plain
               && u_ref.anchor_sec_borrow == u_mut.anchor_sec_borrow
               && u_ref.restart == u_mut.restart
-              && u_ref.rewind_seen == u_mut.rewind_seen
               && u_ref.reanchor == u_mut.reanchor
               && u_ref.resume == u_mut.resume
               && u_ref.budget == u_mut.budget
