@@ -306,6 +306,7 @@ module tb;
   int stopped_seen[P];
   int error_seen[P];
   bit path_hold = 1'b0;
+  bit take_forced[P];
   int next_known = 0;
   int copy_lag_max = 0;
   bit next_skip[P];
@@ -458,8 +459,15 @@ module tb;
           errors++;
         end
 
-        // take the oldest emitted record
-        if (!path_hold && !step.valid && !rp_taken[gp] && path_q[gp].size() != 0
+        // take the oldest emitted record, or the one a review case hands to the lane
+        if (take_forced[gp] && !rp_taken[gp] && path_q[gp].size() != 0) begin
+          item_t head;
+          rp_taken[gp] <= 1'b1;
+          head = path_q[gp].pop_front();
+          head.taken_at = cycle;
+          copy_q[gp].push_back(head);
+          take_forced[gp] = 1'b0;
+        end else if (!path_hold && !step.valid && !rp_taken[gp] && path_q[gp].size() != 0
             && copy_q[gp].size() < 2 && $urandom_range(0, 99) < take_pct[gp]) begin
           item_t head;
           rp_taken[gp] <= 1'b1;
@@ -1319,6 +1327,8 @@ module tb;
     end
   endtask
 
+`include "review_cases.svh"
+
   initial begin
     for (int p = 0; p < P; p++) begin
       exp_end[p] = -1;
@@ -1329,6 +1339,7 @@ module tb;
       set_lane(p, 100, 100, 100);
     end
     do_reset();
+    review_rready_after_reset();
     test_reset_values();
     test_carry();
     test_registers();
@@ -1341,6 +1352,11 @@ module tb;
     test_step(1'b1);
     test_step_armed();
     test_step_stop();
+    review_take_in_sequence(5, 40);
+    review_take_in_sequence(0, 1);
+    review_take_in_sequence(1, 2);
+    review_take_in_sequence(12, 1);
+    for (int k = 0; k < 20; k++) review_error_address_window(k);
     test_reset();
     test_arbiter();
     test_slow_memory();
