@@ -864,7 +864,7 @@ next word's time (``rp_exact``).
        late, and each replay ends done with its interrupt bit and counters equal to the
        reference. The first replay is checked after both steps, which must leave it as it
        ended, and background frames on the fourth port are left undisturbed.
-     - fails
+     - passes
 
 Cover points
 ------------
