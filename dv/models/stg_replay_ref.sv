@@ -104,6 +104,15 @@ package stg_replay_ref_pkg;
     longint          stop_last;
     longint          stop_slack_ns = 200;
 
+    // Words in which the stop was written and answered. A stop that may fall in a step sequence
+    // loses the lower bound of its window, and one surely at or after the event word also bounds
+    // the records of the restart by the time it reached the core.
+    longint          stop_issued;
+    longint          stop_reached;
+    bit              stop_in_step;
+    bit              stop_limit_on;
+    fixed_t          stop_limit;
+
     function new(int port_index, stg_timeline line);
       port = port_index;
       timeline = line;
@@ -145,6 +154,11 @@ package stg_replay_ref_pkg;
       ts_expected.delete();
       stop_first = -1;
       stop_last = -1;
+      stop_issued = -1;
+      stop_reached = -1;
+      stop_in_step = 0;
+      stop_limit_on = 0;
+      stop_limit = '0;
     endfunction
 
     function logic [31:0] image_le(longint unsigned offset, int width);
@@ -392,6 +406,8 @@ package stg_replay_ref_pkg;
       latest = word_end(reached_word) + ns_fixed(LOOKAHEAD_NS);
       stop_first = next_position;
       stop_last = next_position;
+      stop_issued = issued_word;
+      stop_reached = reached_word;
       due = 1;
 
       // records leave in order, so a record that was not yet due holds back every later one
@@ -401,6 +417,23 @@ package stg_replay_ref_pkg;
         if (x.sched + ns_fixed(shift_hi) + ns_fixed(stop_slack_ns) >= earliest) due = 0;
         if (due) stop_first = g + 1;
       end
+    endfunction
+
+    // the stop may have reached the core in the event word or during the sequence of this step
+    function bit stop_meets_step(longint event_word);
+      return stop_issued >= 0 && stop_reached >= event_word && stop_issued <= event_word + STEP_CYCLES_MAX;
+    endfunction
+
+    // positions emitted before an event word at the latest: sent, flushed, or discarded
+    function longint emitted_before_event(longint event_word);
+      rp_expect_t x;
+      fixed_t t_old;
+      longint g;
+      t_old = word_end(event_word - 1);
+      for (g = next_position; expect_at(g, x); g++) begin
+        if (x.sched + ns_fixed(shift_lo) >= t_old + ns_fixed(LOOKAHEAD_NS)) break;
+      end
+      return g;
     endfunction
 
     // Apply the steps whose event word lies before this frame: records between the last frame
@@ -420,6 +453,11 @@ package stg_replay_ref_pkg;
       while (step_words.size() != 0 && step_words[0] < start_word) begin
         ew = step_words.pop_front();
         t_old = word_end(ew - 1);
+        if (stop_meets_step(ew)) stop_in_step = 1;
+        if (stop_meets_step(ew) && stop_issued >= ew) begin
+          stop_limit_on = 1;
+          stop_limit = word_end(stop_reached) + ns_fixed(LOOKAHEAD_NS);
+        end
         r_lo = word_start(ew) + ns_fixed(LOOKAHEAD_NS);
         r_hi = word_start(ew + STEP_CYCLES_MAX) + ns_fixed(LOOKAHEAD_NS) + NS_ONE * 3;
         emitted_before = sent != 0 || flushed != 0;
@@ -550,6 +588,12 @@ package stg_replay_ref_pkg;
         shift_hi = shift_lo;
       end
 
+      // a stop in the event word or later ends the restart at the records emitted before it
+      if (stop_limit_on && x.sched + ns_fixed(shift_lo) >= stop_limit) begin
+        fail($sformatf("loop %0d record %0d scheduled at %s left at word %0d, emitted after the stop at word %0d",
+                       x.loop, x.index, time_str(x.sched + ns_fixed(shift_lo)), start_word, stop_reached));
+      end
+
       // bytes, patch and fcs
       frame_bytes(x, stamp, is_late, epoch, want);
       if (want.size() != raw.size()) begin
@@ -606,6 +650,7 @@ package stg_replay_ref_pkg;
       longint done_hi;
       bit step_after;
       step_after = step_words.size() != 0;
+      foreach (step_words[i]) if (stop_meets_step(step_words[i])) stop_in_step = 1;
       last = end_position(want, want_addr);
       if (stop_last >= 0 && (last < 0 || stop_first < last) &&
           (last < 0 || stop_last < last || state == RP_STOPPED)) begin
@@ -613,6 +658,15 @@ package stg_replay_ref_pkg;
         want_addr = 0;
         emitted_lo = step_after ? next_position : stop_first;
         emitted_hi = (last >= 0 && last < stop_last) ? last : stop_last;
+
+        // no frame after a step whose sequence the stop met: nothing emitted after its event was sent
+        foreach (step_words[i]) begin
+          if (stop_meets_step(step_words[i]) && stop_issued >= step_words[i] &&
+              emitted_before_event(step_words[i]) < emitted_hi) begin
+            emitted_hi = emitted_before_event(step_words[i]);
+          end
+        end
+        if (stop_in_step) emitted_lo = next_position;
         if (emitted_hi < next_position) emitted_hi = next_position;
       end else begin
         emitted_lo = (last < 0) ? next_position : last;
@@ -636,7 +690,14 @@ package stg_replay_ref_pkg;
       if (!step_after && flushed_frames != flushed) begin
         fail($sformatf("%0d replay frames flushed, %0d expected", flushed_frames, flushed));
       end
-      if (step_after && (flushed_frames < flushed || flushed_frames > flushed + emitted_hi - next_position)) begin
+      // Without a stop every record up to the end is sent or flushed, and a record discarded by the
+      // step would have been sent after it, so the records no frame showed were all flushed.
+      if (step_after && want != RP_STOPPED && flushed_frames != flushed + emitted_hi - next_position) begin
+        fail($sformatf("%0d replay frames flushed, %0d expected", flushed_frames,
+                       flushed + emitted_hi - next_position));
+      end
+      if (step_after && want == RP_STOPPED &&
+          (flushed_frames < flushed || flushed_frames > flushed + emitted_hi - next_position)) begin
         fail($sformatf("%0d replay frames flushed, expected %0d to %0d", flushed_frames, flushed,
                        flushed + emitted_hi - next_position));
       end
