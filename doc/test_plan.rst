@@ -813,6 +813,18 @@ next word's time (``rp_exact``).
      - ``SLVERR`` and ``DECERR`` beats. Exactly the records before the first one holding a byte
        of the beat are sent and the beat address is latched.
      - passes
+   * - ``rp_step_stop``
+     - A +200 ns step that meets a stop or an error on each port. Port 0's stop reaches the core in
+       the event word or later, by the order of the host writes, and before the port's rewind ends:
+       no replay frame leaves after the event word, and nothing after the replay has ended. Port 1's
+       stop follows the step command at once and may reach the core before, in or after the event
+       word, and the reference accepts the outcome of each. Both end stopped with
+       ``IRQ_RP_STOPPED``, and their flushed and loop counts lie in the range the reference gives.
+       Port 2's last good record is emitted next to the event word, and port 3's failed beat
+       arrives during its step sequence, which the test reads from the restart of port 3 at R.
+       Every record before the bad one is sent or flushed exactly once, and the error address is
+       latched.
+     - passes
    * - ``rp_reset_core_mid``
      - A core reset during two replays with reads outstanding. The master and the memory go
        quiet, an arm in the first cycle after the release is refused for its cleared size,

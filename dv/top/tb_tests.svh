@@ -890,6 +890,9 @@
 `ifndef STG_TB_SKIP_random_mix
       if (chosen(name, "random_mix")) test_random_mix();
 `endif
+`ifndef STG_TB_SKIP_rp_step_stop
+      if (chosen(name, "rp_step_stop")) test_rp_step_stop();
+`endif
     join
     if (!test_found) run_fix_test(name);
     if (!test_found) run_rx_test(name);
