@@ -49,6 +49,25 @@
     end
   endtask
 
+  // every port's replay ended, and its last frame and counters settled
+  task automatic rp_wait_all_ended(longint limit_ns);
+    fixed_t limit;
+    logic [2:0] state;
+    bit ended;
+    limit = now() + ns_fixed(limit_ns);
+    do begin
+      rp_run_ns(2_000);
+      ended = 1;
+      for (int p = 0; p < PORTS; p++) begin
+        rp_state(p, state);
+        if (state < RPS_DONE) ended = 0;
+      end
+    end while (!ended && now() < limit);
+    expect_true(ended, $sformatf("a replay still runs after %0d ns", limit_ns));
+    repeat ((LEN_OVERSIZE + 20) / 8 + STAT_DELAY_WORDS + 64) @(posedge clk_core);
+    rp_collect();
+  endtask
+
   // Stops and errors met by one step. Ports 0 and 1 loop until stopped. Port 1's stop is written
   // right behind the step command and may reach the core before, in or after the event word. Port 0's
   // stop is the eighth write after the step command. Writes are executed one at a time and in order,
@@ -78,21 +97,27 @@
     boot();
     rp_models();
     mem.set_latency(400, 0);
-    fire = rp_start_after(30_000);
 
     // 40 records 100 ns apart, so about 40 records are emitted and not sent at the event
     dense = rp_capture_spaced(40, 128, 100, 0, 41);
-    rp_start(0, dense, rp_setup(64'h10_0000, dense, fire - ns_fixed(8_000), 0, 4_000));
-    rp_start(1, dense, rp_setup(64'h20_0000, dense, fire - ns_fixed(8_000), 0, 4_000));
+    rp_prepare(0, dense, rp_setup(64'h10_0000, dense, '0, 0, 4_000));
+    rp_prepare(1, dense, rp_setup(64'h20_0000, dense, '0, 0, 4_000));
 
-    // record 5 has a length of 59, and record 4 is due a lookahead after the step command
+    // record 5 has a length of 59
     bad_length = rp_capture_spaced(8, 128, 1_000, 0, 42);
     bad_length.corrupt_len(5, 59);
-    rp_start(2, bad_length, rp_setup(64'h30_0000, bad_length, fire + ns_fixed(80), 1, 0));
+    rp_prepare(2, bad_length, rp_setup(64'h30_0000, bad_length, '0, 1, 0));
 
     // the capture is longer than the records sent and read ahead at the event
     fast = rp_capture_spaced(900, 72, 32, 0, 43);
-    rp_start(3, fast, rp_setup(64'h40_0000, fast, fire - ns_fixed(6_000), 1, 0));
+    rp_prepare(3, fast, rp_setup(64'h40_0000, fast, '0, 1, 0));
+
+    // port 2's record 4 is due a lookahead after the step command
+    fire = rp_start_after(13_000);
+    rp_arm_at(0, fire - ns_fixed(6_000));
+    rp_arm_at(1, fire - ns_fixed(6_000));
+    rp_arm_at(2, fire + ns_fixed(80));
+    rp_arm_at(3, fire - ns_fixed(5_000));
 
     // step, stops and six writes that change nothing, in one burst
     gm.step_magnitude(200);
@@ -131,15 +156,15 @@
 
     // the first failed beat of port 3 tells the record at which its error is taken
     for (int p = 0; p < PORTS; p++) first_after[p] = -1;
-    rp_run_watch(12_000, event_at, first_after);
+    rp_run_watch(6_000, event_at, first_after);
     expect_true(rp_error_word[3] >= 0, "port 3: no failed beat");
     rp_ref[3].add_bus_error(rp_error_addr[3], rp_error_addr[3]);
-    for (int p = 0; p < PORTS; p++) rp_wait_end_only(p, 40_000);
+    rp_wait_all_ended(40_000);
     for (int p = 0; p < PORTS; p++) rp_end_check(p);
 
     // nothing more leaves once the stopped replays have ended
     for (int p = 0; p < 2; p++) frames_before[p] = rp_frames[p];
-    rp_run_ns(10_000);
+    rp_run_ns(3_000);
     for (int p = 0; p < 2; p++) begin
       expect_true(rp_frames[p] == frames_before[p], $sformatf("port %0d sent %0d replay frames after it ended stopped",
                                                               p, rp_frames[p] - frames_before[p]));
@@ -150,8 +175,8 @@
 
     // A stop that reaches the core after the port's rewind lets the restart send the records emitted
     // before it, which the reference accepts. This test is built for a stop inside the sequence.
-    expect_true(first_after[0] < 0,
-                $sformatf("port 0 sent a replay frame %0d words after the event: %s", first_after[0] - event_at,
+    expect_true(first_after[0] < 0 && rp_last_start[0] < event_at,
+                $sformatf("port 0 sent a replay frame %0d words after the event: %s", rp_last_start[0] - event_at,
                           "its stop came after the rewind, so the case was not reached, or did not act there"));
 
     // every record before the bad one sent or flushed, once
