@@ -80,8 +80,13 @@ module stg_axi_mem #(
     longint unsigned first;
     longint unsigned last;
     logic [1:0]      resp;
+    int unsigned     from_pass;
   } error_range_t;
   error_range_t error_ranges[$];
+
+  // beats of each line sent since the errors were cleared or the reset, so an error can wait for a
+  // later pass over the capture
+  int unsigned passes_of[longint unsigned];
 
   // counters
   longint bursts;
@@ -91,6 +96,7 @@ module stg_axi_mem #(
   longint interleaved_beats;
   longint reordered_bursts;
   longint error_beats;
+  longint bursts_of[IDS];
   int     violations[RULES];
   int     unexpected_violations;
   bit     expect_violations = 0;
@@ -166,16 +172,20 @@ module stg_axi_mem #(
     if (random_state == 0) random_state = 32'h1234_5678;
   endfunction
 
-  function automatic void add_error(longint unsigned first, longint unsigned last, logic [1:0] resp);
+  // beats in [first, last] answer resp on their pass from_pass and every later one, counted from 0
+  function automatic void add_error(longint unsigned first, longint unsigned last, logic [1:0] resp,
+                                    int unsigned from_pass = 0);
     error_range_t range;
     range.first = first;
     range.last = last;
     range.resp = resp;
+    range.from_pass = from_pass;
     error_ranges.push_back(range);
   endfunction
 
   function automatic void clear_errors();
     error_ranges.delete();
+    passes_of.delete();
   endfunction
 
   function automatic void clear_counters();
@@ -185,12 +195,17 @@ module stg_axi_mem #(
     interleaved_beats = 0;
     reordered_bursts = 0;
     error_beats = 0;
+    foreach (bursts_of[i]) bursts_of[i] = 0;
     foreach (violations[i]) violations[i] = 0;
   endfunction
 
   // reads accepted and not yet answered in full
   function automatic int pending_bursts();
     return outstanding;
+  endfunction
+
+  function automatic int pending_bursts_of(int id);
+    return queue_of[id].size();
   endfunction
 
   function automatic logic [31:0] draw();
@@ -203,9 +218,12 @@ module stg_axi_mem #(
     return (draw() % 100) < pct;
   endfunction
 
-  function automatic logic [1:0] resp_of(longint unsigned beat_addr);
+  function automatic logic [1:0] resp_of(longint unsigned beat_addr, int unsigned pass);
     foreach (error_ranges[i]) begin
-      if (beat_addr >= error_ranges[i].first && beat_addr <= error_ranges[i].last) return error_ranges[i].resp;
+      if (beat_addr >= error_ranges[i].first && beat_addr <= error_ranges[i].last &&
+          pass >= error_ranges[i].from_pass) begin
+        return error_ranges[i].resp;
+      end
     end
     return 2'b00;
   endfunction
@@ -222,6 +240,7 @@ module stg_axi_mem #(
 
   function automatic void reset_state();
     foreach (queue_of[i]) queue_of[i].delete();
+    passes_of.delete();
     outstanding = 0;
     current_valid = 0;
     last_beat_valid = 0;
@@ -269,6 +288,7 @@ module stg_axi_mem #(
     burst.order = next_order++;
     queue_of[m_axi_arid].push_back(burst);
     bursts++;
+    bursts_of[m_axi_arid]++;
     outstanding++;
     if (outstanding > max_outstanding) max_outstanding = outstanding;
   endfunction
@@ -303,12 +323,19 @@ module stg_axi_mem #(
     return 1;
   endfunction
 
+  // Every call presents a new beat, because a presented beat is held until taken, so the pass of a
+  // line is counted here.
   function automatic void present_beat(int id);
     burst_t head;
     longint unsigned beat_addr;
     logic [511:0] data;
+    logic [1:0] resp;
+    int unsigned pass;
     head = queue_of[id][0];
     beat_addr = head.addr + longint'(head.sent) * BEAT_BYTES;
+    pass = passes_of.exists(beat_addr >> 6) ? passes_of[beat_addr>>6] : 0;
+    passes_of[beat_addr>>6] = pass + 1;
+    resp = resp_of(beat_addr, pass);
     if (beat_addr[5:0] == 0) data = memory.exists(beat_addr >> 6) ? memory[beat_addr>>6] : '0;
     else for (int k = 0; k < BEAT_BYTES; k++) data[8*k+:8] = read_byte(beat_addr + longint'(k));
     current_id = id;
@@ -316,9 +343,9 @@ module stg_axi_mem #(
     rvalid_q <= 1;
     m_axi_rid <= ID_W'(id);
     m_axi_rdata <= data;
-    m_axi_rresp <= resp_of(beat_addr);
+    m_axi_rresp <= resp;
     m_axi_rlast <= (head.sent + 1 == head.beats);
-    if (resp_of(beat_addr) != 2'b00) error_beats++;
+    if (resp != 2'b00) error_beats++;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
