@@ -286,6 +286,7 @@ module tb;
   `include "tb_rx.svh"
   `include "tb_rx_net.svh"
   `include "tb_replay.svh"
+  `include "tb_replay_errors.svh"
 
   // watchdog in core words, lifted by the tests that need longer
   always @(posedge clk_core) begin

@@ -1007,6 +1007,9 @@
   // format errors, one a port: short, long, nanoseconds and a record past the end
   task automatic test_rp_format_errors();
     stg_capture_pkg::stg_capture cap[PORTS];
+    stg_capture_pkg::stg_capture oversize;
+    int oversize_lengths[6] = '{128, 9_600, 128, 9_600, 128, 128};
+    int oversize_times[6] = '{0, 1_000, 5_000, 6_000, 10_000, 11_000};
     watchdog_words = 400_000;
     boot();
     rp_models();
@@ -1025,6 +1028,25 @@
       expect_true(rp_frames[p] == want[p], $sformatf("port %0d sent %0d records before the bad one, %0d expected", p,
                                                      rp_frames[p], want[p]));
     end
+
+    // A length of 9,601 alone on port 1. The record takes the 9,616 bytes of a 9,600-byte record
+    // and two records follow it, so it lies inside the capture and only the length rule is broken.
+    oversize = new();
+    oversize.seed(24);
+    foreach (oversize_lengths[i]) begin
+      oversize.add(oversize.make_udp(oversize_lengths[i], stg_capture_pkg::UDP_PAYLOAD_OFF, 0, oversize_times[i], 0,
+                                     0, 32'hC0DE_0100 + i, 100 + i));
+    end
+    oversize.corrupt_len(3, 9_601);
+    expect_true(stg_capture_pkg::record_bytes(9_601) == stg_capture_pkg::record_bytes(9_600) &&
+                oversize.size() == 9_904 + 9_616 + 2 * 144, $sformatf("capture of %0d bytes", oversize.size()));
+    rp_prepare(1, oversize, rp_setup(64'h50_0000, oversize, rp_start_after(20_000), 2, 20_000));
+    rp_irq_watch(PORTS'(4'b0010));
+    rp_error_arm(1, rp_start_after(20_000));
+    rp_wait_ends(PORTS'(4'b0010), 60_000);
+    rp_expect_end(1, RPS_FORMAT_ERROR, 64'h50_0000 + 9_904, 0, 3);
+    rp_irq_release(PORTS'(4'b0010));
+    rp_expect_quiet(PORTS'(4'b0010), 5_000);
   endtask
 
   // SLVERR and DECERR beats
@@ -1033,6 +1055,8 @@
     longint unsigned base[2] = '{64'h10_0000, 64'h20_0000};
     longint unsigned beat[2];
     logic [1:0] kind[2] = '{2'b10, 2'b11};
+    fixed_t start;
+    longint error_beats;
     watchdog_words = 400_000;
     boot();
     rp_models();
@@ -1051,6 +1075,33 @@
     // records of 144 bytes: beat 5 holds bytes of record 2, beat 13 of record 5
     expect_true(rp_frames[0] == 2 && rp_frames[1] == 5, $sformatf("%0d and %0d records sent before the bad beats",
                                                                     rp_frames[0], rp_frames[1]));
+    mem.clear_errors();
+    error_beats = mem.error_beats;
+
+    // Port 0 fails on beat 9, which starts with the header of record 4. Port 1 fails on beat 5 in
+    // loop 1 and port 2 on beat 0 in loop 2. Port 3 has no error and runs on past them.
+    for (int p = 0; p < PORTS; p++) begin
+      rp_prepare(p, cap, rp_setup(64'h30_0000 + 64'h10_0000 * p, cap, rp_start_after(15_000), (p == 0) ? 1 : 3,
+                                  14_000));
+    end
+    mem.add_error(64'h30_0000 + 9 * 64, 64'h30_0000 + 9 * 64, 2'b11);
+    if (PORTS > 1) mem.add_error(64'h40_0000 + 5 * 64, 64'h40_0000 + 5 * 64, 2'b10, 1);
+    if (PORTS > 2) mem.add_error(64'h50_0000, 64'h50_0000, 2'b11, 2);
+    rp_irq_watch(PORTS'(4'b0111));
+    start = rp_start_after(15_000);
+    for (int p = 0; p < PORTS; p++) rp_error_arm(p, start);
+    rp_ref[0].add_bus_error(64'h30_0000 + 9 * 64, 64'h30_0000 + 9 * 64);
+    if (PORTS > 1) rp_ref[1].add_bus_error(64'h40_0000 + 5 * 64, 64'h40_0000 + 5 * 64, 1);
+    if (PORTS > 2) rp_ref[2].add_bus_error(64'h50_0000, 64'h50_0000, 2);
+    rp_wait_ends(PORTS'(4'b1111), 90_000);
+    expect_true(mem.error_beats - error_beats >= ((PORTS > 2) ? 3 : PORTS),
+                $sformatf("%0d error beats read, one a failing port expected", mem.error_beats - error_beats));
+    rp_expect_end(0, RPS_BUS_ERROR, 64'h30_0000 + 9 * 64, 0, 4);
+    if (PORTS > 1) rp_expect_end(1, RPS_BUS_ERROR, 64'h40_0000 + 5 * 64, 1, 12 + 2);
+    if (PORTS > 2) rp_expect_end(2, RPS_BUS_ERROR, 64'h50_0000, 2, 24);
+    if (PORTS > 3) rp_expect_end(3, RPS_DONE, 0, 3, 36);
+    rp_irq_release(PORTS'(4'b0111));
+    rp_expect_quiet(PORTS'(4'b1111), 5_000);
     mem.clear_errors();
   endtask
 
