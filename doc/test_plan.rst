@@ -749,9 +749,10 @@ master, reset with the core domain, and a replay reference that turns the captur
 and steps into the expected frames, counters and timestamp entries of each port. The memory has a
 fixed and a random read latency, random ``m_axi_arready`` and ``m_axi_rvalid`` stalls, read data of
 different IDs interleaved and completed out of order, and ``SLVERR`` or ``DECERR`` at chosen
-addresses. It checks the master's protocol in every test. Frames of a replay port are checked by
-the replay reference, background frames of the same port by the scoreboard. A replay frame may
-leave late only in the word in which the wire frees after the frame before it.
+addresses from a chosen pass over them. It checks the master's protocol in every test. Frames of a
+replay port are checked by the replay reference, background frames of the same port by the
+scoreboard. A replay frame may leave late only in the word in which the wire frees after the frame
+before it.
 
 The top-level tests found two faults, both fixed. A move of a port's loop start made at the
 restart of one step was undone at the restart of the next step (``rp_review1``), and the reference
@@ -807,11 +808,21 @@ next word's time (``rp_exact``).
      - passes
    * - ``rp_format_errors``
      - A length of 59 and of 9,601, nanoseconds of 10^9, and a record past base + size, one a
-       port. Exactly the records before the bad one are sent and its address is latched.
+       port. Exactly the records before the bad one are sent and its address is latched. The
+       9,601-byte record also runs past base + size, so port 1 is then armed again with a length
+       of 9,601 alone, in a record that takes the 9,616 bytes of a 9,600-byte record and is
+       followed by two more. The 60-to-9,600 rule must end that replay in the format error state
+       after three records, with the header address latched and the error interrupt on ``irq``.
      - passes
    * - ``rp_bus_errors``
-     - ``SLVERR`` and ``DECERR`` beats. Exactly the records before the first one holding a byte
-       of the beat are sent and the beat address is latched.
+     - ``SLVERR`` and ``DECERR`` beats inside records. Exactly the records before the first one
+       holding a byte of the beat are sent and the beat address is latched. A second phase fails
+       a beat that starts with a header in loop 0 (4 records sent), a beat inside a record in
+       loop 1 (14 sent) and the first beat of the capture in loop 2 (24 sent), while the fourth
+       port runs its three loops to done. State, error address, loops done, counters and
+       interrupt bits match the reference and these counts, ``irq`` follows the error bits, no
+       read of a port is outstanding once its state has ended, and no frame or read of it
+       follows.
      - passes
    * - ``rp_reset_core_mid``
      - A core reset during two replays with reads outstanding. The master and the memory go
