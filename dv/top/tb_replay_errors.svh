@@ -1,5 +1,4 @@
-  // ended replays: the word at which the host first read an end state, the port's bursts by then,
-  // and the replay frames of the port at its arm
+  // word of the first end state read, bursts by then, and replay frames at the arm
   longint rp_end_word[PORTS];
   longint rp_end_bursts[PORTS];
   int     rp_arm_frames[PORTS];
@@ -11,7 +10,7 @@
     rp_arm_at(port, start);
   endtask
 
-  // irq driven by the error bits of the given ports alone, and low before any of them has ended
+  // irq from the error bits of the given ports alone
   task automatic rp_irq_watch(logic [PORTS-1:0] ports);
     logic [31:0] mask;
     logic [1:0] resp;
@@ -22,7 +21,7 @@
     wait_irq(0, 20, "with only replay error bits enabled and no replay ended");
   endtask
 
-  // irq high while any watched error bit is set, low once the last is cleared
+  // irq high until the last watched error bit is cleared
   task automatic rp_irq_release(logic [PORTS-1:0] ports);
     int left;
     left = 0;
@@ -76,8 +75,7 @@
     rp_collect();
   endtask
 
-  // An ended replay against values worked out from the specification, besides the reference's own
-  // end check.
+  // end registers and frame count worked out by hand, beside the reference's end check
   task automatic rp_expect_end(int port, logic [2:0] want_state, longint unsigned want_addr, int want_loops,
                                int want_frames);
     logic [31:0] low;
@@ -100,7 +98,7 @@
     end
   endtask
 
-  // nothing sent or read for ended replays over a further interval
+  // nothing sent or read after the end
   task automatic rp_expect_quiet(logic [PORTS-1:0] ports, longint ns);
     int frames[PORTS];
     for (int p = 0; p < PORTS; p++) frames[p] = rp_frames[p];
