@@ -1042,11 +1042,11 @@
                 oversize.size() == 9_904 + 9_616 + 2 * 144, $sformatf("capture of %0d bytes", oversize.size()));
     rp_prepare(1, oversize, rp_setup(64'h50_0000, oversize, rp_start_after(20_000), 2, 20_000));
     rp_irq_watch(PORTS'(4'b0010));
-    rp_error_arm(1, rp_start_after(20_000));
-    rp_wait_ends(PORTS'(4'b0010), 60_000);
+    rp_error_arm(1, rp_start_after(12_000));
+    rp_wait_ends(PORTS'(4'b0010), 40_000);
     rp_expect_end(1, RPS_FORMAT_ERROR, 64'h50_0000 + 9_904, 0, 3);
     rp_irq_release(PORTS'(4'b0010));
-    rp_expect_quiet(PORTS'(4'b0010), 5_000);
+    rp_expect_quiet(PORTS'(4'b0010), 2_000);
   endtask
 
   // SLVERR and DECERR beats
@@ -1080,9 +1080,10 @@
 
     // Port 0 fails on beat 9, which starts with the header of record 4. Port 1 fails on beat 5 in
     // loop 1 and port 2 on beat 0 in loop 2. Port 3 has no error and runs on past them.
+    cap = rp_capture_spaced(12, 128, 500, 0, 31);
     for (int p = 0; p < PORTS; p++) begin
       rp_prepare(p, cap, rp_setup(64'h30_0000 + 64'h10_0000 * p, cap, rp_start_after(15_000), (p == 0) ? 1 : 3,
-                                  14_000));
+                                  7_000));
     end
     mem.add_error(64'h30_0000 + 9 * 64, 64'h30_0000 + 9 * 64, 2'b11);
     if (PORTS > 1) mem.add_error(64'h40_0000 + 5 * 64, 64'h40_0000 + 5 * 64, 2'b10, 1);
@@ -1093,7 +1094,7 @@
     rp_ref[0].add_bus_error(64'h30_0000 + 9 * 64, 64'h30_0000 + 9 * 64);
     if (PORTS > 1) rp_ref[1].add_bus_error(64'h40_0000 + 5 * 64, 64'h40_0000 + 5 * 64, 1);
     if (PORTS > 2) rp_ref[2].add_bus_error(64'h50_0000, 64'h50_0000, 2);
-    rp_wait_ends(PORTS'(4'b1111), 90_000);
+    rp_wait_ends(PORTS'(4'b1111), 60_000);
     expect_true(mem.error_beats - error_beats >= ((PORTS > 2) ? 3 : PORTS),
                 $sformatf("%0d error beats read, one a failing port expected", mem.error_beats - error_beats));
     rp_expect_end(0, RPS_BUS_ERROR, 64'h30_0000 + 9 * 64, 0, 4);
@@ -1101,7 +1102,7 @@
     if (PORTS > 2) rp_expect_end(2, RPS_BUS_ERROR, 64'h50_0000, 2, 24);
     if (PORTS > 3) rp_expect_end(3, RPS_DONE, 0, 3, 36);
     rp_irq_release(PORTS'(4'b0111));
-    rp_expect_quiet(PORTS'(4'b1111), 5_000);
+    rp_expect_quiet(PORTS'(4'b1111), 2_000);
     mem.clear_errors();
   endtask
 
