@@ -288,6 +288,7 @@ module tb;
   `include "tb_replay.svh"
   `include "tb_replay_jumbo.svh"
   `include "tb_replay_step.svh"
+  `include "tb_replay_errors.svh"
 
   // watchdog in core words, lifted by the tests that need longer
   always @(posedge clk_core) begin
