@@ -247,8 +247,8 @@ interface specification.
        the commit completes with the time below T.
      - low
      - None in hardware. The specification defines the meeting: the commit completes.
-     - None. No directed test places a step in those two words, and no cover point counts the
-       case.
+     - ``strm`` unit test ``commit_step_sweep``, cover point
+       ``step_below_change_before_stream_done``
    * - R32
      - Writes to a retired template copy answer ``SLVERR`` for as long as a background job made
        from it waits, with no register that shows when that ends, so a script can leave the copy

@@ -18,8 +18,8 @@ where the test says so.
 first. One run of each testbench fills the simulator's compile cache before its other runs start,
 and runs of other testbenches use the free jobs meanwhile. Each run is held to one core of its
 own, except the three ``+long`` lines, which are marked ``+all_cores``. The status columns below
-give the outcome of ``make test``. Every unit and top-level test passes, and
-``dv/known_failing.txt`` lists none. ``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``,
+give the outcome of ``make test``. Every unit and top-level test passes except
+``strm_commit_latency``, which ``dv/known_failing.txt`` lists. ``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``,
 ``formal`` and ``mutants``, and each step runs even when an earlier one fails.
 
 The steps run side by side on one budget of jobs, the one with the longest chain first and the
@@ -147,6 +147,25 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        template itself, whose retired copy then refuses list and modifier definition writes until
        the lane has read them (``commit_on_held_template``)
      - passes
+   * - ``stg_strm``
+     - ``strm``
+     - A backward step of 10 us across the change time T of a stream commit, placed in each of
+       the ten words from six after to three before the word in which the commit completes
+       without a step, and once three words before the time reaches T (``commit_step_sweep``).
+       Old-copy frames below T have started and three new-copy frames after T are flushed by the
+       step. A step in the two words before completion, or later, leaves the completion in its
+       word, and frames after the step use the new copies also below T. A step before T keeps
+       the commit pending, with its marks, busy bit and old version bit, until the new time line
+       reaches T. The numbers go on from the last frame started, so none is lost or repeated
+     - passes
+   * - ``stg_strm``
+     - ``strm_commit_latency``
+     - The commit of ``commit_step_sweep`` with every condition met must complete within four
+       words of the time reaching T, and a backward step four words before its completion and
+       halfway to it, both after the conditions held, must find it done
+     - fails, listed in ``dv/known_failing.txt``. The commit completes 1,340 words (4,020 ns)
+       after the time reaches T, and a step in that interval leaves it pending, so frames below T
+       in the new time line are built from the old copies
    * - ``stg_bg``
      - ``bg``
      - Token bucket accounting, round robin, at most two requests outstanding per slot, random
@@ -884,7 +903,8 @@ any is missed.
        count at every value 0 to 7, gap after a BE frame for every length mod 8
    * - Step
      - Forward and backward step, step during a rewind, step before and after a lookahead swap,
-       step with a stream commit pending
+       step with a stream commit pending, step below the change time in the two words before a
+       stream commit completes
    * - Statistics
      - Snapshot in the cycle of an update to the same stream, high word read without its low word,
        timestamp FIFO full and popped in one cycle

@@ -253,6 +253,28 @@ module tb;
   int starts_sent;
   int starts_together;
 
+  // A backward step across the change time, placed in one chosen word near the completion of a
+  // stream commit. Word w is the cycle after the edge that drives tl for it, as the unit sees it.
+  localparam int unsigned MEET_STREAM = FILLER_STREAM + PORTS;
+  localparam int unsigned MEET_TEMPLATE = 12;
+  localparam int unsigned MEET_PORT = 1;
+  localparam int unsigned MEET_BACK_NS = 10_000;
+  // conditions checked two words behind, and a word each for the compare and the done register
+  localparam int unsigned MEET_LATENCY_MAX = 4;
+  longint anchor_word;
+  stg_time_t anchor_tl;
+  bit meet_armed;
+  longint meet_step_word;
+  bit meet_watch;
+  longint meet_from_word;
+  longint meet_reach_word;
+  stg_time_t meet_change;
+  int meet_done_count;
+  longint meet_done_word;
+  int meet_latency;
+  bit meet_strict;
+  int cover_meet_window;
+
   // a above b modulo 2^32
   function automatic bit seq_above(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] distance;
@@ -882,7 +904,38 @@ module tb;
       tl <= '{sec: 48'd5, ns: 32'd0};
     end else begin
       cycle++;
-      tl <= time_plus(tl, tl_inc);
+
+      // the word that ends at this edge
+      anchor_word = longint'(cycle) - 1;
+      anchor_tl = tl;
+      if (strm_commit_done) begin
+        meet_done_count++;
+        meet_done_word = anchor_word;
+      end
+      if (meet_watch && meet_reach_word < 0 && anchor_word > meet_from_word &&
+          time_at_or_after(tl, meet_change)) begin
+        meet_reach_word = anchor_word;
+      end
+
+      // A placed step. Its event word carries the stepped time, and the calendars show that time
+      // plus the lookahead until they restart.
+      if (meet_armed && longint'(cycle) == meet_step_word) begin
+        stg_time_t stepped;
+        stepped = time_minus(time_plus(tl, tl_inc), MEET_BACK_NS);
+        tl <= stepped;
+        step <= '{valid: 1'b1, epoch: m_epoch + 1'b1};
+        step_busy <= '1;
+        stage_next <= '0;
+        for (int p = 0; p < PORTS; p++) begin
+          cal_next[p] <= '{valid: 1'b1, sched: time_plus(stepped, CFG.lookahead_ns)};
+        end
+      end else begin
+        tl <= time_plus(tl, tl_inc);
+      end
+      if (meet_armed && longint'(cycle) == meet_step_word + 1) begin
+        step <= '0;
+        meet_armed = 1'b0;
+      end
       if (u_dut.u_job.s1_valid && u_dut.u_job.s1_bypass && !u_dut.u_job.s1_rewind) begin
         cover_state_bypass++;
       end
@@ -4043,6 +4096,367 @@ module tb;
     end
   endtask
 
+  // nanoseconds from b to a
+  function automatic longint ns_between(stg_time_t a, stg_time_t b);
+    return longint'(stg_dv_pkg::ns_count(a) - stg_dv_pkg::ns_count(b));
+  endfunction
+
+  // modifier 0 counts up by the given step, the others are off
+  function automatic strm_moddef_t meet_moddef(int k, logic [31:0] step_value);
+    strm_moddef_t f;
+    f = '0;
+    if (k == 0) begin
+      f.op = MOD_INC;
+      f.step = step_value;
+      f.max = 32'hFFFF_FFFF;
+    end
+    return f;
+  endfunction
+
+  // both copies of the template and the descriptor of the stream that meets the steps
+  task automatic commit_step_setup();
+    strm_desc_t d;
+    valid_percent = 100;
+    set_ready(100);
+    drain("before the commit and step setup");
+    d = random_desc(MEET_STREAM);
+    d.en = 1'b1;
+    d.port = PORT_W'(MEET_PORT);
+    d.be = 1'b0;
+    d.tmpl = TMPL_W'(MEET_TEMPLATE);
+    d.start = '0;
+    d.stop = '0;
+    d.len_mode = 2'd0;
+    d.len_min = 14'd64;
+    d.pay_mode = 3'(PAY_FIXED);
+    d.inj_kind = INJ_NONE;
+    d.inj_n = 16'd1;
+    d.inj_count = 16'd0;
+    for (int copy = 0; copy < 2; copy++) begin
+      d.pay_word = 32'hA000_0000 + 32'(copy);
+      for (int k = 0; k < MODS; k++) write_moddef(MEET_TEMPLATE, k, meet_moddef(k, d.pay_word));
+      mark_template(MEET_TEMPLATE);
+      write_desc(MEET_STREAM, d);
+      mark_stream(MEET_STREAM);
+      commit_soon();
+    end
+  endtask
+
+  // A stream commit with change time T meets a backward step of 10 us, which puts the time below
+  // T again. The step is placed in word c - ahead, where c is the word in which the commit
+  // completes without a step. Ahead 1 and 2 are the two words in which the commit still
+  // completes, and 0 or less is at or after c. Three old-copy frames below T have started, and
+  // three new-copy frames after T are staged and flushed by the step. After the step three frames
+  // below T and two after it are sent in the new time line. Without a step the case measures the
+  // completion word that the steps are placed from.
+  task automatic commit_meets_step(bit with_step, int ahead);
+    localparam int unsigned OLD_FRAMES = 3;
+    localparam int unsigned NEW_FRAMES = 3;
+    localparam int unsigned LATER_FRAMES = 5;
+    localparam int unsigned LATER_BELOW = 3;
+    int s;
+    int p;
+    int t;
+    string name;
+    string where;
+    strm_desc_t d;
+    stg_time_t change;
+    stg_time_t sched;
+    stg_time_t later_entry;
+    stg_job_t flushed[$];
+    stg_flush_evt_t events[$];
+    stg_seq_state_t row;
+    longint first_word;
+    longint step_word;
+    longint done_word;
+    bit completes;
+    bit old_tcopy;
+    logic [31:0] old_word;
+    logic [31:0] new_word;
+    logic [31:0] rdata;
+    logic [31:0] marks;
+    int waited;
+    s = MEET_STREAM;
+    p = MEET_PORT;
+    t = MEET_TEMPLATE;
+    name = with_step ? $sformatf("commit meets a step %0d words before done", ahead) :
+                       "commit without a step";
+    valid_percent = 100;
+    set_ready(100);
+    drain({name, ", before"});
+
+    // new copies, told apart by the fixed payload word and the modifier step
+    old_word = m_desc[s][m_version[s]].pay_word;
+    new_word = old_word + 32'h0001_0000;
+    old_tcopy = m_tmpl_version[t];
+    d = m_desc[s][m_version[s]];
+    d.pay_word = new_word;
+    write_desc(s, d);
+    mark_stream(s);
+    write_moddef(t, 0, meet_moddef(0, new_word));
+    mark_template(t);
+
+    change = time_plus(tl, 32'(CFG.lookahead_ns + 1200));
+    later_entry = time_plus(change, 32'd5000);
+    watching = 1'b1;
+    watch_stream = '{s, -1};
+    watched[0].delete();
+    meet_change = change;
+    meet_done_count = 0;
+    meet_watch = 1'b0;
+    completes = 1'b1;
+    first_word = 0;
+    step_word = 0;
+    fork
+      commit(change, 60_000);
+      begin
+        wait (m_active);
+        tl_inc = 32'd20;
+
+        // Frames below and after T, each sent once the lookahead reaches it. Every calendar's
+        // next entry after them is past T, and the staged frames below T start before T.
+        for (int q = 0; q < PORTS; q++) cal_next[q] <= '{valid: 1'b1, sched: later_entry};
+        for (int i = 0; i < OLD_FRAMES + NEW_FRAMES; i++) begin
+          sched = (i < OLD_FRAMES) ? time_minus(change, 32'(600 - 150 * i)) :
+                                      time_plus(change, 32'(100 + 150 * (i - OLD_FRAMES)));
+          cal_next[p] <= '{valid: 1'b1, sched: sched};
+          while (time_before(time_plus(tl, 32'(CFG.lookahead_ns)), sched)) @(posedge clk);
+          tt_queue[p].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch,
+                                  replay: 1'b0, rp: '0});
+        end
+        cal_next[p] <= '{valid: 1'b1, sched: later_entry};
+        while (tt_queue[p].size() > 0 || tt_req_valid[p] || exp_tt[p].size() > 0) begin
+          @(posedge clk);
+        end
+        stage_next[p] <= '{valid: 1'b1, sched: watched[0][0].sched};
+        for (int i = 0; i < OLD_FRAMES; i++) start_job(p, watched[0][i]);
+        wait_starts();
+        stage_next[p] <= '{valid: 1'b1, sched: watched[0][OLD_FRAMES].sched};
+
+        // 3 ns words from here, so the first word at or after T is known ahead
+        while (time_before(tl, time_minus(change, 32'd300))) @(posedge clk);
+        tl_inc = 32'd3;
+        repeat (2) @(posedge clk);
+        if (!time_before(anchor_tl, time_minus(change, 32'd150))) begin
+          fail($sformatf("%s: old frames started too late, time %0d.%09d", name, anchor_tl.sec,
+                         anchor_tl.ns));
+        end
+        first_word = anchor_word + (ns_between(change, anchor_tl) + 2) / 3;
+        meet_from_word = anchor_word;
+        meet_reach_word = -1;
+        meet_watch = 1'b1;
+
+        if (!with_step) begin
+          waited = 0;
+          while (meet_done_count == 0 && waited < 2_000) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (meet_reach_word != first_word) begin
+            fail($sformatf("%s: time reached T in word %0d, predicted %0d", name,
+                           meet_reach_word, first_word));
+          end
+          meet_latency = int'(meet_done_word - first_word);
+          if (meet_done_count != 1 || meet_latency < 0) begin
+            fail($sformatf("%s: %0d completions, the last %0d words after the time reached T",
+                           name, meet_done_count, meet_latency));
+          end
+          if (meet_strict && meet_latency > MEET_LATENCY_MAX) begin
+            fail($sformatf("%s: completion %0d words after every condition held, want at most %0d",
+                           name, meet_latency, MEET_LATENCY_MAX));
+          end
+          $display("commit meets step: no step, completion %0d words after the time reached T",
+                   meet_latency);
+        end else begin
+          step_word = first_word + meet_latency - ahead;
+          done_word = first_word + meet_latency;
+          if (step_word <= anchor_word + 2) begin
+            fail($sformatf("%s: step word %0d already passed", name, step_word));
+          end
+
+          // Completion in the reference word when the step is one of the two words before it or
+          // later, or when a word at or after T came before the step. Otherwise the commit waits
+          // until the new time line reaches T.
+          completes = (ahead <= 2) || (step_word > first_word);
+          meet_step_word = step_word;
+          meet_armed = 1'b1;
+          meet_from_word = step_word;
+          meet_reach_word = -1;
+          meet_watch = 1'b1;
+          while (anchor_word <= step_word + 4 || anchor_word <= done_word + 4) @(posedge clk);
+          tl_inc = 32'd40;
+          if (ahead >= 1 && ahead <= 2 && meet_done_count == 1 &&
+              meet_done_word - step_word >= 1 && meet_done_word - step_word <= 2) begin
+            cover_meet_window++;
+          end
+          if (ahead <= 0) where = "at or after the completion word";
+          else if (ahead <= 2) where = "in one of the two words before completion";
+          else if (step_word > first_word) where = "after the time reached T";
+          else where = "before the time reached T";
+          $display("commit meets step: step in word %0d of completion, %s, completions %0d",
+                   -ahead, where, meet_done_count);
+          if (completes && meet_done_count == 0) begin
+            fail($sformatf("%s: no completion, with the time past T for %0d words before the step",
+                           name, step_word - first_word));
+          end else if (completes && (meet_done_count != 1 || meet_done_word != done_word)) begin
+            fail($sformatf("%s: %0d completions, the last in word %0d of completion, want one in 0",
+                           name, meet_done_count, meet_done_word - done_word));
+          end
+          if (!completes && meet_done_count != 0) begin
+            fail($sformatf("%s: commit completed in word %0d with the time below T", name,
+                           meet_done_word - done_word));
+          end
+
+          // the new-copy frames after T are staged and flushed, and rewound in any order
+          for (int i = OLD_FRAMES; i < OLD_FRAMES + NEW_FRAMES; i++) begin
+            flushed.push_back(watched[0][i]);
+          end
+          row = rewound_row(s, flushed);
+          if (row.seq !== flushed[0].seq_state.seq) begin
+            fail($sformatf("%s: model goes on from %0d, not %0d", name, row.seq,
+                           flushed[0].seq_state.seq));
+          end
+          foreach (flushed[i]) begin
+            events.push_back('{stream: STREAM_W'(s), len: flushed[i].len,
+                               seq_state: flushed[i].seq_state, replay: 1'b0});
+          end
+          events.shuffle();
+          foreach (events[i]) rewind_queue[p].push_back(events[i]);
+          m_seq[s] = row;
+          rewinds_in_sequence('1);
+
+          // a pending commit keeps its marks, its template locked and the old version bit
+          if (!completes) begin
+            marks = '0;
+            for (int i = 0; i < CFG.streams; i++) marks[15:0] += 16'(m_mark[i]);
+            for (int i = 0; i < CFG.templates; i++) marks[31:16] += 16'(m_tmpl_mark[i]);
+            host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_COUNT), rdata);
+            if (rdata !== marks || marks == '0) begin
+              fail($sformatf("%s: M_MARK_COUNT %h after the step, want %h", name, rdata, marks));
+            end
+            check_busy_regs(t, 1'b1, {name, ", pending after the step"});
+            if (tmpl_version[t] !== old_tcopy || !m_active) begin
+              fail($sformatf("%s: template version %0b while pending, want %0b", name,
+                             tmpl_version[t], old_tcopy));
+            end
+          end
+
+          // The calendars restart in the new time line, below T and after it, and the frames
+          // below T start in their words.
+          for (int q = 0; q < PORTS; q++) begin
+            if (q != p) cal_next[q] <= '{valid: 1'b1, sched: later_entry};
+          end
+          for (int i = 0; i < LATER_FRAMES; i++) begin
+            sched = (i < LATER_BELOW) ? time_minus(change, 32'(600 - 200 * i)) :
+                                        time_plus(change, 32'(100 + 200 * (i - LATER_BELOW)));
+            cal_next[p] <= '{valid: 1'b1, sched: sched};
+            while (time_before(time_plus(tl, 32'(CFG.lookahead_ns)), sched)) @(posedge clk);
+            tt_queue[p].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch,
+                                    replay: 1'b0, rp: '0});
+          end
+          cal_next[p] <= '{valid: 1'b1, sched: later_entry};
+          while (tt_queue[p].size() > 0 || tt_req_valid[p] || exp_tt[p].size() > 0) begin
+            @(posedge clk);
+          end
+          for (int i = 0; i < LATER_BELOW; i++) begin
+            stg_job_t job;
+            job = watched[0][OLD_FRAMES + NEW_FRAMES + i];
+            stage_next[p] <= '{valid: 1'b1, sched: job.sched};
+            while (time_before(tl, job.sched)) @(posedge clk);
+            if (!completes && !m_active) begin
+              fail($sformatf("%s: commit completed with a frame below T waiting", name));
+            end
+            start_job(p, job);
+          end
+          sched = watched[0][OLD_FRAMES + NEW_FRAMES + LATER_BELOW].sched;
+          stage_next[p] <= '{valid: 1'b1, sched: sched};
+        end
+      end
+    join
+    tl_inc = 32'd3;
+    wait_starts();
+    drain(name, 40_000);
+    watching = 1'b0;
+    meet_watch = 1'b0;
+    cal_next <= '0;
+    stage_next <= '0;
+    rewind_percent = '{default: 100};
+
+    // a commit that waited completes within its latency of the new time line reaching T
+    if (with_step && !completes) begin
+      if (meet_done_count != 1 || meet_reach_word < 0 || meet_done_word < meet_reach_word ||
+          meet_done_word > meet_reach_word + meet_latency) begin
+        fail($sformatf("%s: %0d completions, the last %0d words after the time reached T again",
+                       name, meet_done_count, meet_done_word - meet_reach_word));
+      end else begin
+        $display("commit meets step: completion %0d words after the time reached T again",
+                 meet_done_word - meet_reach_word);
+      end
+    end
+
+    // completion reported once, version bits flipped and marks cleared
+    if (m_active || tmpl_version[t] !== !old_tcopy || m_tmpl_version[t] !== !old_tcopy) begin
+      fail($sformatf("%s: template version %0b after the commit, want %0b", name,
+                     tmpl_version[t], !old_tcopy));
+    end
+    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_COUNT), rdata);
+    if (rdata !== '0) fail($sformatf("%s: M_MARK_COUNT %h after the commit", name, rdata));
+    check_busy_regs(t, 1'b0, {name, ", after the commit"});
+
+    // Copies and numbers frame by frame. The frames sent are the old ones and those after the
+    // step, whose numbers go on from the last old frame, so none is lost or sent twice.
+    if (watched[0].size() != OLD_FRAMES + NEW_FRAMES + (with_step ? LATER_FRAMES : 0)) begin
+      fail($sformatf("%s: %0d jobs of the stream", name, watched[0].size()));
+    end
+    for (int i = 0; i < watched[0].size(); i++) begin
+      stg_job_t job;
+      bit want_new;
+      logic [31:0] want_seq;
+      job = watched[0][i];
+      if (i < OLD_FRAMES) want_new = 1'b0;
+      else if (i < OLD_FRAMES + NEW_FRAMES) want_new = 1'b1;
+      else want_new = completes || time_at_or_after(job.sched, change);
+      if (job.pay_word !== (want_new ? new_word : old_word) ||
+          job.tmpl_copy !== (want_new ? !old_tcopy : old_tcopy)) begin
+        fail($sformatf("%s: job %0d at %0d.%09d built from the %s copy, want the %s", name, i,
+                       job.sched.sec, job.sched.ns, (job.pay_word == new_word) ? "new" : "old",
+                       want_new ? "new" : "old"));
+      end
+      if (i > 0) begin
+        want_seq = (i == OLD_FRAMES + NEW_FRAMES) ? watched[0][OLD_FRAMES-1].seq + 1 :
+                                                    watched[0][i-1].seq + 1;
+        if (job.seq !== want_seq) begin
+          fail($sformatf("%s: job %0d carries %0d, want %0d", name, i, job.seq, want_seq));
+        end
+      end
+    end
+  endtask
+
+  // The step swept over ten words around the completion, and once before the time reaches T.
+  task automatic commit_step_sweep();
+    commit_step_setup();
+    meet_strict = 1'b0;
+    commit_meets_step(1'b0, 0);
+    for (int ahead = -6; ahead <= 3; ahead++) commit_meets_step(1'b1, ahead);
+    commit_meets_step(1'b1, meet_latency + 3);
+    $display("commit meets step: %0d steps in the two words before completion, cycle %0d",
+             cover_meet_window, cycle);
+    if (cover_meet_window != 2) begin
+      fail($sformatf("commit meets step: %0d of 2 steps fell in the two words before completion",
+                     cover_meet_window));
+    end
+  endtask
+
+  // The completion word against the conditions, and steps after every condition held, four words
+  // before the completion and halfway to it.
+  task automatic commit_latency();
+    commit_step_setup();
+    meet_strict = 1'b1;
+    commit_meets_step(1'b0, 0);
+    commit_meets_step(1'b1, 4);
+    if (meet_latency > 8) commit_meets_step(1'b1, meet_latency / 2);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -4067,6 +4481,12 @@ module tb;
     rewind_percent = '{default: 100};
     rewind_after_done = '{default: 1'b0};
     last_rewind_take = -100;
+    meet_armed = 1'b0;
+    meet_watch = 1'b0;
+    meet_step_word = -1;
+    meet_strict = 1'b0;
+    meet_latency = 0;
+    cover_meet_window = 0;
     last_old_job = 0;
     tl_inc = 32'd3;
     valid_percent = 0;
@@ -4092,6 +4512,9 @@ module tb;
     jump_offset = '0;
     repeat (5) @(posedge clk);
 
+`ifdef STRM_COMMIT_LATENCY_ALONE
+    commit_latency();
+`else
     jump_checks(300);
     offset_checks(4000);
     configure();
@@ -4157,6 +4580,8 @@ module tb;
     step_setup();
     replay_step();
     replay_unknown_next();
+    commit_step_sweep();
+`endif
 
     $display("requests %0d, jobs %0d, drops %0d %0d %0d %0d", taken_total, jobs_total,
              got_drops[0], got_drops[1], got_drops[2], got_drops[3]);
@@ -4172,6 +4597,7 @@ module tb;
              busy_retired_seen, busy_marked_seen);
     $display("covered: replay jobs %0d, old replay jobs %0d, replay rewinds %0d", replay_jobs_seen,
              replay_old_jobs_seen, replay_rewinds_taken);
+`ifndef STRM_COMMIT_LATENCY_ALONE
     if (replay_jobs_seen == 0 || replay_old_jobs_seen == 0 || replay_rewinds_taken == 0) begin
       fail("a replay cover point was not reached");
     end
@@ -4190,6 +4616,7 @@ module tb;
         fail($sformatf("cover point %0d of injection, modifier or prbs not reached", i));
       end
     end
+`endif
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
