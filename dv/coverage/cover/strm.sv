@@ -15,7 +15,10 @@ module stg_strm_cover #(
   input logic [CFG.ports-1:0]             be_job_ready,
   input logic [CFG.ports-1:0]             drop_evt,
   input stg_pkg::stg_step_t               step,
-  input logic                             strm_pending
+  input logic                             strm_pending,
+  input stg_pkg::stg_time_t               tl,
+  input stg_pkg::stg_commit_t             strm_commit,
+  input logic                             strm_commit_done
 );
 
   localparam int BUSY_RUN = 1000;
@@ -30,9 +33,23 @@ module stg_strm_cover #(
   logic                 inject_runt;
   logic                 inject_oversize;
   logic                 inject_skip;
+  stg_pkg::stg_time_t   change;
+  logic [1:0]           step_below_change;
 
   assign request_taken = |{tt_req_valid & tt_req_ready, be_req_valid & be_req_ready};
   assign job_taken = (tt_job_valid & tt_job_ready) | (be_job_valid & be_job_ready);
+
+  // steps that left the time below the pending change time, one and two words back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      change <= '0;
+      step_below_change <= '0;
+    end else begin
+      if (strm_commit.valid) change <= strm_commit.change;
+      step_below_change <= {step_below_change[0],
+                            step.valid && strm_pending && stg_pkg::time_lt(tl, change)};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,6 +113,9 @@ module stg_strm_cover #(
   step_with_stream_commit_pending :
   cover property (@(posedge clk) disable iff (!rst_n) step.valid && strm_pending);
 
+  step_below_change_before_stream_done :
+  cover property (@(posedge clk) disable iff (!rst_n) strm_commit_done && |step_below_change);
+
 endmodule
 
 bind stg_strm stg_strm_cover #(
@@ -115,7 +135,10 @@ bind stg_strm stg_strm_cover #(
   .be_job_ready(be_job_ready),
   .drop_evt(drop_evt),
   .step(step),
-  .strm_pending(strm_pending)
+  .strm_pending(strm_pending),
+  .tl(tl),
+  .strm_commit(strm_commit),
+  .strm_commit_done(strm_commit_done)
 );
 
 module stg_strm_job_cover
