@@ -19,8 +19,9 @@ first. One run of each testbench fills the simulator's compile cache before its 
 and runs of other testbenches use the free jobs meanwhile. Each run is held to one core of its
 own, except the three ``+long`` lines, which are marked ``+all_cores``. The status columns below
 give the outcome of ``make test``. Every unit and top-level test passes except
-``strm_commit_latency``, which ``dv/known_failing.txt`` lists. ``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``,
-``formal`` and ``mutants``, and each step runs even when an earlier one fails.
+``strm_commit_latency``, which ``dv/known_failing.txt`` lists. ``make ci`` runs ``lint``,
+``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``, and each step runs even when an
+earlier one fails.
 
 The steps run side by side on one budget of jobs, the one with the longest chain first and the
 mutant rows last. One ``.ci/run`` of commit 50e8c16 on two pinned cores with two jobs, in a fresh
