@@ -24,6 +24,13 @@ Limitations
   never sends a number twice: a flushed frame at or below the stream's launch mark becomes a gap
   (``move_late_step``). For a move from time-triggered to background, the new copy's requests are
   dropped until the old copy's frames below T have started or been flushed.
+* A stream commit whose conditions all hold completes about one lookahead (4 us) after its change
+  time T when a port's request queue is empty, because the check for such a port waits for W to
+  reach T plus the lookahead. ``G_STRM_STATUS`` and ``IRQ_STRM_DONE`` report done that much later
+  than the specification's conditions allow, and a backward step in that interval finds the commit
+  pending, so frames below T in the new time line are built from the old copies. The unit test
+  ``strm_commit_latency`` shows it and is listed as known failing. The bound of four words that it
+  allows is taken from the specification's rule that the conditions are checked two words behind.
 * Writes to a retired template copy answer ``SLVERR`` for as long as a background job made from it
   waits in its lane, which the guard band can make long. Software waits for the template's bit in
   ``M_TMPL_BUSY`` to clear.
@@ -48,6 +55,10 @@ Limitations
   because the guard band's next time is then unknown and reads as a time-triggered frame below
   the change time. Background requests of a stream whose old copy is time-triggered on that port
   are dropped meanwhile. A memory that never answers holds the commit.
+* The rewind path for replay frames in the stream unit (``stg_strm_job`` and ``stg_strm``) is
+  never used, because the staging unit never queues a rewind for a replay frame, which its
+  assertion ``no_replay_rewind`` checks in every run. One load branch of the replay parser
+  (``stg_replay_parse``) cannot be reached either. Both are left in place in this release.
 * The segmented 64-bit add of the per-stream statistics rows (``stg_stat_strm``) is a read, add
   and write through memory and keeps its own function, while the registered per-port and receive
   counters share ``stg_counter64``.
@@ -78,6 +89,10 @@ Checks with limits
   ``cal`` unit test. Ordering between two frames in the stage is checked only in simulation. The
   bound of 2,000 core cycles on a step sequence is checked by an assertion in simulation and has
   no proof.
+* The immediate form of ``swap_instant`` in the swap proof holds only while the harness's
+  reference walk holds the commit armed, so the swap instant of a first calendar is proved only
+  through the requests that follow it. Its concurrent form checks every armed cycle, in the
+  simulation twin only.
 * The equivalence proof of the routed reduced build runs with the control rule off, because the
   block has two clocks, so glitches and clock-domain crossings are not checked by it.
 * Background random gaps and token-bucket pacing are checked at the top level against bounds, not
@@ -152,8 +167,9 @@ Checks with limits
   right after a parameter write would be checked against the old value. The host never issues two
   requests in consecutive cycles, which an assertion in ``stg_replay`` checks in every run.
 * The replay pending queue holds 16 records a port, which must cover every replay item of the
-  time-triggered path between the replay unit and the lane. An assertion checks it in every run,
-  and no proof does.
+  time-triggered path between the replay unit and the lane. An assertion compares the queue's
+  count with a model of the records emitted and not yet taken, and its depth, in every run, and
+  no proof does.
 * The replay reference model knows the re-anchor point R of a step only within the window that the
   2,000-cycle bound of the step sequence gives, and narrows it with every frame it sees. It takes
   the number of records a step flushed from the first record it sees after the restart, so two
@@ -162,11 +178,25 @@ Checks with limits
   window in which a stop may act.
 * ``rp_review1`` and ``rp_review2`` place their steps against the emission of given records and
   assert that the case they are built for happened, so a change of the host or pipeline latency
-  can move them off their case and fail them. The arm race in ``rp_arm_race`` is two writes back to
-  back, not in one cycle. A bus error found in a later loop, a bus error on a beat that starts
-  with a header, and a stop or error during a step sequence, are tested in the ``replay`` unit test
-  only. The record of 9,601 bytes in ``rp_format_errors`` also runs past base + size, so the length
-  rule alone is tested in the ``replay`` unit test only. Targets 1 and 2 of capture replay have no
-  ``+long`` line.
+  can move them off their case and fail them. ``rp_step_stop`` places its stops and its failed
+  beat by the host and memory latency in the same way. The arm race in ``rp_arm_race`` is two
+  writes back to back, not in one cycle. Whether a stop in the event word or later reached the
+  core before the port's rewind ended cannot be seen at the ports, so the replay reference accepts
+  a restart that sends the records emitted before such a stop, and port 2 of ``rp_step_stop``
+  cannot show that its format error was taken after the restart. Targets 1 and 2 of capture
+  replay have no ``+long`` line.
+* The specification does not define ``RP_LOOPS_DONE`` after a stop during a step sequence, when
+  no record is restarted. ``rp_step_stop`` accepts the range that the replay reference gives.
+* A stop written during a step sequence to a replay that had already ended by its last loop does
+  nothing, because a stop acts only on an armed or running replay, so the records discarded by
+  the step are sent again. The specification's rule that a stop during the sequence takes effect
+  at once does not say which of the two rules holds here. No test reaches the case.
+* The memory model counts the passes over a beat by its reads, which equals the loop number only
+  while the read master reads each beat once a loop. ``rp_bus_errors`` never rereads a beat. Its
+  check that nothing is sent after the end is taken from the word in which the host first reads
+  the end state, 1 us or more after the change.
+* ``rp_reset_core_mid`` checks that ``S_RP_FRAMES`` reads zero after the core reset, but not the
+  other replay counters. Frames that arrive after a replay test's last collection of frames are
+  not checked.
 * The ``bg`` unit testbench takes the end time against which it checks ``want_fits`` from a
   register inside the design, so that register itself is not checked there.
