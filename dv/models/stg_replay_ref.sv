@@ -448,7 +448,6 @@ package stg_replay_ref_pkg;
       longint most;
       longint found;
       longint ew;
-      bit emitted_before;
       byte unsigned plain[$];
       while (step_words.size() != 0 && step_words[0] < start_word) begin
         ew = step_words.pop_front();
@@ -460,7 +459,6 @@ package stg_replay_ref_pkg;
         end
         r_lo = word_start(ew) + ns_fixed(LOOKAHEAD_NS);
         r_hi = word_start(ew + STEP_CYCLES_MAX) + ns_fixed(LOOKAHEAD_NS) + NS_ONE * 3;
-        emitted_before = sent != 0 || flushed != 0;
 
         // at most every record emitted before the event could have been flushed
         most = 0;
@@ -485,14 +483,9 @@ package stg_replay_ref_pkg;
         next_position += found;
         if (!expect_at(next_position, x)) return;
 
-        // a replay that had emitted nothing keeps its start, unless its first record was inside the
-        // lookahead at the step, where the model cannot tell armed from running
+        // An armed replay that has emitted nothing takes the same rule as a running one, with its
+        // first record as the oldest record not copied.
         y = x.sched;
-        if (!emitted_before && y >= t_old + ns_fixed(LOOKAHEAD_NS + stop_slack_ns)) continue;
-        if (!emitted_before) begin
-          if (r_hi > y + ns_fixed(shift_hi)) shift_hi = longint'((r_hi - y) >> 32);
-          continue;
-        end
         if (r_lo > y + ns_fixed(shift_lo)) shift_lo = longint'((r_lo - y) >> 32);
         if (r_hi > y + ns_fixed(shift_hi)) shift_hi = longint'((r_hi - y) >> 32);
       end
