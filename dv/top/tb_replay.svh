@@ -568,18 +568,37 @@
   // beyond R at both steps (port 3) keeps its times. Port 2's next record is due just past the
   // lookahead at the +200 ns step, so it falls below R and port 2 moves by R - (L + r), and the +10 us
   // step, whose R lies before port 2's next record, keeps that move. The +10 us step leaves port 1's
-  // next records behind R, so they move.
+  // next records behind R, so they move. Then armed replays that have emitted nothing meet two more
+  // steps: a +10 us step moves a first record due 6 us ahead to R and leaves one due 24 us ahead at
+  // its S, and a -5 us step leaves a first record due 6 us ahead at its S.
   task automatic test_rp_review1();
     stg_capture_pkg::stg_capture armed;
     stg_capture_pkg::stg_capture dense;
     stg_capture_pkg::stg_capture sparse;
     stg_capture_pkg::stg_capture far;
+    stg_capture_pkg::stg_capture near_cap;
+    stg_capture_pkg::stg_capture beyond_cap;
+    stg_capture_pkg::stg_capture back_cap;
     fixed_t t0;
     fixed_t fire_first;
     fixed_t fire_second;
+    fixed_t fire_ahead;
+    fixed_t fire_back;
+    fixed_t near_start;
+    fixed_t beyond_start;
+    fixed_t back_start;
+    fixed_t r_lo;
+    fixed_t r_hi;
+    fixed_t first_time;
+    fixed_t last_time;
     longint event_at;
     longint moved_lo;
     longint moved_hi;
+    longint first_word;
+    longint spacing_ns;
+    int frames_before[PORTS];
+    int late_before[PORTS];
+    logic [2:0] state;
     watchdog_words = 400_000;
     boot();
     rp_models();
@@ -618,6 +637,87 @@
     expect_true(rp_ref[2].shift_lo <= moved_hi && rp_ref[2].shift_hi >= moved_lo,
                 $sformatf("port 2 moved by %0d to %0d ns at the first step and by %0d to %0d ns in all", moved_lo,
                           moved_hi, rp_ref[2].shift_lo, rp_ref[2].shift_hi));
+
+    // armed replays at a +10 us step
+    near_cap = rp_capture_spaced(3, 128, 1_000, 0, 5);
+    beyond_cap = rp_capture_spaced(3, 128, 1_000, 0, 6);
+    back_cap = rp_capture_spaced(3, 128, 1_000, 0, 7);
+    fire_ahead = rp_start_after(30_000);
+    near_start = fire_ahead + ns_fixed(6_000);
+    beyond_start = fire_ahead + ns_fixed(24_000);
+    for (int p = 0; p < PORTS; p++) begin
+      frames_before[p] = rp_frames[p];
+      late_before[p] = rp_late[p];
+      rp_first_start[p] = -1;
+      rp_last_start[p] = -1;
+    end
+    rp_start(0, near_cap, rp_setup(64'h5_0000, near_cap, near_start, 1, 1_000_000));
+    rp_start(1, beyond_cap, rp_setup(64'h6_0000, beyond_cap, beyond_start, 1, 1_000_000));
+    rp_state(0, state);
+    expect_true(state == RPS_ARMED, $sformatf("port 0 in state %0d before the +10 us step, armed expected", state));
+    rp_step_at(10_000, fire_ahead, event_at);
+    expect_true(rp_first_beat[0] >= 0 && rp_first_beat[0] < event_at, "port 0: nothing fetched before the +10 us step");
+    rp_finish(0, 60_000);
+    rp_finish(1, 60_000);
+
+    // port 0 starts at R, within the bound of the step sequence, and keeps its spacing
+    r_lo = sb.timeline[0].time_of(event_at) + ns_fixed(4_000);
+    r_hi = sb.timeline[0].time_of(event_at + stg_replay_ref_pkg::STEP_CYCLES_MAX) + ns_fixed(4_000) + NS_ONE * 3;
+    first_word = rp_first_start[0];
+    first_time = sb.timeline[0].time_of(first_word);
+    last_time = sb.timeline[0].time_of(rp_last_start[0]);
+    spacing_ns = (rp_last_start[0] > first_word) ? longint'((last_time - first_time) >> 32) : -1;
+    $display("FIGURE rp_review1 armed at +10 us: port 0 first record %0d words after the event at %s, R from %s to %s",
+             first_word - event_at, time_str(first_time), time_str(r_lo), time_str(r_hi));
+    expect_true(rp_frames[0] - frames_before[0] == 3 && rp_late[0] == late_before[0],
+                $sformatf("port 0: %0d frames, %0d late, after the +10 us step, 3 on time expected",
+                          rp_frames[0] - frames_before[0], rp_late[0] - late_before[0]));
+    expect_true(first_word >= 0 && sb.timeline[0].time_of(first_word + 1) > r_lo && first_time <= r_hi,
+                $sformatf("port 0: first record at %s, S %s, R from %s to %s", time_str(first_time),
+                          time_str(near_start), time_str(r_lo), time_str(r_hi)));
+    expect_true(spacing_ns >= 1_997 && spacing_ns <= 2_003,
+                $sformatf("port 0: records 0 and 2 %0d ns apart, 2,000 expected", spacing_ns));
+    expect_true(rp_ref[0].shift_lo > 0, "port 0: the reference kept an armed replay below R at its S");
+
+    // port 1's first record lies beyond R and leaves in the word of its S
+    first_word = rp_first_start[1];
+    first_time = sb.timeline[1].time_of(first_word);
+    last_time = sb.timeline[1].time_of(rp_last_start[1]);
+    spacing_ns = (rp_last_start[1] > first_word) ? longint'((last_time - first_time) >> 32) : -1;
+    expect_true(rp_frames[1] - frames_before[1] == 3 && rp_late[1] == late_before[1],
+                $sformatf("port 1: %0d frames, %0d late, after the +10 us step, 3 on time expected",
+                          rp_frames[1] - frames_before[1], rp_late[1] - late_before[1]));
+    expect_true(first_word >= 0 && first_word == sb.timeline[1].word_of(beyond_start),
+                $sformatf("port 1: first record at %s, S %s", time_str(first_time), time_str(beyond_start)));
+    expect_true(spacing_ns >= 1_997 && spacing_ns <= 2_003,
+                $sformatf("port 1: records 0 and 2 %0d ns apart, 2,000 expected", spacing_ns));
+    expect_true(rp_ref[1].shift_hi == 0, "port 1: an armed replay beyond R moved at the +10 us step");
+
+    // an armed replay at a -5 us step keeps its S
+    fire_back = rp_start_after(30_000);
+    back_start = fire_back + ns_fixed(6_000);
+    frames_before[2] = rp_frames[2];
+    late_before[2] = rp_late[2];
+    rp_first_start[2] = -1;
+    rp_last_start[2] = -1;
+    rp_start(2, back_cap, rp_setup(64'h7_0000, back_cap, back_start, 1, 1_000_000));
+    rp_state(2, state);
+    expect_true(state == RPS_ARMED, $sformatf("port 2 in state %0d before the -5 us step, armed expected", state));
+    rp_step_at(-5_000, fire_back, event_at);
+    rp_finish(2, 60_000);
+    first_word = rp_first_start[2];
+    first_time = sb.timeline[2].time_of(first_word);
+    last_time = sb.timeline[2].time_of(rp_last_start[2]);
+    spacing_ns = (rp_last_start[2] > first_word) ? longint'((last_time - first_time) >> 32) : -1;
+    expect_true(rp_frames[2] - frames_before[2] == 3 && rp_late[2] == late_before[2],
+                $sformatf("port 2: %0d frames, %0d late, after the -5 us step, 3 on time expected",
+                          rp_frames[2] - frames_before[2], rp_late[2] - late_before[2]));
+    expect_true(first_word > event_at && first_word == sb.timeline[2].word_of(back_start),
+                $sformatf("port 2: first record at word %0d (%s), S %s, step event at word %0d", first_word,
+                          time_str(first_time), time_str(back_start), event_at));
+    expect_true(spacing_ns >= 1_997 && spacing_ns <= 2_003,
+                $sformatf("port 2: records 0 and 2 %0d ns apart, 2,000 expected", spacing_ns));
+    expect_true(rp_ref[2].shift_hi == 0, "port 2: an armed replay moved at the -5 us step");
   endtask
 
   // loop count 1, the last record behind a long background build when the step comes
