@@ -771,7 +771,11 @@ next word's time (``rp_exact``).
        by R - (L + r) at the second step. Port 2's next record is due 100 ns past the lookahead
        at the first step, so it moves to R, and its later records keep that move through the
        second step, whose R lies before them. Port 3's records lie beyond R at both steps and
-       keep their times.
+       keep their times. Then armed replays that have emitted nothing meet a +10 us step: port
+       0's first record, due 6 us ahead, leaves on time at R within the bound of the step
+       sequence, and port 1's, due 24 us ahead, leaves in the word of S. Port 2's first record,
+       due 6 us ahead at a -5 us step, also leaves in the word of S. Each keeps the 1 us spacing
+       of its three records.
      - passes
    * - ``rp_review2``
      - RP2. Loop count 1 on four ports, each with 9,600-byte background frames, and a +200 ns
