@@ -171,11 +171,13 @@ Checks with limits
   count with a model of the records emitted and not yet taken, and its depth, in every run, and
   no proof does.
 * The replay reference model knows the re-anchor point R of a step only within the window that the
-  2,000-cycle bound of the step sequence gives, and narrows it with every frame it sees. It takes
+  2,000-cycle bound of the step sequence gives, and narrows it with every frame it sees. It cannot
+  tell an arm that reaches the core in a step's event word or during its sequence, whose times the
+  step does not move, from an earlier arm, so tests arm a replay well clear of a step. It takes
   the number of records a step flushed from the first record it sees after the restart, so two
   identical consecutive frames in a capture could be told apart wrongly. Captures built by the
-  testbench's capture writer are never identical. With a slow memory, tests must widen the
-  window in which a stop may act.
+  testbench's capture writer are never identical. With a slow memory, tests must widen the window
+  in which a stop may act.
 * ``rp_review1`` and ``rp_review2`` place their steps against the emission of given records and
   assert that the case they are built for happened, so a change of the host or pipeline latency
   can move them off their case and fail them. ``rp_step_stop`` places its stops and its failed
