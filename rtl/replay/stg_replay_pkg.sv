@@ -80,28 +80,44 @@ package stg_replay_pkg;
     return difference[RP_ROWC_W-1];
   endfunction
 
-  // A 48-bit value (seconds or a byte address) plus or minus a 32-bit one, the low word first and
-  // the high half picked by its carry, so that no 48-bit carry chain is built.
+  // A 48-bit value (seconds or a byte address) plus or minus a 32-bit one. The low word is added
+  // in two 16-bit halves formed side by side, the upper one for both carries, and the high half
+  // of the result is picked by the carry of the word, so that no carry chain is longer than 16.
   localparam int unsigned RP_WIDE_W = 48;
   localparam int unsigned RP_WORD_W = 32;
+  localparam int unsigned RP_HALF_W = RP_WORD_W / 2;
 
   function automatic logic [RP_WIDE_W-1:0] wide_add(logic [RP_WIDE_W-1:0] a,
                                                     logic [RP_WORD_W-1:0] b, logic carry);
-    logic [RP_WORD_W:0] low;
-    low = {1'b0, a[RP_WORD_W-1:0]} + {1'b0, b} + (RP_WORD_W + 1)'(carry);
+    logic [RP_HALF_W:0] low;
+    logic [RP_HALF_W:0] upper_plain;
+    logic [RP_HALF_W:0] upper_carry;
+    logic [RP_HALF_W:0] upper;
+    low = {1'b0, a[RP_HALF_W-1:0]} + {1'b0, b[RP_HALF_W-1:0]} + (RP_HALF_W + 1)'(carry);
+    upper_plain = {1'b0, a[RP_WORD_W-1:RP_HALF_W]} + {1'b0, b[RP_WORD_W-1:RP_HALF_W]};
+    upper_carry = {1'b0, a[RP_WORD_W-1:RP_HALF_W]} + {1'b0, b[RP_WORD_W-1:RP_HALF_W]} + 1'b1;
+    upper = low[RP_HALF_W] ? upper_carry : upper_plain;
     return {
-      low[RP_WORD_W] ? a[RP_WIDE_W-1:RP_WORD_W] + 1'b1 : a[RP_WIDE_W-1:RP_WORD_W],
-      low[RP_WORD_W-1:0]
+      upper[RP_HALF_W] ? a[RP_WIDE_W-1:RP_WORD_W] + 1'b1 : a[RP_WIDE_W-1:RP_WORD_W],
+      upper[RP_HALF_W-1:0],
+      low[RP_HALF_W-1:0]
     };
   endfunction
 
   function automatic logic [RP_WIDE_W-1:0] wide_sub(logic [RP_WIDE_W-1:0] a,
                                                     logic [RP_WORD_W-1:0] b, logic borrow);
-    logic [RP_WORD_W:0] low;
-    low = {1'b0, a[RP_WORD_W-1:0]} - {1'b0, b} - (RP_WORD_W + 1)'(borrow);
+    logic [RP_HALF_W:0] low;
+    logic [RP_HALF_W:0] upper_plain;
+    logic [RP_HALF_W:0] upper_borrow;
+    logic [RP_HALF_W:0] upper;
+    low = {1'b0, a[RP_HALF_W-1:0]} - {1'b0, b[RP_HALF_W-1:0]} - (RP_HALF_W + 1)'(borrow);
+    upper_plain = {1'b0, a[RP_WORD_W-1:RP_HALF_W]} - {1'b0, b[RP_WORD_W-1:RP_HALF_W]};
+    upper_borrow = {1'b0, a[RP_WORD_W-1:RP_HALF_W]} - {1'b0, b[RP_WORD_W-1:RP_HALF_W]} - 1'b1;
+    upper = low[RP_HALF_W] ? upper_borrow : upper_plain;
     return {
-      low[RP_WORD_W] ? a[RP_WIDE_W-1:RP_WORD_W] - 1'b1 : a[RP_WIDE_W-1:RP_WORD_W],
-      low[RP_WORD_W-1:0]
+      upper[RP_HALF_W] ? a[RP_WIDE_W-1:RP_WORD_W] - 1'b1 : a[RP_WIDE_W-1:RP_WORD_W],
+      upper[RP_HALF_W-1:0],
+      low[RP_HALF_W-1:0]
     };
   endfunction
 
