@@ -869,12 +869,19 @@ module tb;
 
   logic [COUNTERS-1:0][63:0] preset;
 
-  // presets go into the flops of each counter, which keep them after the release
+  // presets go into the flops of each counter and its segment flags, which keep them after the
+  // release
   event preset_force;
   event preset_release;
   for (genvar c = 0; c < COUNTERS; c++) begin : g_preset
-    always @(preset_force) force dut.g_counter[c].u_counter.value = preset[c];
-    always @(preset_release) release dut.g_counter[c].u_counter.value;
+    always @(preset_force) begin
+      force dut.g_counter[c].u_counter.value = preset[c];
+      force dut.g_counter[c].u_counter.full = {&preset[c][47:32], &preset[c][31:16]};
+    end
+    always @(preset_release) begin
+      release dut.g_counter[c].u_counter.value;
+      release dut.g_counter[c].u_counter.full;
+    end
   end
 
   // The held high word follows the latest low-word read of either receive window. The byte counter
