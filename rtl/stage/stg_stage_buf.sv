@@ -64,6 +64,7 @@ module stg_stage_buf #(
   // space accounting
   logic                                   out_of_reset;
   logic        [                ADDR_W:0] free_lines;
+  logic        [                ADDR_W:0] free_returned;
   logic        [              ADDR_W-1:0] write_ptr;
   logic                                   alloc_take;
 
@@ -75,11 +76,11 @@ module stg_stage_buf #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [               BANKS-1:0] wq_out_valid;
   bank_write_t                            wq_in;
-  bank_write_t                            wq_out       [BANKS];
+  bank_write_t                            wq_out        [BANKS];
   logic        [               BANKS-1:0] bank_read;
   logic        [               BANKS-1:0] bank_en;
-  logic        [         BANK_ADDR_W-1:0] bank_addr    [BANKS];
-  logic        [         LINE_DATA_W-1:0] bank_rdata   [BANKS];
+  logic        [         BANK_ADDR_W-1:0] bank_addr     [BANKS];
+  logic        [         LINE_DATA_W-1:0] bank_rdata    [BANKS];
 
   // read engine
   logic        [              ADDR_W-1:0] read_ptr;
@@ -142,7 +143,11 @@ module stg_stage_buf #(
   // allocation
   assign alloc_ready = out_of_reset && (free_lines >= alloc_lines);
   assign alloc_start = write_ptr;
-  assign alloc_take  = alloc_valid && alloc_ready;
+  assign alloc_take = alloc_valid && alloc_ready;
+
+  // The lines given back are summed before the grant is known, because the grant comes late from
+  // the lanes' requests.
+  assign free_returned = free_lines + (ADDR_W + 1)'(read_go) + (skip ? skip_lines : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,8 +156,7 @@ module stg_stage_buf #(
       write_ptr <= '0;
     end else begin
       out_of_reset <= 1'b1;
-      free_lines <= free_lines - (alloc_take ? alloc_lines : '0) + (ADDR_W + 1)'(read_go) +
-          (skip ? skip_lines : '0);
+      free_lines   <= alloc_take ? free_returned - alloc_lines : free_returned;
       if (alloc_take) begin
         write_ptr <= write_ptr + ADDR_W'(alloc_lines);
       end
