@@ -284,6 +284,12 @@ package stg_rx_ref_pkg;
       return f;
     endfunction
 
+    // an idle decoder has nothing to do in a word without a start character in lane 0 or 4
+    function bit takes_word(logic [63:0] data, logic [7:0] ctrl);
+      return state != IDLE || (settings.en && ((ctrl[0] && data[7:0] == GMII_START)
+                                               || (ctrl[4] && data[39:32] == GMII_START)));
+    endfunction
+
     // one word at the receive pins; returns the frames that ended in it
     function void push_word(longint word, logic [63:0] data, logic [7:0] ctrl,
                             stg_time_t word_time, int epoch, stg_step_mark_t marks,
@@ -291,9 +297,7 @@ package stg_rx_ref_pkg;
       bit ended_here;
       bit terminate_low;
 
-      // an idle decoder has nothing to do in a word without a start character in lane 0 or 4
-      if (state == IDLE && (!settings.en || ((!ctrl[0] || data[7:0] != GMII_START)
-                                             && (!ctrl[4] || data[39:32] != GMII_START)))) return;
+      if (!takes_word(data, ctrl)) return;
       ended_here = 0;
       terminate_low = 0;
       for (int lane = 0; lane < 8; lane++) begin

@@ -147,14 +147,17 @@
     rx_taken_word[p] = w;
     while (rx_setting_due[p].size() != 0 && rx_setting_due[p][0].at <= w) rx_apply_setting(p, rx_setting_due[p].pop_front());
     if (!rx_clock.line.anchored()) return;
-    void'(rx_clock.latest_jump(w, at, old_time, new_time));
-    marks.old_time = from_fixed(old_time);
-    marks.new_time = from_fixed(new_time);
     if ($isunknown({d, c})) begin
       failures++;
       $error("rx port %0d word %0d: unknown value on the receive pins", p, w);
       return;
     end
+
+    // the pin time and step marks are worked out only for a word the decoder takes
+    if (!rx_ref.decoder[p].takes_word(d, c)) return;
+    void'(rx_clock.latest_jump(w, at, old_time, new_time));
+    marks.old_time = from_fixed(old_time);
+    marks.new_time = from_fixed(new_time);
     rx_ref.push_word(p, w, d, c, from_fixed(rx_clock.arrival(w)), int'(rx_clock.epoch_of(w)), marks, ended);
     foreach (ended[i]) begin
       stg_rx_frame f;
