@@ -50,7 +50,7 @@ module stg_rx_model #(
         current = new();
         current.start_word = cb.word;
         in_frame <= 1;
-      end else begin
+      end else if (cb.txc != 8'hFF || cb.txd != {8{8'h07}}) begin
         for (int j = 0; j < 8; j++) begin
           if (!is_idle_lane(cb.txd, cb.txc, j)) begin
             fail($sformatf("lane %0d carries %02x txc %0b between frames", j, cb.txd[8*j+:8], cb.txc[j]));
