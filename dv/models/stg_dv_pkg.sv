@@ -106,14 +106,22 @@ package stg_dv_pkg;
     return fixed_t'(nominal + delta);
   endfunction
 
-  // bitwise reflected crc-32, polynomial 0x04c11db7
+  // reflected crc-32, polynomial 0x04c11db7, a byte a step from a table filled bitwise at the first call
+  logic [31:0] crc32_table[256];
+  bit          crc32_table_ready = 0;
+
   function automatic logic [31:0] crc32_bytes(const ref byte unsigned data[$], input int count);
     logic [31:0] crc;
-    crc = 32'hFFFF_FFFF;
-    for (int i = 0; i < count; i++) begin
-      crc ^= 32'(data[i]);
-      for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+    if (!crc32_table_ready) begin
+      for (int value = 0; value < 256; value++) begin
+        crc = 32'(value);
+        for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+        crc32_table[value] = crc;
+      end
+      crc32_table_ready = 1;
     end
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < count; i++) crc = (crc >> 8) ^ crc32_table[crc[7:0] ^ data[i]];
     return ~crc;
   endfunction
 
