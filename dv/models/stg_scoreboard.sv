@@ -187,7 +187,13 @@ package stg_sb_pkg;
       put32(pcap_fd[port], stamp.ns);
       put32(pcap_fd[port], 32'(count));
       put32(pcap_fd[port], 32'(count));
-      for (int i = 0; i < count; i++) $fwrite(pcap_fd[port], "%c", data[i]);
+
+      // eight bytes a call, because each call costs far more than its bytes
+      for (int i = 0; i + 8 <= count; i += 8) begin
+        $fwrite(pcap_fd[port], "%c%c%c%c%c%c%c%c", data[i], data[i+1], data[i+2], data[i+3], data[i+4], data[i+5],
+                data[i+6], data[i+7]);
+      end
+      for (int i = count - count % 8; i < count; i++) $fwrite(pcap_fd[port], "%c", data[i]);
     endfunction
 
     function void close_pcaps();
