@@ -86,22 +86,27 @@ package stg_link_pkg;
     put_be(data, offset + SIG_COMP_OFF, 64'(~csum_fold(sum)), 2);
   endfunction
 
-  // characters of one receive wire by byte position, bit 8 marking a control character
+  // characters of one receive wire by word: lanes placed, control bits and data, one byte a lane
   class stg_gmii_wire;
     int            port;
-    logic [8:0]    lane_char[longint];
+    logic [79:0]   word_char[longint];
     longint        now_word = 0;
     longint        last_term = -1_000_000;
     longint        last_word = -1;
     bit            spoiled = 0;
     stg_link_frame log[$];
 
+    // word being filled by place, written back when the next word begins
+    longint        fill_word = -1;
+    logic [79:0]   fill_char;
+
     function new(int port);
       this.port = port;
     endfunction
 
     function void restart();
-      lane_char.delete();
+      word_char.delete();
+      fill_word = -1;
       last_term = -1_000_000;
       last_word = -1;
       spoiled = 0;
@@ -125,6 +130,26 @@ package stg_link_pkg;
       return (last_term + 5 + 7) / 8;
     endfunction
 
+    // one character into the word being filled
+    function void put(longint pos, logic [8:0] value);
+      int lane;
+      if (pos / 8 != fill_word) begin
+        flush();
+        fill_word = pos / 8;
+        fill_char = word_char.exists(fill_word) ? word_char[fill_word] : '0;
+      end
+      lane = int'(pos % 8);
+      fill_char[72+lane] = 1'b1;
+      fill_char[64+lane] = value[8];
+      fill_char[8*lane+:8] = value[7:0];
+    endfunction
+
+    // the word being filled back into the wire
+    function void flush();
+      if (fill_word >= 0) word_char[fill_word] = fill_char;
+      fill_word = -1;
+    endfunction
+
     // preamble, bytes and terminate from a start position; cut puts a control character in place of
     // byte cut_at and sends nothing after it, error_at puts an error character in place of one byte
     // and sends the rest, bad_preamble spoils the start-of-frame delimiter
@@ -140,14 +165,15 @@ package stg_link_pkg;
       f.start_word = pos / 8;
       f.start_lane = int'(pos % 8);
       f.start_pos = pos;
-      lane_char[pos] = {1'b1, GMII_START};
-      for (int i = 1; i < 7; i++) lane_char[pos+i] = {1'b0, GMII_PREAMBLE};
-      lane_char[pos+7] = {1'b0, bad_preamble ? 8'hD4 : GMII_SFD};
+      put(pos, {1'b1, GMII_START});
+      for (int i = 1; i < 7; i++) put(pos + i, {1'b0, GMII_PREAMBLE});
+      put(pos + 7, {1'b0, bad_preamble ? 8'hD4 : GMII_SFD});
       p = pos + 8;
       spoiled = 0;
       foreach (data[i]) begin
         if (i == cut_at) begin
-          lane_char[p] = {1'b1, cut_char};
+          put(p, {1'b1, cut_char});
+          flush();
           f.end_word = p / 8;
           f.term_pos = p;
           last_term = p;
@@ -156,10 +182,11 @@ package stg_link_pkg;
           log.push_back(f);
           return f;
         end
-        lane_char[p] = (i == error_at) ? {1'b1, GMII_ERROR} : {1'b0, data[i]};
+        put(p, (i == error_at) ? {1'b1, GMII_ERROR} : {1'b0, data[i]});
         p++;
       end
-      lane_char[p] = {1'b1, GMII_TERM};
+      put(p, {1'b1, GMII_TERM});
+      flush();
       f.term_pos = p;
       f.end_word = (error_at >= 0) ? (pos + 8 + error_at) / 8 : p / 8;
       if (data.size() >= LINK_FRAME_LIMIT) f.end_word = (pos + 8 + LINK_FRAME_LIMIT) / 8;
@@ -172,24 +199,19 @@ package stg_link_pkg;
 
     // word w as driven, consumed once
     function void word_at(longint w, output logic [63:0] d, output logic [7:0] c);
-      longint next_pos;
+      longint next_word;
+      logic [79:0] placed;
+      c = 8'hFF;
+      d = {8{GMII_IDLE}};
 
-      // a word that ends before the lowest placed position is idle, found without a lookup per lane
-      if (lane_char.first(next_pos) == 0 || next_pos >= 8 * w + 8) begin
-        c = 8'hFF;
-        d = {8{GMII_IDLE}};
-        return;
-      end
+      // a word before the lowest placed one is idle, found without a lookup
+      if (word_char.first(next_word) == 0 || next_word > w || !word_char.exists(w)) return;
+      placed = word_char[w];
+      word_char.delete(w);
       for (int j = 0; j < 8; j++) begin
-        longint pos;
-        pos = 8 * w + j;
-        if (lane_char.exists(pos)) begin
-          c[j] = lane_char[pos][8];
-          d[8*j+:8] = lane_char[pos][7:0];
-          lane_char.delete(pos);
-        end else begin
-          c[j] = 1'b1;
-          d[8*j+:8] = GMII_IDLE;
+        if (placed[72+j]) begin
+          c[j] = placed[64+j];
+          d[8*j+:8] = placed[8*j+:8];
         end
       end
     endfunction
