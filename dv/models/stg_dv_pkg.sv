@@ -106,22 +106,24 @@ package stg_dv_pkg;
     return fixed_t'(nominal + delta);
   endfunction
 
-  // reflected crc-32, polynomial 0x04c11db7, a byte a step from a table filled bitwise at the first call
-  logic [31:0] crc32_table[256];
-  bit          crc32_table_ready = 0;
+  // reflected crc-32, polynomial 0x04c11db7, a byte a step from a table worked out bitwise
+  typedef logic [31:0] crc32_table_t[256];
+
+  function automatic crc32_table_t crc32_table_fill();
+    logic [31:0] crc;
+    for (int value = 0; value < 256; value++) begin
+      crc = 32'(value);
+      for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+      crc32_table_fill[value] = crc;
+    end
+  endfunction
+
+  localparam crc32_table_t CRC32_TABLE = crc32_table_fill();
 
   function automatic logic [31:0] crc32_bytes(const ref byte unsigned data[$], input int count);
     logic [31:0] crc;
-    if (!crc32_table_ready) begin
-      for (int value = 0; value < 256; value++) begin
-        crc = 32'(value);
-        for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
-        crc32_table[value] = crc;
-      end
-      crc32_table_ready = 1;
-    end
     crc = 32'hFFFF_FFFF;
-    for (int i = 0; i < count; i++) crc = (crc >> 8) ^ crc32_table[crc[7:0] ^ data[i]];
+    for (int i = 0; i < count; i++) crc = (crc >> 8) ^ CRC32_TABLE[crc[7:0] ^ data[i]];
     return ~crc;
   endfunction
 
