@@ -367,3 +367,42 @@ plan was changed before design.
      - Launch and flush events carry a replay bit, and the launch marks, stream state and
        per-stream counters ignore events that have it.
      - ``rp_review5``, ``strm`` and ``stat`` unit tests
+
+Capture replay RTL
+------------------
+
+The replay RTL of release 1.2 was read against the interface specification before layout, and
+each suspected fault was run as a directed case. Three were confirmed and fixed in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 32 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - RV1
+     - A replay job that asked for staging lines before a step is granted them during the port's
+       rewind and takes a record, while the emit unit has already emptied its pending queue and
+       counted it as discarded. The take pops a stale entry, the restart sends the taken record
+       again, and with 9,600-byte records the line reader frees rows never written, the parser
+       takes a false format error, later records are lost and the replay stays draining.
+     - high
+     - The pending queue is kept through the step sequence, and the restart point and discard
+       count are taken in the cycle after the rewind ends, when the lane holds no replay job.
+     - ``rp_step_jumbo``, ``replay`` unit test (record taken inside a step sequence, four
+       timings)
+   * - RV2
+     - ``m_axi_rready`` is low in the first cycle after reset, where the specification has it high
+       in every cycle outside reset.
+     - low
+     - Ready is driven by the reset register itself.
+     - ``replay`` unit test (ready after reset)
+   * - RV3
+     - For one cycle after a format error, ``RP_ERR_ADDR`` holds the offset in the capture without
+       the base, while the state already reads format error.
+     - low
+     - The base is added in the cycle that latches the error.
+     - ``replay`` unit test (error address read after the error)

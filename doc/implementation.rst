@@ -117,7 +117,8 @@ Full build
 threshold) and writes its reports to ``build/synth/``. Synthesis gives two setup figures. The
 estimate of the layout counts the buffers, wires and clock tree that layout will add. The static
 timing report takes ideal clocks and wires by fan-out alone, before any buffer is placed, so it is
-the pessimistic one. The table gives both for commit a503da9, with capture replay, for the RTL of
+the pessimistic one. The table gives both for commit 07a2c6d, the RTL of release 1.2, for commit
+a503da9, with capture replay before the fixes of this release, for the RTL of
 release 1.1 (commit 501af8c, with the receive analyzer), for the release 1.0 RTL of commit
 cd4d1ed, for the RTL of commit d08f2e3 before the step sequence was built, and for commit ccc9e0b,
 before the calendar and stream paths were pipelined.
@@ -126,6 +127,7 @@ before the calendar and stream paths were pipelined.
    :header-rows: 1
 
    * - Figure
+     - 07a2c6d
      - a503da9
      - 501af8c
      - cd4d1ed
@@ -133,6 +135,7 @@ before the calendar and stream paths were pipelined.
      - ccc9e0b
      - Target
    * - Cells
+     - 1,241,886
      - 1,242,238
      - 1,114,122
      - 928,427
@@ -140,6 +143,7 @@ before the calendar and stream paths were pipelined.
      - 643,834
      - ``synth``
    * - Registers
+     - 303,778
      - 303,614
      - 270,495
      - 221,140
@@ -147,6 +151,7 @@ before the calendar and stream paths were pipelined.
      - 149,791
      - ``synth``
    * - Area, all cells (um\ :sup:`2`)
+     - 1,474,231
      - 1,474,158
      - 1,410,642
      - 1,109,977
@@ -154,6 +159,7 @@ before the calendar and stream paths were pipelined.
      - 946,639
      - ``synth``
    * - Worst setup slack at the slow corner, layout estimate (ps)
+     - +71
      - +97
      - +81
      - +153
@@ -161,6 +167,7 @@ before the calendar and stream paths were pipelined.
      - +85
      - ``synth``
    * - Worst setup slack at the slow corner, ideal clocks and no buffers (ps)
+     - -49.43
      - +62.42
      - +46.25
      - +89.9
@@ -168,6 +175,7 @@ before the calendar and stream paths were pipelined.
      - -107.2
      - ``synth``
    * - Total negative setup slack, ideal clocks and no buffers (ps)
+     - -78.58 (5 endpoints)
      - 0
      - 0
      - 0
@@ -175,12 +183,29 @@ before the calendar and stream paths were pipelined.
      - -2,381
      - ``synth``
    * - Worst crossing path, ``clk_host`` to ``clk_core`` and back (ps, against 2,560)
+     - +1,275, +2,160
      - +1,110, +2,160
      - +1,086, +2,160
      - +1,153, +2,183
      - not bounded
      - not bounded
      - ``synth``
+
+Commit 07a2c6d misses the clock by the pessimistic figure. Its worst path runs from the state
+register of a replay port through the time that the guard band takes for a port whose next header
+is missing, and the compare of that bound with the change time in the stream commit check
+(``bound_split`` of ``stg_strm_regs``, -49.43 ps), and four endpoints of the replay line reader's
+fetch counters follow (-18.20 to -0.27 ps). The layout estimate meets the clock with 71 ps to spare.
+This is the second attempt at the figure on this release. The replay fixes of commit 1df3a67 first
+left the seconds borrow of the step restart (``anchor_sec_borrow``) at -115.18 ps and the format
+error address at -30.12 ps. Forming the low word of the 48-bit add and subtract of
+``stg_replay_pkg`` in two 16-bit halves side by side mended both, and the next run showed the free
+line count of the staging buffer (-71.42 ps, behind the late grant from the lanes) and the carry of
+a receive counter (-62.01 ps, where synthesis had chained the all-ones compares of the middle
+segments behind the low add). The staging buffer now sums the returned lines before the grant and
+takes the grant by a late select, and each middle segment of ``stg_counter64`` keeps its all-ones
+flag in a register. Each of those paths then met the clock, and the paths above were left, as the
+known issues record.
 
 Commit a503da9 holds the RTL of commit 47ef9a9, with capture replay and with the calendar engine
 and the job stage split into modules. No endpoint misses the clock, so no path was changed. The

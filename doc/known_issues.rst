@@ -66,17 +66,15 @@ Limitations
 Checks with limits
 ------------------
 
-* The layout of the reduced build with its replay port (``make pnr`` on commit 80ccda4, one
-  attempt) has not been finished. Synthesis, the reset check from X and the three top-level tests on
-  the synthesized netlist (``rp_short_period`` among them) pass. The layout ran with two threads on
-  two shared cores and was still in global routing after 2.5 hours. After clock tree synthesis the
-  worst setup slack at WC was +153.93 ps, but hold failed by 413.70 ps at the replay read data
-  register ``beat_data``, which takes ``m_axi_rdata`` behind a minimum input delay of 100 ps and a
-  clock tree of 24 levels, because the hold repair found no room in the rows around it. Routing,
-  the router's DRC count, the signoff slacks at both corners and the equivalence of the routed
-  netlist with the RTL are therefore not measured for this build. A lower placement density or a
-  shallower clock tree are the next settings to try.
-
+* ``make synth`` of the full build on commit 07a2c6d misses the clock by the pessimistic figure
+  of synthesis (ideal clocks, wires by fan-out, before any buffer), at -49.43 ps and a total of
+  -78.58 ps over five endpoints: the compare of the guard band's time for a replaying port with
+  the change time in the stream commit check (``bound_split`` of ``stg_strm_regs``), reached from
+  the replay port's state, and four bits of the replay line reader's fetch counters. The layout
+  estimate of the same run meets the clock with 71 ps to spare, and the layout of the reduced
+  build, which holds the same paths for one port, meets setup at both corners. These are the best
+  figures after two attempts on this release (see the Seim-TG implementation document, Synthesis).
+  The requirement of no negative slack by either figure is not met.
 * The formal proofs of staging integrity and of the swap boundary are bounded (see the Seim-TG
   formal properties document for the depths, the times and the steps their covers reach), and the
   swap proof replaces the anchor unit by a stand-in that returns the right swap instant. Neither
