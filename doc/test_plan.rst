@@ -2,7 +2,7 @@ Seim-TG test plan
 =================
 
 Seim-TG is verified mainly at the top level against one transaction-level reference model. The
-model is written from the Seim-TG interface specification by someone who has not read the RTL, and
+model is written from the Seim-TG interface specification without reference to the RTL, and
 it turns the configuration history of a test into the expected frame list of every port, the
 expected register values and the expected responses. Where the model and the RTL disagree, the
 specification decides which is fixed. The hardest units also have testbenches of their own, checked
@@ -527,7 +527,7 @@ Every test runs on seed 1 unless the table names other seeds.
        the per-port counters and every figure of the four streams must equal the receive
        reference, and every latency must be 0 ns with no jitter, loss or reorder.
      - passes
-   * - ``gate_level`` (``make pnr``)
+   * - Netlist reset check and top-level tests (``make pnr-reset-check``, ``make pnr-top-test``)
      - The synthesized reduced netlist started from X leaves reset with every control output
        known, and runs ``one_port_one_stream``, ``rx_one_port`` and ``rp_short_period``.
      - see the implementation document
@@ -673,8 +673,8 @@ frame whose signature is cut. It passes.
 Review cases
 ------------
 
-Each fault in the Seim-TG design review gets a directed test. R1 to R12 are covered by the tests
-named in the review table. The cases of the second review have the directed top-level tests
+Each fault in the Seim-TG design review is covered by the test or run named in its row of the
+review table. R1 to R12 are covered by the tests named there. The cases of the second review have the directed top-level tests
 below, and the cases of the third review, which covers the time-step sequence as built, are
 covered by the unit and top-level tests named in the second table.
 
@@ -1050,7 +1050,7 @@ Seim-TG coverage document gives them per file and lists the runs.
      - 90 %
      - 99.0 % (1,459 of 1,474)
    * - Plan cover points
-     - 84 hit
+     - all hit
      - 84 hit
    * - Top-level runs in Verilator
      - all pass
