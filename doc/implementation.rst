@@ -392,18 +392,18 @@ Results
 ~~~~~~~
 
 ``make pnr`` runs the steps below in order, and fails if any of them fails. The figures are those
-of commit 80ccda4, whose reduced build has the replay port and the AXI4 read master beside the
-transmit and receive ports, and of release 1.1 (commit 501af8c).
+of commit 07a2c6d, the RTL of release 1.2, whose reduced build has the replay port and the AXI4
+read master beside the transmit and receive ports, and of release 1.1 (commit 501af8c).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - 80ccda4
+     - 07a2c6d
      - 501af8c
      - Target
    * - Cells after synthesis
-     - 388,306, of them 94,796 registers
+     - 386,986, of them 94,837 registers
      - 351,275, of them 85,148 registers
      - ``pnr-synth``
    * - Memory macros
@@ -411,43 +411,43 @@ transmit and receive ports, and of release 1.1 (commit 501af8c).
      - 268 (80 fakeram7_2048x39, 36 fakeram7_256x256, 152 fakeram7_256x32)
      - ``pnr-synth``
    * - Setup slack by the synthesis estimate (ps)
-     - +48
+     - +31
      - +5
      - ``pnr-synth``
    * - Design area after layout, utilization
-     - 504,642 um\ :sup:`2`, 56 %, after clock tree synthesis
+     - 505,088 um\ :sup:`2`, 56 %
      - 487,452 um\ :sup:`2`, 56 %
      - ``pnr-layout``
    * - Signal nets, unrouted nets
-     - not reached
+     - 494,549, 0
      - 448,231, 0
      - ``pnr-layout``
    * - Router DRC violations
-     - not reached
+     - 0
      - 0
      - ``pnr-layout``
    * - Worst setup slack, WC and BC (ps)
-     - +153.93 after clock tree synthesis, not final
+     - +181.25, +715.38
      - +233.37, +1,222.04
      - ``pnr-layout``
    * - Worst hold slack, WC and BC (ps)
-     - -413.70 after clock tree synthesis, not final
+     - +30.72, +14.02
      - +35.68, +12.48
      - ``pnr-layout``
    * - Total negative slack, setup and hold, both corners (ps)
-     - not reached
+     - 0
      - 0
      - ``pnr-layout``
    * - Ports without both a minimum and a maximum delay
-     - not reached
+     - 0
      - 0
      - ``pnr-layout``
    * - Routed netlist against synthesized netlist
-     - not run
+     - equivalent, register by register
      - equivalent, register by register
      - ``pnr-equivalence``
    * - Routed netlist against RTL
-     - not run
+     - equivalent
      - equivalent
      - ``pnr-equivalence``
    * - Synthesized netlist from X through both resets
@@ -467,20 +467,25 @@ transmit and receive ports, and of release 1.1 (commit 501af8c).
      - not built then
      - ``pnr-top-test``
 
-The layout of commit 80ccda4 did not reach detailed routing in the time given to it, so its
-layout and equivalence rows are open. It ran with two threads on two cores that other simulation
-and proof runs shared (load average 8 to 25). Synthesis took 12 minutes, and the layout was in
-global routing 2.5 hours later, after 51 minutes of global placement and 52 of clock tree
-synthesis. The netlist tests ran on the same synthesized netlist with ``make pnr-reset-check``
-and ``make pnr-top-test`` beside the layout, with one thread, in 2.5 and 79 minutes. After detailed placement the worst setup path ran
-from a descriptor memory read of ``stg_strm`` to the request stage's drop decision (-57 ps at WC),
-and the setup repair after the clock tree ended with no violating endpoint. The hold repair after
-the clock tree then found 4,145 endpoints short of hold, the worst at -843 ps. The worst endpoints
-it reported were first the receive registers that take ``gmii_rxd`` from the port and then the
-read data register of ``stg_replay`` (``beat_data``, 512 bits, loaded from ``m_axi_rdata``), both
-behind a minimum input delay of 100 ps. The receive registers were repaired, but ``beat_data``
-ended at -414 ps (TNS -36,356 ps after the stage), because the rows around it had no room for
-the 569 hold fixes the repair wanted, even with the 18,235 hold buffers it placed. The clock tree of ``clk_core`` has 24 levels for its 94,640 sinks.
+The port delays of commit 07a2c6d are timed against the virtual clocks, which follow the clock
+tree from clock tree synthesis on (see Constraints). ``clk_core`` reaches its 94,681 register pins
+between 611 and 1,121 ps after its source. Before the hold repair after the tree, 3,724 endpoints
+were short of hold, the worst the replay read data register ``beat_data`` at -365 ps, which is
+timed against the earliest arrival of the tree, and the repair closed them with 14,673 buffers.
+``make pnr`` took 35 minutes with four threads on four cores of its own (92 minutes of processor
+time), while CI ran on the other cores.
+
+The first layout with the replay port (commit 80ccda4) timed the ports against the ideal clock
+edge. It ran with two threads on two shared cores and was still in global routing 2.5 hours later.
+After clock tree synthesis its hold repair found 4,145 endpoints short of hold, the worst at
+-843 ps, and left the replay read data register ``beat_data`` (512 bits, loaded from
+``m_axi_rdata`` behind a minimum input delay of 100 ps) at -414 ps, because the rows around it had
+no room for the hold fixes. The second attempt gave the port delays to the virtual clocks. It
+passed on commit 78d81a0 (the RTL before the replay fixes of this release, setup +153.47 and
++782.31 ps, hold +26.67 and +11.92 ps at WC and BC, routed netlist equivalent to the RTL) and on
+commit 1df3a67 (setup +290.77 and +913.65 ps, hold +39.76 and +14.46 ps), and then on commit
+07a2c6d as in the table. A setting of the flow's own variable for the alignment, in place of the
+hook, did not reach the stock flow (the Tools document of the tools folder).
 
 On commit afde5b0 the worst crossing path at WC ran from the storage of the request FIFO of
 ``stg_host`` to a response register of the core side and arrived at 1,420 ps, against its bound of

@@ -72,9 +72,17 @@ Checks with limits
   the change time in the stream commit check (``bound_split`` of ``stg_strm_regs``), reached from
   the replay port's state, and four bits of the replay line reader's fetch counters. The layout
   estimate of the same run meets the clock with 71 ps to spare, and the layout of the reduced
-  build, which holds the same paths for one port, meets setup at both corners. These are the best
+  build on the same commit, which holds the same paths for one port, meets setup at both corners
+  (+181.25 ps at WC). These are the best
   figures after two attempts on this release (see the Seim-TG implementation document, Synthesis).
   The requirement of no negative slack by either figure is not met.
+* The port delays of the layout are given against virtual clocks that take the arrival of the
+  block's own clock tree, because the neighbouring registers are assumed to hang on the same
+  balanced tree. An integration that clocks the AXI4 memory, the host bus or the 25GMII side
+  earlier than this block's registers must time the ports again, since the minimum delays then
+  no longer hold. Against the ideal clock edge, as in the first layout attempt, the hold of the
+  replay read data register did not close (see the Seim-TG implementation document, Reduced
+  build).
 * The formal proofs of staging integrity and of the swap boundary are bounded (see the Seim-TG
   formal properties document for the depths, the times and the steps their covers reach), and the
   swap proof replaces the anchor unit by a stand-in that returns the right swap instant. Neither

@@ -9,10 +9,10 @@ templates while traffic runs. A receive analyzer beside the generator checks the
 arrive on four 25GMII receive ports and keeps per-stream loss, reorder, duplicate, latency and
 jitter figures from their signatures. Each port can also replay a capture of frames from external
 memory over an AXI4 read master, in place of its calendar, with every frame sent in the word of its
-scheduled time. This is release 1.2, which adds capture replay. The full build with capture replay
-meets the clock in synthesis. The layout of the reduced build with its replay port has not been
-finished, and CI on two cores takes longer than its 30-minute aim. Both are described in
-the Seim-TG known issues with the other limitations.
+scheduled time. This is release 1.2, which adds capture replay. The reduced build with its replay
+port is laid out with no negative slack and proved equal to its RTL. The full build misses the
+clock by the pessimistic figure of synthesis (-49.43 ps), and CI takes longer than its half-hour
+aim. Both are described in the Seim-TG known issues with the other limitations.
 
 ```
  AXI4-Lite ──► stg_host ──► register bus, commits, IRQ_STEP_DONE ──────────┐
@@ -96,7 +96,7 @@ The known issues document lists the limitations and the checks whose reach is li
 
 ## Build and test
 
-The tools and their versions, and which tool runs each step, are listed in tools/README.rst. The
+The tools and their versions, and which tool runs each step, are listed in tools/. The
 test command, which CI runs through .ci/run, is
 
 ```
@@ -116,15 +116,10 @@ simulation.
 
 ## Measured results
 
-Each figure was measured by the make target named beside it. The test, coverage, formal and mutant
-figures come from one `.ci/run` of commit e46c7e9 in a fresh clone with an empty HOME, on four
-pinned cores with four jobs, and the CI time from one `.ci/run` of commit 50e8c16 on two pinned
-cores with two jobs, which passed with the same test, coverage and mutant results. Commit e46c7e9
-adds to 50e8c16 cheaper coverage builds, the test runner's handling of cores, a longer hang limit
-for a test run, an assertion in the replay unit, the messages of a proof's simulation twin and
-documents. Synthesis of the full build ran on commit a503da9 and the layout steps on commit 80ccda4,
-both with the RTL of commit 47ef9a9. The RTL has since changed only in the version register's value
-and an assertion of the replay unit.
+Each figure was measured by the make target named beside it. The test, coverage, formal, mutant
+and CI figures come from one `.ci/run` of commit {CI_COMMIT} in a fresh clone with an empty HOME, on
+four pinned cores with four jobs. Synthesis of the full build and the layout steps ran on commit
+07a2c6d, whose RTL and constraints the CI commit keeps.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
@@ -138,12 +133,12 @@ and an assertion of the replay unit.
 | Replay, four ports of 64-byte frames at line rate, 1 us read latency, stalls and interleaved read data | every frame in its word, stamped with that word's time, byte-exact, none late | 2,000 frames a port, 0 late, 2,000 exact, average gap 11.998 bytes; 4,982 of 10,000 beats interleaved, 290 bursts completed out of order | `make test` (`rp_line_rate`) |
 | Replay, lengths 60 to 9,600 bytes at line rate, 4 us read latency | none late | 100 frames a port from 60 to 9,600 bytes, 0 late, 100 exact | `make test` (`rp_mixed_lengths`) |
 | Replay with loops, background load, two time steps and a stop | 20,000 frames a port, every frame, counter and timestamp entry equal to the model | 20,103 to 20,216 frames a port, 0 late, every frame exact, 33 to 36 flushed a port, every counter and timestamp entry equal | `make test` (`rp_exact`, `+long` line) |
-| Unit and top-level tests | all pass | 152 test runs and checks, all passed, none listed as known failing | `make test` |
-| Line and branch coverage | 90 % | 97.7 % of lines (1,041/1,066), 99.0 % of branches (1,459/1,474), 84 of 84 cover points, every unit testbench and the seven top-level runs of `dv/coverage/top_runs` passing | `make coverage` |
+| Unit and top-level tests | all pass | {TESTS} | `make test` |
+| Line and branch coverage | 90 % | {COVERAGE} | `make coverage` |
 | Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity, swap boundary and replay buffer bounded (depths 24, 20, 15, 24 for a swap between two running calendars under one fixed stimulus, and 20), covers reached | `make formal` |
-| Mutants | all killed, at most two waived | 63 rows (12 over `stg_replay`, 6 of them in control logic), 57 killed, 6 proved equivalent, none waived | `make mutants` |
-| Full build, cells and registers | | 1,242,238 cells, 303,614 registers, 1,474,158 um2 | `make synth` |
-| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns | +62.42 ps with ideal clocks before repair (the step restart's seconds borrow in `stg_replay_emit`), +97 ps by the layout estimate, no negative slack | `make synth` |
-| Reduced build with its replay port, layout | every net routed, no DRC, no negative slack | not finished: setup +153.93 ps and hold -413.70 ps at WC after clock tree synthesis (the replay read data register `beat_data` behind `m_axi_rdata`), routing not reached (doc/known_issues.rst) | `make pnr` (`pnr-layout`) |
-| Reduced build, equivalence and netlist | proved, outputs known after reset, one replay test passes | equivalence not run (no routed netlist); every control output known after reset from X on the synthesized netlist; `one_port_one_stream`, `rx_one_port` and `rp_short_period` pass on it | `make pnr` (`pnr-reset-check`, `pnr-top-test`) |
-| CI run, all steps | aim ten minutes, at most 60 minutes on two cores | 100 minutes (6,007 s) on two pinned cores with two jobs, commit 50e8c16: `make test` 4,599 s, `make coverage` 3,859 s, `make formal` 1,401 s, `make mutants` 804 s, `make lint` 177 s, `make elab` 5 s, side by side; over the limit (doc/known_issues.rst). On four pinned cores with four jobs, commit e46c7e9: 3,141 s | `.ci/run`, `make ci` |
+| Mutants | all killed, at most two waived | {MUTANTS} | `make mutants` |
+| Full build, cells and registers | | 1,241,886 cells, 303,778 registers, 1,474,231 um2 | `make synth` |
+| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns by both figures | -49.43 ps with ideal clocks before repair (total -78.58 ps over five endpoints: the stream commit check's bound compare behind a replay port's state, and the replay line reader's fetch counters), +71 ps by the layout estimate; missed after two attempts (known issues) | `make synth` |
+| Reduced build with its replay port, layout | every net routed, no DRC, no negative slack at WC and BC, min and max delay on every port | 494,549 nets, 0 unrouted, 0 DRC violations, setup +181.25 and +715.38 ps, hold +30.72 and +14.02 ps at WC and BC, no port without both delays, port delays against virtual clocks that follow the tree | `make pnr` (`pnr-layout`) |
+| Reduced build, equivalence and netlist | proved, outputs known after reset, one replay test passes | routed netlist equivalent to the synthesized netlist and to the RTL; every control output known after reset from X on the synthesized netlist; `one_port_one_stream`, `rx_one_port` and `rp_short_period` pass on it | `make pnr` (`pnr-equivalence`, `pnr-reset-check`, `pnr-top-test`) |
+| CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | {CI} | `.ci/run`, `make ci` |
