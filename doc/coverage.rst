@@ -217,8 +217,9 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` as a step of one ``.ci/run`` of commit
-e46c7e9, with four jobs on four pinned cores, over every unit testbench but ``replay_models`` and
-the seven top-level runs of the list. Every build and every run passed.
+07a2c6d, with four jobs on four pinned cores, over every unit testbench but ``replay_models`` and
+the seven top-level runs of the list. Every build and every run passed, except the unit test
+``strm_commit_latency``, which is listed as known failing and whose data is not merged.
 
 .. list-table::
    :header-rows: 1
@@ -229,25 +230,25 @@ the seven top-level runs of the list. Every build and every run passed.
      - Result
    * - RTL lines
      - 90 %
-     - 97.7 % (1,041 of 1,066)
+     - 97.7 % (1,040 of 1,065)
    * - RTL branches
      - 90 %
-     - 99.0 % (1,459 of 1,474)
+     - 99.0 % (1,477 of 1,492)
    * - Test plan cover points
      - all hit
-     - 84 of 84 hit
+     - 85 of 85 hit
    * - Top-level runs
      - all pass
      - 7 of 7 pass
    * - Builds
      -
-     - 21, 2,364 s of processor time, the runtime library 28 s of it
+     - 22, 2,169 s of processor time, the runtime library 24 s of it
    * - Runs
      -
-     - 58, 803 s of processor time
+     - 59, 854 s of processor time
    * - ``make coverage`` in all
      -
-     - 2,232 s wall time beside the other steps, 3,167 s of processor time
+     - 1,876 s wall time beside the other steps
 
 The processor time of each build in the run of commit e46c7e9 was this, in seconds. The ``strm``
 model has more than 300,000 generated lines, so it is compiled in parts at ``-O1``, and its parts
@@ -307,7 +308,7 @@ In the two-core ``.ci/run`` of commit 50e8c16, which still compiled ``strm`` at 
 unit model one object per generated file, the step took 3,859 s of wall time and 3,818 s of
 processor time (2,152 s of builds and 1,666 s of runs) with the same figures.
 
-The figures per file of the run of commit e46c7e9 are these.
+The figures per file of the run of commit 07a2c6d are these.
 
 .. list-table::
    :header-rows: 1
@@ -371,8 +372,8 @@ The figures per file of the run of commit e46c7e9 are these.
      - 100.0 (6/6)
      - 100.0 (10/10)
    * - ``rtl/lib/stg_counter64.sv``
-     - 100.0 (4/4)
-     - 100.0 (4/4)
+     - 100.0 (5/5)
+     - 100.0 (6/6)
    * - ``rtl/lib/stg_fifo.sv``
      - 100.0 (6/6)
      - 100.0 (8/8)
@@ -405,7 +406,7 @@ The figures per file of the run of commit e46c7e9 are these.
      - 100.0 (4/4)
    * - ``rtl/replay/stg_replay_emit.sv``
      - 100.0 (21/21)
-     - 100.0 (54/54)
+     - 100.0 (70/70)
    * - ``rtl/replay/stg_replay_fetch.sv``
      - 100.0 (8/8)
      - 100.0 (16/16)
@@ -419,8 +420,8 @@ The figures per file of the run of commit e46c7e9 are these.
      - no points
      - no points
    * - ``rtl/replay/stg_replay_port.sv``
-     - 98.0 (50/51)
-     - 100.0 (22/22)
+     - 98.0 (48/49)
+     - 100.0 (20/20)
    * - ``rtl/rx/stg_rx.sv``
      - 100.0 (2/2)
      - no points
@@ -459,7 +460,7 @@ The figures per file of the run of commit e46c7e9 are these.
      - 100.0 (30/30)
    * - ``rtl/stage/stg_stage_buf.sv``
      - 100.0 (23/23)
-     - 98.1 (51/52)
+     - 98.1 (53/54)
    * - ``rtl/stage/stg_stage_rewind.sv``
      - 100.0 (1/1)
      - 100.0 (8/8)

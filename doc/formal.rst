@@ -34,7 +34,8 @@ Results
 -------
 
 Every task and simulation twin below passed in ``make formal`` as a step of the ``.ci/run`` of
-commit e46c7e9 on four pinned cores. A depth counts solver steps from reset. The asynchronous FIFO
+commit 07a2c6d on four pinned cores (1,280 s of wall time beside the other steps), as in that of
+commit e46c7e9. A depth counts solver steps from reset. The asynchronous FIFO
 runs with both clocks free, so its 24 steps hold about a dozen edges of each clock.
 
 .. list-table::

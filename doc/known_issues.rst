@@ -132,19 +132,16 @@ Checks with limits
   specification states for a signature sent in part. The capture check of this test therefore
   expects bad frames and does not tell which frames they are. The scoreboard still checks every
   byte of every frame.
-* CI misses its limit of 60 minutes on two cores, and the requirements' aim of ten minutes. One ``.ci/run`` of
-  commit 50e8c16 in a fresh clone with an empty HOME, on two pinned cores with two jobs, passed in
-  6,007 seconds (100 minutes, 197 minutes of processor time): ``make test`` 4,599 s, ``make
-  coverage`` 3,859 s, ``make formal`` 1,401 s, ``make mutants`` 804 s, ``make lint`` 177 s and
-  ``make elab`` 5 s, side by side. This is the second attempt. The first (commit 322567c) was
-  about 130 minutes. Coverage took 3,818 s of processor time (2,152 s of builds and 1,666 s of
-  runs), and the simulator runs of ``make test``, which keep every test, seed and ``+long`` line,
-  most of the rest. Since commit 50e8c16, the ``strm`` coverage
-  model is compiled at ``-O1`` again, which had run its seeds about ten times slower at ``-O0``
-  (about 800 s of processor time), and each unit coverage model is compiled as one file. The
-  two-core run was not repeated after these changes. The next cuts would be in the simulator's time
-  per top-level run, which no profile has broken down yet, and in the proofs
-  (``swap_all``, ``guard`` and ``replay_buffer`` take most of ``make formal``).
+* CI misses the requirements' aim of half an hour, and on two cores its limit of 60 minutes. One
+  ``.ci/run`` of commit 07a2c6d in a fresh clone with an empty HOME, on four pinned cores with four
+  jobs, passed in 2,544 s with 167 minutes of processor time: ``make test`` 2,539 s, ``make
+  coverage`` 1,876 s, ``make formal`` 1,280 s, ``make mutants`` 754 s, ``make lint`` 205 s and
+  ``make elab`` 8 s, side by side. That commit was not run on two cores. Its processor time alone
+  would take about 84 minutes there. The last two-core run, of commit 50e8c16, passed in 6,007 s
+  (100 minutes, 197 minutes of processor time), after a first attempt of about 130 minutes. The
+  simulator's time per top-level run is most of ``make test``, and a split of one run found the
+  design and the host accesses, not the testbench models, to be most of it. ``swap_all``,
+  ``guard`` and ``replay_buffer`` take most of ``make formal``.
 * The receive top-level tests feed the reference model each receive word 2,048 cycles after it
   arrives, because the testbench learns the time line of a set or step only when it reads the
   event latch back. Every receive test ends with a check that the model has taken every word.

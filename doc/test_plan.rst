@@ -24,10 +24,9 @@ give the outcome of ``make test``. Every unit and top-level test passes except
 earlier one fails.
 
 The steps run side by side on one budget of jobs, the one with the longest chain first and the
-mutant rows last. One ``.ci/run`` of commit 50e8c16 on two pinned cores with two jobs, in a fresh
-clone with an empty HOME, passed in 6,007 s, against a limit of 60 minutes on two cores and the
-requirements' aim of ten minutes, as the known issues describe. The wall time of each step in that
-run is given below.
+mutant rows last. One ``.ci/run`` of commit 07a2c6d on four pinned cores with four jobs, in a fresh
+clone with an empty HOME, passed in 2,544 s, against the requirements' aim of half an hour, as the
+known issues describe. The wall time of each step in that run is given below.
 
 .. list-table::
    :header-rows: 1
@@ -36,17 +35,17 @@ run is given below.
    * - Make target
      - Wall time (s)
    * - ``test``
-     - 4,599, 152 runs and checks passed
+     - 2,539, 154 runs and checks passed, ``strm_commit_latency`` failing as listed
    * - ``coverage``
-     - 3,859
+     - 1,876
    * - ``formal``
-     - 1,401
+     - 1,280
    * - ``mutants``
-     - 804
+     - 754
    * - ``lint``
-     - 177
+     - 205
    * - ``elab``
-     - 5
+     - 8
 
 Testbench
 ---------
@@ -1033,7 +1032,7 @@ Coverage and mutants
 
 Line and branch coverage of the RTL must reach 90 %, with every exclusion given a reason.
 ``make coverage`` measures it with Verilator over every unit testbench and the top-level runs of
-``dv/coverage/top_runs``, and gave the figures below in one ``.ci/run`` of commit e46c7e9. The
+``dv/coverage/top_runs``, and gave the figures below in one ``.ci/run`` of commit 07a2c6d. The
 Seim-TG coverage document gives them per file and lists the runs.
 
 .. list-table::
@@ -1045,19 +1044,19 @@ Seim-TG coverage document gives them per file and lists the runs.
      - Result
    * - RTL lines
      - 90 %
-     - 97.7 % (1,041 of 1,066)
+     - 97.7 % (1,040 of 1,065)
    * - RTL branches
      - 90 %
-     - 99.0 % (1,459 of 1,474)
+     - 99.0 % (1,477 of 1,492)
    * - Plan cover points
      - all hit
-     - 84 hit
+     - 85 hit
    * - Top-level runs in Verilator
      - all pass
      - 7 of 7 pass
    * - Unit runs in Verilator
      - all pass
-     - all pass
+     - all pass but ``strm_commit_latency``, which is listed as known failing and not merged
 
 Each mutant is a one-line RTL fault from ``dv/mutants/table.csv``, applied to a copy of the RTL
 and run against the test named in its row. The first 30 rows were drawn once across the units,
@@ -1065,7 +1064,7 @@ half in control logic. Rows 31 to 40 were drawn later over the lines changed for
 sequence, rows 41 to 52 over the receive analyzer and rows 53 to 64 over ``stg_replay``, and row
 15 left the table because its line is gone. A survivor gets a new test or is proved equivalent,
 and at most two may be waived. ``make mutants``, a step of ``make ci``, gave these results in
-one ``.ci/run`` of commit e46c7e9, and the same in that of commit 50e8c16.
+one ``.ci/run`` of commit 07a2c6d, and the same in those of commits e46c7e9 and 50e8c16.
 
 .. list-table::
    :header-rows: 1

@@ -117,7 +117,7 @@ simulation.
 ## Measured results
 
 Each figure was measured by the make target named beside it. The test, coverage, formal, mutant
-and CI figures come from one `.ci/run` of commit {CI_COMMIT} in a fresh clone with an empty HOME, on
+and CI figures come from one `.ci/run` of commit 07a2c6d in a fresh clone with an empty HOME, on
 four pinned cores with four jobs. Synthesis of the full build and the layout steps ran on commit
 07a2c6d, whose RTL and constraints the CI commit keeps.
 
@@ -133,12 +133,12 @@ four pinned cores with four jobs. Synthesis of the full build and the layout ste
 | Replay, four ports of 64-byte frames at line rate, 1 us read latency, stalls and interleaved read data | every frame in its word, stamped with that word's time, byte-exact, none late | 2,000 frames a port, 0 late, 2,000 exact, average gap 11.998 bytes; 4,982 of 10,000 beats interleaved, 290 bursts completed out of order | `make test` (`rp_line_rate`) |
 | Replay, lengths 60 to 9,600 bytes at line rate, 4 us read latency | none late | 100 frames a port from 60 to 9,600 bytes, 0 late, 100 exact | `make test` (`rp_mixed_lengths`) |
 | Replay with loops, background load, two time steps and a stop | 20,000 frames a port, every frame, counter and timestamp entry equal to the model | 20,103 to 20,216 frames a port, 0 late, every frame exact, 33 to 36 flushed a port, every counter and timestamp entry equal | `make test` (`rp_exact`, `+long` line) |
-| Unit and top-level tests | all pass | {TESTS} | `make test` |
-| Line and branch coverage | 90 % | {COVERAGE} | `make coverage` |
+| Unit and top-level tests | all pass | 154 test runs and checks passed; `strm_commit_latency`, listed as known failing, fails as expected (known issues) | `make test` |
+| Line and branch coverage | 90 % | 97.7 % of lines (1,040/1,065), 99.0 % of branches (1,477/1,492), 85 of 85 cover points, every unit testbench but the known-failing `strm_commit_latency` and the seven top-level runs of `dv/coverage/top_runs` passing | `make coverage` |
 | Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity, swap boundary and replay buffer bounded (depths 24, 20, 15, 24 for a swap between two running calendars under one fixed stimulus, and 20), covers reached | `make formal` |
-| Mutants | all killed, at most two waived | {MUTANTS} | `make mutants` |
+| Mutants | all killed, at most two waived | 63 rows (12 over `stg_replay`, 6 of them in control logic), 57 killed, 6 proved equivalent, none waived | `make mutants` |
 | Full build, cells and registers | | 1,241,886 cells, 303,778 registers, 1,474,231 um2 | `make synth` |
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns by both figures | -49.43 ps with ideal clocks before repair (total -78.58 ps over five endpoints: the stream commit check's bound compare behind a replay port's state, and the replay line reader's fetch counters), +71 ps by the layout estimate; missed after two attempts (known issues) | `make synth` |
 | Reduced build with its replay port, layout | every net routed, no DRC, no negative slack at WC and BC, min and max delay on every port | 494,549 nets, 0 unrouted, 0 DRC violations, setup +181.25 and +715.38 ps, hold +30.72 and +14.02 ps at WC and BC, no port without both delays, port delays against virtual clocks that follow the tree | `make pnr` (`pnr-layout`) |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one replay test passes | routed netlist equivalent to the synthesized netlist and to the RTL; every control output known after reset from X on the synthesized netlist; `one_port_one_stream`, `rx_one_port` and `rp_short_period` pass on it | `make pnr` (`pnr-equivalence`, `pnr-reset-check`, `pnr-top-test`) |
-| CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | {CI} | `.ci/run`, `make ci` |
+| CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | 2,544 s (42 minutes, 167 minutes of processor time) on four pinned cores with four jobs: `make test` 2,539 s, `make coverage` 1,876 s, `make formal` 1,280 s, `make mutants` 754 s, `make lint` 205 s, `make elab` 8 s, side by side; over the aim. Not run on two cores for this commit; the last two-core run (commit 50e8c16) took 100 minutes, over the limit (known issues) | `.ci/run`, `make ci` |
