@@ -202,6 +202,7 @@ Checks with limits
   the end state, 1 us or more after the change.
 * ``rp_reset_core_mid`` checks that ``S_RP_FRAMES`` reads zero after the core reset, but not the
   other replay counters. Frames that arrive after a replay test's last collection of frames are
-  not checked.
+  not checked. The testbench's calendar commit helper accepts a pending state where a test
+  expects a refusal.
 * The ``bg`` unit testbench takes the end time against which it checks ``want_fits`` from a
   register inside the design, so that register itself is not checked there.
