@@ -4149,6 +4149,25 @@ module tb;
   // three new-copy frames after T are staged and flushed by the step. After the step three frames
   // below T and two after it are sent in the new time line. Without a step the case measures the
   // completion word that the steps are placed from.
+  // Frames of stream s on port p, the first below of them before the change time and the rest
+  // after it, spacing ns apart on each side. Each request leaves once the lookahead reaches it,
+  // as the calendar sends it, and the port's calendar then shows its later entry again until the
+  // requests have been taken.
+  task automatic send_around_change(int p, int s, stg_time_t change, stg_time_t later_entry,
+                                    int below, int frames, int spacing);
+    stg_time_t sched;
+    for (int i = 0; i < frames; i++) begin
+      sched = (i < below) ? time_minus(change, 32'(600 - spacing * i)) :
+                            time_plus(change, 32'(100 + spacing * (i - below)));
+      cal_next[p] <= '{valid: 1'b1, sched: sched};
+      while (time_before(time_plus(tl, 32'(CFG.lookahead_ns)), sched)) @(posedge clk);
+      tt_queue[p].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch, replay: 1'b0,
+                              rp: '0});
+    end
+    cal_next[p] <= '{valid: 1'b1, sched: later_entry};
+    while (tt_queue[p].size() > 0 || tt_req_valid[p] || exp_tt[p].size() > 0) @(posedge clk);
+  endtask
+
   task automatic commit_meets_step(bit with_step, int ahead);
     localparam int unsigned OLD_FRAMES = 3;
     localparam int unsigned NEW_FRAMES = 3;
@@ -4216,18 +4235,7 @@ module tb;
         // Frames below and after T, each sent once the lookahead reaches it. Every calendar's
         // next entry after them is past T, and the staged frames below T start before T.
         for (int q = 0; q < PORTS; q++) cal_next[q] <= '{valid: 1'b1, sched: later_entry};
-        for (int i = 0; i < OLD_FRAMES + NEW_FRAMES; i++) begin
-          sched = (i < OLD_FRAMES) ? time_minus(change, 32'(600 - 150 * i)) :
-                                      time_plus(change, 32'(100 + 150 * (i - OLD_FRAMES)));
-          cal_next[p] <= '{valid: 1'b1, sched: sched};
-          while (time_before(time_plus(tl, 32'(CFG.lookahead_ns)), sched)) @(posedge clk);
-          tt_queue[p].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch,
-                                  replay: 1'b0, rp: '0});
-        end
-        cal_next[p] <= '{valid: 1'b1, sched: later_entry};
-        while (tt_queue[p].size() > 0 || tt_req_valid[p] || exp_tt[p].size() > 0) begin
-          @(posedge clk);
-        end
+        send_around_change(p, s, change, later_entry, OLD_FRAMES, OLD_FRAMES + NEW_FRAMES, 150);
         stage_next[p] <= '{valid: 1'b1, sched: watched[0][0].sched};
         for (int i = 0; i < OLD_FRAMES; i++) start_job(p, watched[0][i]);
         wait_starts();
@@ -4346,18 +4354,7 @@ module tb;
           for (int q = 0; q < PORTS; q++) begin
             if (q != p) cal_next[q] <= '{valid: 1'b1, sched: later_entry};
           end
-          for (int i = 0; i < LATER_FRAMES; i++) begin
-            sched = (i < LATER_BELOW) ? time_minus(change, 32'(600 - 200 * i)) :
-                                        time_plus(change, 32'(100 + 200 * (i - LATER_BELOW)));
-            cal_next[p] <= '{valid: 1'b1, sched: sched};
-            while (time_before(time_plus(tl, 32'(CFG.lookahead_ns)), sched)) @(posedge clk);
-            tt_queue[p].push_back('{stream: STREAM_W'(s), sched: sched, epoch: m_epoch,
-                                    replay: 1'b0, rp: '0});
-          end
-          cal_next[p] <= '{valid: 1'b1, sched: later_entry};
-          while (tt_queue[p].size() > 0 || tt_req_valid[p] || exp_tt[p].size() > 0) begin
-            @(posedge clk);
-          end
+          send_around_change(p, s, change, later_entry, LATER_BELOW, LATER_FRAMES, 200);
           for (int i = 0; i < LATER_BELOW; i++) begin
             stg_job_t job;
             job = watched[0][OLD_FRAMES + NEW_FRAMES + i];
