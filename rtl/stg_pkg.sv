@@ -211,6 +211,15 @@ package stg_pkg;
     logic              dropped;
   } stg_be_done_t;
 
+  // background jobs a port holds between the job stage and its lane
+  localparam int unsigned BE_POOL_JOBS = 8;
+
+  // background job that leaves its port's pool for the lane
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [LEN_W-1:0]  len;
+  } stg_be_take_t;
+
   // earliest scheduled time held by one part of a port's tt path
   typedef struct packed {
     logic      valid;
