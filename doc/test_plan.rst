@@ -89,7 +89,8 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - ``ptc``
      - Accumulator against a 96-bit integer model over 10^7 words, second carry, ppb formula
        over the whole range, set and step at one word, event latch, rounded-up ``tl`` and
-       ``tl_next``, pin time delay, PPS out edge word, PPS-in capture
+       ``tl_next``, pin time delay, PPS out edge word, PPS-in capture, a ``P_INC_NS`` write
+       with bits [31:8] set
      - passes
    * - ``stg_host``
      - ``host``
@@ -109,7 +110,8 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        known, lock until S, restore of the old calendar. After a step, no request until the
        rewind ends and a re-anchor at TL plus the lookahead, with the rewind ending after one word
        and 1,900 words late, a second step during the wait, ``rewind_done`` in a step word
-       ignored, commits and S passing during the wait, and a switch back
+       ignored, commits and S passing during the wait, and a switch back. ``E_STREAM`` writes
+       carry random bits above the stream field
      - passes
    * - ``stg_cal``
      - ``cal_anchor``

@@ -240,7 +240,7 @@ module stg_cal_regs
       if (view[bank_sel].locked) begin
         bank_error = 1'b1;
       end
-      if (bank_word && reg_req.wdata >= CFG.streams) begin
+      if (bank_word && 32'(reg_req.wdata[STREAM_W-1:0]) >= CFG.streams) begin
         bank_error = 1'b1;
       end
     end

@@ -363,9 +363,9 @@ module stg_ptc #(
           reg_error = busy || (reg_req.wdata >= NS_PER_SEC);
         end
         P_INC_NS: begin
+          // only bits [7:0] are named, so a write of 0x102 is taken as 2
           inc_written = {reg_req.wdata[7:0], inc[FRAC_W-1:0]};
-          reg_error = busy || (reg_req.wdata[31:8] != '0) || (inc_written < INC_LOW)
-              || (inc_written > INC_HIGH);
+          reg_error   = busy || (inc_written < INC_LOW) || (inc_written > INC_HIGH);
         end
         P_INC_FRAC: begin
           inc_written = {inc[INC_W-1:FRAC_W], reg_req.wdata};

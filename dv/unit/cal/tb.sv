@@ -331,6 +331,8 @@ module tb;
   int admin_bank[P];
   calendar admin_shadow[P];
 
+  localparam logic [31:0] UNNAMED_STREAM_BITS = ~32'((1 << STREAM_W) - 1);
+
   task automatic program_calendar(int p, calendar c);
     reg_write(ctrl_addr(p, C_ADMIN_BASE_SEC_HI), 32'(to_linear_sec(c.base) >> 32));
     reg_write(ctrl_addr(p, C_ADMIN_BASE_SEC_LO), 32'(to_linear_sec(c.base)));
@@ -340,7 +342,8 @@ module tb;
     admin_shadow[p] = c.copy();
     for (int i = 0; i < c.count; i++) begin
       reg_write(entry_addr(p, i, E_OFFSET_NS), 32'(c.offset[i]));
-      reg_write(entry_addr(p, i, E_STREAM), 32'(c.stream[i]));
+      // the bits above the stream field are set at random, and the engine must ignore them
+      reg_write(entry_addr(p, i, E_STREAM), 32'(c.stream[i]) | ($urandom() & UNNAMED_STREAM_BITS));
       bank_offset[p][admin_bank[p]][i] = c.offset[i];
       bank_stream[p][admin_bank[p]][i] = c.stream[i];
       bank_known[p][admin_bank[p]][i] = 1'b1;
@@ -837,6 +840,14 @@ module tb;
     reg_write(entry_addr(0, 3, E_OFFSET_NS), 32'hFFFF_FFFF);
     reg_check(entry_addr(0, 3, E_OFFSET_NS), 32'hFFFF_FFFF);
     reg_check(entry_addr(0, 3, E_STREAM), 32'(CFG.streams - 1));
+
+    // only the stream field of an entry is checked and kept
+    reg_write(entry_addr(0, 3, E_STREAM), 32'h11B8_C000 | 32'(CFG.streams - 2));
+    reg_check(entry_addr(0, 3, E_STREAM), 32'(CFG.streams - 2));
+    reg_write(entry_addr(0, 3, E_STREAM), 32'hFFFF_F000 | 32'(CFG.streams), 1'b1);
+    reg_check(entry_addr(0, 3, E_STREAM), 32'(CFG.streams - 2));
+    reg_write(entry_addr(0, 3, E_STREAM), 32'hFFFF_F000);
+    reg_check(entry_addr(0, 3, E_STREAM), 32'd0);
 
     // another window is left to its owner
     begin

@@ -637,6 +637,17 @@ module tb;
     read_expect(P_EVENT_COUNT, event_count_expected);
     read_expect(P_INC_NS, 2);
     read_expect(P_INC_FRAC, 32'h8FB0_0BCC);
+
+    // only bits [7:0] of the ns half are checked and taken
+    write_refused(P_INC_NS, 32'hFFFF_FF03);
+    write_refused(P_INC_NS, 32'h0000_0100);
+    read_expect(P_EVENT_COUNT, event_count_expected);
+    write_ok(P_INC_NS, 32'hFFFF_FF02);
+    repeat (APPLY_LIMIT) next_cycle();
+    event_count_expected++;
+    read_expect(P_EVENT_COUNT, event_count_expected);
+    read_expect(P_INC_NS, 2);
+    read_expect(P_INC_FRAC, 32'h8FB0_0BCC);
     adjust(0);
     adjust(0);
 
