@@ -382,9 +382,10 @@ Conventions
 ~~~~~~~~~~~
 
 Addresses are byte addresses. A time is written as three registers, ``SEC_HI`` holding seconds
-[47:32] in bits [15:0], ``SEC_LO`` holding seconds [31:0] and ``NS`` holding nanoseconds. A write
-of 10^9 or more to ``G_STRM_CHANGE_NS``, ``G_CAL_CHANGE_NS``, ``P_SET_NS`` or ``P_STEP_NS`` answers
-``SLVERR``. The calendar base time is checked when its commit is requested. Other times (entry
+[47:32] in bits [15:0], ``SEC_LO`` holding seconds [31:0] and ``NS`` holding nanoseconds in bits
+[31:0], unless a table names fewer. A write of 10^9 or more to ``P_SET_NS`` or ``P_STEP_NS`` answers
+``SLVERR``, and so does a write to ``G_STRM_CHANGE_NS`` or ``G_CAL_CHANGE_NS`` whose bits [29:0] are
+10^9 or more. The calendar base time is checked when its commit is requested. Other times (entry
 offsets, start and stop times) are not checked and compare as the 80-bit number {seconds,
 nanoseconds}. A 64-bit counter is two registers, the low word at the lower address.
 
