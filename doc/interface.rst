@@ -854,7 +854,7 @@ Registers of port p are at 0x00_2000 + 0x100 x p.
      - time
      - RO
      - 0
-     - Base time of the calendar being emitted
+     - Base time of the operational calendar (see `Calendar commit`_)
    * - 0x2C
      - ``C_OPER_CYCLE_NS``
      - [29:0]
@@ -891,7 +891,7 @@ Registers of port p are at 0x00_2000 + 0x100 x p.
      - time
      - RO
      - 0
-     - Swap instant S of the latest accepted commit
+     - Swap instant S of the latest accepted commit, valid once ``C_STATE`` has left phase 1
 
 The base time, cycle time and entry count are checked when the commit is requested, not on write.
 ``C_ADMIN_*`` writes answer ``SLVERR`` while a commit of the port is pending.
@@ -955,7 +955,7 @@ copied, and a write applies from the next request of the slot.
      - [27:16]
      - RW
      - 0
-     - Stream number, below the number of streams
+     - Stream number, a value not below the number of streams is refused
    * - 0x4
      - ``B_RATE``
      - [15:0]
@@ -1181,7 +1181,7 @@ The descriptor of stream s is at 0x04_0000 + 0x40 x s. Contents are undefined af
    * -
      -
      - [5:4]
-     - Port
+     - Port, a port past the build is accepted, and the stream sends nothing
    * -
      -
      - [8]
@@ -1640,11 +1640,13 @@ commit is done in the word in which emission restarts instead. The state then be
 then holds the retired entries. From acceptance until done, writes to ``C_ADMIN_*`` and to the
 port's calendar bank answer ``SLVERR``.
 
-``C_OPER_*`` show the calendar being emitted. They change when the lookahead reaches the first old
-entry at or after S, or as soon as S is known when the old calendar is idle. While emission is
-stopped by a step they change only in the event word, when a swapped calendar is switched back. A
-new calendar put in force at the restart shows in the word in which emission restarts, together
-with the done of its commit.
+``C_OPER_*`` change when the lookahead reaches the first old entry at or after S, or as soon as S is
+known when the old calendar is idle. That entry can lie up to one old cycle after S, so they can
+still show the old calendar while the new one is emitted, in phase 3 of ``C_STATE`` and after the
+commit is done. After a commit of an empty calendar, a replay arm of the port is therefore refused
+for the calendar (reason 2) until they change. While emission is stopped by a step they change only
+in the event word, when a swapped calendar is switched back. A new calendar put in force at the
+restart shows in the word in which emission restarts, together with the done of its commit.
 
 Stream commit
 ~~~~~~~~~~~~~
@@ -1751,7 +1753,9 @@ Length
 
 When ``D_LEN_MAX`` is below ``D_LEN_MIN`` all frames are ``D_LEN_MIN`` long. Runt and oversize
 injection replace the length of the frame they hit, and the length state advances as for a normal
-frame.
+frame. The length keeps one word per stream, the next length when incrementing and the random state
+when random, and a frame of the other mode takes the word as its own state under the rules for
+modifiers.
 
 Random source
 ~~~~~~~~~~~~~
@@ -1824,7 +1828,8 @@ template commit changes the definition of a running stream. A template commit th
 operation of a modifier leaves its word as it is, and the new operation takes the word as its own
 state under these rules. A random state of zero, which xorshift never leaves, is replaced by the
 modifier's initial state before the draw. When ``F_MIN`` exceeds ``F_MAX``, increment and random
-modifiers carry ``F_MIN`` in each frame and decrement modifiers carry ``F_MAX``.
+modifiers carry ``F_MIN`` in each frame and decrement modifiers carry ``F_MAX``, and increment and
+decrement words are left at that value.
 
 Build state
 ~~~~~~~~~~~
@@ -2045,9 +2050,9 @@ discards the requests it has queued. A frame already on the wire completes.
 Each time-triggered frame of the port that has been built or is being built but has not started is
 flushed. It counts once in ``S_FLUSHED`` and ``SS_FLUSHED`` and is not sent. Requests still in the
 calendar's queue are discarded without being counted, and a request that has left the queue counts
-as a frame being built. The flushed count therefore lies between the number of frames staged at the
-event word and the number of entries emitted and not sent, depending on how far the requests had
-advanced.
+as a frame being built. Its job is still made and advances the build state. The flushed count
+therefore lies between the number of frames staged at the event word and the number of entries
+emitted and not sent, depending on how far the requests had advanced.
 
 A flushed frame whose number is at or below the launch mark of its stream becomes a gap. The launch
 mark is the highest number carried by a frame of the stream that started on the wire after the
@@ -2092,9 +2097,9 @@ raised when all have ended. No time-triggered frame leaves between the event wor
 Statistics
 ----------
 
-A launched frame updates the counters of its port and stream within 1 us after its last word leaves
-the pins. A flushed frame updates them within 1 us after the end of its port's rewind. Counters
-wrap at 2^64.
+The block counts a launched frame in the counters of its port and stream from its launch, and at the
+latest 1 us after its last word leaves the pins. A flushed frame updates them within 1 us after the
+end of its port's rewind. Counters wrap at 2^64.
 
 Per-stream counter reads return the values at the latest snapshot. A write to ``S_SNAPSHOT`` takes
 a snapshot of all per-stream counters at one instant, and a core reset counts as a snapshot of
@@ -2270,9 +2275,9 @@ for every stream until the next snapshot. A core reset acts as a clear. The stre
 after a clear is its first. Per-port receive counters are read live.
 
 Each record, and each frame's count in the per-port counters, is applied wholly before or wholly
-after a snapshot or a clear. A frame that ended at the receive pins 64 or more core cycles before
-the write reaches the core is before it, and a frame that ended after the write reached the core
-is after it.
+after a snapshot or a clear, each on its own side. A frame that ended at the receive pins 64 or more
+core cycles before the write reaches the core is before it, and a frame that ended after the write
+reached the core is after it.
 
 Time-line epoch
 ~~~~~~~~~~~~~~~
