@@ -135,6 +135,11 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - passes
    * - ``stg_strm``
      - ``strm``
+     - Writes to ``M_MARK_STREAM`` and ``M_MARK_TEMPLATE`` with bits set above the index field
+       are accepted and mark the stream or template of the index (``mark_upper_bits``)
+     - passes
+   * - ``stg_strm``
+     - ``strm``
      - Background requests of a stream that a commit makes time-triggered or moves to another
        port, dropped in the lookahead before T, with and without a step in that window, and none
        dropped for a stream that stays background on its port (``leave_background``); a PRBS

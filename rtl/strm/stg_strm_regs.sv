@@ -214,13 +214,13 @@ module stg_strm_regs
     case (32'(ctrl_offset))
       M_MARK_STREAM: begin
         if (reg_req.write) begin
-          ctrl_error = locked || (reg_req.wdata >= CFG.streams);
+          ctrl_error = locked || (32'(reg_req.wdata[STREAM_W-1:0]) >= CFG.streams);
           mark_stream_set = !ctrl_error;
         end
       end
       M_MARK_TEMPLATE: begin
         if (reg_req.write) begin
-          ctrl_error = locked || (reg_req.wdata >= CFG.templates);
+          ctrl_error = locked || (32'(reg_req.wdata[TMPL_W-1:0]) >= CFG.templates);
           mark_tmpl_set = !ctrl_error;
         end
       end

@@ -3951,8 +3951,13 @@ module tb;
     host_read(desc_addr(s, D_PAY_WORD), rdata);
     if (rdata != 32'hA5A5_0001) fail($sformatf("PAY_WORD read %h", rdata));
     host_read(desc_addr(s, 'h3C), rdata, 1'b1);
-    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'(CFG.streams), 1'b1);
-    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE), 32'(CFG.templates), 1'b1);
+    // an index past the build in the named field, which the full build's streams and templates fill
+    if (CFG.streams < (1 << STREAM_W)) begin
+      host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'(CFG.streams), 1'b1);
+    end
+    if (CFG.templates < (1 << TMPL_W)) begin
+      host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE), 32'(CFG.templates), 1'b1);
+    end
     host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'd9);
     host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'd9);
     host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE), 32'd3);
@@ -4444,6 +4449,24 @@ module tb;
     end
   endtask
 
+  // The mark registers check their index field alone, and ignore the bits above it.
+  task automatic mark_upper_bits();
+    logic [31:0] rdata;
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'hFFFF_F000 | 32'd9);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM), 32'h0000_1000 | 32'd9);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_STREAM),
+               32'h8000_0000 | 32'(CFG.streams - 1));
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE), 32'hFFFF_FE00 | 32'd3);
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_TEMPLATE), 32'h0000_0200 | 32'd3);
+    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_COUNT), rdata);
+    if (rdata != {16'd1, 16'd2}) begin
+      fail($sformatf("mark count %h after marks with upper bits, want %h", rdata, {16'd1, 16'd2}));
+    end
+    host_write(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_CLEAR), 32'hFFFF_FFFF);
+    host_read(REG_ADDR_W'(WIN_STRM_CTRL_BASE + M_MARK_COUNT), rdata);
+    if (rdata != 32'd0) fail($sformatf("mark count %h after the clear", rdata));
+  endtask
+
   // The completion word against the conditions, and steps after every condition held, four words
   // before the completion and halfway to it.
   task automatic commit_latency();
@@ -4578,6 +4601,7 @@ module tb;
     replay_step();
     replay_unknown_next();
     commit_step_sweep();
+    mark_upper_bits();
 `endif
 
     $display("requests %0d, jobs %0d, drops %0d %0d %0d %0d", taken_total, jobs_total,
