@@ -304,14 +304,15 @@ at its minimum, increment, random and list modifiers at their minimum or index 0
 modifiers at their maximum, random sources at their seeds. The bit is cleared by reset. Each
 descriptor copy of a stream also has a fresh bit, set for the new copy when a commit that marks the
 stream is accepted and cleared by the first job built from that copy, however long after done it
-comes. That job starts from the initial values too, and zeroes the injection counters in the row it
-reports as its start value. A modifier value outside its range and a list
-index past its list restart from the initial value.
+comes. That job starts from the initial values too, and counts injection from zero. A modifier
+value outside its range and a list index past its list restart from the initial value.
 
 The sequence row has a two-bit ``restart`` field, one bit per descriptor copy. In a job's reported
-row, the bit of its copy is set when that job restarted the injection counters. In the stored row,
-a bit set means that the next job of that copy must restart them, and that job clears it. A job
-restarts the counters when its copy is fresh or its bit in the stored row is set.
+row, the bit of its copy is set when that job restarted the injection counters, and the counters
+are those the job found in the stored row, not the zeros it counted from. A rewind to that row
+therefore gives the old copy back its counters. In the stored row, a bit set means that the next
+job of that copy must restart them, and that job clears it. A job restarts the counters when its
+copy is fresh or its bit in the stored row is set.
 
 The PRBS memory holds, per stream, the steps taken since the seed modulo the register period,
 together with the register order they count for. A job of another order starts from the seed.

@@ -135,6 +135,13 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - passes
    * - ``stg_strm``
      - ``strm``
+     - A stream commit gives a stream with skipped-sequence injection every second frame a new
+       copy, and a step flushes only the new copy's frames after T. The old copy's frames built
+       again below T go on with its own schedule: with ``D_INJ_COUNT`` 2 used up none is injected,
+       and with 0 the every-second schedule runs on (``old_copy_after_new_copy_step``)
+     - passes
+   * - ``stg_strm``
+     - ``strm``
      - Writes to ``M_MARK_STREAM`` and ``M_MARK_TEMPLATE`` with bits set above the index field
        are accepted and mark the stream or template of the index (``mark_upper_bits``)
      - passes

@@ -177,6 +177,7 @@ module stg_strm_job
   strm_work_t                            s2_work;
   stg_seq_state_t                        s2_rewind_state;
   stg_seq_state_t                        s2_seq;
+  stg_seq_state_t                        s2_start_seq;
   strm_build_t                           s2_build;
   logic                                  s2_seed;
   logic                                  s2_len_restart;
@@ -370,11 +371,13 @@ module stg_strm_job
   );
 
   // The first job on a new descriptor copy restarts the injection counters along with the build
-  // state. The sequence number runs on, and the job reports the restart in its row. A flush of
-  // that job hands the restart back to the stored row, where the next job on the copy takes it.
-  // A rewind passes the stored row on untouched.
+  // state. The sequence number runs on. The job reports the counters it found with the restart
+  // bit of its copy set, so a flush of that job puts the counters back for the old copy and hands
+  // the restart to the stored row, where the next job on the new copy takes it. A rewind passes
+  // the stored row on untouched.
   stg_seq_state_t       s1_stored;
   stg_seq_state_t       s1_seq;
+  stg_seq_state_t       s1_start_seq;
   logic                 s1_inj_restart;
   logic           [1:0] s1_restart_kept;
 
@@ -394,6 +397,7 @@ module stg_strm_job
       s1_seq.restart[s1_work.copy] = s1_inj_restart;
       s1_restart_kept[s1_work.copy] = 1'b0;
     end
+    s1_start_seq = s1_seq;
     if (s1_inj_restart) begin
       s1_seq.inj_phase = '0;
       s1_seq.inj_done  = '0;
@@ -437,6 +441,7 @@ module stg_strm_job
         s2_dec_limit[k] <= s1_dec_limit[k];
       end
       s2_seq <= s1_seq;
+      s2_start_seq <= s1_start_seq;
       s2_restart_kept <= s1_restart_kept;
       s2_mark_known <= mark_known;
       s2_mark <= mark;
@@ -514,7 +519,7 @@ module stg_strm_job
       .s2_rewind      (s2_rewind),
       .s2_work        (s2_work),
       .s2_seed        (s2_seed),
-      .s2_seq         (s2_seq),
+      .s2_seq         (s2_start_seq),
       .s2_moddef      (s2_moddef),
       .next_seq       (next_seq),
       .next_build     (next_build),

@@ -599,6 +599,7 @@ module tb;
     stg_job_t job;
     stg_be_done_t done;
     stg_seq_state_t row;
+    stg_seq_state_t start_row;
     logic [1:0] kept;
     bit inj_restart;
     bit inject;
@@ -666,7 +667,9 @@ module tb;
     m_fresh[s][copy] = 1'b0;
 
     // Sequence and injection. A job that may be built among rewinds carries a row that depends on
-    // their order, so its row is taken from the unit and the model row is set once they end.
+    // their order, so its row is taken from the unit and the model row is set once they end. A job
+    // that restarts the counters counts from zero and reports the counters it found, so that a
+    // rewind to its row gives them back to the other copy.
     row = m_seq_valid[s] ? m_seq[s] : '0;
     kept = row.restart;
     kept[copy] = 1'b0;
@@ -674,6 +677,7 @@ module tb;
     m_restart_back[s][copy] = 1'b0;
     row.restart = '0;
     row.restart[copy] = inj_restart;
+    start_row = row;
     if (inj_restart) begin
       row.inj_phase = 16'd0;
       row.inj_done = 16'd0;
@@ -682,10 +686,10 @@ module tb;
       row = m_seq[s];
     end else begin
       m_seq_valid[s] = 1'b1;
-      if (!be) history[s].push_back(row);
+      if (!be) history[s].push_back(start_row);
     end
     job = '0;
-    job.seq_state = row;
+    job.seq_state = start_row;
     phase_next = row.inj_phase + 1'b1;
     hit = phase_next >= d.inj_n;
     inject = hit && (d.inj_kind >= 3'd1) && (d.inj_kind <= 3'd4) &&
@@ -2206,6 +2210,9 @@ module tb;
   endtask
 
   // with no request at a port's head, the commit waits for the lookahead to pass the change time
+  // With every calendar idle the commit completes once the time reaches T, checked two words
+  // behind, with a word each for the check and the done register. The time advances 3 ns a word,
+  // and the word in which it reaches T can start up to a word after T.
   task automatic commit_idle(stg_time_t change);
     stg_time_t limit;
     int waited;
@@ -2498,13 +2505,6 @@ module tb;
       n = history.exists(s) ? history[s].size() : 0;
       cut = $urandom_range(base[s], n);
       expect_row[s] = (cut < n) ? history[s][cut] : m_seq[s];
-
-      // the first job from a newly committed copy restarts the injection counters, and its row
-      // is what a flush of it rewinds to
-      if (cut == n && m_fresh[s][m_version[s]]) begin
-        expect_row[s].inj_phase = 16'd0;
-        expect_row[s].inj_done = 16'd0;
-      end
       for (int i = cut; i < n; i++) begin
         rewind_queue[s % PORTS].push_back(
           '{stream: STREAM_W'(s), len: '0, seq_state: history[s][i], replay: 1'b0});
@@ -3275,8 +3275,7 @@ module tb;
       end
     end
     if (seen != want) fail($sformatf("%s: bad FCS at %s, want %s", name, seen, want));
-    if (after.size() > 1 && (after[old_after ? 1 : 0].seq_state.inj_phase !== 16'd0 ||
-                             after[old_after ? 1 : 0].seq_state.inj_done !== 16'd0)) begin
+    if (after.size() > 1 && after[old_after ? 1 : 0].seq_state.restart == '0) begin
       fail({name, ": the first new frame after the step did not restart its counters"});
     end
     check_after_step(name, s, old_after ? 5 : 4);
@@ -3915,14 +3914,17 @@ module tb;
       fail($sformatf("unmarked stream %0d skipped at%s, want%s", watch_stream[1], seen, want));
     end
 
-    // the state reported for a rewind holds the counters in force before each frame
-    if (watched[0][0].seq_state.inj_phase != 0 || watched[0][0].seq_state.inj_done != 0 ||
-        watched[1][0].seq_state.inj_phase != 0 || watched[1][0].seq_state.inj_done != 0) begin
-      fail("injection counters did not start at zero with the first commit");
+    // The state reported for a rewind holds the counters in force before each frame. The first
+    // frame of a copy restarts them, and reports that restart beside the counters it found, which
+    // after twelve frames at every second one are five injections and a phase of zero.
+    if (watched[0][0].seq_state.restart == '0 || watched[1][0].seq_state.restart == '0) begin
+      fail("injection counters did not restart with the first commit");
     end
-    if (watched[0][12].seq_state.inj_phase != 0 || watched[0][12].seq_state.inj_done != 0) begin
+    if (watched[0][12].seq_state.restart == '0 || watched[0][12].seq_state.inj_phase != 0 ||
+        watched[0][12].seq_state.inj_done != 5) begin
       fail($sformatf(
-           "marked stream reports phase %0d, %0d injections after its commit",
+           "marked stream reports restart %b, phase %0d, %0d injections after its commit",
+           watched[0][12].seq_state.restart,
            watched[0][12].seq_state.inj_phase,
            watched[0][12].seq_state.inj_done
            ));
@@ -4449,6 +4451,143 @@ module tb;
     end
   endtask
 
+  // streams of the old copy step cases, used by no other case, so their counters start at zero
+  localparam int unsigned OLD_COPY_STREAM = MEET_STREAM + 1;
+  localparam int unsigned OLD_COPY_PORT = 1;
+
+  // Numbers carried by the first frames of a stream from a zero counter with skipped sequence
+  // injection, as the error injection rules give them: frames N, 2N and so on skip one number
+  // until count frames have been injected, or for ever with a count of zero.
+  function automatic void skip_numbers(int frames, int n, int count, ref logic [SEQ_W-1:0] want[$]);
+    logic [SEQ_W-1:0] counter;
+    int injected;
+    counter = '0;
+    injected = 0;
+    want.delete();
+    for (int k = 1; k <= frames; k++) begin
+      if (k % n == 0 && (count == 0 || injected < count)) begin
+        want.push_back(counter + 1);
+        counter += 2;
+        injected++;
+      end else begin
+        want.push_back(counter);
+        counter += 1;
+      end
+    end
+  endfunction
+
+  // A stream commit gives a stream with skipped sequence injection a new copy without injection.
+  // Every old-copy frame below T has started, and a step flushes only the four new-copy frames
+  // after T. The old copy's next frames below T are then built again and go on with its own
+  // injection schedule, as if the new-copy frames had never been built: a count that is used up
+  // stays used up, and an every-Nth schedule runs on.
+  task automatic old_copy_after_new_copy_step(int s, int count);
+    localparam int unsigned OLD_FRAMES = 7;
+    localparam int unsigned NEW_FRAMES = 4;
+    localparam int unsigned AGAIN = 3;
+    localparam int unsigned EVERY = 2;
+    localparam int unsigned OLD_LEN = 100;
+    localparam int unsigned NEW_LEN = 200;
+    int p;
+    strm_desc_t d;
+    stg_time_t change;
+    stg_seq_state_t row;
+    stg_job_t flushed[$];
+    stg_job_t old_jobs[$];
+    logic [SEQ_W-1:0] want[$];
+    string name;
+    name = $sformatf("old copy after a new-copy step, count %0d", count);
+    p = OLD_COPY_PORT;
+    valid_percent = 100;
+    set_ready(100);
+    d = random_desc(s);
+    d.en = 1'b1;
+    d.port = PORT_W'(p);
+    d.be = 1'b0;
+    d.start = '0;
+    d.stop = '0;
+    d.len_mode = 2'd0;
+    d.len_min = LEN_W'(OLD_LEN);
+    d.len_max = LEN_W'(OLD_LEN);
+    d.inj_kind = INJ_SKIP_SEQ;
+    d.inj_n = 16'(EVERY);
+    d.inj_count = 16'(count);
+    write_desc(s, d);
+    mark_stream(s);
+    commit_soon();
+
+    // the old copy's frames, all started
+    watching = 1'b1;
+    watch_stream = '{s, -1};
+    watched[0].delete();
+    sched_next[p] = tl;
+    for (int i = 0; i < OLD_FRAMES; i++) tt_queue[p].push_back(tt_request(p, s, 20));
+    drain({name, ", old copy"});
+    for (int i = 0; i < OLD_FRAMES; i++) start_job(p, watched[0][i]);
+    wait_starts();
+
+    // the new copy changes the length and injects nothing
+    d.len_min = LEN_W'(NEW_LEN);
+    d.len_max = LEN_W'(NEW_LEN);
+    d.inj_kind = INJ_NONE;
+    d.inj_n = 16'd1;
+    d.inj_count = 16'd0;
+    write_desc(s, d);
+    mark_stream(s);
+    change = time_plus(tl, 32'(CFG.lookahead_ns + 20_000));
+    fork
+      commit(change, 60_000);
+      begin
+        wait (m_active);
+        sched_next[p] = time_plus(change, 32'd10);
+        for (int i = 0; i < NEW_FRAMES; i++) tt_queue[p].push_back(tt_request(p, s, 20));
+        while (watched[0].size() < OLD_FRAMES + NEW_FRAMES) @(posedge clk);
+
+        step_event();
+        step_busy <= step_busy | (PORTS'(1) << p);
+        for (int i = OLD_FRAMES; i < OLD_FRAMES + NEW_FRAMES; i++) flushed.push_back(watched[0][i]);
+        row = rewound_row(s, flushed);
+        foreach (flushed[i]) begin
+          rewind_queue[p].push_back('{stream: STREAM_W'(s), len: flushed[i].len,
+                                      seq_state: flushed[i].seq_state, replay: 1'b0});
+        end
+        m_seq[s] = row;
+        sched_next[p] = time_plus(tl, 32'(CFG.lookahead_ns));
+        for (int i = 0; i < AGAIN; i++) tt_queue[p].push_back(tt_request(p, s, 20));
+        rewinds_in_sequence(PORTS'(1) << p);
+        while (watched[0].size() < OLD_FRAMES + NEW_FRAMES + AGAIN) @(posedge clk);
+        tl_inc = 32'd100;
+      end
+    join
+    tl_inc = 32'd3;
+    drain(name, 40_000);
+    watching = 1'b0;
+    rewind_percent = '{default: 100};
+
+    // the old copy's frames before and after the step, against the rule from a zero counter
+    for (int i = 0; i < watched[0].size(); i++) begin
+      if (watched[0][i].len == LEN_W'(OLD_LEN)) old_jobs.push_back(watched[0][i]);
+    end
+    skip_numbers(OLD_FRAMES + AGAIN, EVERY, count, want);
+    if (old_jobs.size() != OLD_FRAMES + AGAIN) begin
+      fail($sformatf("%s: %0d old-copy frames, want %0d", name, old_jobs.size(),
+                     OLD_FRAMES + AGAIN));
+    end
+    for (int i = 0; i < old_jobs.size() && i < want.size(); i++) begin
+      if (old_jobs[i].seq !== want[i]) begin
+        fail($sformatf("%s: old-copy frame %0d carries %0d, want %0d", name, i + 1,
+                       old_jobs[i].seq, want[i]));
+      end
+    end
+    for (int i = OLD_FRAMES; i < OLD_FRAMES + NEW_FRAMES && i < watched[0].size(); i++) begin
+      if (watched[0][i].len !== LEN_W'(NEW_LEN)) begin
+        fail($sformatf("%s: frame %0d after the change time is %0d bytes, want the new copy's %0d",
+                       name, i + 1, watched[0][i].len, NEW_LEN));
+      end
+    end
+    check_after_step(name, s, AGAIN);
+  endtask
+
   // The mark registers check their index field alone, and ignore the bits above it.
   task automatic mark_upper_bits();
     logic [31:0] rdata;
@@ -4601,6 +4740,8 @@ module tb;
     replay_step();
     replay_unknown_next();
     commit_step_sweep();
+    old_copy_after_new_copy_step(OLD_COPY_STREAM, 2);
+    old_copy_after_new_copy_step(OLD_COPY_STREAM + 1, 0);
     mark_upper_bits();
 `endif
 
