@@ -339,14 +339,18 @@ cycle. The counts are at most 60, the jobs that four ports can hold in their TT 
 (six and four places) and their lanes (five jobs). The commit completes when every calendar has
 emitted past T, no TT request scheduled below T remains in a request FIFO, the request stage or the
 FIFO between the stages, no port has a TT frame below T that has not started (from the four guard
-band bounds, as for the background drop above), TL is at or after T, and these have held for two
-cycles, the longest that a request granted before the checks saw T takes to reach the take. The
-marked version bits then flip in one cycle and the marks clear. The counts do not hold the commit,
+band bounds, as for the background drop above), and TL is at or after T. A calendar has emitted
+past T when the head of its request FIFO, or ``cal_next`` while the FIFO is empty, is at or after
+T, or when it is idle. The checks are registered twice, so they see the state of two cycles before,
+and the marked version bits flip in the cycle after they hold, when the marks clear too. A
+background request granted before TL reached T has read its template version by the cycle of the
+checks and reaches the take by the cycle of the flip, so its old copy is neither changed nor missed
+by the counts. The counts do not hold the commit,
 because a background job can wait in its lane for as long as the guard band keeps its buffer full.
 Instead, a registered bit per template shows a job on the copy that the host writes. The bit is
 formed from the version bits of the next cycle, so it covers a retired copy from the first cycle
-after the flip. The last take of that copy is at least two cycles before the flip and is already
-counted.
+after the flip, and it counts a take of its own cycle, because the last take of that copy can come
+in the cycle of the flip.
 
 The busy vector (``tmpl_busy``) is that bit ORed with the template's mark while a commit is
 pending. ``stg_strm`` refuses modifier definition and list writes, and ``stg_hdr`` template byte and

@@ -24,13 +24,6 @@ Limitations
   never sends a number twice: a flushed frame at or below the stream's launch mark becomes a gap
   (``move_late_step``). For a move from time-triggered to background, the new copy's requests are
   dropped until the old copy's frames below T have started or been flushed.
-* A stream commit whose conditions all hold completes about one lookahead (4 us) after its change
-  time T when a port's request queue is empty, because the check for such a port waits for W to
-  reach T plus the lookahead. ``G_STRM_STATUS`` and ``IRQ_STRM_DONE`` report done that much later
-  than the specification's conditions allow, and a backward step in that interval finds the commit
-  pending, so frames below T in the new time line are built from the old copies. The unit test
-  ``strm_commit_latency`` shows it and is listed as known failing. The bound of four words that it
-  allows is taken from the specification's rule that the conditions are checked two words behind.
 * Writes to a retired template copy answer ``SLVERR`` for as long as a background job made from it
   waits in its lane, which the guard band can make long. Software waits for the template's bit in
   ``M_TMPL_BUSY`` to clear.

@@ -85,9 +85,6 @@ module stg_strm_regs
   localparam int unsigned LANE_JOBS = 5;
   localparam int unsigned JOBS_MAX = CFG.ports * (TT_JOB_DEPTH + BE_JOB_DEPTH + LANE_JOBS);
   localparam int unsigned JOB_COUNT_W = $clog2(JOBS_MAX + 1);
-  localparam int unsigned TAKE_LAG = 2;
-  localparam int unsigned SETTLE = TAKE_LAG;
-  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
   localparam int unsigned SOURCES = NEXT_SOURCES;
   localparam int unsigned BUSY_WORDS = (CFG.templates + 31) / 32;
   localparam int unsigned BUSY_WORD_W = (BUSY_WORDS > 1) ? $clog2(BUSY_WORDS) : 1;
@@ -191,13 +188,11 @@ module stg_strm_regs
   logic             [   TMPL_IDX_W-1:0] mark_tmpl_index;
 
   // commit
-  stg_time_t                            commit_limit;
-  logic                                 limit_known;
+  logic                                 compares_known;
   logic                                 commit_ready;
   logic                                 commit_finish;
   logic             [    CFG.ports-1:0] port_past;
   logic                                 change_quiet;
-  logic             [     SETTLE_W-1:0] settle;
 
   // request decode, done in the cycle of the request
   logic                                 ctrl_error;
@@ -388,28 +383,34 @@ module stg_strm_regs
     end
   end
 
+  // the calendar is the last guard band source
+  localparam int unsigned CAL_SOURCE = SOURCES - 1;
+
   // commit readiness, with the wide compares split over two cycles
-  logic             [CFG.ports-1:0] head_valid_q;
-  strm_time_split_t [CFG.ports-1:0] head_split;
-  strm_time_split_t                 limit_split;
+  logic             [CFG.ports-1:0]              head_valid_q;
+  strm_time_split_t [CFG.ports-1:0]              head_split;
+  stg_next_t        [CFG.ports-1:0][SOURCES-1:0] tt_bound;
+  logic             [CFG.ports-1:0][SOURCES-1:0] bound_valid_q;
+  strm_time_split_t [CFG.ports-1:0][SOURCES-1:0] bound_split;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= '0;
       head_split   <= '0;
-      limit_split  <= '0;
     end else begin
       for (int p = 0; p < CFG.ports; p++) begin
         head_valid_q[p] <= tt_req_valid[p];
         head_split[p]   <= time_split(tt_req[p].sched, commit_time);
       end
-      limit_split <= time_split(tl, commit_limit);
     end
   end
 
+  // A port with an empty request queue is past the change time when its calendar's next request,
+  // a lower bound while the queue is empty, is at or after it, or the calendar is idle.
   always_comb begin
     for (int p = 0; p < CFG.ports; p++) begin
-      port_past[p] = head_valid_q[p] ? time_reached(head_split[p]) : time_reached(limit_split);
+      port_past[p] = head_valid_q[p] ? time_reached(head_split[p]) :
+          !bound_valid_q[p][CAL_SOURCE] || time_reached(bound_split[p][CAL_SOURCE]);
     end
   end
 
@@ -435,7 +436,7 @@ module stg_strm_regs
     end
   end
 
-  assign change_quiet = commit_active && limit_known && change_reached_q && (&port_past_q) &&
+  assign change_quiet = commit_active && compares_known && change_reached_q && (&port_past_q) &&
                         !pre_change_busy_q && !(|tt_below_change);
 
   // Time-triggered frames below the change time that have not started, per port. The first
@@ -443,12 +444,9 @@ module stg_strm_regs
   // flag clears for good once every such frame has started or been flushed, until a step. A
   // replaying port whose next header is missing shows time 0 and sets the flag again until the
   // header arrives, which delays the commit and breaks nothing.
-  stg_next_t        [CFG.ports-1:0][SOURCES-1:0] tt_bound;
-  logic             [CFG.ports-1:0][SOURCES-1:0] bound_valid_q;
-  strm_time_split_t [CFG.ports-1:0][SOURCES-1:0] bound_split;
-  logic             [CFG.ports-1:0][SOURCES-1:0] bound_first;
-  logic             [CFG.ports-1:0][SOURCES-1:0] bound_below_each;
-  logic             [CFG.ports-1:0]              bound_below;
+  logic [CFG.ports-1:0][SOURCES-1:0] bound_first;
+  logic [CFG.ports-1:0][SOURCES-1:0] bound_below_each;
+  logic [CFG.ports-1:0]              bound_below;
 
   always_comb begin
     for (int p = 0; p < CFG.ports; p++) begin
@@ -488,21 +486,11 @@ module stg_strm_regs
     end
   end
 
-  // No copy that the commit replaces is chosen once the checks above hold, except by a request
-  // granted before they saw the change time, which reaches the take up to TAKE_LAG cycles later.
-  // The checks must have held for SETTLE cycles, so that no request still to be taken needs a
-  // copy that the flip retires.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle <= '0;
-    end else if (!change_quiet) begin
-      settle <= '0;
-    end else if (settle != SETTLE_W'(SETTLE)) begin
-      settle <= settle + 1'b1;
-    end
-  end
-
-  assign commit_ready = change_quiet && !commit_finish && (settle == SETTLE_W'(SETTLE));
+  // Once the checks hold, only a background request granted before the time reached the change
+  // time can still choose a copy that the commit replaces. It reads the template version by the
+  // cycle of the check and is taken by the cycle of the flip, so the flip leaves its choice alone
+  // and the retired busy flag counts its take.
+  assign commit_ready = change_quiet && !commit_finish;
 
   // The flip follows a cycle after the check, away from the wide compares. Requests decided
   // in that cycle are after the change time, so they already use the new copies.
@@ -562,39 +550,20 @@ module stg_strm_regs
     end
   end
 
-  // the limit follows the change time two cycles later, its compares two more
-  logic [   NS_W:0] limit_ns;
-  logic [SEC_W-1:0] limit_sec;
-  logic [SEC_W-1:0] limit_sec_next;
-  logic [      2:0] limit_age;
+  // the compares see a new change time from the third cycle after the request
+  logic [1:0] commit_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      limit_ns <= '0;
-      limit_sec <= '0;
-      limit_sec_next <= '0;
-      commit_limit <= '0;
-      limit_age <= '0;
-    end else begin
-      limit_ns <= {1'b0, commit_time.ns} + (NS_W + 1)'(CFG.lookahead_ns);
-      limit_sec <= commit_time.sec;
-      limit_sec_next <= commit_time.sec + 1'b1;
-      if (limit_ns >= {1'b0, NS_PER_SEC}) begin
-        commit_limit.ns  <= NS_W'(limit_ns - {1'b0, NS_PER_SEC});
-        commit_limit.sec <= limit_sec_next;
-      end else begin
-        commit_limit.ns  <= limit_ns[NS_W-1:0];
-        commit_limit.sec <= limit_sec;
-      end
-      if (strm_commit.valid && !commit_active) begin
-        limit_age <= '0;
-      end else if (limit_age != 3'd7) begin
-        limit_age <= limit_age + 1'b1;
-      end
+      commit_age <= '0;
+    end else if (strm_commit.valid && !commit_active) begin
+      commit_age <= '0;
+    end else if (commit_age != 2'd2) begin
+      commit_age <= commit_age + 1'b1;
     end
   end
 
-  assign limit_known = (limit_age >= 3'd5);
+  assign compares_known = (commit_age == 2'd2);
 
   // The change time less the lookahead is formed from the request itself, so the request stage
   // has it in the first cycle of the commit.
@@ -643,9 +612,9 @@ module stg_strm_regs
   end
 
   // Templates with jobs on the copy that the host writes. The flag is formed from the version
-  // of the next cycle, because the last take of a copy that the flip retires is at least two
-  // cycles before the flip and is already counted, while a host write can reach that copy in the
-  // cycle after the flip.
+  // of the next cycle and counts a take of this cycle, because the last take of a copy that the
+  // flip retires can come in the cycle of the flip, while a host write can reach that copy in the
+  // cycle after it.
   logic [CFG.templates-1:0] retired_copy;
 
   always_comb begin
@@ -659,7 +628,8 @@ module stg_strm_regs
       tmpl_retired_busy <= '0;
     end else begin
       for (int t = 0; t < CFG.templates; t++) begin
-        tmpl_retired_busy[t] <= job_count[t][retired_copy[t]] != '0;
+        tmpl_retired_busy[t] <= (job_count[t][retired_copy[t]] != '0) ||
+                                (tmpl_take_valid && (take_key == {TMPL_IDX_W'(t), retired_copy[t]}));
       end
     end
   end
@@ -716,12 +686,6 @@ module stg_strm_regs
   assert property (@(posedge clk) disable iff (!rst_n)
     !commit_active |-> (retired_jobs & ~tmpl_retired_busy) == '0)
   else $error("stg_strm_regs: job on a retired template copy not yet in its busy flag");
-
-  replaced_copy_not_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tmpl_take_valid && (32'(settle) >= TAKE_LAG) |->
-    !(tmpl_mark[take_tmpl] && (tmpl_take_copy == tmpl_version[take_tmpl])))
-  else $error("stg_strm_regs: template %0d taken on its replaced copy after the change", take_tmpl);
 
   // host writes reach only administrative copies that the pending commit leaves alone
   logic [STREAM_IDX_W-1:0] write_stream;

@@ -2215,8 +2215,10 @@ module tb;
   // and the word in which it reaches T can start up to a word after T.
   task automatic commit_idle(stg_time_t change);
     stg_time_t limit;
+    stg_time_t done_tl;
     int waited;
-    limit = time_plus(change, 32'(CFG.lookahead_ns));
+    limit = time_plus(change, 32'(3 * (MEET_LATENCY_MAX + 2)));
+    done_tl = '0;
     write_desc(5, m_desc[5][m_version[5]]);
     mark_stream(5);
     fork
@@ -2227,15 +2229,15 @@ module tb;
         while (m_active) begin
           @(posedge clk);
           waited++;
-          if (strm_commit_done && time_before(tl, limit)) begin
-            fail("commit finished before the lookahead passed the change time");
-          end
+          if (strm_commit_done) done_tl = tl;
         end
-        if (time_before(tl, limit) || time_at_or_after(tl, time_plus(limit, 32'd300))) begin
+        if (time_before(done_tl, change) || time_at_or_after(done_tl, limit)) begin
           fail($sformatf(
-               "idle commit finished at %0d.%09d, lookahead limit %0d.%09d",
-               tl.sec,
-               tl.ns,
+               "idle commit finished at %0d.%09d, want from %0d.%09d and before %0d.%09d",
+               done_tl.sec,
+               done_tl.ns,
+               change.sec,
+               change.ns,
                limit.sec,
                limit.ns
                ));
