@@ -146,6 +146,13 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - passes
    * - ``stg_strm``
      - ``strm``
+     - Every port starts a frame in the word before a step's event word and offers a rewind from
+       the word after it, with the work queue full of work that the step makes old. Old work
+       waits nine cycles for the launch mark unit and one rewind, within the bound of the
+       assertion ``old_work_served`` (``old_work_behind_marks``)
+     - passes
+   * - ``stg_strm``
+     - ``strm``
      - Background requests of a stream that a commit makes time-triggered or moves to another
        port, dropped in the lookahead before T, with and without a step in that window, and none
        dropped for a stream that stays background on its port (``leave_background``); a PRBS

@@ -694,9 +694,15 @@ module stg_strm_job
     take_work && work_current |-> !(|stream_rewind) || old_held)
   else $error("stg_strm_job: current work of port %0d taken with rewinds queued", work.port);
 
+  // Old work waits while the mark unit's single port makes a read and a write for each held start
+  // (one a port), the writes of two starts in flight and a bubble after an odd last read, and then
+  // issues within three cycles, behind one rewind.
+  localparam int unsigned MARK_BUSY_MAX = 2 * CFG.ports + 3;
+  localparam int unsigned OLD_WORK_WAIT = MARK_BUSY_MAX + 3;
+
   old_work_served :
   assert property (@(posedge clk) disable iff (!rst_n)
-    work_valid && !work_current |-> ##[0:7] work_ready)
+    work_valid && !work_current |-> ##[0:OLD_WORK_WAIT] work_ready)
   else $error("stg_strm_job: old tt work of port %0d kept waiting", work.port);
 
   // a start recorded after a rewind was looked up could be missed by it

@@ -4608,6 +4608,73 @@ module tb;
     if (rdata != 32'd0) fail($sformatf("mark count %h after the clear", rdata));
   endtask
 
+  // longest wait of old work at the head of the job stage's queue, from its first cycle there
+  int old_wait_now;
+  int old_wait_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      old_wait_now = 0;
+    end else if (u_dut.u_job.work_valid && !u_dut.u_job.work_current) begin
+      if (u_dut.u_job.work_ready) begin
+        if (old_wait_now > old_wait_max) old_wait_max = old_wait_now;
+        old_wait_now = 0;
+      end else begin
+        old_wait_now++;
+      end
+    end else begin
+      old_wait_now = 0;
+    end
+  end
+
+  // Every port starts a frame in the word before a step's event word and offers a rewind from the
+  // word after it, while the work queue is full of work that the step makes old. Old work then
+  // waits while the mark unit records the four starts, until a rewind issues ahead of it.
+  task automatic old_work_behind_marks();
+    valid_percent = 100;
+    set_ready(100);
+    check_old = 1'b1;
+    wait_starts();
+    repeat (START_SPACING) @(posedge clk);
+    old_wait_max = 0;
+
+    // requests in flight at the step; their jobs are old and come back as rewinds
+    rewind_percent = '{default: 0};
+    m_loose = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int n = 0; n < 16; n++) begin
+        tt_queue[p].push_back(tt_request(p, step_stream(p, $urandom_range(STEP_STREAMS - 1)), 20));
+      end
+    end
+    repeat (12) @(posedge clk);
+
+    filler_starts(1, '1);
+    @(posedge clk);
+    step <= '{valid: 1'b1, epoch: m_epoch + 1'b1};
+    for (int p = 0; p < PORTS; p++) begin
+      int s;
+      stg_seq_state_t row;
+      s = step_stream(p, 0);
+      row = m_seq_valid[s] ? m_seq[s] : '0;
+      rewind_after_done[p] = 1'b1;
+      rewind_queue[p].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row, replay: 1'b0});
+    end
+    @(posedge clk);
+    step <= '0;
+    @(posedge clk);
+    m_loose = 1'b0;
+    wait_sequence_end(4);
+    drain("old work behind the marks", 40_000);
+    rewind_after_done = '{default: 1'b0};
+    rewind_percent = '{default: 100};
+    check_old = 1'b0;
+    $display("old work behind the marks: longest wait %0d cycles", old_wait_max);
+    if (old_wait_max < 8) begin
+      fail($sformatf("old work behind the marks: longest wait %0d cycles, want 8 or more",
+                     old_wait_max));
+    end
+  endtask
+
   // The completion word against the conditions, and steps after every condition held, four words
   // before the completion and halfway to it.
   task automatic commit_latency();
@@ -4745,6 +4812,8 @@ module tb;
     old_copy_after_new_copy_step(OLD_COPY_STREAM, 2);
     old_copy_after_new_copy_step(OLD_COPY_STREAM + 1, 0);
     mark_upper_bits();
+    step_setup();
+    old_work_behind_marks();
 `endif
 
     $display("requests %0d, jobs %0d, drops %0d %0d %0d %0d", taken_total, jobs_total,
