@@ -132,11 +132,17 @@ Three signals cross between the domains:
 * ``irq``, through ``stg_sync`` into the host domain;
 * ``pps_in``, through ``stg_sync`` into the core domain.
 
-Both sides of the register crossing are reset when either domain is in reset, so that the gray
-pointers do not see one side restart alone. The AXI4-Lite slave holds its ready signals low until
-both resets have been released and the crossing has resynchronized. A core reset returns every
-outstanding access as ``SLVERR`` from the host side, in order. A response that the core still owes
-to a host side that has since been reset is dropped. The 25GMII output registers reset to idle,
+Each side of the register crossing is reset by its own domain alone and sees the other domain only
+through synchronizers. Each ``stg_afifo`` runs a handshake between its two sides: a side that
+leaves reset, or sees the other side leave, stops, waits until the other side has stopped reading
+its gray pointer, clears it, and runs again once it sees the other side offer or acknowledge with
+a pointer at zero. A side publishes its gray pointer a cycle after the binary one and only while
+it runs, so an entry written at the edge of its reset is never shown to the other side. A reset of
+either domain takes both FIFOs down on both sides. The host side is up while both of its FIFO
+sides are, and the AXI4-Lite slave holds its ready signals low while it is down. It sees a core
+reset within three host cycles, then answers every outstanding access with ``SLVERR`` in order and
+takes no response until the crossing is up again. A response that the core still owes to a host
+side that has since been reset is dropped. The 25GMII output registers reset to idle,
 which cuts a frame on the wire.
 
 Control state is reset. Memories are not, and every memory whose contents the datapath reads before

@@ -52,10 +52,11 @@ runs with both clocks free, so its 24 steps hold about a dozen edges of each clo
      - prove (PDR)
      - pass
      - ``fifo_depth1``, ``fifo_depth3``, ``fifo_depth4``
-   * - Gray pointers move one bit an edge, each side's view of the other pointer is never ahead,
-       no overflow, no underflow, order
+   * - Gray pointers move one bit an edge outside a clear and trail their binary pointers by at
+       most one, each side's view of the other pointer is never ahead, no overflow, no underflow,
+       order, transfers only while up
      - ``stg_afifo`` (4 entries)
-     - bmc, depth 24
+     - bmc, depth 36
      - pass
      - ``afifo``
    * - Guard band: every word of a granted BE frame and its gap comes before the word of any
@@ -147,7 +148,8 @@ when both ran side by side.
 The times below were measured by ``make formal`` in one ``.ci/run`` on two pinned cores (commit
 01910b7), where the step shared the two jobs with the coverage step and took 1,068 seconds of wall
 time. Each simulation twin took a second or less. The swap harness and the calendar engine it
-holds have changed since that run, and the times of single tasks were not recorded again. In the
+holds have changed since that run, as has the asynchronous FIFO, and the times of single tasks
+were not recorded again, except that the ``afifo`` task at depth 36 took 38 s when run alone. In the
 two-core ``.ci/run`` of commit 50e8c16 the whole ``make formal`` step, replay tasks included, took
 1,401 s of wall time beside the other steps.
 
@@ -216,8 +218,9 @@ the items that were ahead of it. A flush drops it. Because the pick is free, the
 every item.
 
 The ``stg_afifo`` harness uses the same follower across the two clocks and a checker bound into
-the FIFO that reads its binary and gray pointers. Both resets are asserted together at the start
-and not again.
+the FIFO that reads its binary and gray pointers and the states of its two sides. Both resets are
+asserted together at the start and not again. The handshake between the two sides first lets an
+item through at step 24, so the depth of 36 leaves twelve steps of transfers.
 
 .. list-table::
    :header-rows: 1

@@ -68,8 +68,8 @@ Nothing else between the clocks is cut.
 
 The bound keeps the bits of a Gray-coded pointer within one core period of each other at the
 synchronizer, so the receiving side sees at most one bit change in flight and takes either the old
-or the new pointer. The storage of a crossing FIFO is written at the edge that moves the write
-pointer, and its data reach the reading register within the same bound, while the pointer needs two
+or the new pointer. The storage of a crossing FIFO is written an edge before the write pointer
+moves, and its data reach the reading register within the same bound, while the pointer needs two
 more receiving edges in its synchronizer. The data have therefore settled before the read side
 sees the pointer.
 
@@ -87,15 +87,12 @@ sees the pointer.
        registers, read pointer back
      - both
      - max 2,560 without clock latency, hold cut
-   * - Link status (``core_up``) into the host domain and its acknowledgement back
+   * - Handshake state of each FIFO side into the other side's synchronizer
      - both
      - max 2,560 without clock latency, hold cut
    * - Interrupt into its synchronizer
      - core to host
      - max 2,560 without clock latency, hold cut
-   * - Reset of one domain into the reset synchronizers of the other (host link, both FIFOs)
-     - both
-     - max 2,560 on the recovery check, removal cut
    * - ``rst_core_n``, ``rst_host_n`` and ``pps_in`` at the ports
      - port to synchronizer
      - false path from the port

@@ -263,10 +263,13 @@ host a slot within that time.
 Resets
 ~~~~~~
 
-While either domain is in reset, and until the crossing between the two domains has resynchronized
-after the later release, ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low. An
-access presented in the first host cycle after a release is held by the host under the AXI4-Lite
-rules and completes normally once the ready signals rise.
+While the host domain is in reset, and until the crossing between the two domains has
+resynchronized after the later release, ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready``
+are low. The host domain sees a core reset through synchronizers, so these signals fall on a host
+clock edge within three host cycles after the core reset asserts, and an access taken in those
+cycles completes with ``SLVERR``. They then stay low until the crossing has resynchronized. Any
+other access presented in the first host cycle after a release is held by the host under the
+AXI4-Lite rules and completes normally once the ready signals rise.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1
@@ -280,7 +283,8 @@ rules and completes normally once the ready signals rise.
        on the wire without a terminate character. Staged frames and queued requests are lost.
        Memories (calendar banks, descriptors, templates, layouts, modifier definitions and
        lists) are not cleared and hold undefined values until written. Accesses accepted
-       and not yet answered complete with ``SLVERR``. The clock restarts at time zero. The
+       and not yet answered complete with ``SLVERR``, except that one the core answered
+       before its reset may complete with that answer. The clock restarts at time zero. The
        receive side acts as on ``R_CLEAR``, and a receive port that leaves reset within a frame
        ignores the rest of it. A start character in lane 4 of the first word after the release
        is not seen.

@@ -591,6 +591,8 @@
     fixed_t swap;
     logic [31:0] data;
     logic [1:0] resp;
+    realtime core_reset_fell;
+    int ready_checked = 0;
     sb.strict_on_time = 1;
     boot();
     host.write_ok(22'(WIN_GLOBAL_BASE + G_SCRATCH), 32'h2468_ACE0);
@@ -610,20 +612,26 @@
         rx_quiet = 1;
         @(posedge clk_core);
         #1ps rst_core_n = 0;
+        core_reset_fell = $realtime;
         #1ps;
         for (int p = 0; p < PORTS; p++) begin
           expect_true(gmii_txc[p] === 8'hFF && gmii_txd[p] === {8{GMII_IDLE}},
                       $sformatf("port %0d not idle as the core reset is asserted", p));
         end
+        // the host side sees the core reset within three host cycles
         repeat (30) begin
           @(posedge clk_core);
-          expect_true(s_axi_awready !== 1'b1 && s_axi_wready !== 1'b1 && s_axi_arready !== 1'b1,
-                      "ready high during the core reset");
+          if ($realtime - core_reset_fell >= 6 * HOST_HALF_PS) begin
+            expect_true(s_axi_awready !== 1'b1 && s_axi_wready !== 1'b1 && s_axi_arready !== 1'b1,
+                        "ready high three host cycles into the core reset");
+            ready_checked++;
+          end
           for (int p = 0; p < PORTS; p++) begin
             expect_true(gmii_txc[p] === 8'hFF && gmii_txd[p] === {8{GMII_IDLE}},
                         $sformatf("port %0d not idle during the core reset", p));
           end
         end
+        expect_true(ready_checked > 0, "ready never checked during the core reset");
         #1ps rst_core_n = 1;
       end
     join

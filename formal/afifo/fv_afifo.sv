@@ -3,8 +3,12 @@ module fv_afifo_pointers #(
 ) (
   input logic            wr_clk,
   input logic            rd_clk,
-  input logic            wr_side_rst_n,
-  input logic            rd_side_rst_n,
+  input logic            wr_rst_n,
+  input logic            rd_rst_n,
+  input logic            wr_run,
+  input logic            wr_down,
+  input logic            rd_run,
+  input logic            rd_wait,
   input logic [ADDR_W:0] wr_bin,
   input logic [ADDR_W:0] wr_gray,
   input logic [ADDR_W:0] rd_bin,
@@ -24,33 +28,38 @@ module fv_afifo_pointers #(
     return value;
   endfunction
 
+  function automatic logic [ADDR_W:0] to_gray(logic [ADDR_W:0] value);
+    return value ^ (value >> 1);
+  endfunction
+
   function automatic logic [ADDR_W:0] distance(logic [ADDR_W:0] from, logic [ADDR_W:0] to);
     return to - from;
   endfunction
 
-  // pointer values one edge back, in each pointer's own domain
+  // pointer values one edge back, in each pointer's own domain, and whether the side was past
+  // its clear at that edge
   logic [ADDR_W:0] wr_gray_last;
   logic [ADDR_W:0] rd_gray_last;
   logic            wr_seen;
   logic            rd_seen;
 
-  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
-    if (!wr_side_rst_n) begin
+  always_ff @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
       wr_gray_last <= '0;
       wr_seen <= 1'b0;
     end else begin
       wr_gray_last <= wr_gray;
-      wr_seen <= 1'b1;
+      wr_seen <= !wr_down;
     end
   end
 
-  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
-    if (!rd_side_rst_n) begin
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
       rd_gray_last <= '0;
       rd_seen <= 1'b0;
     end else begin
       rd_gray_last <= rd_gray;
-      rd_seen <= 1'b1;
+      rd_seen <= !rd_wait;
     end
   end
 
@@ -62,15 +71,20 @@ module fv_afifo_pointers #(
   assign wr_view = from_gray(wr_gray_at_rd);
   assign rd_view = from_gray(rd_gray_at_wr);
   assign occupancy = distance(rd_bin, wr_bin);
-  assign active = wr_side_rst_n && rd_side_rst_n;
+  assign active = wr_rst_n && rd_rst_n && wr_run && rd_run;
 
   // proof properties
   always_comb begin
+    if (wr_rst_n && wr_seen) begin
+      write_gray_step : assert ($countones(wr_gray ^ wr_gray_last) <= 1);
+    end
+    if (rd_rst_n && rd_seen) begin
+      read_gray_step : assert ($countones(rd_gray ^ rd_gray_last) <= 1);
+    end
     if (active) begin
-      write_gray_code : assert (wr_gray == (wr_bin ^ (wr_bin >> 1)));
-      read_gray_code : assert (rd_gray == (rd_bin ^ (rd_bin >> 1)));
-      write_gray_step : assert (!wr_seen || $countones(wr_gray ^ wr_gray_last) <= 1);
-      read_gray_step : assert (!rd_seen || $countones(rd_gray ^ rd_gray_last) <= 1);
+      write_gray_follows : assert (wr_gray == to_gray(wr_bin)
+                                   || wr_gray == to_gray(wr_bin - 1'b1));
+      read_gray_follows : assert (rd_gray == to_gray(rd_bin) || rd_gray == to_gray(rd_bin - 1'b1));
       occupancy_in_range : assert (32'(occupancy) <= DEPTH);
       read_view_not_ahead : assert (distance(rd_bin, wr_view) <= occupancy);
       write_view_not_ahead : assert (distance(rd_view, rd_bin) <= distance(rd_view, wr_bin)
@@ -80,12 +94,12 @@ module fv_afifo_pointers #(
 
 `ifndef FORMAL
   write_gray_step_sva :
-  assert property (@(posedge wr_clk) disable iff (!active)
-    wr_seen |-> $countones(wr_gray ^ wr_gray_last) <= 1 && wr_gray == (wr_bin ^ (wr_bin >> 1)));
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+    wr_seen |-> $countones(wr_gray ^ wr_gray_last) <= 1);
 
   read_gray_step_sva :
-  assert property (@(posedge rd_clk) disable iff (!active)
-    rd_seen |-> $countones(rd_gray ^ rd_gray_last) <= 1 && rd_gray == (rd_bin ^ (rd_bin >> 1)));
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+    rd_seen |-> $countones(rd_gray ^ rd_gray_last) <= 1);
 
   read_view_sva :
   assert property (@(posedge rd_clk) disable iff (!active)
@@ -103,8 +117,12 @@ bind stg_afifo fv_afifo_pointers #(
 ) u_pointers (
   .wr_clk(wr_clk),
   .rd_clk(rd_clk),
-  .wr_side_rst_n(wr_side_rst_n),
-  .rd_side_rst_n(rd_side_rst_n),
+  .wr_rst_n(wr_rst_n),
+  .rd_rst_n(rd_rst_n),
+  .wr_run(wr_state == WR_RUN),
+  .wr_down(wr_state == WR_DOWN),
+  .rd_run(rd_state == RD_RUN),
+  .rd_wait(rd_state == RD_WAIT),
   .wr_bin(wr_bin),
   .wr_gray(wr_gray),
   .rd_bin(rd_bin),
@@ -130,8 +148,10 @@ module fv_afifo #(
   localparam int unsigned COUNT_W = ADDR_W + 3;
 
   logic       wr_ready;
+  logic       wr_up;
   logic       rd_valid;
   logic [7:0] rd_data;
+  logic       rd_up;
 
   stg_afifo #(
     .WIDTH(8),
@@ -142,11 +162,13 @@ module fv_afifo #(
     .wr_valid(wr_valid),
     .wr_ready(wr_ready),
     .wr_data(wr_data),
+    .wr_up(wr_up),
     .rd_clk(rd_clk),
     .rd_rst_n(rd_rst_n),
     .rd_valid(rd_valid),
     .rd_ready(rd_ready),
-    .rd_data(rd_data)
+    .rd_data(rd_data),
+    .rd_up(rd_up)
   );
 
   logic push;
@@ -228,6 +250,8 @@ module fv_afifo #(
       no_overflow : assert (32'(held) <= DEPTH);
       no_underflow : assert (!rd_valid || held != '0);
       tracked_in_order : assert (!tracked_pop || rd_data == tracked);
+      write_only_when_up : assert (!wr_ready || wr_up);
+      read_only_when_up : assert (!rd_valid || rd_up);
     end
   end
 

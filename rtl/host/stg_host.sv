@@ -63,14 +63,12 @@ module stg_host #(
   localparam int unsigned REQ_W = 2 + REG_ADDR_W + REG_DATA_W;
   localparam int unsigned RSP_W = 2 + REG_DATA_W;
 
-  logic                  core_reset_at_host_n;
-  logic                  host_reset_at_core_n;
-  logic                  crossing_rst_n;
-  logic                  core_up;
-  logic                  core_up_at_host;
-  logic                  host_ack_at_core;
-  logic                  host_up_at_core;
+  logic                  req_host_up;
+  logic                  req_core_up;
+  logic                  rsp_core_up;
+  logic                  rsp_host_up;
   logic                  link_up;
+  logic                  host_up_at_core;
   logic                  irq_core;
 
   logic                  host_req_valid;
@@ -97,63 +95,11 @@ module stg_host #(
   logic                  core_rsp_error;
   logic [REG_DATA_W-1:0] core_rsp_rdata;
 
-  // each domain's reset seen in the other. The core reset reaches the host side through a reset
-  // synchronizer so that it clears the ready signals at once and releases them on a host edge.
-  stg_reset_sync u_core_reset_at_host (
-      .clk      (clk_host),
-      .rst_n_in (rst_n),
-      .rst_n_out(core_reset_at_host_n)
-  );
-
-  stg_reset_sync u_host_reset_at_core (
-      .clk      (clk),
-      .rst_n_in (rst_host_n),
-      .rst_n_out(host_reset_at_core_n)
-  );
-
-  assign crossing_rst_n = rst_n && host_reset_at_core_n;
-
-  // reset status handshake: the core side comes up only after the host
-  // has seen it down, so a short core reset is never missed
-  always_ff @(posedge clk or negedge crossing_rst_n) begin
-    if (!crossing_rst_n) begin
-      core_up <= 1'b0;
-    end else if (!host_ack_at_core) begin
-      core_up <= 1'b1;
-    end
-  end
-
-  stg_sync #(
-      .WIDTH(1)
-  ) u_core_up_sync (
-      .clk  (clk_host),
-      .rst_n(rst_host_n),
-      .d    (core_up),
-      .q    (core_up_at_host)
-  );
-
-  stg_sync #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b1)
-  ) u_host_ack_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (core_up_at_host),
-      .q    (host_ack_at_core)
-  );
-
-  stg_sync #(
-      .WIDTH(1)
-  ) u_host_up_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (core_up),
-      .q    (host_up_at_core)
-  );
-
-  // the status handshake alone would let the ready signals stay up for two host cycles into a
-  // core reset
-  assign link_up = core_up_at_host && core_reset_at_host_n;
+  // Each side of the crossing is reset by its own domain alone, and a reset of either domain
+  // takes both fifos down on both sides through their handshakes. The host side is up when both of
+  // its fifo sides are, and so is the core side.
+  assign link_up = req_host_up && rsp_host_up;
+  assign host_up_at_core = req_core_up && rsp_core_up;
 
   // host side
   stg_host_axi #(
@@ -164,7 +110,6 @@ module stg_host #(
       .clk_host     (clk_host),
       .rst_host_n   (rst_host_n),
       .link_up      (link_up),
-      .core_up      (core_up_at_host),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
       .s_axi_awaddr (s_axi_awaddr),
@@ -195,7 +140,7 @@ module stg_host #(
       .rsp_rdata    (host_rsp_rdata)
   );
 
-  // crossing fifos, which empty both sides when either side resets
+  // crossing fifos
   stg_afifo #(
       .WIDTH (REQ_W),
       .ADDR_W(FIFO_ADDR_W)
@@ -205,11 +150,13 @@ module stg_host #(
       .wr_valid(host_req_valid),
       .wr_ready(host_req_ready),
       .wr_data ({host_req_write, host_req_strb_ok, host_req_addr, host_req_wdata}),
+      .wr_up   (req_host_up),
       .rd_clk  (clk),
       .rd_rst_n(rst_n),
       .rd_valid(core_req_valid),
       .rd_ready(core_req_ready),
-      .rd_data ({core_req_write, core_req_strb_ok, core_req_addr, core_req_wdata})
+      .rd_data ({core_req_write, core_req_strb_ok, core_req_addr, core_req_wdata}),
+      .rd_up   (req_core_up)
   );
 
   stg_afifo #(
@@ -221,11 +168,13 @@ module stg_host #(
       .wr_valid(core_rsp_valid),
       .wr_ready(core_rsp_ready),
       .wr_data ({core_rsp_write, core_rsp_error, core_rsp_rdata}),
+      .wr_up   (rsp_core_up),
       .rd_clk  (clk_host),
       .rd_rst_n(rst_host_n),
       .rd_valid(host_rsp_valid),
       .rd_ready(host_rsp_ready),
-      .rd_data ({host_rsp_write, host_rsp_error, host_rsp_rdata})
+      .rd_data ({host_rsp_write, host_rsp_error, host_rsp_rdata}),
+      .rd_up   (rsp_host_up)
   );
 
   // core side
@@ -282,15 +231,20 @@ module stg_host #(
 `ifndef SYNTHESIS
   // disable iff reads the reset as data, which the linter reports as a mixed use
   /* verilator lint_off SYNCASYNCNET */
+  // the host side sees a core reset through synchronizers, within three host cycles
   no_ready_in_core_reset :
   assert property (@(posedge clk_host) disable iff (!rst_host_n)
-    !rst_n |-> !(s_axi_awready || s_axi_wready || s_axi_arready))
-  else $error("stg_host: ready raised while the core is in reset");
+    !rst_n [* 4] |-> !(s_axi_awready || s_axi_wready || s_axi_arready))
+  else $error("stg_host: ready still high three host cycles into a core reset");
 
   no_ready_while_down :
   assert property (@(posedge clk_host) disable iff (!rst_host_n)
     !link_up |-> !(s_axi_awready || s_axi_wready || s_axi_arready))
   else $error("stg_host: ready raised while the crossing is down");
+
+  no_request_while_host_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_host_n [* 4] |-> !host_up_at_core)
+  else $error("stg_host: core side still up four core cycles into a host reset");
 
   floor_is_current_word :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (tl == $past(tl_next)))

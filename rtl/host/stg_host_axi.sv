@@ -6,7 +6,6 @@ module stg_host_axi #(
     input logic clk_host,
     input logic rst_host_n,
     input logic link_up,
-    input logic core_up,
 
     input  logic              s_axi_awvalid,
     output logic              s_axi_awready,
@@ -122,12 +121,12 @@ module stg_host_axi #(
     end
   end
 
-  // request push, alternating between reads and writes. While the core side is down, accesses
+  // request push, alternating between reads and writes. While the crossing is down, accesses
   // already taken are pushed into the order queue alone and answered SLVERR, so that none of
   // them reaches the core after its reset.
   assign write_waiting = aw_held && w_held;
   assign read_waiting = ar_held;
-  assign can_push = order_in_ready && (link_up ? req_ready : !core_up);
+  assign can_push = order_in_ready && (req_ready || !link_up);
   assign push_write = can_push && write_waiting && (!read_waiting || !prefer_read);
   assign push_read = can_push && read_waiting && !push_write;
 
@@ -162,13 +161,14 @@ module stg_host_axi #(
       .count    (order_count)
   );
 
-  // transfers outstanding when the core side went down complete with SLVERR
-  assign head_dead = !core_up || (dead != '0);
+  // Transfers outstanding when the crossing went down complete with SLVERR. No response is taken
+  // until it is up again, and by then both sides of the response fifo have been cleared.
+  assign head_dead = !link_up || (dead != '0);
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
       dead <= '0;
-    end else if (!core_up) begin
+    end else if (!link_up) begin
       dead <= order_count + COUNT_W'(push_write || push_read) - COUNT_W'(order_pop);
     end else if (order_pop && (dead != '0)) begin
       dead <= dead - 1'b1;

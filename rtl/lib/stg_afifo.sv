@@ -7,84 +7,135 @@ module stg_afifo #(
     input  logic             wr_valid,
     output logic             wr_ready,
     input  logic [WIDTH-1:0] wr_data,
+    output logic             wr_up,
 
     input  logic             rd_clk,
     input  logic             rd_rst_n,
     output logic             rd_valid,
     input  logic             rd_ready,
-    output logic [WIDTH-1:0] rd_data
+    output logic [WIDTH-1:0] rd_data,
+    output logic             rd_up
 );
 
   localparam int unsigned DEPTH = 1 << ADDR_W;
 
-  logic [WIDTH-1:0] mem              [DEPTH];
+  // The state bits are the flags seen by the other side. Every write side transition moves one
+  // bit, except the reset, which clears both.
+  typedef enum logic [1:0] {
+    WR_DOWN  = 2'b00,
+    WR_OFFER = 2'b01,
+    WR_RUN   = 2'b11
+  } wr_state_e;
 
-  logic [ ADDR_W:0] wr_bin;
-  logic [ ADDR_W:0] wr_gray;
-  logic [ ADDR_W:0] rd_bin;
-  logic [ ADDR_W:0] rd_gray;
-  logic [ ADDR_W:0] wr_gray_at_rd;
-  logic [ ADDR_W:0] rd_gray_at_wr;
-  logic [ ADDR_W:0] wr_bin_next;
-  logic [ ADDR_W:0] rd_bin_next;
-  logic             push;
-  logic             pop;
+  typedef enum logic [1:0] {
+    RD_WAIT = 2'b00,
+    RD_IDLE = 2'b01,
+    RD_RUN  = 2'b10
+  } rd_state_e;
 
-  logic             rd_reset_at_wr_n;
-  logic             wr_reset_at_rd_n;
-  logic             wr_side_rst_n;
-  logic             rd_side_rst_n;
-  logic             wr_active;
-  logic             rd_active;
+  localparam int unsigned WR_OFFER_BIT = 0;
+  localparam int unsigned WR_RUN_BIT = 1;
+  localparam int unsigned RD_RUN_BIT = 1;
+
+  logic      [WIDTH-1:0] mem           [DEPTH];
+
+  wr_state_e             wr_state;
+  rd_state_e             rd_state;
+  logic                  offer_at_rd;
+  logic                  run_at_rd;
+  logic                  ack_at_wr;
+  logic                  wr_clear;
+  logic                  rd_clear;
+
+  logic      [ ADDR_W:0] wr_bin;
+  logic      [ ADDR_W:0] wr_gray;
+  logic      [ ADDR_W:0] rd_bin;
+  logic      [ ADDR_W:0] rd_gray;
+  logic      [ ADDR_W:0] wr_gray_at_rd;
+  logic      [ ADDR_W:0] rd_gray_at_wr;
+  logic      [ ADDR_W:0] wr_gray_now;
+  logic      [ ADDR_W:0] rd_gray_now;
+  logic                  push;
+  logic                  pop;
 
   function automatic logic [ADDR_W:0] to_gray(logic [ADDR_W:0] value);
     return value ^ (value >> 1);
   endfunction
 
-  // a reset of either side empties both, so neither side keeps stale pointers
-  stg_reset_sync u_rd_reset_at_wr (
-      .clk      (wr_clk),
-      .rst_n_in (rd_rst_n),
-      .rst_n_out(rd_reset_at_wr_n)
+  // Each side is reset by its own reset alone and sees the other side's state only through
+  // synchronizers. A side runs once the other side has offered or acknowledged and its pointer
+  // is seen at zero. Both flag synchronizers reset to the busy value, so that a side leaving
+  // reset first waits for the real state of the other side.
+  stg_sync #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_ack_to_wr (
+      .clk  (wr_clk),
+      .rst_n(wr_rst_n),
+      .d    (rd_state[RD_RUN_BIT]),
+      .q    (ack_at_wr)
   );
 
-  stg_reset_sync u_wr_reset_at_rd (
-      .clk      (rd_clk),
-      .rst_n_in (wr_rst_n),
-      .rst_n_out(wr_reset_at_rd_n)
+  stg_sync #(
+      .WIDTH(2),
+      .RESET_VALUE(2'b11)
+  ) u_state_to_rd (
+      .clk  (rd_clk),
+      .rst_n(rd_rst_n),
+      .d    ({wr_state[WR_RUN_BIT], wr_state[WR_OFFER_BIT]}),
+      .q    ({run_at_rd, offer_at_rd})
   );
 
-  assign wr_side_rst_n = wr_rst_n && rd_reset_at_wr_n;
-  assign rd_side_rst_n = rd_rst_n && wr_reset_at_rd_n;
-
-  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
-    if (!wr_side_rst_n) begin
-      wr_active <= 1'b0;
+  // write side handshake
+  always_ff @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      wr_state <= WR_DOWN;
     end else begin
-      wr_active <= 1'b1;
+      case (wr_state)
+        WR_DOWN: begin
+          if (!ack_at_wr) begin
+            wr_state <= WR_OFFER;
+          end
+        end
+        WR_OFFER: begin
+          if (ack_at_wr && (rd_gray_at_wr == '0)) begin
+            wr_state <= WR_RUN;
+          end
+        end
+        WR_RUN: begin
+          if (!ack_at_wr) begin
+            wr_state <= WR_DOWN;
+          end
+        end
+        default: begin
+          wr_state <= WR_DOWN;
+        end
+      endcase
     end
   end
 
-  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
-    if (!rd_side_rst_n) begin
-      rd_active <= 1'b0;
-    end else begin
-      rd_active <= 1'b1;
-    end
-  end
+  // the read side no longer runs, so the write pointer may jump to zero
+  assign wr_clear = (wr_state == WR_DOWN) && !ack_at_wr;
 
   // write side
-  assign wr_ready = wr_active && (wr_gray != {~rd_gray_at_wr[ADDR_W:ADDR_W-1], rd_gray_at_wr[ADDR_W-2:0]});
+  assign wr_gray_now = to_gray(wr_bin);
+  assign wr_up = (wr_state == WR_RUN) && ack_at_wr;
+  assign wr_ready = wr_up
+      && (wr_gray_now != {~rd_gray_at_wr[ADDR_W:ADDR_W-1], rd_gray_at_wr[ADDR_W-2:0]});
   assign push = wr_valid && wr_ready;
-  assign wr_bin_next = wr_bin + (ADDR_W + 1)'(push);
 
-  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
-    if (!wr_side_rst_n) begin
+  // The pointers have no asynchronous reset: they are cleared once the other side has stopped
+  // reading them. The gray pointer follows the binary one a cycle later and only while the side
+  // runs, so an entry written at the edge of a reset is never shown to the read side.
+  always_ff @(posedge wr_clk) begin
+    if (wr_clear) begin
       wr_bin  <= '0;
       wr_gray <= '0;
     end else begin
-      wr_bin  <= wr_bin_next;
-      wr_gray <= to_gray(wr_bin_next);
+      wr_bin <= wr_bin + (ADDR_W + 1)'(push);
+      if (wr_state == WR_RUN) begin
+        wr_gray <= wr_gray_now;
+      end
     end
   end
 
@@ -98,24 +149,58 @@ module stg_afifo #(
       .WIDTH(ADDR_W + 1)
   ) u_rd_to_wr (
       .clk  (wr_clk),
-      .rst_n(wr_side_rst_n),
+      .rst_n(wr_rst_n),
       .d    (rd_gray),
       .q    (rd_gray_at_wr)
   );
 
+  // read side handshake
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_state <= RD_WAIT;
+    end else begin
+      case (rd_state)
+        RD_WAIT: begin
+          if (!run_at_rd) begin
+            rd_state <= RD_IDLE;
+          end
+        end
+        RD_IDLE: begin
+          if (offer_at_rd && (wr_gray_at_rd == '0)) begin
+            rd_state <= RD_RUN;
+          end
+        end
+        RD_RUN: begin
+          if (!offer_at_rd) begin
+            rd_state <= RD_WAIT;
+          end
+        end
+        default: begin
+          rd_state <= RD_WAIT;
+        end
+      endcase
+    end
+  end
+
+  // the write side no longer runs, so the read pointer may jump to zero
+  assign rd_clear = (rd_state == RD_WAIT) && !run_at_rd;
+
   // read side
-  assign rd_valid = rd_active && (rd_gray != wr_gray_at_rd);
+  assign rd_gray_now = to_gray(rd_bin);
+  assign rd_up = (rd_state == RD_RUN) && offer_at_rd;
+  assign rd_valid = rd_up && (rd_gray_now != wr_gray_at_rd);
   assign pop = rd_valid && rd_ready;
-  assign rd_bin_next = rd_bin + (ADDR_W + 1)'(pop);
   assign rd_data = mem[rd_bin[ADDR_W-1:0]];
 
-  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
-    if (!rd_side_rst_n) begin
+  always_ff @(posedge rd_clk) begin
+    if (rd_clear) begin
       rd_bin  <= '0;
       rd_gray <= '0;
     end else begin
-      rd_bin  <= rd_bin_next;
-      rd_gray <= to_gray(rd_bin_next);
+      rd_bin <= rd_bin + (ADDR_W + 1)'(pop);
+      if (rd_state == RD_RUN) begin
+        rd_gray <= rd_gray_now;
+      end
     end
   end
 
@@ -123,7 +208,7 @@ module stg_afifo #(
       .WIDTH(ADDR_W + 1)
   ) u_wr_to_rd (
       .clk  (rd_clk),
-      .rst_n(rd_side_rst_n),
+      .rst_n(rd_rst_n),
       .d    (wr_gray),
       .q    (wr_gray_at_rd)
   );
@@ -134,28 +219,49 @@ module stg_afifo #(
     else $error("stg_afifo: ADDR_W must be at least 2");
   end
 
+  // disable iff reads the reset as data, which the linter reports as a mixed use
+  /* verilator lint_off SYNCASYNCNET */
   no_write_in_reset :
-  assert property (@(posedge wr_clk) !wr_side_rst_n ##1 !wr_side_rst_n |-> !wr_ready)
+  assert property (@(posedge wr_clk) !wr_rst_n |-> !wr_ready)
   else $error("stg_afifo: write accepted while in reset");
 
+  no_read_in_reset :
+  assert property (@(posedge rd_clk) !rd_rst_n |-> !rd_valid)
+  else $error("stg_afifo: read offered while in reset");
+
   write_gray_one_bit :
-  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) $countones(
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) $past(
+      wr_state != WR_DOWN
+  ) |-> $countones(
       wr_gray ^ $past(wr_gray)
   ) <= 1)
   else $error("stg_afifo: write pointer moved more than one gray step");
 
   read_gray_one_bit :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) $countones(
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) $past(
+      rd_state != RD_WAIT
+  ) |-> $countones(
       rd_gray ^ $past(rd_gray)
   ) <= 1)
   else $error("stg_afifo: read pointer moved more than one gray step");
 
+  pointers_zero_on_offer :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+    (wr_state == WR_OFFER) |-> (wr_bin == '0) && (wr_gray == '0))
+  else $error("stg_afifo: write side offered with its pointer not at zero");
+
+  pointers_zero_when_idle :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+    (rd_state == RD_IDLE) |-> (rd_bin == '0) && (rd_gray == '0))
+  else $error("stg_afifo: read side idle with its pointer not at zero");
+
   read_data_stable :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n)
-    rd_valid && !rd_ready |=> rd_valid && $stable(
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+    rd_valid && !rd_ready |=> !rd_up || (rd_valid && $stable(
       rd_data
-  ))
+  )))
   else $error("stg_afifo: head changed while stalled");
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -14,6 +14,9 @@ module tb;
   localparam logic [21:0] SILENT_ADDR = WIN_LIST_BASE + 22'h100;
   localparam logic [21:0] TARGET_ERROR_ADDR = WIN_BG_BASE + 22'h3FC;
   localparam logic [31:0] IRQ_ALL = 32'((64'd1 << IRQ_BITS) - 1);
+  localparam time HOST_PERIOD = 1000;
+  // the host side sees a core reset within three host cycles (Resets)
+  localparam time CORE_RESET_SEEN = 3 * HOST_PERIOD;
 
   logic clk_host;
   logic rst_host_n;
@@ -115,9 +118,10 @@ module tb;
     forever #500 clk_host = !clk_host;
   end
 
+  // the core clock starts at a phase drawn per seed, and drifts by 8 units a host cycle
   initial begin
     clk = 1'b0;
-    #37;
+    #($urandom_range(1, 255));
     forever #128 clk = !clk;
   end
 
@@ -142,12 +146,24 @@ module tb;
     bit directed;
     bit done;
     bit aborted;
+    bit pinned;
+    time aw_at;
+    time w_at;
+    time ar_at;
+    int on_bus;
     logic [1:0] resp;
     logic [31:0] rdata;
   } transfer_t;
 
   transfer_t tr[int];
   int next_id = 0;
+  int sent_writes[$];
+  int bus_writes_matched = 0;
+  time core_reset_fell = 0;
+  bit core_reset_before = 0;
+  int window_slverr = 0;
+  int window_after = 0;
+  int either_slverr = 0;
   int aw_queue[$];
   int w_queue[$];
   int ar_queue[$];
@@ -261,6 +277,9 @@ module tb;
       aw_queue.push_back(id);
       w_queue.push_back(id);
       b_expect.push_back(id);
+      if (tr[id].bus) begin
+        sent_writes.push_back(id);
+      end
       out_writes[addr] = out_writes.exists(addr) ? out_writes[addr] + 1 : 1;
     end else begin
       ar_queue.push_back(id);
@@ -268,6 +287,13 @@ module tb;
       out_reads[addr] = out_reads.exists(addr) ? out_reads[addr] + 1 : 1;
     end
     return id;
+  endfunction
+
+  function automatic time taken_at(transfer_t t);
+    if (!t.write) begin
+      return t.ar_at;
+    end
+    return t.aw_at > t.w_at ? t.aw_at : t.w_at;
   endfunction
 
   function automatic void finish_transfer(int id, logic [1:0] resp, logic [31:0] rdata);
@@ -284,6 +310,35 @@ module tb;
     end else begin
       out_reads[t.addr]--;
     end
+
+    // an access taken after a core reset asserts and before the host side has seen it completes
+    // with SLVERR
+    if (core_reset_before && taken_at(t) >= core_reset_fell && !t.pinned) begin
+      if (taken_at(t) <= core_reset_fell + CORE_RESET_SEEN) begin
+        t.exp_resp = SLVERR;
+        t.exp_data = '0;
+        t.either = 0;
+        window_slverr++;
+      end else begin
+        window_after++;
+      end
+    end
+    if (t.either && resp == SLVERR) begin
+      either_slverr++;
+    end
+
+    if (t.pinned && t.on_bus != 0) begin
+      $error("write %06h cut by a core reset reached the register bus", t.addr);
+      errors++;
+    end
+
+    // a bus write answered OKAY reached the register bus exactly once
+    if (t.write && t.bus && resp == OKAY && t.on_bus != 1) begin
+      $error("write %06h of %08h answered OKAY after %0d register bus writes", t.addr, t.data,
+             t.on_bus);
+      errors++;
+    end
+    tr[id] = t;
     ok = (resp == t.exp_resp) && (t.write || rdata == t.exp_data);
     if (t.either && !ok) begin
       ok = (resp == SLVERR && (t.write || rdata == 0))
@@ -308,7 +363,9 @@ module tb;
       bit busy;
       busy = s_axi_awvalid;
       if (s_axi_awvalid && s_axi_awready) begin
-        void'(aw_queue.pop_front());
+        int id;
+        id = aw_queue.pop_front();
+        tr[id].aw_at = $time;
         busy = 0;
         aw_gap = $urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0;
       end
@@ -333,7 +390,9 @@ module tb;
       bit busy;
       busy = s_axi_wvalid;
       if (s_axi_wvalid && s_axi_wready) begin
-        void'(w_queue.pop_front());
+        int id;
+        id = w_queue.pop_front();
+        tr[id].w_at = $time;
         busy = 0;
         w_gap = $urandom_range(0, 3) == 0 ? $urandom_range(1, 8) : 0;
       end
@@ -359,7 +418,9 @@ module tb;
       bit busy;
       busy = s_axi_arvalid;
       if (s_axi_arvalid && s_axi_arready) begin
-        void'(ar_queue.pop_front());
+        int id;
+        id = ar_queue.pop_front();
+        tr[id].ar_at = $time;
         busy = 0;
         ar_gap = $urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0;
       end
@@ -434,6 +495,22 @@ module tb;
     end
   end
 
+  // every register write on the bus is one that the host sent and that has not been seen yet
+  function automatic void match_bus_write(logic [21:0] addr, logic [31:0] data);
+    foreach (sent_writes[i]) begin
+      int id;
+      id = sent_writes[i];
+      if (tr[id].addr == addr && tr[id].data == data) begin
+        tr[id].on_bus++;
+        bus_writes_matched++;
+        sent_writes.delete(i);
+        return;
+      end
+    end
+    $error("register write %06h of %08h that the host did not send", addr, data);
+    errors++;
+  endfunction
+
   // register targets with random latency; target 1 holds the large windows. While hold_bus is
   // set, a target keeps its response until the flag falls and then answers on the next edge.
   int bus_requests = 0;
@@ -460,6 +537,9 @@ module tb;
           end
           bus_requests++;
           held = reg_req;
+          if (reg_req.write) begin
+            match_bus_write(reg_req.addr, reg_req.wdata);
+          end
           busy = held.addr != SILENT_ADDR;
           countdown = $urandom_range(0, 7) == 0 ? $urandom_range(20, 120) : $urandom_range(0, 12);
           if (hold_bus) begin
@@ -644,13 +724,17 @@ module tb;
     s_axi_araddr = tr[read_id].addr;
   endtask
 
+  int first_cycle_ok = 0;
+
   task automatic check_first_cycle(int write_id, int read_id, string what);
     while (!tr[write_id].done || !tr[read_id].done) host_cycles(1);
-    if (tr[write_id].resp != OKAY || tr[read_id].resp != OKAY) begin
+    if (tr[write_id].resp != tr[write_id].exp_resp || tr[read_id].resp != tr[read_id].exp_resp)
+        begin
       $error("%s: first-cycle access failed (write %0d, read %0d)", what, tr[write_id].resp,
              tr[read_id].resp);
       errors++;
     end
+    first_cycle_ok += (tr[write_id].resp == OKAY) + (tr[read_id].resp == OKAY);
   endtask
 
   task automatic host_reset_test(int hold);
@@ -683,8 +767,9 @@ module tb;
   int cut_by_reset = 0;
 
   // At the core reset, an access not yet taken completes normally after the release, against the
-  // cleared targets. One taken and not answered fails, unless its response is already on its
-  // channel.
+  // cleared targets, unless it is taken before the host side has seen the reset. One taken and not
+  // answered fails, unless the core answered it before its reset. A pinned access is one that the
+  // core cannot have answered.
   task automatic classify_at_core_reset();
     bit waiting[int];
     foreach (aw_queue[i]) waiting[aw_queue[i]] = 1;
@@ -699,13 +784,13 @@ module tb;
         if (!tr[id].write && tr[id].exp_resp == OKAY) begin
           tr[id].exp_data = fresh_value(tr[id].addr);
         end
-      end else if ((s_axi_bvalid && b_expect.size() > 0 && b_expect[0] == id)
-          || (s_axi_rvalid && r_expect.size() > 0 && r_expect[0] == id)) begin
-        tr[id].either = 1;
-      end else begin
+      end else if (tr[id].pinned) begin
         cut_by_reset++;
         tr[id].exp_resp = SLVERR;
         tr[id].exp_data = '0;
+      end else begin
+        cut_by_reset++;
+        tr[id].either = 1;
       end
     end
   endtask
@@ -754,8 +839,9 @@ module tb;
     resync_model(1);
   endtask
 
-  // no ready while either domain is in reset: on both host clock edges, and just after a reset
-  // asserts
+  // No ready while the host domain is in reset, on both host clock edges and just after the
+  // reset asserts. The host side sees a core reset within three host cycles, and its ready signals
+  // stay low from then until the crossing is back, at the least while the core is in reset.
   time reset_fell = 0;
   int ready_checks_at_fall = 0;
   int ready_checks_at_edge = 0;
@@ -768,21 +854,114 @@ module tb;
     end
   endfunction
 
-  always @(negedge rst_n or negedge rst_host_n) begin
+  always @(negedge rst_host_n) begin
     reset_fell = $time;
     #1;
-    if (!rst_n || !rst_host_n) begin
-      check_ready_low("just after a reset asserted");
-      ready_checks_at_fall += !rst_n && rst_host_n;
+    if (!rst_host_n) begin
+      check_ready_low("just after the host reset asserted");
+    end
+  end
+
+  int core_falls = 0;
+
+  always @(negedge rst_n) begin
+    if (rst_host_n) begin
+      core_reset_fell = $time;
+      core_reset_before = 1;
+      core_falls++;
+      #(CORE_RESET_SEEN);
+      if (rst_host_n) begin
+        check_ready_low("three host cycles after the core reset asserted");
+        ready_checks_at_fall++;
+      end
     end
   end
 
   always @(clk_host) begin
-    if ((!rst_n || !rst_host_n) && $time > reset_fell) begin
+    if ((!rst_host_n && $time > reset_fell)
+        || (!rst_n && core_reset_before && $time >= core_reset_fell + CORE_RESET_SEEN)) begin
       check_ready_low("at a host clock edge in reset");
       ready_checks_at_edge += !rst_n && rst_host_n;
     end
   end
+
+  // A core reset placed at offset units from a host clock edge. A bus read is held by its target
+  // and a write waits behind it, so the core can answer neither, and a read is presented as the
+  // reset asserts.
+  int near_edge_core_resets = 0;
+  int near_edge_host_resets = 0;
+  int near_edge_bus_writes = 0;
+
+  task automatic core_reset_near_edge(int offset, int hold_core_cycles);
+    localparam logic [21:0] HeldAddr = WIN_PTC_BASE + 22'h10;
+    int held_read;
+    int queued_write;
+    int write_id;
+    int read_id;
+    int waited;
+
+    hold_bus = 1;
+    held_read = start(0, HeldAddr, 0, 4'hF);
+    tr[held_read].pinned = 1;
+    waited = 0;
+    while (!(reg_req.valid && reg_req.addr == HeldAddr) && waited < 10_000) begin
+      @(negedge clk);
+      waited++;
+    end
+    queued_write = start(1, WIN_CAL_CTRL_BASE + 22'h44, $urandom, 4'hF);
+    tr[queued_write].pinned = 1;
+    while (taken_at(tr[queued_write]) == 0 && waited < 10_000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 10_000) begin
+      $error("near-edge core reset: accesses never reached the core");
+      errors++;
+    end
+    void'(start(0, WIN_DESC_BASE + 22'h100, 0, 4'hF));
+
+    @(posedge clk_host);
+    #(1000 + offset);
+    rst_n = 1'b0;
+    near_edge_core_resets++;
+    classify_at_core_reset();
+    repeat (hold_core_cycles) @(posedge clk);
+    #1;
+    hold_bus = 0;
+    first_cycle_access(write_id, read_id);
+    rst_n = 1'b1;
+    check_first_cycle(write_id, read_id, "core reset near a host edge");
+    wait_idle();
+    resync_model(1);
+  endtask
+
+  // a host reset placed at offset units from a core clock edge, in traffic of bus accesses
+  task automatic host_reset_near_edge(int offset, int hold);
+    int write_id;
+    int read_id;
+    int bus_before;
+    bus_before = bus_writes_matched;
+    fork
+      random_traffic(40, 1);
+    join_none
+    host_cycles($urandom_range(5, 40));
+    @(posedge clk);
+    #(256 + offset);
+    rst_host_n = 1'b0;
+    near_edge_host_resets++;
+    disable fork;
+    abandon_host_side();
+    host_cycles(hold);
+    @(posedge clk_host);
+    #1;
+    first_cycle_access(write_id, read_id);
+    rst_host_n = 1'b1;
+    check_first_cycle(write_id, read_id, "host reset near a core edge");
+    wait_idle();
+    repeat (400) @(posedge clk);
+    near_edge_bus_writes += bus_writes_matched - bus_before;
+    resync_model(0);
+  endtask
 
   // commit engine: change time against tl + lookahead with the clock held
   task automatic hold_time(stg_time_t value);
@@ -1196,6 +1375,7 @@ module tb;
       $error("change time of 10^9 ns accepted");
       errors++;
     end
+
     if (cal_commits_seen.sum() != 2 * P || strm_commits_seen != 2) begin
       $error("commit pulses: %0d calendar, %0d stream", cal_commits_seen.sum(), strm_commits_seen);
       errors++;
@@ -1483,6 +1663,14 @@ module tb;
       core_reset_test($urandom_range(1, 3), i[0]);
     end
 
+    // each reset close to an edge of the other clock, at a phase that moves on every time
+    for (int i = 0; i < 3; i++) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        core_reset_near_edge(offset, i == 0 ? 1 : $urandom_range(2, 40));
+        host_reset_near_edge(offset, $urandom_range(1, 4));
+      end
+    end
+
     bus_start = bus_requests;
     expected_bus = 0;
     random_traffic(200, 0);
@@ -1503,9 +1691,14 @@ module tb;
              core_resets_with_valid, held_over, cut_by_reset);
       errors++;
     end
-    if (ready_checks_at_fall != core_resets || ready_checks_at_edge == 0) begin
-      $error("ready checked at %0d of %0d core reset edges and at %0d host edges",
-             ready_checks_at_fall, core_resets, ready_checks_at_edge);
+    if (ready_checks_at_fall != core_falls || ready_checks_at_edge == 0) begin
+      $error("ready checked at %0d of %0d core resets and at %0d host edges",
+             ready_checks_at_fall, core_falls, ready_checks_at_edge);
+      errors++;
+    end
+    if (window_slverr == 0 || window_after == 0 || either_slverr == 0 || first_cycle_ok == 0) begin
+      $error("core resets: %0d accesses taken before and %0d after the host side saw them, %0d cut by SLVERR, %0d first-cycle accesses answered OKAY",
+             window_slverr, window_after, either_slverr, first_cycle_ok);
       errors++;
     end
     if (most_taken != 8) begin
@@ -1518,6 +1711,10 @@ module tb;
              core_resets, core_resets_with_valid, held_over, cut_by_reset);
     $display("ready checked low at %0d reset edges and %0d host edges", ready_checks_at_fall,
              ready_checks_at_edge);
+    $display("core resets: %0d taken before the host side saw the reset, %0d after, %0d cut with SLVERR, %0d near a host edge",
+             window_slverr, window_after, either_slverr, near_edge_core_resets);
+    $display("host resets near a core edge: %0d, with %0d register writes on the bus",
+             near_edge_host_resets, near_edge_bus_writes);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -17,11 +17,13 @@ module afifo_harness #(
   logic wr_valid;
   logic wr_ready;
   logic [WIDTH-1:0] wr_data;
+  logic wr_up;
   logic rd_clk;
   logic rd_rst_n;
   logic rd_valid;
   logic rd_ready;
   logic [WIDTH-1:0] rd_data;
+  logic rd_up;
 
   stg_afifo #(
     .WIDTH (WIDTH),
@@ -32,11 +34,13 @@ module afifo_harness #(
     .wr_valid(wr_valid),
     .wr_ready(wr_ready),
     .wr_data (wr_data),
+    .wr_up   (wr_up),
     .rd_clk  (rd_clk),
     .rd_rst_n(rd_rst_n),
     .rd_valid(rd_valid),
     .rd_ready(rd_ready),
-    .rd_data (rd_data)
+    .rd_data (rd_data),
+    .rd_up   (rd_up)
   );
 
   realtime wr_period;
@@ -85,6 +89,11 @@ module afifo_harness #(
     if (!wr_rst_n) begin
       wr_valid <= 1'b0;
     end else begin
+      // a side offers transfers only while up, and is up once both resets have settled
+      if ((wr_ready && !wr_up) || (settled() && !wr_up)) begin
+        errors++;
+        $error("afifo %0d: write side up %0b with ready %0b", ADDR_W, wr_up, wr_ready);
+      end
       if (wr_valid && wr_ready) begin
         must_arrive[next_tag] = settled();
         next_tag++;
@@ -110,6 +119,10 @@ module afifo_harness #(
 
   // read side
   always @(posedge rd_clk) begin
+    if ((rd_valid && !rd_up) || (settled() && !rd_up)) begin
+      errors++;
+      $error("afifo %0d: read side up %0b with valid %0b", ADDR_W, rd_up, rd_valid);
+    end
     if (rd_valid && rd_ready) begin
       int unsigned tag;
       tag = 32'(rd_data[WIDTH-1:16]);
