@@ -50,6 +50,7 @@ module stg_host_core #(
   localparam int unsigned OFFSET_W = 12;
   localparam int unsigned STATUS_PENDING = 8;
   localparam int unsigned CAL_STRIDE_SHIFT = $clog2(G_CAL_COMMIT_STRIDE);
+  localparam int unsigned CHANGE_NS_W = 30;
 
   typedef enum logic [1:0] {
     ENGINE_IDLE = 2'd0,
@@ -94,6 +95,8 @@ module stg_host_core #(
   logic                                 floor_wrap;
   logic           [      NS_W-1:0]      floor_sum;
   logic           [      NS_W-1:0]      floor_sum_wrapped;
+  logic           [      NS_W-1:0]      change_ns;
+  logic                                 change_ns_error;
   logic                                 cal_hit;
   logic           [    PORT_W-1:0]      cal_port;
   logic           [           4:0]      cal_word;
@@ -246,6 +249,8 @@ module stg_host_core #(
   end
 
   // global window registers
+  assign change_ns = NS_W'(req_wdata[CHANGE_NS_W-1:0]);
+  assign change_ns_error = req_write && (change_ns >= NS_PER_SEC);
   assign local_write = take && aligned && in_global && req_write && req_strb_ok;
   assign cal_hit = (32'(offset) >= G_CAL_COMMIT_BASE)
       && (32'(offset) < G_CAL_COMMIT_BASE + CFG.ports * G_CAL_COMMIT_STRIDE);
@@ -275,7 +280,7 @@ module stg_host_core #(
         G_CAL_CHANGE_SEC_LO: local_rdata = cal_change[cal_port].sec[31:0];
         G_CAL_CHANGE_NS: begin
           local_rdata = cal_change[cal_port].ns;
-          local_error = req_write && (req_wdata >= NS_PER_SEC);
+          local_error = change_ns_error;
         end
         G_CAL_COMMIT: local_rdata = '0;
         G_CAL_STATUS: begin
@@ -310,7 +315,7 @@ module stg_host_core #(
         G_STRM_CHANGE_SEC_LO: local_rdata = strm_change.sec[31:0];
         G_STRM_CHANGE_NS: begin
           local_rdata = strm_change.ns;
-          local_error = req_write && (req_wdata >= NS_PER_SEC);
+          local_error = change_ns_error;
         end
         G_STRM_COMMIT: local_rdata = '0;
         G_STRM_STATUS: begin
@@ -388,7 +393,7 @@ module stg_host_core #(
           G_SCRATCH: scratch <= req_wdata;
           G_STRM_CHANGE_SEC_HI: strm_change.sec[SEC_W-1:32] <= req_wdata[SEC_W-33:0];
           G_STRM_CHANGE_SEC_LO: strm_change.sec[31:0] <= req_wdata;
-          G_STRM_CHANGE_NS: strm_change.ns <= req_wdata;
+          G_STRM_CHANGE_NS: strm_change.ns <= change_ns;
           default: begin
           end
         endcase
@@ -397,7 +402,7 @@ module stg_host_core #(
         case (32'(cal_word))
           G_CAL_CHANGE_SEC_HI: cal_change[cal_port].sec[SEC_W-1:32] <= req_wdata[SEC_W-33:0];
           G_CAL_CHANGE_SEC_LO: cal_change[cal_port].sec[31:0] <= req_wdata;
-          G_CAL_CHANGE_NS: cal_change[cal_port].ns <= req_wdata;
+          G_CAL_CHANGE_NS: cal_change[cal_port].ns <= change_ns;
           default: begin
           end
         endcase

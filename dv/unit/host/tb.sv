@@ -1376,6 +1376,22 @@ module tb;
       errors++;
     end
 
+    // a change time is checked in [29:0], and bits [31:30] are ignored on write and read as zero
+    for (int p = -1; p < P; p++) begin
+      logic [21:0] ns_addr;
+      ns_addr = p < 0 ? 22'(G_STRM_CHANGE_NS)
+          : 22'(G_CAL_COMMIT_BASE + p * G_CAL_COMMIT_STRIDE + G_CAL_CHANGE_NS);
+      write_ok(ns_addr, 32'hC000_0000 | 32'd999_999_999);
+      read_check(ns_addr, 32'd999_999_999, "change time with bits [31:30] set");
+      write_ok(ns_addr, 32'h4000_0000 | 32'd7);
+      read_check(ns_addr, 32'd7, "change time with bit 30 set");
+      axi_write(ns_addr, 32'h8000_0000 | 32'd1_000_000_000, resp);
+      if (resp != SLVERR) begin
+        $error("change time of 10^9 ns with bit 31 set accepted at %06h", ns_addr);
+        errors++;
+      end
+      read_check(ns_addr, 32'd7, "change time kept after a refused write");
+    end
     if (cal_commits_seen.sum() != 2 * P || strm_commits_seen != 2) begin
       $error("commit pulses: %0d calendar, %0d stream", cal_commits_seen.sum(), strm_commits_seen);
       errors++;
