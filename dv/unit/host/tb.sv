@@ -842,7 +842,7 @@ module tb;
   // No ready while the host domain is in reset, on both host clock edges and just after the
   // reset asserts. The host side sees a core reset within three host cycles, and its ready signals
   // stay low from then until the crossing is back, at the least while the core is in reset.
-  time reset_fell = 0;
+  time host_reset_fell = 0;
   int ready_checks_at_fall = 0;
   int ready_checks_at_edge = 0;
 
@@ -855,7 +855,7 @@ module tb;
   endfunction
 
   always @(negedge rst_host_n) begin
-    reset_fell = $time;
+    host_reset_fell = $time;
     #1;
     if (!rst_host_n) begin
       check_ready_low("just after the host reset asserted");
@@ -877,8 +877,12 @@ module tb;
     end
   end
 
+  // Checked a unit after each host clock edge, so that a host reset falling at the edge has acted,
+  // and after the other events of that time, so that a reset falling then is already recorded.
   always @(clk_host) begin
-    if ((!rst_host_n && $time > reset_fell)
+    #1;
+    #0;
+    if ((!rst_host_n && $time > host_reset_fell)
         || (!rst_n && core_reset_before && $time >= core_reset_fell + CORE_RESET_SEEN)) begin
       check_ready_low("at a host clock edge in reset");
       ready_checks_at_edge += !rst_n && rst_host_n;
@@ -925,6 +929,8 @@ module tb;
     rst_n = 1'b0;
     near_edge_core_resets++;
     classify_at_core_reset();
+    // a reset falling at a core clock edge is held past the next one, as its synchronizer would
+    #1;
     repeat (hold_core_cycles) @(posedge clk);
     #1;
     hold_bus = 0;
