@@ -133,17 +133,19 @@ Three signals cross between the domains:
 * ``pps_in``, through ``stg_sync`` into the core domain.
 
 Each side of the register crossing is reset by its own domain alone and sees the other domain only
-through synchronizers. Each ``stg_afifo`` runs a handshake between its two sides: a side that
-leaves reset, or sees the other side leave, stops, waits until the other side has stopped reading
-its gray pointer, clears it, and runs again once it sees the other side offer or acknowledge with
-a pointer at zero. A side publishes its gray pointer a cycle after the binary one and only while
-it runs, so an entry written at the edge of its reset is never shown to the other side. A reset of
-either domain takes both FIFOs down on both sides. The host side is up while both of its FIFO
-sides are, and the AXI4-Lite slave holds its ready signals low while it is down. It sees a core
-reset within three host cycles, then answers every outstanding access with ``SLVERR`` in order and
-takes no response until the crossing is up again. A response that the core still owes to a host
-side that has since been reset is dropped. The 25GMII output registers reset to idle,
-which cuts a frame on the wire.
+through synchronizers. Each ``stg_afifo`` runs a handshake between its two sides. The read side,
+after its reset or when it sees the write side's offer fall, clears its pointer and waits idle. It
+runs on an offer seen after that with the write pointer at zero. The write side, after its reset or
+when it sees the read side stop, stays down for a fixed number of its cycles, long enough for the
+read side to see that and answer, then clears its pointer once it sees the read side idle, offers,
+and runs once it sees the read side run with the read pointer at zero. Each side clears its pointer
+only while the other does not use it. A side publishes its gray pointer a cycle after the binary
+one and only while it runs, so an entry written at the edge of its reset is never shown to the
+other side. A reset of either domain takes both FIFOs down on both sides. The host side is up while
+both of its FIFO sides are, and the AXI4-Lite slave holds its ready signals low while it is down.
+It sees a core reset within three host cycles, then answers every outstanding access with
+``SLVERR`` in order and takes no response until the crossing is up again. A response that the core
+still owes to a host side that has since been reset is dropped.
 
 Control state is reset. Memories are not, and every memory whose contents the datapath reads before
 the host writes them is qualified by a reset flop per row: the sequence-valid bit, the

@@ -56,7 +56,7 @@ runs with both clocks free, so its 24 steps hold about a dozen edges of each clo
        most one, each side's view of the other pointer is never ahead, no overflow, no underflow,
        order, transfers only while up
      - ``stg_afifo`` (4 entries)
-     - bmc, depth 36
+     - bmc, depth 40
      - pass
      - ``afifo``
    * - Guard band: every word of a granted BE frame and its gap comes before the word of any
@@ -149,7 +149,7 @@ The times below were measured by ``make formal`` in one ``.ci/run`` on two pinne
 01910b7), where the step shared the two jobs with the coverage step and took 1,068 seconds of wall
 time. Each simulation twin took a second or less. The swap harness and the calendar engine it
 holds have changed since that run, as has the asynchronous FIFO, and the times of single tasks
-were not recorded again, except that the ``afifo`` task at depth 36 took 38 s when run alone. In the
+were not recorded again, except that the ``afifo`` task at depth 40 took 34 s when run alone. In the
 two-core ``.ci/run`` of commit 50e8c16 the whole ``make formal`` step, replay tasks included, took
 1,401 s of wall time beside the other steps.
 
@@ -219,8 +219,10 @@ every item.
 
 The ``stg_afifo`` harness uses the same follower across the two clocks and a checker bound into
 the FIFO that reads its binary and gray pointers and the states of its two sides. Both resets are
-asserted together at the start and not again. The handshake between the two sides first lets an
-item through at step 24, so the depth of 36 leaves twelve steps of transfers.
+asserted together at the start and not again, so the write side's down time, which only guards
+against a read state that answers an older offer, is one cycle there. The handshake between the
+two sides first lets an item through at step 28, so the depth of 40 leaves twelve steps of
+transfers.
 
 .. list-table::
    :header-rows: 1

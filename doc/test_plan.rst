@@ -97,8 +97,9 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        ``SLVERR`` case, commit refusal reasons, interrupt set and clear, ``IRQ_STEP_DONE`` set
        when the last busy port ends its step sequence and kept over a clear that meets it, each
        reset alone with an access in the first cycle after release, and each reset placed from two
-       units before to two after an edge of the other clock with accesses outstanding, at a core
-       clock phase drawn per seed. Every accepted access completes once, with ``SLVERR`` when the
+       units before to two after an edge of the other clock with accesses outstanding, and short
+       resets of both domains close together in either order, at a core clock phase drawn per
+       seed. Every accepted access completes once, with ``SLVERR`` when the
        core cannot have answered it or when it was taken within three host cycles of a core
        reset, and every write on the register bus is one the host sent. A calendar commit request on
        every port and a stream commit request reach the core from three cycles before to three
@@ -247,8 +248,10 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
    * - Library
      - ``lib_fifo``, ``lib_afifo``, ``lib_afifo_reset``, ``lib_ram``, ``lib_ram_macro``,
        ``lib_sync``
-     - FIFO order and flush, crossing FIFO with both sides and with one side in reset, RAM
-       wrapper in flops and tiled onto macros, data and reset synchronizers
+     - FIFO order and flush, crossing FIFO with both sides and with one side in reset, the latter
+       also with 24 resets of one side that start anywhere in its clock cycle and last one to
+       three of its cycles, RAM wrapper in flops and tiled onto macros, data and reset
+       synchronizers
      - passes
 
 Top-level tests
@@ -1026,7 +1029,7 @@ or is left undecided, and on any cover that is not reached.
      - no proof, checked in simulation by ``sequence_bounded``
 
 The library FIFOs are also proved (order, no loss and no duplicate, by PDR), and the asynchronous
-FIFO is bounded to depth 36. The cover task reaches a swap between two running calendars at step
+FIFO is bounded to depth 40. The cover task reaches a swap between two running calendars at step
 23, beyond the depth of the swap proof, as the known issues say. The Seim-TG formal properties
 document gives each
 harness, its stand-ins and what they hide, the cover steps, and the run times.

@@ -9,6 +9,7 @@ module fv_afifo_pointers #(
   input logic            wr_down,
   input logic            rd_run,
   input logic            rd_wait,
+  input logic            rd_clear,
   input logic [ADDR_W:0] wr_bin,
   input logic [ADDR_W:0] wr_gray,
   input logic [ADDR_W:0] rd_bin,
@@ -59,7 +60,7 @@ module fv_afifo_pointers #(
       rd_seen <= 1'b0;
     end else begin
       rd_gray_last <= rd_gray;
-      rd_seen <= !rd_wait;
+      rd_seen <= !rd_wait && !rd_clear;
     end
   end
 
@@ -123,6 +124,7 @@ bind stg_afifo fv_afifo_pointers #(
   .wr_down(wr_state == WR_DOWN),
   .rd_run(rd_state == RD_RUN),
   .rd_wait(rd_state == RD_WAIT),
+  .rd_clear(rd_clear),
   .wr_bin(wr_bin),
   .wr_gray(wr_gray),
   .rd_bin(rd_bin),
@@ -153,9 +155,11 @@ module fv_afifo #(
   logic [7:0] rd_data;
   logic       rd_up;
 
+  // With one reset of both sides the read side has never run, so no down time is needed.
   stg_afifo #(
     .WIDTH(8),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .DOWN_CYCLES(1)
   ) u_afifo (
     .wr_clk(wr_clk),
     .wr_rst_n(wr_rst_n),

@@ -59,6 +59,10 @@ module stg_host #(
   import stg_pkg::*;
 
   localparam int unsigned FIFO_ADDR_W = 2;
+  // Each fifo's write side stays down for four read and three write clock periods, at 10 ns for
+  // the host and 2.56 ns for the core, with margin.
+  localparam int unsigned REQ_DOWN_CYCLES = 8;
+  localparam int unsigned RSP_DOWN_CYCLES = 24;
   localparam int unsigned OUTSTANDING = 8;
   localparam int unsigned REQ_W = 2 + REG_ADDR_W + REG_DATA_W;
   localparam int unsigned RSP_W = 2 + REG_DATA_W;
@@ -142,8 +146,9 @@ module stg_host #(
 
   // crossing fifos
   stg_afifo #(
-      .WIDTH (REQ_W),
-      .ADDR_W(FIFO_ADDR_W)
+      .WIDTH      (REQ_W),
+      .ADDR_W     (FIFO_ADDR_W),
+      .DOWN_CYCLES(REQ_DOWN_CYCLES)
   ) u_req_fifo (
       .wr_clk  (clk_host),
       .wr_rst_n(rst_host_n),
@@ -160,8 +165,9 @@ module stg_host #(
   );
 
   stg_afifo #(
-      .WIDTH (RSP_W),
-      .ADDR_W(FIFO_ADDR_W)
+      .WIDTH      (RSP_W),
+      .ADDR_W     (FIFO_ADDR_W),
+      .DOWN_CYCLES(RSP_DOWN_CYCLES)
   ) u_rsp_fifo (
       .wr_clk  (clk),
       .wr_rst_n(rst_n),

@@ -1,6 +1,8 @@
 module stg_afifo #(
-    parameter int unsigned WIDTH  = 32,
-    parameter int unsigned ADDR_W = 2
+    parameter int unsigned WIDTH       = 32,
+    parameter int unsigned ADDR_W      = 2,
+    // write cycles that cover four read clock periods and three write clock periods
+    parameter int unsigned DOWN_CYCLES = 32
 ) (
     input  logic             wr_clk,
     input  logic             wr_rst_n,
@@ -19,8 +21,8 @@ module stg_afifo #(
 
   localparam int unsigned DEPTH = 1 << ADDR_W;
 
-  // The state bits are the flags seen by the other side. Every write side transition moves one
-  // bit, except the reset, which clears both.
+  // The read side's state bits, and the offer bit of the write side, are seen by the other side.
+  // Every transition but a reset moves one bit.
   typedef enum logic [1:0] {
     WR_DOWN  = 2'b00,
     WR_OFFER = 2'b01,
@@ -30,61 +32,77 @@ module stg_afifo #(
   typedef enum logic [1:0] {
     RD_WAIT = 2'b00,
     RD_IDLE = 2'b01,
-    RD_RUN  = 2'b10
+    RD_RUN  = 2'b11
   } rd_state_e;
 
   localparam int unsigned WR_OFFER_BIT = 0;
-  localparam int unsigned WR_RUN_BIT = 1;
-  localparam int unsigned RD_RUN_BIT = 1;
+  localparam int unsigned DOWN_W = $clog2(DOWN_CYCLES + 1);
 
-  logic      [WIDTH-1:0] mem           [DEPTH];
+  logic      [ WIDTH-1:0] mem            [DEPTH];
 
-  wr_state_e             wr_state;
-  rd_state_e             rd_state;
-  logic                  offer_at_rd;
-  logic                  run_at_rd;
-  logic                  ack_at_wr;
-  logic                  wr_clear;
-  logic                  rd_clear;
+  wr_state_e              wr_state;
+  rd_state_e              rd_state;
+  logic                   offer_at_rd;
+  logic      [       1:0] rd_state_at_wr;
+  logic      [DOWN_W-1:0] down_count;
+  logic                   down_done;
+  logic                   wr_clear;
+  logic                   rd_clear;
 
-  logic      [ ADDR_W:0] wr_bin;
-  logic      [ ADDR_W:0] wr_gray;
-  logic      [ ADDR_W:0] rd_bin;
-  logic      [ ADDR_W:0] rd_gray;
-  logic      [ ADDR_W:0] wr_gray_at_rd;
-  logic      [ ADDR_W:0] rd_gray_at_wr;
-  logic      [ ADDR_W:0] wr_gray_now;
-  logic      [ ADDR_W:0] rd_gray_now;
-  logic                  push;
-  logic                  pop;
+  logic      [  ADDR_W:0] wr_bin;
+  logic      [  ADDR_W:0] wr_gray;
+  logic      [  ADDR_W:0] rd_bin;
+  logic      [  ADDR_W:0] rd_gray;
+  logic      [  ADDR_W:0] wr_gray_at_rd;
+  logic      [  ADDR_W:0] rd_gray_at_wr;
+  logic      [  ADDR_W:0] wr_gray_now;
+  logic      [  ADDR_W:0] rd_gray_now;
+  logic                   push;
+  logic                   pop;
 
   function automatic logic [ADDR_W:0] to_gray(logic [ADDR_W:0] value);
     return value ^ (value >> 1);
   endfunction
 
-  // Each side is reset by its own reset alone and sees the other side's state only through
-  // synchronizers. A side runs once the other side has offered or acknowledged and its pointer
-  // is seen at zero. Both flag synchronizers reset to the busy value, so that a side leaving
-  // reset first waits for the real state of the other side.
+  // Each side is reset by its own reset alone and sees the other side only through synchronizers.
+  // The read side becomes idle once it has seen the offer low, and runs on an offer seen after
+  // that with the write pointer at zero. The write side, after its down time, offers once it sees
+  // the read side idle, and runs once it sees it run with the read pointer at zero. Both
+  // synchronizers reset to the running value, so that a side leaving reset first waits for the
+  // real state of the other.
   stg_sync #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b1)
-  ) u_ack_to_wr (
+      .WIDTH(2),
+      .RESET_VALUE(RD_RUN)
+  ) u_state_to_wr (
       .clk  (wr_clk),
       .rst_n(wr_rst_n),
-      .d    (rd_state[RD_RUN_BIT]),
-      .q    (ack_at_wr)
+      .d    (rd_state),
+      .q    (rd_state_at_wr)
   );
 
   stg_sync #(
-      .WIDTH(2),
-      .RESET_VALUE(2'b11)
-  ) u_state_to_rd (
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_offer_to_rd (
       .clk  (rd_clk),
       .rst_n(rd_rst_n),
-      .d    ({wr_state[WR_RUN_BIT], wr_state[WR_OFFER_BIT]}),
-      .q    ({run_at_rd, offer_at_rd})
+      .d    (wr_state[WR_OFFER_BIT]),
+      .q    (offer_at_rd)
   );
+
+  // The write side stays down long enough for the read side to see its offer low and for its
+  // answer to come back. A read state seen earlier may answer an older offer.
+  always_ff @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      down_count <= '0;
+    end else if (wr_state != WR_DOWN) begin
+      down_count <= '0;
+    end else if (!down_done) begin
+      down_count <= down_count + 1'b1;
+    end
+  end
+
+  assign down_done = (32'(down_count) >= DOWN_CYCLES);
 
   // write side handshake
   always_ff @(posedge wr_clk or negedge wr_rst_n) begin
@@ -93,17 +111,19 @@ module stg_afifo #(
     end else begin
       case (wr_state)
         WR_DOWN: begin
-          if (!ack_at_wr) begin
+          if (down_done && (rd_state_at_wr == RD_IDLE)) begin
             wr_state <= WR_OFFER;
           end
         end
         WR_OFFER: begin
-          if (ack_at_wr && (rd_gray_at_wr == '0)) begin
+          if ((rd_state_at_wr == RD_RUN) && (rd_gray_at_wr == '0)) begin
             wr_state <= WR_RUN;
+          end else if (rd_state_at_wr == RD_WAIT) begin
+            wr_state <= WR_DOWN;
           end
         end
         WR_RUN: begin
-          if (!ack_at_wr) begin
+          if (rd_state_at_wr != RD_RUN) begin
             wr_state <= WR_DOWN;
           end
         end
@@ -114,12 +134,12 @@ module stg_afifo #(
     end
   end
 
-  // the read side no longer runs, so the write pointer may jump to zero
-  assign wr_clear = (wr_state == WR_DOWN) && !ack_at_wr;
+  // the read side is idle, so it reads the write pointer only to see it at zero
+  assign wr_clear = (wr_state == WR_DOWN) && down_done && (rd_state_at_wr == RD_IDLE);
 
   // write side
   assign wr_gray_now = to_gray(wr_bin);
-  assign wr_up = (wr_state == WR_RUN) && ack_at_wr;
+  assign wr_up = (wr_state == WR_RUN) && (rd_state_at_wr == RD_RUN);
   assign wr_ready = wr_up
       && (wr_gray_now != {~rd_gray_at_wr[ADDR_W:ADDR_W-1], rd_gray_at_wr[ADDR_W-2:0]});
   assign push = wr_valid && wr_ready;
@@ -161,7 +181,7 @@ module stg_afifo #(
     end else begin
       case (rd_state)
         RD_WAIT: begin
-          if (!run_at_rd) begin
+          if (!offer_at_rd) begin
             rd_state <= RD_IDLE;
           end
         end
@@ -172,7 +192,7 @@ module stg_afifo #(
         end
         RD_RUN: begin
           if (!offer_at_rd) begin
-            rd_state <= RD_WAIT;
+            rd_state <= RD_IDLE;
           end
         end
         default: begin
@@ -182,8 +202,8 @@ module stg_afifo #(
     end
   end
 
-  // the write side no longer runs, so the read pointer may jump to zero
-  assign rd_clear = (rd_state == RD_WAIT) && !run_at_rd;
+  // the write side no longer offers, so it reads the read pointer only to see it at zero
+  assign rd_clear = !offer_at_rd;
 
   // read side
   assign rd_gray_now = to_gray(rd_bin);
@@ -239,7 +259,7 @@ module stg_afifo #(
 
   read_gray_one_bit :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) $past(
-      rd_state != RD_WAIT
+      (rd_state != RD_WAIT) && !rd_clear
   ) |-> $countones(
       rd_gray ^ $past(rd_gray)
   ) <= 1)

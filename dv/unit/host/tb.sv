@@ -844,6 +844,7 @@ module tb;
   // stay low from then until the crossing is back, at the least while the core is in reset.
   time host_reset_fell = 0;
   int ready_checks_at_fall = 0;
+  int ready_checks_host_reset = 0;
   int ready_checks_at_edge = 0;
 
   function automatic void check_ready_low(string when);
@@ -873,6 +874,8 @@ module tb;
       if (rst_host_n) begin
         check_ready_low("three host cycles after the core reset asserted");
         ready_checks_at_fall++;
+      end else begin
+        ready_checks_host_reset++;
       end
     end
   end
@@ -967,6 +970,45 @@ module tb;
     repeat (400) @(posedge clk);
     near_edge_bus_writes += bus_writes_matched - bus_before;
     resync_model(0);
+  endtask
+
+  // Resets of both domains within a few host cycles of each other, in either order, each short, in
+  // traffic of bus accesses. The host reset loses every access in flight.
+  int both_resets = 0;
+
+  task automatic both_resets_close(bit core_first, int gap);
+    int write_id;
+    int read_id;
+    fork
+      random_traffic(40, 1);
+    join_none
+    host_cycles($urandom_range(5, 30));
+    @(posedge clk_host);
+    #($urandom_range(1, 999));
+    if (core_first) begin
+      rst_n = 1'b0;
+      #(gap);
+      rst_host_n = 1'b0;
+    end else begin
+      rst_host_n = 1'b0;
+      #(gap);
+      rst_n = 1'b0;
+    end
+    both_resets++;
+    disable fork;
+    abandon_host_side();
+    #1;
+    repeat ($urandom_range(1, 3)) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    @(posedge clk_host);
+    #1;
+    first_cycle_access(write_id, read_id);
+    rst_host_n = 1'b1;
+    check_first_cycle(write_id, read_id, "resets of both domains");
+    wait_idle();
+    repeat (400) @(posedge clk);
+    resync_model(1);
   endtask
 
   // commit engine: change time against tl + lookahead with the clock held
@@ -1690,6 +1732,7 @@ module tb;
       for (int offset = -2; offset <= 2; offset++) begin
         core_reset_near_edge(offset, i == 0 ? 1 : $urandom_range(2, 40));
         host_reset_near_edge(offset, $urandom_range(1, 4));
+        both_resets_close(offset[0], $urandom_range(1, 3000));
       end
     end
 
@@ -1713,7 +1756,9 @@ module tb;
              core_resets_with_valid, held_over, cut_by_reset);
       errors++;
     end
-    if (ready_checks_at_fall != core_falls || ready_checks_at_edge == 0) begin
+    if (ready_checks_at_fall + ready_checks_host_reset != core_falls
+        || ready_checks_at_fall < core_resets + near_edge_core_resets
+        || ready_checks_at_edge == 0) begin
       $error("ready checked at %0d of %0d core resets and at %0d host edges",
              ready_checks_at_fall, core_falls, ready_checks_at_edge);
       errors++;
@@ -1737,6 +1782,7 @@ module tb;
              window_slverr, window_after, either_slverr, near_edge_core_resets);
     $display("host resets near a core edge: %0d, with %0d register writes on the bus",
              near_edge_host_resets, near_edge_bus_writes);
+    $display("resets of both domains close together: %0d", both_resets);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

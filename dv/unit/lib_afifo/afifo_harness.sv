@@ -10,7 +10,13 @@ module afifo_harness #(
   timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned WIDTH = 32;
-  localparam int unsigned SETTLE_CYCLES = 12;
+  // the clock periods are at most six times apart
+  localparam int unsigned DOWN_CYCLES = 4 * 6 + 3 + 5;
+  localparam int unsigned SETTLE_CYCLES = 12 + DOWN_CYCLES;
+  localparam int SHORT_RESETS = 24;
+  // a reset shorter than the crossing latency is seen by the other side only after its release,
+  // and the handshake then crosses five times
+  localparam int unsigned SHORT_SETTLE_CYCLES = 24 + DOWN_CYCLES;
 
   logic wr_clk;
   logic wr_rst_n;
@@ -26,8 +32,9 @@ module afifo_harness #(
   logic rd_up;
 
   stg_afifo #(
-    .WIDTH (WIDTH),
-    .ADDR_W(ADDR_W)
+    .WIDTH      (WIDTH),
+    .ADDR_W     (ADDR_W),
+    .DOWN_CYCLES(DOWN_CYCLES)
   ) u_dut (
     .wr_clk  (wr_clk),
     .wr_rst_n(wr_rst_n),
@@ -192,6 +199,31 @@ module afifo_harness #(
     settled_from = $realtime + SETTLE_CYCLES * slow;
   endtask
 
+  // One side alone enters reset anywhere in a cycle of its own clock, and so anywhere against the
+  // other clock, and leaves it after one to three of its own edges.
+  task automatic short_reset(bit write_side);
+    realtime period;
+    period = write_side ? wr_period : rd_period;
+    if (write_side) begin
+      @(posedge wr_clk);
+    end else begin
+      @(posedge rd_clk);
+    end
+    #(period * $urandom_range(999) / 1000.0);
+    reset_pending();
+    if (write_side) begin
+      wr_rst_n = 1'b0;
+      repeat ($urandom_range(3, 1)) @(posedge wr_clk);
+      #1ps wr_rst_n = 1'b1;
+    end else begin
+      rd_rst_n = 1'b0;
+      repeat ($urandom_range(3, 1)) @(posedge rd_clk);
+      #1ps rd_rst_n = 1'b1;
+    end
+    resets++;
+    settled_from = $realtime + SHORT_SETTLE_CYCLES * ((wr_period > rd_period) ? wr_period : rd_period);
+  endtask
+
   initial begin
     realtime slow;
     done = 1'b0;
@@ -237,6 +269,12 @@ module afifo_harness #(
         9: pulse_reset(!RESET_ALONE, 1'b1);
         default: ;
       endcase
+      if (RESET_ALONE && phase == 10) begin
+        for (int i = 0; i < SHORT_RESETS; i++) begin
+          short_reset(i[0]);
+          #((wr_period + rd_period) * $urandom_range(20));
+        end
+      end
     end
 
     // drain
@@ -249,7 +287,7 @@ module afifo_harness #(
         $error("afifo %0d: item %0d lost", ADDR_W, tag);
       end
     end
-    if (received_count < int'(ITEMS / 2) || full_seen == 0 || empty_seen == 0 || resets != 4) begin
+    if (received_count < int'(ITEMS / 2) || full_seen == 0 || empty_seen == 0 || resets != 4 + (RESET_ALONE ? SHORT_RESETS : 0)) begin
       errors++;
       $error("afifo %0d: thin run, %0d received, %0d full, %0d empty, %0d resets", ADDR_W,
              received_count, full_seen, empty_seen, resets);
