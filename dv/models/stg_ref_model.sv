@@ -271,7 +271,10 @@ package stg_ref_pkg;
         end
         if (!flushed_count.exists(f.stream)) flushed_count[f.stream] = 0;
         flushed_count[f.stream]++;
-        if (!f.start_state.valid || f.version > f.start_state.version) restarted[f.stream] = f.version;
+        if (!f.start_state.valid || f.version > f.start_state.version ||
+            (f.start_state.inj_restart != 0 && f.version == f.start_state.inj_restart)) begin
+          restarted[f.stream] = f.version;
+        end
         if (launch_mark.exists(f.stream) && !seq_above(f.seq, launch_mark[f.stream])) begin
           gaps.push_back('{stream: f.stream, seq: f.seq});
           continue;
@@ -735,6 +738,10 @@ package stg_ref_pkg;
       f.start_state = st.copy();
       if (!be) before_rewind.delete(stream);
 
+      // a rewind to this frame restores the injection counters it found, not the zeros of a restart
+      f.inj_phase_before = st.inj_phase;
+      f.inj_done_before = st.inj_done;
+
       // build state restarts at the first frame of a newly committed descriptor copy; a frame of an
       // older copy built after it runs on from the state the newer frames left
       if (!st.valid || version > st.version) begin
@@ -758,8 +765,6 @@ package stg_ref_pkg;
       end
 
       f.seq_before = st.seq;
-      f.inj_phase_before = st.inj_phase;
-      f.inj_done_before = st.inj_done;
 
       // length
       case (d.len_mode())
