@@ -310,14 +310,15 @@ at its minimum, increment, random and list modifiers at their minimum or index 0
 modifiers at their maximum, random sources at their seeds. The bit is cleared by reset. Each
 descriptor copy of a stream also has a fresh bit, set for the new copy when a commit that marks the
 stream is accepted and cleared by the first job built from that copy, however long after done it
-comes. That job starts from the initial values too, and zeroes the injection counters in the row it
-reports as its start value. A modifier value outside its range and a list
-index past its list restart from the initial value.
+comes. That job starts from the initial values too, and counts injection from zero. A modifier
+value outside its range and a list index past its list restart from the initial value.
 
 The sequence row has a two-bit ``restart`` field, one bit per descriptor copy. In a job's reported
-row, the bit of its copy is set when that job restarted the injection counters. In the stored row,
-a bit set means that the next job of that copy must restart them, and that job clears it. A job
-restarts the counters when its copy is fresh or its bit in the stored row is set.
+row, the bit of its copy is set when that job restarted the injection counters, and the counters
+are those the job found in the stored row, not the zeros it counted from. A rewind to that row
+therefore gives the old copy back its counters. In the stored row, a bit set means that the next
+job of that copy must restart them, and that job clears it. A job restarts the counters when its
+copy is fresh or its bit in the stored row is set.
 
 The PRBS memory holds, per stream, the steps taken since the seed modulo the register period,
 together with the register order they count for. A job of another order starts from the seed.
@@ -344,14 +345,18 @@ cycle. The counts are at most 60, the jobs that four ports can hold in their TT 
 (six and four places) and their lanes (five jobs). The commit completes when every calendar has
 emitted past T, no TT request scheduled below T remains in a request FIFO, the request stage or the
 FIFO between the stages, no port has a TT frame below T that has not started (from the four guard
-band bounds, as for the background drop above), TL is at or after T, and these have held for two
-cycles, the longest that a request granted before the checks saw T takes to reach the take. The
-marked version bits then flip in one cycle and the marks clear. The counts do not hold the commit,
+band bounds, as for the background drop above), and TL is at or after T. A calendar has emitted
+past T when the head of its request FIFO, or ``cal_next`` while the FIFO is empty, is at or after
+T, or when it is idle. The checks are registered twice, so they see the state of two cycles before,
+and the marked version bits flip in the cycle after they hold, when the marks clear too. A
+background request granted before TL reached T has read its template version by the cycle of the
+checks and reaches the take by the cycle of the flip, so its old copy is neither changed nor missed
+by the counts. The counts do not hold the commit,
 because a background job can wait in its lane for as long as the guard band keeps its buffer full.
 Instead, a registered bit per template shows a job on the copy that the host writes. The bit is
 formed from the version bits of the next cycle, so it covers a retired copy from the first cycle
-after the flip. The last take of that copy is at least two cycles before the flip and is already
-counted.
+after the flip, and it counts a take of its own cycle, because the last take of that copy can come
+in the cycle of the flip.
 
 The busy vector (``tmpl_busy``) is that bit ORed with the template's mark while a commit is
 pending. ``stg_strm`` refuses modifier definition and list writes, and ``stg_hdr`` template byte and

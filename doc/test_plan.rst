@@ -18,10 +18,9 @@ where the test says so.
 first. One run of each testbench fills the simulator's compile cache before its other runs start,
 and runs of other testbenches use the free jobs meanwhile. Each run is held to one core of its
 own, except the three ``+long`` lines, which are marked ``+all_cores``. The status columns below
-give the outcome of ``make test``. Every unit and top-level test passes except
-``strm_commit_latency``, which ``dv/known_failing.txt`` lists. ``make ci`` runs ``lint``,
-``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``, and each step runs even when an
-earlier one fails.
+give the outcome of ``make test``, and ``dv/known_failing.txt`` lists no test. ``make ci`` runs
+``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``, and each step runs even
+when an earlier one fails.
 
 The steps run side by side on one budget of jobs, the one with the longest chain first and the
 mutant rows last. One ``.ci/run`` of commit 07a2c6d on four pinned cores with four jobs, in a fresh
@@ -141,6 +140,25 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - passes
    * - ``stg_strm``
      - ``strm``
+     - A stream commit gives a stream with skipped-sequence injection every second frame a new
+       copy, and a step flushes only the new copy's frames after T. The old copy's frames built
+       again below T go on with its own schedule: with ``D_INJ_COUNT`` 2 used up none is injected,
+       and with 0 the every-second schedule runs on (``old_copy_after_new_copy_step``)
+     - passes
+   * - ``stg_strm``
+     - ``strm``
+     - Writes to ``M_MARK_STREAM`` and ``M_MARK_TEMPLATE`` with bits set above the index field
+       are accepted and mark the stream or template of the index (``mark_upper_bits``)
+     - passes
+   * - ``stg_strm``
+     - ``strm``
+     - Every port starts a frame in the word before a step's event word and offers a rewind from
+       the word after it, with the work queue full of work that the step makes old. Old work
+       waits nine cycles for the launch mark unit and one rewind, within the bound of the
+       assertion ``old_work_served`` (``old_work_behind_marks``)
+     - passes
+   * - ``stg_strm``
+     - ``strm``
      - Background requests of a stream that a commit makes time-triggered or moves to another
        port, dropped in the lookahead before T, with and without a step in that window, and none
        dropped for a stream that stays background on its port (``leave_background``); a PRBS
@@ -167,11 +185,11 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
    * - ``stg_strm``
      - ``strm_commit_latency``
      - The commit of ``commit_step_sweep`` with every condition met must complete within four
-       words of the time reaching T, and a backward step four words before its completion and
-       halfway to it, both after the conditions held, must find it done
-     - fails, listed in ``dv/known_failing.txt``. The commit completes 1,340 words (4,020 ns)
-       after the time reaches T, and a step in that interval leaves it pending, so frames below T
-       in the new time line are built from the old copies
+       words of the time reaching T. A backward step four words before its completion, and also
+       halfway to it when the completion comes more than eight words after T, must find it done
+       if the time had reached T before the step, and pending until the new time line reaches T
+       otherwise
+     - passes
    * - ``stg_bg``
      - ``bg``
      - Token bucket accounting, round robin, at most two requests outstanding per slot, random
