@@ -462,6 +462,40 @@ Every test runs on seed 1 unless the table names other seeds.
        are refused. Every frame matches the copy the model puts in force, through a second commit
        that marks the unmarked ones.
      - passes
+   * - ``inject_count_after_step``
+     - One stream on port 0 with an entry every 1,000 ns. A copy that skips a sequence number in
+       every second frame up to a count of two is replaced at T by one without injection, and a
+       step of -7 us about 560 ns before T flushes only the four frames of the new copy. The three
+       old-copy frames built again must carry the next three numbers. In a second round the old
+       copy has no count limit and is at phase one, so the first frame built again must skip a
+       number. Every number carried is checked against the injection rules, with the counters
+       restarted at the first frame sent of each new copy.
+     - passes
+   * - ``register_unnamed_bits``
+     - ``E_STREAM``, ``P_INC_NS``, ``M_MARK_STREAM``, ``M_MARK_TEMPLATE``, ``G_STRM_CHANGE_NS``
+       and ``G_CAL_CHANGE_NS`` written with unnamed bits set must answer ``OKAY``, read back their
+       named bits and act on them. The entry names stream 0x9C6, the swap instant follows the
+       change time in bits [29:0], the increment write is latched as an event, ``M_MARK_COUNT``
+       counts both marks and the marked stream and template change copy at T. Values out of range
+       in the named bits and writes to locked registers must still answer ``SLVERR``. The full
+       build has no stream or template number out of range in the fields of ``E_STREAM`` and the
+       mark registers, so their refusal is checked with the register locked by a pending commit.
+     - passes
+   * - ``commit_done_time``
+     - One port with one entry in a 3,000 ns cycle and three stream commits of a changed
+       descriptor, T 5.0, 6.2 and 7.4 us ahead. With only ``IRQ_STRM_DONE`` enabled, ``irq`` must
+       rise within 18 core cycles of the word in which W reaches T (four for the check two words
+       behind, the compare and the done register, and 14 for the interrupt crossing and its
+       sample), and every ``G_STRM_STATUS`` read issued four cycles or more after that word must
+       read done. ``irq`` rose after 11 to 12 cycles.
+     - passes
+   * - ``two_step_four_ports``
+     - Four ports with nine entries at the same offsets of a 2,289 ns cycle and frames of 520 to
+       735 bytes. Ten rounds of a backward step of three cycles or more and, after every port
+       has restarted, a forward step of 13,734 ns aimed from 8 ns before to 28 ns after the frame
+       starts of one entry, with the design's assertions on. Every frame, flush count and counter
+       is checked.
+     - passes
    * - ``rx_self``
      - The receive reference of the testbench alone. Frames, runts and FCS errors made up by the
        receive-only source come back from its decoder with the counter, stream, number and latency
