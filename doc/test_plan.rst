@@ -98,12 +98,14 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        when the last busy port ends its step sequence and kept over a clear that meets it, each
        reset alone with an access in the first cycle after release, and each reset placed from two
        units before to two after an edge of the other clock with accesses outstanding, and short
-       resets of both domains close together in either order, at a core clock phase drawn per
-       seed. Every accepted access completes once, with ``SLVERR`` when the
-       core cannot have answered it or when it was taken within three host cycles of a core
-       reset, and every write on the register bus is one the host sent. A calendar commit request on
-       every port and a stream commit request reach the core from three cycles before to three
-       cycles after the completion of the pending commit of their kind (``commit_meets_done``).
+       resets of both domains close together in either order, and a second short reset of one
+       domain just after the other domain's side of a crossing FIFO has taken the new offer of
+       the first, at a core clock phase drawn per seed. Every accepted access completes once,
+       with ``SLVERR`` when the core cannot have answered it or when it was taken within three
+       host cycles of a core reset, and every write on the register bus is one the host sent. A
+       calendar commit request on every port and a stream commit request reach the core from
+       three cycles before to three cycles after the completion of the pending commit of their
+       kind (``commit_meets_done``).
        In the cycle of the completion the request is refused as busy with the pending bit clear,
        both interrupt bits of the kind are set and the next request is accepted
      - passes

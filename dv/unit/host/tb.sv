@@ -1011,6 +1011,80 @@ module tb;
     resync_model(1);
   endtask
 
+  // A second short reset of one domain just after the other domain's side of a crossing fifo has
+  // taken the new offer of the first. That side then runs on an offer already withdrawn.
+  int offer_resets = 0;
+  int withdrawn_offer_runs = 0;
+  bit offer_watch = 0;
+  bit offer_watch_core = 0;
+
+  always @(posedge clk_host) begin
+    if (offer_watch && (offer_watch_core
+        ? (u_dut.u_rsp_fifo.rd_state == 2'b11 && u_dut.u_rsp_fifo.wr_state == 2'b00)
+        : (u_dut.u_req_fifo.rd_state == 2'b11 && u_dut.u_req_fifo.wr_state == 2'b00))) begin
+      withdrawn_offer_runs++;
+      offer_watch = 0;
+    end
+  end
+
+  task automatic reset_after_offer(bit core);
+    int write_id;
+    int read_id;
+
+    // first reset, with nothing in flight
+    wait_idle();
+    @(posedge clk_host);
+    #1;
+    if (core) begin
+      rst_n = 1'b0;
+      repeat (2) @(posedge clk);
+      #1;
+      rst_n = 1'b1;
+    end else begin
+      rst_host_n = 1'b0;
+      abandon_host_side();
+      host_cycles(2);
+      rst_host_n = 1'b1;
+    end
+
+    // the first synchronizer stage of the reading side takes the new offer
+    if (core) begin
+      while (u_dut.u_rsp_fifo.u_offer_to_rd.chain[0] !== 1'b1) @(posedge clk_host);
+      #($urandom_range(1, 255));
+    end else begin
+      while (u_dut.u_req_fifo.u_offer_to_rd.chain[0] !== 1'b1) @(posedge clk);
+      #($urandom_range(1, 127));
+    end
+
+    // second reset, with an access presented in the first cycle after it
+    offer_watch_core = core;
+    offer_watch = 1;
+    if (core) begin
+      rst_n = 1'b0;
+      core_resets++;
+      classify_at_core_reset();
+      repeat (2) @(posedge clk);
+    end else begin
+      rst_host_n = 1'b0;
+      abandon_host_side();
+      @(posedge clk_host);
+    end
+    #1;
+    first_cycle_access(write_id, read_id);
+    if (core) begin
+      rst_n = 1'b1;
+    end else begin
+      rst_host_n = 1'b1;
+    end
+    offer_resets++;
+    check_first_cycle(write_id, read_id, core ? "core reset after an offer" :
+                      "host reset after an offer");
+    offer_watch = 0;
+    wait_idle();
+    repeat (400) @(posedge clk);
+    resync_model(core);
+  endtask
+
   // commit engine: change time against tl + lookahead with the clock held
   task automatic hold_time(stg_time_t value);
     @(negedge clk);
@@ -1736,6 +1810,13 @@ module tb;
       end
     end
 
+    // second resets during the handshake of the first
+    for (int i = 0; i < 6; i++) begin
+      reset_after_offer(i[0]);
+      random_traffic(40, 0);
+      wait_idle();
+    end
+
     bus_start = bus_requests;
     expected_bus = 0;
     random_traffic(200, 0);
@@ -1768,6 +1849,11 @@ module tb;
              window_slverr, window_after, either_slverr, first_cycle_ok);
       errors++;
     end
+    if (offer_resets != 6 || withdrawn_offer_runs == 0) begin
+      $error("%0d resets after an offer, %0d met a side running on a withdrawn offer",
+             offer_resets, withdrawn_offer_runs);
+      errors++;
+    end
     if (most_taken != 8) begin
       $error("at most %0d accesses were outstanding, the limit of 8 was never reached", most_taken);
       errors++;
@@ -1783,6 +1869,8 @@ module tb;
     $display("host resets near a core edge: %0d, with %0d register writes on the bus",
              near_edge_host_resets, near_edge_bus_writes);
     $display("resets of both domains close together: %0d", both_resets);
+    $display("resets after an offer: %0d, %0d met a side running on a withdrawn offer",
+             offer_resets, withdrawn_offer_runs);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
