@@ -252,8 +252,9 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        ``lib_sync``
      - FIFO order and flush, crossing FIFO with both sides and with one side in reset, the latter
        also with 24 resets of one side that start anywhere in its clock cycle and last one to
-       three of its cycles, RAM wrapper in flops and tiled onto macros, data and reset
-       synchronizers
+       three of its cycles, and with 160 write resets each placed just after the read side has
+       taken a new offer, at the clock periods and down times of both register crossing FIFOs,
+       RAM wrapper in flops and tiled onto macros, data and reset synchronizers
      - passes
 
 Top-level tests

@@ -9,8 +9,8 @@ module tb;
 `endif
   localparam realtime WATCHDOG = 2ms;
 
-  logic [1:0] done;
-  int errors[2];
+  logic [3:0] done;
+  int errors[4];
 
   afifo_harness #(
     .ADDR_W(2),
@@ -27,6 +27,32 @@ module tb;
     .done  (done[1]),
     .errors(errors[1])
   );
+
+  // A write reset just after the read side has taken a new offer, at the clock periods and down
+  // times of the two register crossing fifos in stg_host (host writes, then core writes).
+  if (RESET_ALONE) begin : g_offer
+    afifo_offer #(
+      .WR_PERIOD  (10.0),
+      .RD_PERIOD  (2.56),
+      .DOWN_CYCLES(8)
+    ) u_request (
+      .done  (done[2]),
+      .errors(errors[2])
+    );
+
+    afifo_offer #(
+      .WR_PERIOD  (2.56),
+      .RD_PERIOD  (10.0),
+      .DOWN_CYCLES(24)
+    ) u_response (
+      .done  (done[3]),
+      .errors(errors[3])
+    );
+  end else begin : g_no_offer
+    assign done[3:2] = 2'b11;
+    assign errors[2] = 0;
+    assign errors[3] = 0;
+  end
 
   initial begin
     int total;
