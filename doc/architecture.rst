@@ -147,6 +147,18 @@ It sees a core reset within three host cycles, then answers every outstanding ac
 ``SLVERR`` in order and takes no response until the crossing is up again. A response that the core
 still owes to a host side that has since been reset is dropped.
 
+The down time is 8 host cycles in the request FIFO and 24 core cycles in the response FIFO. Each
+must cover four periods of the reading clock and three of the writing clock. The host clock must
+not run below 75 MHz, because the response FIFO's 24 core cycles (61.44 ns) cover four host periods
+and three core periods only up to a host period of 13.44 ns.
+
+The longest resynchronization follows a core reset shorter than a host cycle. The request FIFO's
+host side can go down as late as the fourth host edge after the release, stays down for nine host
+cycles, and sees the core side run on its offer within four more, 17 host cycles in all. After a
+host reset the same side leaves its reset synchronizer by the third host edge and is up by the
+sixteenth. The response FIFO is up earlier in both cases, and a slower host clock lowers the
+counts.
+
 Control state is reset. Memories are not, and every memory whose contents the datapath reads before
 the host writes them is qualified by a reset flop per row: the sequence-valid bit, the
 build-state-valid bit and the counter-valid bit, 4,096 of each. A row whose bit is clear reads as

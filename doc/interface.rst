@@ -109,7 +109,7 @@ asserted asynchronously and released synchronously inside the block.
    * - ``clk_host``
      - in
      - host
-     - 100 MHz
+     - 100 MHz nominal, at least 75 MHz
    * - ``rst_host_n``
      - in
      - async
@@ -265,11 +265,13 @@ Resets
 
 While the host domain is in reset, and until the crossing between the two domains has
 resynchronized after the later release, ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready``
-are low. The host domain sees a core reset through synchronizers, so these signals fall on a host
-clock edge within three host cycles after the core reset asserts, and an access taken in those
-cycles completes with ``SLVERR``. They then stay low until the crossing has resynchronized. Any
-other access presented in the first host cycle after a release is held by the host under the
-AXI4-Lite rules and completes normally once the ready signals rise.
+are low. The crossing has resynchronized within 17 host cycles after the later release, and the
+ready signals then rise unless the slave already holds eight accesses. The host domain sees a core
+reset through synchronizers, so these signals fall on a host clock edge within three host cycles
+after the core reset asserts, even when a short reset has already ended by then, and an access
+taken in those cycles completes with ``SLVERR``. Any other access presented in the first host
+cycle after a release is held by the host under the AXI4-Lite rules and completes normally once
+the ready signals rise.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1
@@ -283,7 +285,7 @@ AXI4-Lite rules and completes normally once the ready signals rise.
        on the wire without a terminate character. Staged frames and queued requests are lost.
        Memories (calendar banks, descriptors, templates, layouts, modifier definitions and
        lists) are not cleared and hold undefined values until written. Accesses accepted
-       and not yet answered complete with ``SLVERR``, except that one the core answered
+       and not yet answered complete with ``SLVERR``, except that any access the core answered
        before its reset may complete with that answer. The clock restarts at time zero. The
        receive side acts as on ``R_CLEAR``, and a receive port that leaves reset within a frame
        ignores the rest of it. A start character in lane 4 of the first word after the release
@@ -2853,4 +2855,4 @@ Concurrent requests
    * - Host reset with a write outstanding
      - The write may or may not take effect, and its response is lost
    * - Core reset with accesses outstanding
-     - Each completes with ``SLVERR``
+     - Each completes with ``SLVERR``, or with its answer if the core answered it before the reset
