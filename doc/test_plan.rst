@@ -102,10 +102,11 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        domain just after the other domain's side of a crossing FIFO has taken the new offer of
        the first, at a core clock phase drawn per seed. Every accepted access completes once,
        with ``SLVERR`` when the core cannot have answered it or when it was taken within three
-       host cycles of a core reset, and every write on the register bus is one the host sent. A
-       calendar commit request on every port and a stream commit request reach the core from
-       three cycles before to three cycles after the completion of the pending commit of their
-       kind (``commit_meets_done``).
+       host cycles of a core reset, and every write on the register bus is one the host sent.
+       After every release a ready signal rises within the specification's limit, unless eight
+       accesses are held. A calendar commit request on every port and a stream commit request
+       reach the core from three cycles before to three cycles after the completion of the
+       pending commit of their kind (``commit_meets_done``).
        In the cycle of the completion the request is refused as busy with the pending bit clear,
        both interrupt bits of the kind are set and the next request is accepted
      - passes

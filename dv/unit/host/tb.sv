@@ -471,6 +471,7 @@ module tb;
   longint ar_taken = 0;
   longint answered = 0;
   longint most_taken = 0;
+  longint held_accesses = 0;
 
   always @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
@@ -478,6 +479,7 @@ module tb;
       w_taken = 0;
       ar_taken = 0;
       answered = 0;
+      held_accesses = 0;
     end else begin
       longint taken;
       aw_taken += s_axi_awvalid && s_axi_awready;
@@ -485,6 +487,7 @@ module tb;
       ar_taken += s_axi_arvalid && s_axi_arready;
       answered += (s_axi_bvalid && s_axi_bready) + (s_axi_rvalid && s_axi_rready);
       taken = (aw_taken < w_taken ? aw_taken : w_taken) + ar_taken - answered;
+      held_accesses = taken;
       if (taken > most_taken) begin
         most_taken = taken;
       end
@@ -889,6 +892,63 @@ module tb;
         || (!rst_n && core_reset_before && $time >= core_reset_fell + CORE_RESET_SEEN)) begin
       check_ready_low("at a host clock edge in reset");
       ready_checks_at_edge += !rst_n && rst_host_n;
+    end
+  end
+
+  // Host cycles from the later release until a ready signal rises. The limit is the
+  // specification's and also covers the reset synchronizers and metastability, which this
+  // testbench leaves out. A ready still high before the host side must have seen a core reset
+  // belongs to the crossing from before that reset.
+  localparam int READY_LIMIT = 17;
+  time released_at = 0;
+  bit ready_waiting = 0;
+  int ready_wait = 0;
+  int ready_releases = 0;
+  int ready_measured = 0;
+  int ready_cut = 0;
+  int ready_full = 0;
+  int ready_longest = 0;
+
+  always @(posedge rst_n or posedge rst_host_n) begin
+    if ($time > 0 && rst_n && rst_host_n) begin
+      released_at = $time;
+      ready_waiting = 1;
+      ready_wait = 0;
+      ready_releases++;
+    end
+  end
+
+  always @(negedge rst_n or negedge rst_host_n) begin
+    if (ready_waiting) begin
+      ready_waiting = 0;
+      ready_cut++;
+    end
+  end
+
+  always @(posedge clk_host) begin
+    time edge_at;
+    edge_at = $time;
+    #1;
+    #0;
+    if (ready_waiting && edge_at > released_at) begin
+      ready_wait++;
+      if ((s_axi_awready || s_axi_wready || s_axi_arready)
+          && !(core_reset_before && $time < core_reset_fell + CORE_RESET_SEEN)) begin
+        ready_measured++;
+        if (ready_wait > ready_longest) begin
+          ready_longest = ready_wait;
+        end
+        ready_waiting = 0;
+      end else if (ready_wait >= READY_LIMIT) begin
+        // eight accesses held keep every ready low whether or not the crossing is back
+        if (held_accesses >= 8) begin
+          ready_full++;
+        end else begin
+          $error("no ready %0d host cycles after the later release", ready_wait);
+          errors++;
+        end
+        ready_waiting = 0;
+      end
     end
   end
 
@@ -1854,6 +1914,11 @@ module tb;
              offer_resets, withdrawn_offer_runs);
       errors++;
     end
+    if (ready_measured == 0 || ready_measured + ready_full + ready_cut != ready_releases) begin
+      $error("%0d releases, ready measured after %0d, %0d cut by a reset, %0d with eight held",
+             ready_releases, ready_measured, ready_cut, ready_full);
+      errors++;
+    end
     if (most_taken != 8) begin
       $error("at most %0d accesses were outstanding, the limit of 8 was never reached", most_taken);
       errors++;
@@ -1869,6 +1934,8 @@ module tb;
     $display("host resets near a core edge: %0d, with %0d register writes on the bus",
              near_edge_host_resets, near_edge_bus_writes);
     $display("resets of both domains close together: %0d", both_resets);
+    $display("ready within %0d host cycles of %0d releases, %0d cut, %0d with eight held",
+             ready_longest, ready_measured, ready_cut, ready_full);
     $display("resets after an offer: %0d, %0d met a side running on a withdrawn offer",
              offer_resets, withdrawn_offer_runs);
     if (errors == 0) begin
