@@ -6,7 +6,7 @@ module stg_strm
     parameter type req_t = stg_pkg::stg_reg_req_t,
     parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
     parameter int unsigned TT_JOB_DEPTH = 6,
-    parameter int unsigned BE_JOB_DEPTH = 4
+    parameter int unsigned BE_JOB_DEPTH = BE_POOL_JOBS
 ) (
     input  logic      clk,
     input  logic      rst_n,
@@ -38,6 +38,11 @@ module stg_strm
     output stg_job_t  [CFG.ports-1:0] be_job,
     input  logic      [CFG.ports-1:0] be_job_ready,
     output stg_next_t [CFG.ports-1:0] strm_next,
+
+    // background admission and takes
+    input  logic         [CFG.ports-1:0][CFG.be_slots-1:0] be_admit,
+    output logic         [CFG.ports-1:0]                   be_take_valid,
+    output stg_be_take_t [CFG.ports-1:0]                   be_take,
 
     // guard band bounds of the next tt frame
     input stg_next_t [CFG.ports-1:0] stage_next,
@@ -281,7 +286,10 @@ module stg_strm
       .tt_job_push      (tt_job_push),
       .be_job_made      (be_job_made),
       .be_job_len       (be_job_len),
-      .be_job_slot      (be_job_slot)
+      .be_job_slot      (be_job_slot),
+      .be_admit         (be_admit),
+      .be_take_valid    (be_take_valid),
+      .be_take          (be_take)
   );
 
   assign strm_old_tt = old_tt;

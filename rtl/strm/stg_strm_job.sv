@@ -4,7 +4,7 @@ module stg_strm_job
 #(
     parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
     parameter int unsigned TT_JOB_DEPTH = 6,
-    parameter int unsigned BE_JOB_DEPTH = 4,
+    parameter int unsigned BE_JOB_DEPTH = BE_POOL_JOBS,
     parameter int unsigned JUMP_BITS_PER_CYCLE = 3,
     localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams),
     localparam int unsigned TMPL_IDX_W = $clog2(CFG.templates),
@@ -66,7 +66,12 @@ module stg_strm_job
     output logic     [CFG.ports-1:0]             tt_job_push,
     output logic     [CFG.ports-1:0]             be_job_made,
     output logic     [CFG.ports-1:0][ LEN_W-1:0] be_job_len,
-    output logic     [CFG.ports-1:0][SLOT_W-1:0] be_job_slot
+    output logic     [CFG.ports-1:0][SLOT_W-1:0] be_job_slot,
+
+    // background admission and takes
+    input  logic         [CFG.ports-1:0][CFG.be_slots-1:0] be_admit,
+    output logic         [CFG.ports-1:0]                   be_take_valid,
+    output stg_be_take_t [CFG.ports-1:0]                   be_take
 );
 
   // reads of the per-stream memories alternate with their writes
@@ -548,29 +553,32 @@ module stg_strm_job
       .s6_seed        (s6_seed)
   );
 
-  // stages 7 to 9: prbs start state and the job fifos
+  // stages 7 to 9: prbs start state, the tt job fifos and the be job pools
   stg_strm_out #(
       .CFG                (CFG),
       .TT_JOB_DEPTH       (TT_JOB_DEPTH),
       .BE_JOB_DEPTH       (BE_JOB_DEPTH),
       .JUMP_BITS_PER_CYCLE(JUMP_BITS_PER_CYCLE)
   ) u_out (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (s6_valid),
-      .in_job      (s6_job),
-      .in_port     (s6_port),
-      .in_seed     (s6_seed),
-      .tt_job_valid(tt_job_valid),
-      .tt_job      (tt_job),
-      .tt_job_ready(tt_job_ready),
-      .be_job_valid(be_job_valid),
-      .be_job      (be_job),
-      .be_job_ready(be_job_ready),
-      .tt_job_push (tt_job_push),
-      .be_job_made (be_job_made),
-      .be_job_len  (be_job_len),
-      .be_job_slot (be_job_slot)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (s6_valid),
+      .in_job       (s6_job),
+      .in_port      (s6_port),
+      .in_seed      (s6_seed),
+      .tt_job_valid (tt_job_valid),
+      .tt_job       (tt_job),
+      .tt_job_ready (tt_job_ready),
+      .be_job_valid (be_job_valid),
+      .be_job       (be_job),
+      .be_job_ready (be_job_ready),
+      .tt_job_push  (tt_job_push),
+      .be_job_made  (be_job_made),
+      .be_job_len   (be_job_len),
+      .be_job_slot  (be_job_slot),
+      .be_admit     (be_admit),
+      .be_take_valid(be_take_valid),
+      .be_take      (be_take)
   );
 
 `ifndef SYNTHESIS

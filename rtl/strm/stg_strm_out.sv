@@ -4,7 +4,7 @@ module stg_strm_out
 #(
     parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
     parameter int unsigned TT_JOB_DEPTH = 6,
-    parameter int unsigned BE_JOB_DEPTH = 4,
+    parameter int unsigned BE_JOB_DEPTH = BE_POOL_JOBS,
     parameter int unsigned JUMP_BITS_PER_CYCLE = 3,
     localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams)
 ) (
@@ -27,7 +27,12 @@ module stg_strm_out
     output logic     [CFG.ports-1:0]             tt_job_push,
     output logic     [CFG.ports-1:0]             be_job_made,
     output logic     [CFG.ports-1:0][ LEN_W-1:0] be_job_len,
-    output logic     [CFG.ports-1:0][SLOT_W-1:0] be_job_slot
+    output logic     [CFG.ports-1:0][SLOT_W-1:0] be_job_slot,
+
+    // background admission and takes
+    input  logic         [CFG.ports-1:0][CFG.be_slots-1:0] be_admit,
+    output logic         [CFG.ports-1:0]                   be_take_valid,
+    output stg_be_take_t [CFG.ports-1:0]                   be_take
 );
 
   localparam int unsigned JUMP_CYCLES = (PRBS_W + JUMP_BITS_PER_CYCLE - 1) / JUMP_BITS_PER_CYCLE;
@@ -162,13 +167,11 @@ module stg_strm_out
     logic                                tt_push;
     logic                                be_push;
     logic                                tt_in_ready;
-    logic                                be_in_ready;
     logic [$clog2(TT_JOB_DEPTH + 1)-1:0] tt_count;
-    logic [$clog2(BE_JOB_DEPTH + 1)-1:0] be_count;
 
     logic                                unused_counts;
 
-    assign unused_counts = ^{tt_count, be_count, tt_in_ready, be_in_ready};
+    assign unused_counts = ^{tt_count, tt_in_ready};
     assign tt_push = out_valid && (out_port == p) && !out_job.be;
     assign be_push = out_valid && (out_port == p) && out_job.be;
     assign tt_job_push[p] = tt_push;
@@ -192,30 +195,175 @@ module stg_strm_out
         .count    (tt_count)
     );
 
-    stg_fifo #(
-        .T(stg_job_t),
-        .DEPTH(BE_JOB_DEPTH)
-    ) u_be_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (1'b0),
-        .in_valid (be_push),
-        .in_ready (be_in_ready),
-        .in_data  (out_job),
-        .out_valid(be_job_valid[p]),
-        .out_ready(be_job_ready[p]),
-        .out_data (be_job[p]),
-        .count    (be_count)
-    );
+    // Background job pool. Row i of the age matrix marks the entries older than entry i, and row
+    // i of the wait matrix the older entries of its slot or stream. Both rows are written with
+    // the entry, and its column is cleared then, so a freed entry leaves stale bits only in rows
+    // that the valid mask hides.
+    stg_job_t                                          pool_job      [BE_JOB_DEPTH];
+    logic         [BE_JOB_DEPTH-1:0]                   pool_valid;
+    logic         [BE_JOB_DEPTH-1:0][BE_JOB_DEPTH-1:0] pool_older;
+    logic         [BE_JOB_DEPTH-1:0][BE_JOB_DEPTH-1:0] pool_wait;
+    logic         [BE_JOB_DEPTH-1:0]                   pool_free;
+    logic         [BE_JOB_DEPTH-1:0]                   pool_write;
+    logic         [BE_JOB_DEPTH-1:0]                   pool_admitted;
+    logic         [BE_JOB_DEPTH-1:0]                   pool_pick;
+    logic         [BE_JOB_DEPTH-1:0]                   pool_match;
+
+    // job offered to the lane
+    logic                                              offer_valid;
+    logic         [BE_JOB_DEPTH-1:0]                   offer_entry;
+    stg_be_take_t                                      offer_take;
+    stg_be_take_t                                      pick_take;
+    logic                                              take;
+
+    assign take = offer_valid && be_job_ready[p];
+    assign pool_free = ~pool_valid;
+
+    // lowest free entry
+    always_comb begin
+      pool_write = '0;
+      for (int i = BE_JOB_DEPTH - 1; i >= 0; i--) begin
+        if (pool_free[i]) begin
+          pool_write = BE_JOB_DEPTH'(be_push) << i;
+        end
+      end
+    end
+
+    // entries of the new job's slot or stream
+    always_comb begin
+      for (int j = 0; j < BE_JOB_DEPTH; j++) begin
+        pool_match[j] = (pool_job[j].slot == out_job.slot) ||
+                        (pool_job[j].stream == out_job.stream);
+      end
+    end
+
+    // admitted entries with nothing older of their slot or stream, and the oldest of them
+    always_comb begin
+      for (int i = 0; i < BE_JOB_DEPTH; i++) begin
+        pool_admitted[i] = pool_valid[i] && !offer_valid && be_admit[p][pool_job[i].slot] &&
+                           ((pool_wait[i] & pool_valid) == '0);
+      end
+      for (int i = 0; i < BE_JOB_DEPTH; i++) begin
+        pool_pick[i] = pool_admitted[i] && ((pool_older[i] & pool_admitted) == '0);
+      end
+    end
+
+    always_comb begin
+      pick_take = '0;
+      for (int i = 0; i < BE_JOB_DEPTH; i++) begin
+        if (pool_pick[i]) begin
+          pick_take.slot = pick_take.slot | pool_job[i].slot;
+          pick_take.len  = pick_take.len | pool_job[i].len;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pool_valid  <= '0;
+        pool_older  <= '0;
+        pool_wait   <= '0;
+        offer_valid <= 1'b0;
+        offer_entry <= '0;
+        offer_take  <= '0;
+      end else begin
+        pool_valid <= (pool_valid & ~(take ? offer_entry : '0)) | pool_write;
+        for (int i = 0; i < BE_JOB_DEPTH; i++) begin
+          if (pool_write[i]) begin
+            for (int j = 0; j < BE_JOB_DEPTH; j++) begin
+              pool_older[i][j] <= pool_valid[j];
+              pool_wait[i][j]  <= pool_valid[j] && pool_match[j];
+              pool_older[j][i] <= 1'b0;
+              pool_wait[j][i]  <= 1'b0;
+            end
+          end
+        end
+        if (take) begin
+          offer_valid <= 1'b0;
+        end else if (pool_pick != '0) begin
+          offer_valid <= 1'b1;
+          offer_entry <= pool_pick;
+          offer_take  <= pick_take;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int i = 0; i < BE_JOB_DEPTH; i++) begin
+        if (pool_write[i]) begin
+          pool_job[i] <= out_job;
+        end
+      end
+    end
+
+    // offered job
+    always_comb begin
+      be_job[p] = '0;
+      for (int i = 0; i < BE_JOB_DEPTH; i++) begin
+        if (offer_entry[i]) begin
+          be_job[p] = be_job[p] | pool_job[i];
+        end
+      end
+    end
+
+    assign be_job_valid[p]  = offer_valid;
+    assign be_take_valid[p] = take;
+    assign be_take[p]       = offer_take;
 
 `ifndef SYNTHESIS
     tt_fifo_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) tt_push |-> tt_in_ready)
     else $error("stg_strm_out: port %0d tt job fifo overflow", p);
 
-    be_fifo_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) be_push |-> be_in_ready)
-    else $error("stg_strm_out: port %0d be job fifo overflow", p);
+    be_pool_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) be_push |-> pool_free != '0)
+    else $error("stg_strm_out: port %0d be job pool overflow", p);
+
+    offer_one_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) offer_valid |-> $onehot(
+        offer_entry
+    ) && ((offer_entry & pool_valid) == offer_entry))
+    else $error("stg_strm_out: port %0d offer of an entry not held", p);
+
+    offer_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      offer_valid && !take |=> offer_valid && $stable(
+        offer_entry
+    ) && $stable(
+        offer_take
+    ))
+    else $error("stg_strm_out: port %0d offer changed before its take", p);
+
+    offer_write_apart :
+    assert property (@(posedge clk) disable iff (!rst_n) (pool_write & pool_valid) == '0)
+    else $error("stg_strm_out: port %0d job written over a held entry", p);
+
+    one_pick :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pool_pick))
+    else $error("stg_strm_out: port %0d picked two jobs", p);
+
+    take_matches_job :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> (be_take[p].slot == be_job[p].slot) && (be_take[p].len == be_job[p].len))
+    else $error("stg_strm_out: port %0d take record differs from the job", p);
+
+    // one of two held entries is older than the other
+    for (genvar i = 0; i < BE_JOB_DEPTH; i++) begin : g_age
+      for (genvar j = 0; j < BE_JOB_DEPTH; j++) begin : g_pair
+        if (i != j) begin : g_other
+          age_order :
+          assert property (@(posedge clk) disable iff (!rst_n)
+            pool_valid[i] && pool_valid[j] |-> pool_older[i][j] != pool_older[j][i])
+          else $error("stg_strm_out: port %0d entries %0d and %0d without an age order", p, i, j);
+
+          offer_oldest_of_slot_and_stream :
+          assert property (@(posedge clk) disable iff (!rst_n)
+            offer_valid && offer_entry[i] && pool_valid[j] && pool_older[i][j] |->
+            (pool_job[j].slot != pool_job[i].slot) && (pool_job[j].stream != pool_job[i].stream))
+          else $error("stg_strm_out: port %0d offer of entry %0d passes older entry %0d", p, i, j);
+        end
+      end
+    end
 `endif
   end
 

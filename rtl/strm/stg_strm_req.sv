@@ -4,7 +4,7 @@ module stg_strm_req
 #(
     parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
     parameter int unsigned TT_JOB_DEPTH = 6,
-    parameter int unsigned BE_JOB_DEPTH = 4,
+    parameter int unsigned BE_JOB_DEPTH = BE_POOL_JOBS,
     parameter int unsigned WORK_DEPTH = 8,
     parameter int unsigned HOST_WAIT = 8,
     localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams),
@@ -613,6 +613,11 @@ module stg_strm_req
     be_credit_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(be_credit[p]) <= BE_JOB_DEPTH)
     else $error("stg_strm_req: port %0d be credit %0d above depth", p, be_credit[p]);
+
+    // the engine limits its outstanding requests to the pool
+    be_credit_never_stops :
+    assert property (@(posedge clk) disable iff (!rst_n) be_req_valid[p] |-> be_credit[p] != '0)
+    else $error("stg_strm_req: port %0d be request with no pool place", p);
 
     // the calendar drops its queued requests at a step
     tt_request_stable :

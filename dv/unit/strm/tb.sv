@@ -13,7 +13,7 @@ module tb;
   localparam int unsigned USED_STREAMS = 96;
   localparam int unsigned USED_TEMPLATES = 8;
   localparam int unsigned TT_JOB_DEPTH = 6;
-  localparam int unsigned BE_JOB_DEPTH = 4;
+  localparam int unsigned BE_JOB_DEPTH = BE_POOL_JOBS;
   // jobs a lane holds before it releases their template
   localparam int unsigned LANE_JOBS = 5;
   localparam int unsigned RATE_WINDOW = 1000;
@@ -63,6 +63,9 @@ module tb;
   logic [PORTS-1:0] be_job_valid;
   stg_job_t [PORTS-1:0] be_job;
   logic [PORTS-1:0] be_job_ready;
+  logic [PORTS-1:0][CFG.be_slots-1:0] be_admit;
+  logic [PORTS-1:0] be_take_valid;
+  stg_be_take_t [PORTS-1:0] be_take;
   stg_next_t [PORTS-1:0] strm_next;
   stg_next_t [PORTS-1:0] stage_next;
   stg_next_t [PORTS-1:0] lane_next;
@@ -114,6 +117,9 @@ module tb;
     .be_job(be_job),
     .be_job_ready(be_job_ready),
     .strm_next(strm_next),
+    .be_admit(be_admit),
+    .be_take_valid(be_take_valid),
+    .be_take(be_take),
     .stage_next(stage_next),
     .lane_next(lane_next),
     .cal_next(cal_next),
@@ -834,15 +840,115 @@ module tb;
     exp_tt_loose[port].push_back(m_loose);
   endtask
 
+  // Background pool model. The first pool_jobs entries of exp_be are the jobs made and not yet
+  // taken, oldest first. With no job offered, the pool offers in the next cycle the oldest job
+  // whose slot is admitted and that has no older job of its slot or stream in the pool.
+  int pool_jobs[PORTS];
+  int be_outstanding[PORTS];
+  bit offer_seen[PORTS];
+  bit offer_taken[PORTS];
+  stg_job_t offer_job[PORTS];
+  bit pick_due[PORTS];
+  stg_job_t pick_job[PORTS];
+  int admit_percent;
+  logic [PORTS-1:0][CFG.be_slots-1:0] admit_mask;
+  int pool_picks;
+  int pool_passes;
+  logic [STREAM_W+SLOT_W-1:0] take_log[PORTS][$];
+
+  function automatic int oldest_admitted(int p);
+    for (int i = 0; i < pool_jobs[p] && i < exp_be[p].size(); i++) begin
+      bit blocked;
+      blocked = !be_admit[p][exp_be[p][i].slot];
+      for (int j = 0; j < i; j++) begin
+        blocked |= (exp_be[p][j].slot == exp_be[p][i].slot) ||
+                   (exp_be[p][j].stream == exp_be[p][i].stream);
+      end
+      if (!blocked) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic pool_checks(int p);
+    if (be_take_valid[p] !== (be_job_valid[p] && be_job_ready[p])) begin
+      fail($sformatf("port %0d: be_take_valid %0b with job valid %0b ready %0b", p,
+                     be_take_valid[p], be_job_valid[p], be_job_ready[p]));
+    end
+    if (offer_seen[p] && !offer_taken[p]) begin
+      if (!be_job_valid[p] || be_job[p] !== offer_job[p]) begin
+        fail($sformatf("port %0d: offered be job changed before its take", p));
+      end
+    end else if (offer_seen[p]) begin
+      if (be_job_valid[p]) fail($sformatf("port %0d: be job offered in the cycle after a take", p));
+    end else if (pick_due[p]) begin
+      if (!be_job_valid[p] || be_job[p] !== pick_job[p]) begin
+        fail($sformatf("port %0d: offer %0b stream %0d slot %0d, want oldest admitted stream %0d",
+                       p, be_job_valid[p], be_job[p].stream, be_job[p].slot, pick_job[p].stream,
+                       pick_job[p].slot));
+      end
+    end else if (be_job_valid[p]) begin
+      fail($sformatf("port %0d: be job of stream %0d offered with none admitted", p,
+                     be_job[p].stream));
+    end
+    pick_due[p] = 1'b0;
+    if (!be_job_valid[p]) begin
+      int i;
+      i = oldest_admitted(p);
+      if (i >= 0) begin
+        pick_due[p] = 1'b1;
+        pick_job[p] = exp_be[p][i];
+        pool_picks++;
+        if (i > 0) pool_passes++;
+      end
+    end
+    offer_seen[p] = be_job_valid[p];
+    offer_taken[p] = be_job_valid[p] && be_job_ready[p];
+    offer_job[p] = be_job[p];
+  endtask
+
+  task automatic pool_clear();
+    for (int p = 0; p < PORTS; p++) begin
+      pool_jobs[p] = 0;
+      be_outstanding[p] = 0;
+      offer_seen[p] = 1'b0;
+      offer_taken[p] = 1'b0;
+      pick_due[p] = 1'b0;
+      take_log[p].delete();
+    end
+  endtask
+
   task automatic compare_job(int port, bit be, stg_job_t got);
     stg_job_t want;
     string where;
     if (be) begin
-      if (exp_be[port].size() == 0) begin
+      int found;
+      found = -1;
+      for (int i = 0; i < exp_be[port].size() && found < 0; i++) begin
+        if (exp_be[port][i].stream == got.stream) found = i;
+      end
+      if (found < 0) begin
         fail($sformatf("port %0d: unexpected be job for stream %0d", port, got.stream));
         return;
       end
-      want = exp_be[port].pop_front();
+      if (found >= pool_jobs[port]) begin
+        fail($sformatf("port %0d: be job of stream %0d taken before it was made", port,
+                       got.stream));
+      end
+      for (int i = 0; i < found; i++) begin
+        if (exp_be[port][i].slot == got.slot) begin
+          fail($sformatf("port %0d: be job of slot %0d passed an older job of its slot", port,
+                         got.slot));
+          break;
+        end
+      end
+      want = exp_be[port][found];
+      exp_be[port].delete(found);
+      if (!be_take_valid[port] || be_take[port].slot !== want.slot ||
+          be_take[port].len !== want.len) begin
+        fail($sformatf("port %0d: take report %0b slot %0d len %0d, want slot %0d len %0d", port,
+                       be_take_valid[port], be_take[port].slot, be_take[port].len, want.slot,
+                       want.len));
+      end
     end else begin
       if (exp_tt[port].size() == 0) begin
         fail($sformatf("port %0d: unexpected tt job for stream %0d", port, got.stream));
@@ -882,6 +988,15 @@ module tb;
       fail(where);
     end
   endtask
+
+  // admission, each bit drawn on its own
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      for (int s = 0; s < CFG.be_slots; s++) begin
+        be_admit[p][s] <= admit_mask[p][s] && ($urandom_range(99) < admit_percent);
+      end
+    end
+  end
 
   // request sources
   stg_tt_req_t tt_queue[PORTS][$];
@@ -1046,6 +1161,16 @@ module tb;
       end
 
       for (int p = 0; p < PORTS; p++) begin
+        pool_checks(p);
+
+        // the engine's count of outstanding requests, from the take to the pool take or drop
+        be_outstanding[p] += int'(be_req_valid[p] && be_req_ready[p]) -
+                             int'(be_job_valid[p] && be_job_ready[p]) -
+                             int'(be_done_valid[p] && be_done[p].dropped);
+        if (be_outstanding[p] < 0 || be_outstanding[p] > BE_JOB_DEPTH) begin
+          fail($sformatf("port %0d: %0d background requests outstanding", p, be_outstanding[p]));
+        end
+
         // requests handed over this cycle
         if (tt_req_valid[p] && tt_req_ready[p]) begin
           if (tt_req[p].epoch == m_epoch && !step.valid) begin
@@ -1079,7 +1204,8 @@ module tb;
           end
         end
         if ((be_req_valid[p] && be_req_ready[p]) || !be_req_valid[p]) begin
-          if (be_queue[p].size() > 0 && $urandom_range(99) < valid_percent) begin
+          if (be_queue[p].size() > 0 && $urandom_range(99) < valid_percent &&
+              be_outstanding[p] < BE_JOB_DEPTH) begin
             be_req_valid[p] <= 1'b1;
             be_req[p] <= be_queue[p][0];
           end else begin
@@ -1126,6 +1252,8 @@ module tb;
         end
         if (be_job_valid[p] && be_job_ready[p]) begin
           compare_job(p, 1'b1, be_job[p]);
+          pool_jobs[p]--;
+          take_log[p].push_back({be_job[p].stream, be_job[p].slot});
           for (int w = 0; w < 2; w++) begin
             if (watching && int'(be_job[p].stream) == watch_stream[w]) begin
               watched[w].push_back(be_job[p]);
@@ -1153,6 +1281,7 @@ module tb;
         if (drop_evt[p]) begin
           got_drops[p]++;
         end
+        if (be_done_valid[p] && !be_done[p].dropped) pool_jobs[p]++;
         if (be_done_valid[p]) begin
           int found;
           found = -1;
@@ -2329,6 +2458,7 @@ module tb;
       exp_drops[p] = 0;
       got_drops[p] = 0;
     end
+    pool_clear();
     for (int s = 0; s < CFG.streams; s++) begin
       m_version[s] = 1'b0;
       m_mark[s] = 1'b0;
@@ -4446,6 +4576,160 @@ module tb;
 
   // The completion word against the conditions, and steps after every condition held, four words
   // before the completion and halfway to it.
+  // background streams of a port that no commit, window or move drops
+  function automatic int plain_be_stream(int p, int skip);
+    for (int s = p; s < DISABLED_BASE; s += PORTS) begin
+      strm_desc_t d;
+      d = m_desc[s][m_version[s]];
+      if (d.en && d.be && int'(d.port) == p && d.start == '0 && d.stop == '0 && !m_mark[s]) begin
+        if (skip == 0) return s;
+        skip--;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic pool_request(int p, int s, int slot);
+    be_queue[p].push_back('{stream: STREAM_W'(s), slot: SLOT_W'(slot)});
+  endtask
+
+  task automatic wait_pool(int p, int made, int taken, string phase);
+    int waited;
+    waited = 0;
+    while ((pool_jobs[p] + take_log[p].size() < made || take_log[p].size() < taken) &&
+           waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == 5000) begin
+      fail($sformatf("%s: %0d jobs made and %0d taken, want %0d and %0d", phase,
+                     pool_jobs[p] + take_log[p].size(), take_log[p].size(), made, taken));
+    end
+  endtask
+
+  // takes of the port so far, as stream and slot, against the order the pool rules give
+  task automatic check_takes(int p, int streams[$], int slots[$], string phase);
+    if (take_log[p].size() != streams.size()) begin
+      fail($sformatf("%s: %0d jobs taken, want %0d", phase, take_log[p].size(), streams.size()));
+    end
+    for (int i = 0; i < take_log[p].size() && i < streams.size(); i++) begin
+      if (take_log[p][i] != {STREAM_W'(streams[i]), SLOT_W'(slots[i])}) begin
+        fail($sformatf("%s: take %0d is stream %0d slot %0d, want stream %0d slot %0d", phase, i,
+                       take_log[p][i][SLOT_W+:STREAM_W], take_log[p][i][SLOT_W-1:0], streams[i],
+                       slots[i]));
+      end
+    end
+  endtask
+
+  // Directed pool cases on one port, each with the take order that the pool rules give. A slot
+  // that is not admitted must hold back no other slot, which a single job fifo cannot do.
+  task automatic pool_admission();
+    int port;
+    int a;
+    int b;
+    int c;
+    port = 2;
+    valid_percent = 100;
+    set_ready(100);
+    drain("before the pool cases");
+    a = plain_be_stream(port, 0);
+    b = plain_be_stream(port, 1);
+    c = plain_be_stream(port, 2);
+    if (a < 0 || b < 0 || c < 0) begin
+      fail("pool cases: fewer than three background streams on the port");
+      return;
+    end
+
+    // a slot held back, then admitted
+    take_log[port].delete();
+    admit_mask[port] = 8'b0000_1000;
+    pool_request(port, a, 5);
+    pool_request(port, b, 3);
+    pool_request(port, c, 3);
+    wait_pool(port, 3, 2, "slot held back");
+    repeat (100) @(posedge clk);
+    check_takes(port, '{b, c}, '{3, 3}, "slot held back");
+    admit_mask[port] = '1;
+    wait_pool(port, 3, 3, "slot held back");
+    check_takes(port, '{b, c, a}, '{3, 3, 5}, "slot held back, then admitted");
+    drain("slot held back");
+
+    // a stream's job in an admitted slot waits for its older job in another slot
+    take_log[port].delete();
+    admit_mask[port] = 8'b0100_1000;
+    pool_request(port, a, 5);
+    pool_request(port, a, 3);
+    pool_request(port, b, 6);
+    wait_pool(port, 3, 1, "stream order");
+    repeat (100) @(posedge clk);
+    check_takes(port, '{b}, '{6}, "stream order");
+    admit_mask[port] = '1;
+    wait_pool(port, 3, 3, "stream order");
+    check_takes(port, '{b, a, a}, '{6, 5, 3}, "stream order, then admitted");
+    drain("stream order");
+
+    // jobs of one slot in job order, other slots not admitted
+    take_log[port].delete();
+    admit_mask[port] = '0;
+    pool_request(port, a, 1);
+    pool_request(port, b, 2);
+    pool_request(port, c, 1);
+    wait_pool(port, 3, 0, "slot order");
+    repeat (20) @(posedge clk);
+    check_takes(port, {}, {}, "nothing admitted");
+    admit_mask[port] = 8'b0000_0010;
+    wait_pool(port, 3, 2, "slot order");
+    repeat (100) @(posedge clk);
+    check_takes(port, '{a, c}, '{1, 1}, "slot order");
+    admit_mask[port] = 8'b0000_0100;
+    wait_pool(port, 3, 3, "slot order");
+    check_takes(port, '{a, c, b}, '{1, 1, 2}, "slot order, then the other slot");
+    admit_mask[port] = '1;
+    drain("slot order");
+
+    // oldest first, whatever the slot numbers, with the lane stalling its takes
+    take_log[port].delete();
+    admit_mask[port] = '0;
+    be_ready_percent[port] = 30;
+    pool_request(port, a, 4);
+    pool_request(port, b, 0);
+    pool_request(port, c, 7);
+    pool_request(port, a, 0);
+    wait_pool(port, 4, 0, "oldest first");
+    admit_mask[port] = '1;
+    wait_pool(port, 4, 4, "oldest first");
+    check_takes(port, '{a, b, c, a}, '{4, 0, 7, 0}, "oldest first");
+    set_ready(100);
+    drain("oldest first");
+  endtask
+
+  // Random admission on every port, with the lane stalling. Only streams whose copy in force
+  // was written are requested, since the cases before may leave the other copy unwritten.
+  task automatic pool_random_admit();
+    int passes;
+    passes = pool_passes;
+    valid_percent = 100;
+    set_ready(40);
+    admit_percent = 20;
+    for (int p = 0; p < PORTS; p++) begin
+      int streams[$];
+      for (int s = p; s < DISABLED_BASE; s += PORTS) begin
+        if (m_desc[s][m_version[s]].en && m_desc[s][m_version[s]].be) streams.push_back(s);
+      end
+      if (streams.size() < 2) begin
+        fail($sformatf("random admission: %0d background streams on port %0d", streams.size(), p));
+        continue;
+      end
+      for (int i = 0; i < 300; i++) begin
+        be_queue[p].push_back(be_request(streams[$urandom_range(streams.size() - 1)]));
+      end
+    end
+    drain("random admission", 200_000);
+    admit_percent = 100;
+    $display("pool: %0d picks, %0d past an older job", pool_picks, pool_passes);
+    if (pool_passes == passes) fail("random admission: no job passed an older one");
+  endtask
+
   task automatic commit_latency();
     commit_step_setup();
     meet_strict = 1'b1;
@@ -4488,6 +4772,9 @@ module tb;
     tl_inc = 32'd3;
     valid_percent = 0;
     set_ready(0);
+    admit_percent = 100;
+    admit_mask = '1;
+    pool_clear();
     m_active = 1'b0;
     watching = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
@@ -4578,6 +4865,8 @@ module tb;
     replay_step();
     replay_unknown_next();
     commit_step_sweep();
+    pool_admission();
+    pool_random_admit();
 `endif
 
     $display("requests %0d, jobs %0d, drops %0d %0d %0d %0d", taken_total, jobs_total,
