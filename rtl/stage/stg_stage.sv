@@ -32,6 +32,7 @@ module stg_stage #(
     output logic                    [ stg_pkg::LEN_W-1:0] be_head_len,
     output logic                    [stg_pkg::SLOT_W-1:0] be_head_slot,
     input  logic                                          be_grant,
+    output logic                                          be_start,
     // step sequence
     input  logic                                          strm_old_tt,
     input  logic                                          lane_old_tt,
@@ -72,7 +73,6 @@ module stg_stage #(
   logic                                       be_valid;
   stg_rec_t                                   be_head;
   logic                                       be_primed;
-  logic                                       be_start;
   logic                                       be_word_valid;
   logic           [               WIRE_W-1:0] be_word;
 

@@ -49,6 +49,7 @@ module tb;
   logic [LEN_W-1:0] be_head_len;
   logic [SLOT_W-1:0] be_head_slot;
   logic be_grant = 1'b0;
+  logic be_start;
   logic strm_old_tt;
   logic lane_old_tt;
   logic lane_flush_valid = 1'b0;
@@ -90,6 +91,7 @@ module tb;
     .be_head_len(be_head_len),
     .be_head_slot(be_head_slot),
     .be_grant(be_grant),
+    .be_start(be_start),
     .strm_old_tt(strm_old_tt),
     .lane_old_tt(lane_old_tt),
     .lane_flush_valid(lane_flush_valid),
@@ -345,6 +347,18 @@ module tb;
   bit be_grant_seen[int];
   always @(posedge clk) be_grant_seen[cycle-1] = be_grant && start_ok;
 
+  // background start reported in the cycle of the decision, with the head it names
+  bit be_start_seen[int];
+  int be_start_slot[int];
+  int be_start_len[int];
+  int be_starts = 0;
+  always @(posedge clk) begin
+    be_start_seen[cycle-1] = be_start;
+    be_start_slot[cycle-1] = int'(be_head_slot);
+    be_start_len[cycle-1] = int'(be_head_len);
+    if (rst_n && be_start) be_starts++;
+  end
+
   // coverage of full buffers and of frames that wrap the ring
   always @(posedge clk) begin
     if (alloc_valid && !alloc_ready) alloc_stalls++;
@@ -376,6 +390,13 @@ module tb;
               $error("background frame %0d started without a grant", cur.id);
               errors++;
             end
+            if (!be_start_seen[decided] || be_start_slot[decided] != cur.slot ||
+                be_start_len[decided] != cur.len) begin
+              $error("background frame %0d (slot %0d, %0d bytes) started with be_start %0d %0d %0d",
+                     cur.id, cur.slot, cur.len, be_start_seen[decided], be_start_slot[decided],
+                     be_start_len[decided]);
+              errors++;
+            end
             foreach (tt_staged[i]) begin
               if (tt_staged[i].pushed + int'(VISIBLE_CYCLES) <= decided &&
                   tt_staged[i].epoch == epoch_at(decided) && tt_staged[i].sched_ns < next_ns) begin
@@ -391,6 +412,10 @@ module tb;
           end else begin
             cur = tt_staged.pop_front();
             launched_tt++;
+            if (be_start_seen[decided]) begin
+              $error("be_start with time-triggered frame %0d", cur.id);
+              errors++;
+            end
             launched_replay += cur.replay;
             alive.delete(cur.id);
             if (cur.epoch != epoch_at(decided)) begin
@@ -1080,6 +1105,10 @@ module tb;
     begin
       $error("%0d frames launched, %0d flushed, %0d lost to resets, %0d replay dropped, %0d made",
              launched_tt + launched_be, flushed_total, dropped_by_reset, replay_dropped, next_id);
+      errors++;
+    end
+    if (be_starts != launched_be) begin
+      $error("%0d be_start pulses for %0d background launches", be_starts, launched_be);
       errors++;
     end
     $display("replay frames launched: %0d", launched_replay);
