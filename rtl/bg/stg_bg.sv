@@ -22,7 +22,11 @@ module stg_bg #(
     input  logic                  [CFG.ports-1:0][stg_pkg::SLOT_W-1:0] be_head_slot,
     input  logic                  [CFG.ports-1:0]                      mac_start_ok,
     input  logic                                                       step_valid,
-    output logic                  [CFG.ports-1:0]                      be_grant
+    output logic                  [CFG.ports-1:0]                      be_grant,
+    input  logic                  [CFG.ports-1:0]                      be_start,
+    output logic                  [CFG.ports-1:0][   CFG.be_slots-1:0] be_admit,
+    input  logic                  [CFG.ports-1:0]                      be_take_valid,
+    input  stg_pkg::stg_be_take_t [CFG.ports-1:0]                      be_take
 );
 
   import stg_pkg::*;
@@ -116,7 +120,11 @@ module stg_bg #(
         .be_head_slot (be_head_slot[p]),
         .mac_start_ok (mac_start_ok[p]),
         .step_valid   (step_valid),
-        .be_grant     (be_grant[p])
+        .be_grant     (be_grant[p]),
+        .be_start     (be_start[p]),
+        .be_admit     (be_admit[p]),
+        .be_take_valid(be_take_valid[p]),
+        .be_take      (be_take[p])
     );
   end
 

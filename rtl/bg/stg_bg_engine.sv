@@ -27,7 +27,12 @@ module stg_bg_engine #(
     input  logic                  [stg_pkg::SLOT_W-1:0] be_head_slot,
     input  logic                                        mac_start_ok,
     input  logic                                        step_valid,
-    output logic                                        be_grant
+    output logic                                        be_grant,
+    // pool
+    input  logic                                        be_start,
+    output logic                  [   CFG.be_slots-1:0] be_admit,
+    input  logic                                        be_take_valid,
+    input  stg_pkg::stg_be_take_t                       be_take
 );
 
   import stg_pkg::*;
@@ -436,6 +441,14 @@ module stg_bg_engine #(
   end
 
   assign be_grant = head_steady && fits && in_time && gap_ok && !step_valid && !step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_admit <= '0;
+    end else begin
+      be_admit <= '1;
+    end
+  end
 
 `ifndef SYNTHESIS
   // a bucket at zero can still owe the two frames in flight

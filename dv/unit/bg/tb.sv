@@ -43,6 +43,10 @@ module tb;
   logic [P-1:0][SLOT_W-1:0] be_head_slot = '0;
   logic [P-1:0] mac_start_ok;
   logic [P-1:0] be_grant;
+  logic [P-1:0] be_start;
+  logic [P-1:0][CFG.be_slots-1:0] be_admit;
+  logic [P-1:0] be_take_valid = '0;
+  stg_be_take_t [P-1:0] be_take = '0;
 
   stg_bg #(
     .CFG(CFG)
@@ -66,7 +70,11 @@ module tb;
     .be_head_slot(be_head_slot),
     .mac_start_ok(mac_start_ok),
     .step_valid(bg_step.valid),
-    .be_grant(be_grant)
+    .be_grant(be_grant),
+    .be_start(be_start),
+    .be_admit(be_admit),
+    .be_take_valid(be_take_valid),
+    .be_take(be_take)
   );
 
   // port 0 drives a real mac, so the guard band is judged on the wire it protects
@@ -304,6 +312,11 @@ module tb;
 
   tt_frame_t tt_list[$];
   int tt_head = 0;
+  bit tt_due_q = 0;
+
+  // the start the sequencer decides in this cycle
+  assign be_start[0] = be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !tt_due_q;
+  assign be_start[1] = 1'b0;
   bit lower_bounds = 0;
   int bounds_lowered = 0;
   bit step_event = 0;
@@ -352,6 +365,11 @@ module tb;
       automatic int decided = cycle - 1;
       automatic bit tt_due = (tt_head < tt_list.size()) &&
           (tt_list[tt_head].sched_ns < word_ns(decided + 1));
+      if (tt_due != tt_due_q) begin
+        $error("time-triggered due %0d in cycle %0d, the start output had %0d", tt_due, decided,
+               tt_due_q);
+        errors++;
+      end
       launch_valid <= 1'b0;
       word_valid <= 1'b0;
       if (mac_start_ok[0]) idle_run++;
@@ -422,6 +440,7 @@ module tb;
         end
       end
       if (!mac_start_ok[0] && !launch_valid) idle_run = 0;
+      tt_due_q = (tt_head < tt_list.size()) && (tt_list[tt_head].sched_ns < word_ns(cycle + 1));
       present_next();
     end
   end
@@ -508,6 +527,7 @@ module tb;
     step_offset += amount;
     tt_flushed += tt_list.size() - tt_head;
     tt_head = tt_list.size();
+    tt_due_q = 0;
     step_event = 1;
     rewinding = 1;
     steps_done++;
