@@ -152,6 +152,7 @@ module fv_guard #(
   logic [31:0]          cfg_rdata;
   logic                 mac_start_ok;
   logic                 be_grant;
+  logic [SLOTS-1:0]     be_admit;
 
   stg_bg_engine #(
     .CFG(CFG),
@@ -179,7 +180,12 @@ module fv_guard #(
     .be_head_slot(be_head_slot),
     .mac_start_ok(mac_start_ok),
     .step_valid(stepped),
-    .be_grant(be_grant)
+    .be_grant(be_grant),
+    // no job leaves a pool here, so the starts stay off the accounts
+    .be_start(1'b0),
+    .be_admit(be_admit),
+    .be_take_valid(1'b0),
+    .be_take('0)
   );
 
   // launch decision as in the sequencer: no background frame over a due time-triggered one

@@ -8,11 +8,12 @@ depth 5
 smtbmc bitwuzla --abstraction=false
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_bg_engine.sv fv_guard.sv --top fv_guard
+read_slang -DSYNTHESIS -DFORMAL stg_pkg.sv stg_regmap_pkg.sv stg_bg_admit.sv stg_bg_engine.sv fv_guard.sv --top fv_guard
 prep -top fv_guard
 
 [files]
 rtl/stg_pkg.sv
 rtl/stg_regmap_pkg.sv
+rtl/bg/stg_bg_admit.sv
 rtl/bg/stg_bg_engine.sv
 formal/guard/fv_guard.sv

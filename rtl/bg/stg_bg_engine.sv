@@ -44,13 +44,19 @@ module stg_bg_engine #(
   localparam int unsigned BUCKET_W = DEPTH_W + 2;
   localparam int unsigned GAP_W = 16;
   localparam int unsigned TICK_W = $clog2(BG_RATE_CYCLES);
-  localparam int unsigned IDLE_W = 14;
+  localparam int unsigned REST_W = 18;
   localparam int unsigned DUR_W = 13;
   localparam int unsigned WORDS_W = 12;
   localparam int unsigned HISTORY = 3;
   // two requests in flight let one slot keep up with 64-byte frames across the job latency
   localparam int unsigned PENDING_MAX = 2;
   localparam int unsigned PENDING_W = $clog2(PENDING_MAX + 1);
+  localparam int unsigned OUTSTANDING_W = $clog2(BE_POOL_JOBS + 1);
+  // preamble and the smallest interframe gap, in bytes
+  localparam int unsigned WIRE_EXTRA = 20;
+  // the rest of a gap falls to this floor and stays below zero whatever gap is added to it
+  localparam logic signed [REST_W-1:0] REST_FLOOR = -(REST_W'(1) << (REST_W - 1));
+  localparam logic signed [REST_W-1:0] WORD_BYTES = 8;
   // the end is formed two words ahead of the launch, so two extra words of 3 ns are charged
   localparam int unsigned LEAD_NS = 6;
   localparam int unsigned SOURCES = NEXT_SOURCES;
@@ -81,66 +87,69 @@ module stg_bg_engine #(
   endfunction
 
   // slot registers
-  logic        [   SLOTS-1:0]                slot_en;
-  logic        [   SLOTS-1:0]                slot_gap_mode;
-  logic        [   SLOTS-1:0][ STREAM_W-1:0] slot_stream;
-  logic        [   SLOTS-1:0][   RATE_W-1:0] slot_rate;
-  logic        [   SLOTS-1:0][  DEPTH_W-1:0] slot_depth;
-  logic        [   SLOTS-1:0][    GAP_W-1:0] slot_gap_min;
-  logic        [   SLOTS-1:0][    GAP_W-1:0] slot_gap_max;
+  logic        [        SLOTS-1:0]                slot_en;
+  logic        [        SLOTS-1:0]                slot_gap_mode;
+  logic        [        SLOTS-1:0][ STREAM_W-1:0] slot_stream;
+  logic        [        SLOTS-1:0][   RATE_W-1:0] slot_rate;
+  logic        [        SLOTS-1:0][  DEPTH_W-1:0] slot_depth;
+  logic        [        SLOTS-1:0][    GAP_W-1:0] slot_gap_min;
+  logic        [        SLOTS-1:0][    GAP_W-1:0] slot_gap_max;
 
   // pacing
-  logic        [  TICK_W-1:0]                tick;
-  logic signed [BUCKET_W-1:0]                bucket           [SLOTS];
-  logic        [   SLOTS-1:0]                refill_owed;
-  logic        [   SLOTS-1:0][PENDING_W-1:0] pending;
-  logic        [   SLOTS-1:0]                pending_gap_mode;
-  logic                                      req_gap_mode;
-  logic        [   SLOTS-1:0]                eligible;
-  logic        [   SLOTS-1:0]                charge;
-  logic        [  SLOT_W-1:0]                last_slot;
-  logic        [  SLOT_W-1:0]                pick;
-  logic                                      pick_valid;
-  logic                                      req_take;
+  logic        [       TICK_W-1:0]                tick;
+  logic signed [     BUCKET_W-1:0]                bucket           [SLOTS];
+  logic        [        SLOTS-1:0]                refill_owed;
+  logic        [        SLOTS-1:0][PENDING_W-1:0] pending;
+  logic        [        SLOTS-1:0]                pending_gap_mode;
+  logic        [OUTSTANDING_W-1:0]                outstanding;
+  logic        [OUTSTANDING_W-1:0]                idle_slots;
+  logic        [        SLOTS-1:0]                eligible;
+  logic        [        SLOTS-1:0]                charge;
+  logic        [       SLOT_W-1:0]                last_slot;
+  logic        [       SLOT_W-1:0]                pick;
+  logic                                           pick_valid;
+  logic                                           req_take;
+  logic                                           req_make;
+  logic        [        SLOTS-1:0]                made;
+  logic        [        SLOTS-1:0]                left;
 
   // random gaps
-  draw_state_e                               draw_state;
-  logic        [        31:0]                rand_state;
-  logic        [  SLOT_W-1:0]                draw_slot;
-  logic        [     GAP_W:0]                draw_span;
-  logic        [         1:0]                draw_byte;
-  logic        [        31:0]                draw_x;
-  logic        [     GAP_W:0]                draw_acc;
-  logic        [   SLOTS-1:0]                gap_ready;
-  logic        [   SLOTS-1:0][    GAP_W-1:0] gap_bytes;
-  logic        [   SLOTS-1:0]                gap_wanted;
-  logic        [  SLOT_W-1:0]                want_slot;
-  logic                                      want_valid;
-  logic        [  IDLE_W-1:0]                idle_words;
-  logic                                      gap_ok;
-  logic                                      grant_q;
-  logic                                      start_ok_q;
-  logic        [  SLOT_W-1:0]                head_slot_q;
+  draw_state_e                                    draw_state;
+  logic        [             31:0]                rand_state;
+  logic        [       SLOT_W-1:0]                draw_slot;
+  logic        [          GAP_W:0]                draw_span;
+  logic        [              1:0]                draw_byte;
+  logic        [             31:0]                draw_x;
+  logic        [          GAP_W:0]                draw_acc;
+  logic        [        SLOTS-1:0]                gap_ready;
+  logic        [        SLOTS-1:0]                gap_wanted;
+  logic        [       SLOT_W-1:0]                want_slot;
+  logic                                           want_valid;
+  logic                                           draw_place;
+  logic        [        SLOTS-1:0]                gap_active;
+  logic        [        SLOTS-1:0][   REST_W-1:0] gap_rest;
+  logic        [        SLOTS-1:0]                gap_passed;
+  logic                                           gap_ok;
 
   // guard band
-  stg_next_t   [ SOURCES-1:0]                sources;
-  logic        [ SOURCES-1:0]                bound_valid_q;
-  logic        [ SOURCES-1:0][     NS_W-1:0] bound_ns_q;
-  logic        [ SOURCES-1:0]                sec_below_q;
-  logic        [ SOURCES-1:0]                sec_same_q;
-  logic                                      step_q;
-  logic        [ SOURCES-1:0]                source_fits;
-  logic        [ SOURCES-1:0]                source_first;
-  logic                                      fits;
-  logic                                      in_time;
-  logic        [   DUR_W-1:0]                dur_q;
-  stg_time_t                                 end_q;
-  logic        [    NS_W-1:0]                end_ns_hold_q;
-  stg_time_t                                 late_q;
-  stg_time_t                                 late_hold_q;
-  logic        [ HISTORY-1:0]                head_seen;
-  logic        [ HISTORY-1:0][    LEN_W-1:0] head_len_seen;
-  logic                                      head_steady;
+  stg_next_t   [      SOURCES-1:0]                sources;
+  logic        [      SOURCES-1:0]                bound_valid_q;
+  logic        [      SOURCES-1:0][     NS_W-1:0] bound_ns_q;
+  logic        [      SOURCES-1:0]                sec_below_q;
+  logic        [      SOURCES-1:0]                sec_same_q;
+  logic                                           step_q;
+  logic        [      SOURCES-1:0]                source_fits;
+  logic        [      SOURCES-1:0]                source_first;
+  logic                                           fits;
+  logic                                           in_time;
+  logic        [        DUR_W-1:0]                dur_q;
+  stg_time_t                                      end_q;
+  logic        [         NS_W-1:0]                end_ns_hold_q;
+  stg_time_t                                      late_q;
+  stg_time_t                                      late_hold_q;
+  logic        [      HISTORY-1:0]                head_seen;
+  logic        [      HISTORY-1:0][    LEN_W-1:0] head_len_seen;
+  logic                                           head_steady;
 
   // register reads
   always_comb begin
@@ -219,14 +228,22 @@ module stg_bg_engine #(
     end
   end
 
-  // requests, round robin over eligible slots. Requests in flight all share one pacing mode, so
-  // after a mode change the slot waits for the old mode's requests before it asks again.
+  // Requests, round robin over eligible slots. A request is outstanding from the cycle it is made
+  // until its job leaves the pool or it is dropped. A slot takes a second place in the pool only
+  // while a place is left for every enabled slot with none, and after a mode change it waits for
+  // the old mode's requests before it asks again.
   always_comb begin
+    idle_slots = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      eligible[s] = slot_en[s] && (32'(pending[s]) < PENDING_MAX) &&
+      idle_slots = idle_slots + OUTSTANDING_W'(slot_en[s] && pending[s] == '0);
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      logic room;
+      room = (pending[s] == '0) ? (32'(outstanding) < BE_POOL_JOBS) :
+          (32'(outstanding) + 32'(idle_slots) < BE_POOL_JOBS);
+      eligible[s] = slot_en[s] && (32'(pending[s]) < PENDING_MAX) && room &&
           (pending[s] == '0 || pending_gap_mode[s] == slot_gap_mode[s]) &&
-          (slot_gap_mode[s] || !bucket[s][BUCKET_W-1]) &&
-          !(be_req_valid && be_req.slot == SLOT_W'(s));
+          (slot_gap_mode[s] || !bucket[s][BUCKET_W-1]);
     end
     pick = last_slot;
     pick_valid = 1'b0;
@@ -241,29 +258,44 @@ module stg_bg_engine #(
   end
 
   assign req_take = be_req_valid && be_req_ready;
+  assign req_make = (!be_req_valid || req_take) && pick_valid;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      made[s] = req_make && (pick == SLOT_W'(s));
+      left[s] = 1'b0;
+    end
+    if (be_take_valid) begin
+      left[be_take.slot] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       be_req_valid <= 1'b0;
       be_req <= '0;
-      req_gap_mode <= 1'b0;
       last_slot <= SLOT_W'(SLOTS - 1);
       pending <= '0;
       pending_gap_mode <= '0;
+      outstanding <= '0;
     end else begin
+      logic [OUTSTANDING_W-1:0] ended;
+      ended = '0;
       for (int s = 0; s < SLOTS; s++) begin
-        pending[s] <= pending[s] + PENDING_W'(req_take && be_req.slot == SLOT_W'(s)) -
-            PENDING_W'(be_done_valid && be_done.slot == SLOT_W'(s));
+        logic dropped;
+        dropped = be_done_valid && be_done.dropped && (be_done.slot == SLOT_W'(s));
+        pending[s] <= pending[s] + PENDING_W'(made[s]) - PENDING_W'(left[s]) - PENDING_W'(dropped);
+        ended = ended + OUTSTANDING_W'(left[s]) + OUTSTANDING_W'(dropped);
       end
-      if (req_take) begin
-        pending_gap_mode[be_req.slot] <= req_gap_mode;
+      outstanding <= outstanding + OUTSTANDING_W'(req_make) - ended;
+      if (req_make) begin
+        pending_gap_mode[pick] <= slot_gap_mode[pick];
       end
       if (!be_req_valid || req_take) begin
         be_req_valid <= pick_valid;
         if (pick_valid) begin
           be_req.slot <= pick;
           be_req.stream <= slot_stream[pick];
-          req_gap_mode <= slot_gap_mode[pick];
           last_slot <= pick;
         end
       end
@@ -292,15 +324,7 @@ module stg_bg_engine #(
       draw_byte <= '0;
       draw_x <= '0;
       draw_acc <= '0;
-      gap_ready <= '0;
-      gap_bytes <= '0;
-      grant_q <= 1'b0;
-      start_ok_q <= 1'b0;
-      head_slot_q <= '0;
     end else begin
-      grant_q <= be_grant;
-      start_ok_q <= mac_start_ok;
-      head_slot_q <= be_head_slot;
       case (draw_state)
         DRAW_IDLE: begin
           if (want_valid) begin
@@ -333,34 +357,81 @@ module stg_bg_engine #(
           end
         end
         default: begin
-          gap_bytes[draw_slot] <= slot_gap_min[draw_slot] + GAP_W'(draw_acc);
-          gap_ready[draw_slot] <= 1'b1;
           draw_state <= DRAW_IDLE;
         end
       endcase
-
-      // a new gap after every start taken while this head was granted, and after a slot write
-      if (grant_q && start_ok_q && !mac_start_ok) begin
-        gap_ready[head_slot_q] <= 1'b0;
-      end
-      if (cfg_write) begin
-        gap_ready[cfg_slot] <= 1'b0;
-      end
     end
   end
 
+  assign draw_place = (draw_state == DRAW_PLACE);
+
+  // Gap count. The rest of a slot's gap, in bytes, falls by 8 every word from the start of its
+  // frame, which sets it to the frame's wire bytes, or from a write to its registers, which sets
+  // it to zero. The drawn gap is added when the draw ends, so a cause that meets a draw of the
+  // same slot shares it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_words <= '0;
-    end else if (!mac_start_ok) begin
-      idle_words <= '0;
-    end else if (idle_words != '1) begin
-      idle_words <= idle_words + 1'b1;
+      gap_ready  <= '0;
+      gap_rest   <= '0;
+      gap_passed <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        logic signed [REST_W-1:0] rest;
+        logic                     ready;
+        logic                     started;
+        logic                     written;
+        logic                     placed;
+        started = be_start && (be_head_slot == SLOT_W'(s));
+        written = cfg_write && (cfg_slot == SLOT_W'(s));
+        placed  = draw_place && (draw_slot == SLOT_W'(s));
+        rest    = $signed(gap_rest[s]);
+        ready   = gap_ready[s];
+        if (started) begin
+          rest  = $signed(REST_W'(be_head_len) + REST_W'(WIRE_EXTRA));
+          ready = 1'b0;
+        end else if (written) begin
+          rest  = '0;
+          ready = 1'b0;
+        end
+        rest = (rest < REST_FLOOR + WORD_BYTES) ? REST_FLOOR : rest - WORD_BYTES;
+        if (placed) begin
+          rest  = rest + $signed(REST_W'(slot_gap_min[s]) + REST_W'(draw_acc));
+          ready = 1'b1;
+        end
+        gap_rest[s]   <= rest;
+        gap_ready[s]  <= ready;
+        gap_passed[s] <= ready && rest <= 0;
+      end
     end
   end
 
-  assign gap_ok = !slot_gap_mode[be_head_slot] ||
-      (gap_ready[be_head_slot] && ({idle_words, 3'b000} >= (IDLE_W + 3)'(gap_bytes[be_head_slot])));
+  assign gap_active = slot_en & slot_gap_mode;
+
+  assign gap_ok = !gap_active[be_head_slot] || gap_passed[be_head_slot];
+
+  // admission of pool jobs
+  stg_bg_admit #(
+      .CFG   (CFG),
+      .REST_W(REST_W)
+  ) u_admit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tl           (tl),
+      .sources      (sources),
+      .step_valid   (step_valid),
+      .be_done_valid(be_done_valid),
+      .be_done      (be_done),
+      .be_take_valid(be_take_valid),
+      .be_take      (be_take),
+      .be_start     (be_start),
+      .be_head_len  (be_head_len),
+      .be_head_slot (be_head_slot),
+      .mac_start_ok (mac_start_ok),
+      .gap_active   (gap_active),
+      .gap_ready    (gap_ready),
+      .gap_rest     (gap_rest),
+      .be_admit     (be_admit)
+  );
 
   // Guard band. The frame end and the latest allowed tl are formed from tl two words back, and
   // the bound is compared in the word of the grant, so a bound that falls in that word is seen.
@@ -442,14 +513,6 @@ module stg_bg_engine #(
 
   assign be_grant = head_steady && fits && in_time && gap_ok && !step_valid && !step_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      be_admit <= '0;
-    end else begin
-      be_admit <= '1;
-    end
-  end
-
 `ifndef SYNTHESIS
   // a bucket at zero can still owe the two frames in flight
   localparam logic signed [BUCKET_W-1:0] DEBT_LIMIT = -(BUCKET_W'(PENDING_MAX * LEN_OVERSIZE));
@@ -514,12 +577,20 @@ module stg_bg_engine #(
 
   requests_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_take |-> 32'(pending[be_req.slot]) < PENDING_MAX)
-  else $error("stg_bg_engine: too many requests for slot %0d", be_req.slot);
+    req_make |-> 32'(pending[pick]) < PENDING_MAX)
+  else $error("stg_bg_engine: too many requests for slot %0d", pick);
 
   done_matches_request :
   assert property (@(posedge clk) disable iff (!rst_n) be_done_valid |-> pending[be_done.slot] != '0)
   else $error("stg_bg_engine: done for slot %0d with nothing outstanding", be_done.slot);
+
+  take_matches_request :
+  assert property (@(posedge clk) disable iff (!rst_n) be_take_valid |-> pending[be_take.slot] != '0)
+  else $error("stg_bg_engine: take for slot %0d with nothing outstanding", be_take.slot);
+
+  pool_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) <= BE_POOL_JOBS)
+  else $error("stg_bg_engine: %0d requests outstanding", outstanding);
 
   grant_before_next_tt :
   assert property (@(posedge clk) disable iff (!rst_n) be_grant |-> grant_fits)
@@ -532,8 +603,8 @@ module stg_bg_engine #(
 
   in_flight_share_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_take && pending[be_req.slot] != '0 |-> pending_gap_mode[be_req.slot] == req_gap_mode)
-  else $error("stg_bg_engine: slot %0d has requests of both pacing modes", be_req.slot);
+    req_make && pending[pick] != '0 |-> pending_gap_mode[pick] == slot_gap_mode[pick])
+  else $error("stg_bg_engine: slot %0d has requests of both pacing modes", pick);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_bucket_check
     bucket_above_two_frame_debt :

@@ -45,8 +45,17 @@ module tb;
   logic [P-1:0] be_grant;
   logic [P-1:0] be_start;
   logic [P-1:0][CFG.be_slots-1:0] be_admit;
-  logic [P-1:0] be_take_valid = '0;
-  stg_be_take_t [P-1:0] be_take = '0;
+  logic [P-1:0] be_take_valid;
+  stg_be_take_t [P-1:0] be_take;
+
+  // job pools of both ports: a job is offered when its slot admits it, and leaves when the lane
+  // is ready
+  logic [P-1:0] offer_valid = '0;
+  stg_be_take_t [P-1:0] offer = '0;
+  logic [P-1:0] lane_ready = '0;
+
+  assign be_take_valid = offer_valid & lane_ready;
+  assign be_take = offer;
 
   stg_bg #(
     .CFG(CFG)
@@ -105,7 +114,8 @@ module tb;
     .launch_evt(launch_evt)
   );
 
-  assign mac_start_ok[1] = 1'b0;
+  // port 1 stands for a port whose wire is always free
+  assign mac_start_ok[1] = 1'b1;
 
   always #2 clk = ~clk;
   initial #1 rst_n = 1'b0;
@@ -219,7 +229,63 @@ module tb;
     return value;
   endfunction
 
-  // port 1: request stage model with random readiness and job latency
+  // Port 1: request stage model with random readiness and job latency, the pool, and a lane that
+  // starts each frame a few cycles after it leaves the pool.
+  typedef struct {
+    int slot;
+    int len;
+    int stream;
+  } pool_job_t;
+
+  pool_job_t pool[P][$];
+  pool_job_t staged_1[$];
+  int staged_1_at[$];
+  logic start_1 = 1'b0;
+  int admit_seen[P][CFG.be_slots];
+
+  // the pool's choice: the oldest job admitted by its slot with no older job of its slot or stream
+  function automatic int pool_pick(int port);
+    for (int i = 0; i < pool[port].size(); i++) begin
+      automatic bit blocked = 0;
+      for (int j = 0; j < i; j++) begin
+        if (pool[port][j].slot == pool[port][i].slot ||
+            pool[port][j].stream == pool[port][i].stream) begin
+          blocked = 1;
+        end
+      end
+      if (!blocked && be_admit[port][pool[port][i].slot]) return i;
+    end
+    return -1;
+  endfunction
+
+  // offer, take and the lane's readiness of one port, called once a cycle
+  task automatic pool_step(int port, output pool_job_t taken, output bit took);
+    took = 0;
+    if (pool[port].size() > BE_POOL_JOBS) begin
+      $error("port %0d pool holds %0d jobs", port, pool[port].size());
+      errors++;
+    end
+    for (int s = 0; s < CFG.be_slots; s++) begin
+      if (be_admit[port][s]) admit_seen[port][s]++;
+    end
+    if (offer_valid[port] && lane_ready[port]) begin
+      for (int i = 0; i < pool[port].size(); i++) begin
+        if (pool[port][i].slot == int'(offer[port].slot)) begin
+          taken = pool[port][i];
+          pool[port].delete(i);
+          break;
+        end
+      end
+      took = 1;
+      offer_valid[port] <= 1'b0;
+    end else if (!offer_valid[port]) begin
+      automatic int i = pool_pick(port);
+      if (i >= 0) begin
+        offer_valid[port] <= 1'b1;
+        offer[port] <= '{slot: SLOT_W'(pool[port][i].slot), len: LEN_W'(pool[port][i].len)};
+      end
+    end
+  endtask
   int done_delay[$];
   stg_be_done_t done_queue[$];
   longint bytes_made[CFG.be_slots];
@@ -244,6 +310,14 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       be_done_valid[1] <= 1'b0;
+      offer_valid[1] <= 1'b0;
+      lane_ready[1] <= 1'b0;
+      start_1 <= 1'b0;
+      done_queue.delete();
+      done_delay.delete();
+      pool[1].delete();
+      staged_1.delete();
+      staged_1_at.delete();
     end else begin
       be_done_valid[1] <= 1'b0;
       if (be_req_valid[1] && be_req_ready[1]) begin
@@ -277,11 +351,32 @@ module tb;
           be_done_valid[1] <= 1'b1;
           be_done[1] <= d;
           if (count_bytes && !d.dropped) bytes_made[d.slot] += d.len;
-          if (!d.dropped) jobs_made[d.slot]++;
+          if (!d.dropped) begin
+            jobs_made[d.slot]++;
+            pool[1].push_back('{slot: int'(d.slot), len: int'(d.len), stream: 100 + int'(d.slot)});
+          end
           break;
         end
       end
       be_req_ready[1] <= ($urandom_range(0, 9) < 7);
+      begin
+        automatic pool_job_t job;
+        automatic bit took;
+        pool_step(1, job, took);
+        lane_ready[1] <= ($urandom_range(0, 9) < 7);
+        if (took) begin
+          staged_1.push_back(job);
+          staged_1_at.push_back(cycle + $urandom_range(2, 20));
+        end
+      end
+      start_1 <= 1'b0;
+      if (staged_1.size() != 0 && staged_1_at[0] <= cycle) begin
+        start_1 <= 1'b1;
+        be_head_len[1] <= LEN_W'(staged_1[0].len);
+        be_head_slot[1] <= SLOT_W'(staged_1[0].slot);
+        void'(staged_1.pop_front());
+        void'(staged_1_at.pop_front());
+      end
     end
   end
 
@@ -316,7 +411,7 @@ module tb;
 
   // the start the sequencer decides in this cycle
   assign be_start[0] = be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !tt_due_q;
-  assign be_start[1] = 1'b0;
+  assign be_start[1] = start_1;
   bit lower_bounds = 0;
   int bounds_lowered = 0;
   bit step_event = 0;
@@ -347,6 +442,30 @@ module tb;
   logic [31:0] gap_model = 32'h2545_F491;
   int gap_want = 0;
   int gap_mismatch = 0;
+  int gap_slot = 1;
+  int gap_min = 100;
+  int gap_span = 301;
+
+  // Port 0 answers requests in one of two ways. Directly, a request of be_slot is answered when
+  // the head is free, and its job leaves the pool at once whatever the admission, so the guard
+  // band sees the head frames it is given. Through the pool, every request is answered at once
+  // with a length in its slot's range, the pool follows the admission, and the lane builds one
+  // frame at a time and shows it at the head LANE_CYCLES plus a cycle per 16 bytes after its take.
+  localparam int unsigned LANE_CYCLES = 16;
+  int waiting_0[$];
+  bit pool_mode = 0;
+  int slot_len_min[CFG.be_slots];
+  int slot_len_max[CFG.be_slots];
+  int direct_state = 0;
+  pool_job_t direct_job;
+  pool_job_t staged_0[$];
+  int staged_0_at[$];
+  int lane_free_at = 0;
+  int started_frames[CFG.be_slots];
+  longint started_bytes[CFG.be_slots];
+  int last_start[CFG.be_slots];
+  int last_len[CFG.be_slots];
+  int start_wrong[CFG.be_slots];
 
   // reference draw, written from the rule: three shifts of one 32-bit word
   function automatic logic [31:0] xorshift(logic [31:0] x);
@@ -360,6 +479,17 @@ module tb;
     if (!rst_n) begin
       launch_valid <= 1'b0;
       word_valid <= 1'b0;
+      be_head_valid[0] <= 1'b0;
+      be_done_valid[0] <= 1'b0;
+      be_req_ready[0] <= 1'b0;
+      offer_valid[0] <= 1'b0;
+      lane_ready[0] <= 1'b0;
+      direct_state = 0;
+      waiting_0.delete();
+      pool[0].delete();
+      staged_0.delete();
+      staged_0_at.delete();
+      lane_free_at = 0;
     end else begin
       // values seen now belong to the cycle just decided
       automatic int decided = cycle - 1;
@@ -372,6 +502,7 @@ module tb;
       end
       launch_valid <= 1'b0;
       word_valid <= 1'b0;
+      be_done_valid[0] <= 1'b0;
       if (mac_start_ok[0]) idle_run++;
       if (words_left != 0) begin
         word_valid <= 1'b1;
@@ -406,16 +537,22 @@ module tb;
         word_valid <= 1'b1;
         word <= {$urandom, $urandom};
         words_left = (int'(be_head_len[0]) - 4 + 7) / 8 - 1;
-        if (fixed_gap) begin
+        if (fixed_gap && int'(be_head_slot[0]) == gap_slot) begin
           fixed_samples++;
-          if (idle_run != 200 / 8 + 1) fixed_wrong++;
+          if (decided - last_start[gap_slot] != (last_len[gap_slot] + 20 + 200 + 7) / 8) begin
+            fixed_wrong++;
+          end
         end
-        if (measure_gap) begin
+        if (measure_gap && int'(be_head_slot[0]) == gap_slot) begin
+          // the gap has passed ceil((L + 20 + g) / 8) words after the previous start of the slot
+          automatic int want_words;
           gap_model = xorshift(gap_model);
-          gap_want = 100 + int'((longint'(gap_model) * 301) >> 32);
-          if (idle_run != (gap_want + 7) / 8 + 1) begin
-            if (gap_mismatch == 0) begin
-              $display("gap %0d: %0d idle words, %0d bytes drawn", gap_samples, idle_run, gap_want);
+          gap_want = gap_min + int'((longint'(gap_model) * gap_span) >> 32);
+          want_words = (last_len[gap_slot] + 20 + gap_want + 7) / 8;
+          if (decided - last_start[gap_slot] != want_words) begin
+            if (gap_mismatch < 3) begin
+              $display("gap %0d: start %0d words after the last, %0d bytes drawn, %0d words due",
+                       gap_samples, decided - last_start[gap_slot], gap_want, want_words);
             end
             gap_mismatch++;
           end
@@ -426,24 +563,93 @@ module tb;
         end
         idle_run = 0;
         be_sent++;
+        started_frames[be_head_slot[0]]++;
+        started_bytes[be_head_slot[0]] += be_head_len[0];
+        last_start[be_head_slot[0]] = decided;
+        last_len[be_head_slot[0]] = int'(be_head_len[0]);
         if (rewinding) be_in_rewind++;
         be_last = decided;
         be_head_valid[0] <= 1'b0;
         be_pause = 2;
-      end else if (!be_head_valid[0] && be_offer) begin
+      end else if (!be_head_valid[0] && pool_mode) begin
+        if (staged_0.size() != 0 && staged_0_at[0] <= cycle) begin
+          be_head_valid[0] <= 1'b1;
+          be_head_len[0] <= LEN_W'(staged_0[0].len);
+          be_head_slot[0] <= SLOT_W'(staged_0[0].slot);
+          void'(staged_0.pop_front());
+          void'(staged_0_at.pop_front());
+        end
+      end else if (!be_head_valid[0] && (be_offer || direct_state != 0)) begin
         if (be_pause != 0) begin
           be_pause--;
         end else begin
-          be_head_valid[0] <= 1'b1;
-          be_head_len[0] <= LEN_W'(be_len_next != 0 ? be_len_next : random_len());
-          be_head_slot[0] <= SLOT_W'(be_slot);
+          direct_head();
         end
       end
+      port_0_requests();
       if (!mac_start_ok[0] && !launch_valid) idle_run = 0;
       tt_due_q = (tt_head < tt_list.size()) && (tt_list[tt_head].sched_ns < word_ns(cycle + 1));
       present_next();
     end
   end
+
+  // head frame of be_slot on demand: job made, then taken, then at the head
+  task automatic direct_head();
+    case (direct_state)
+      0: begin
+        foreach (waiting_0[i]) begin
+          if (waiting_0[i] == be_slot) begin
+            direct_job = '{slot: be_slot, len: be_len_next != 0 ? be_len_next : random_len(),
+                           stream: 200 + be_slot};
+            waiting_0.delete(i);
+            be_done_valid[0] <= 1'b1;
+            be_done[0] <= '{slot: SLOT_W'(be_slot), len: LEN_W'(direct_job.len), dropped: 1'b0};
+            direct_state = 1;
+            break;
+          end
+        end
+      end
+      1: begin
+        offer_valid[0] <= 1'b1;
+        offer[0] <= '{slot: SLOT_W'(direct_job.slot), len: LEN_W'(direct_job.len)};
+        lane_ready[0] <= 1'b1;
+        direct_state = 2;
+      end
+      default: begin
+        offer_valid[0] <= 1'b0;
+        lane_ready[0] <= 1'b0;
+        be_head_valid[0] <= 1'b1;
+        be_head_len[0] <= LEN_W'(direct_job.len);
+        be_head_slot[0] <= SLOT_W'(direct_job.slot);
+        direct_state = 0;
+      end
+    endcase
+  endtask
+
+  task automatic port_0_requests();
+    pool_job_t job;
+    pool_job_t taken;
+    bit took;
+    if (be_req_valid[0] && be_req_ready[0]) waiting_0.push_back(int'(be_req[0].slot));
+    be_req_ready[0] <= 1'b1;
+    if (pool_mode) begin
+      if (waiting_0.size() != 0) begin
+        job.slot = waiting_0.pop_front();
+        job.len = $urandom_range(slot_len_min[job.slot], slot_len_max[job.slot]);
+        job.stream = 200 + job.slot;
+        be_done_valid[0] <= 1'b1;
+        be_done[0] <= '{slot: SLOT_W'(job.slot), len: LEN_W'(job.len), dropped: 1'b0};
+        pool[0].push_back(job);
+      end
+      pool_step(0, taken, took);
+      if (took) begin
+        staged_0.push_back(taken);
+        staged_0_at.push_back(cycle + LANE_CYCLES + (taken.len + 15) / 16);
+        lane_free_at = cycle + (taken.len + 15) / 16;
+      end
+      lane_ready[0] <= (lane_free_at <= cycle + 1);
+    end
+  endtask
 
   // The next frame is reported by the first part of the path that holds it. With lower_bounds
   // set, the first present bound drops below the frame by a random amount each cycle, so it falls
@@ -650,7 +856,9 @@ module tb;
       bucket_jobs = jobs_made[DIRECTED_SLOT] - jobs_before;
       $display("random gap, long frames: %0d requests; then token bucket: %0d jobs, %0d allowed",
                gap_requests, bucket_jobs, allowed);
-      if (gap_requests < 500) begin
+      // a frame of at most LEN_OVERSIZE bytes and no gap, then the next one admitted: at least one
+      // request in 1,233 words
+      if (gap_requests < 10_000 / ((LEN_OVERSIZE + 20 + 7) / 8 + 30) - 1) begin
         $error("random gap slot stopped requesting");
         errors++;
       end
@@ -728,6 +936,9 @@ module tb;
     end
 
     // background only, nothing time-triggered ahead: any frame fits
+    slot_write(0, 2, B_RATE, 32'hFFFF);
+    slot_write(0, 2, B_DEPTH, 32'hFF_FFFF);
+    slot_write(0, 2, B_CTRL, ctrl_word(1, 0, 2002));
     be_offer = 1;
     be_slot = 2;
     repeat (20_000) @(posedge clk);
@@ -844,7 +1055,8 @@ module tb;
       $error("%0d of %0d gaps differ from the reference draw", gap_mismatch, gap_samples);
       errors++;
     end
-    if (gap_samples < 300 || gap_min_seen < 100 || gap_max_seen > 400 + 24 ||
+    // the idle bytes differ from the drawn gap by the rounding to words and the deficit idle count
+    if (gap_samples < 300 || gap_min_seen < 100 - 8 || gap_max_seen > 400 + 24 ||
         real'(gap_sum) / gap_samples < 240.0 || real'(gap_sum) / gap_samples > 280.0) begin
       $error("random gaps outside [100, 400] or off their mean");
       errors++;

@@ -1,0 +1,288 @@
+module stg_bg_admit #(
+    parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
+    parameter int unsigned REST_W = 18
+) (
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  stg_pkg::stg_time_t                                            tl,
+    input  stg_pkg::stg_next_t    [stg_pkg::NEXT_SOURCES-1:0]             sources,
+    input  logic                                                          step_valid,
+    // jobs made and jobs that leave the pool
+    input  logic                                                          be_done_valid,
+    input  stg_pkg::stg_be_done_t                                         be_done,
+    input  logic                                                          be_take_valid,
+    input  stg_pkg::stg_be_take_t                                         be_take,
+    // frame starts and the wire
+    input  logic                                                          be_start,
+    input  logic                  [       stg_pkg::LEN_W-1:0]             be_head_len,
+    input  logic                  [      stg_pkg::SLOT_W-1:0]             be_head_slot,
+    input  logic                                                          mac_start_ok,
+    // random gaps
+    input  logic                  [         CFG.be_slots-1:0]             gap_active,
+    input  logic                  [         CFG.be_slots-1:0]             gap_ready,
+    input  logic                  [         CFG.be_slots-1:0][REST_W-1:0] gap_rest,
+    output logic                  [         CFG.be_slots-1:0]             be_admit
+);
+
+  import stg_pkg::*;
+
+  localparam int unsigned SLOTS = CFG.be_slots;
+  localparam int unsigned SOURCES = NEXT_SOURCES;
+  localparam int unsigned WORDS_W = 12;
+  localparam int unsigned DUR_W = 13;
+  localparam int unsigned WINDOW_W = 13;
+  localparam int unsigned ROOM_W = WINDOW_W + 2;
+  localparam int unsigned INFLIGHT_W = 8;
+  localparam int unsigned JOBS_MAX = 2;
+  localparam int unsigned JOBS_W = $clog2(JOBS_MAX + 1);
+  localparam logic [WINDOW_W-1:0] WINDOW_MAX = '1;
+  localparam logic [WINDOW_W-1:0] CAP_NS = WINDOW_W'(CFG.lookahead_ns);
+  // cycles from a job's take to its frame primed at the head, without its lines
+  localparam int unsigned BUILD_WORDS = 19;
+  // the window is three words old when the pool acts on it, and the head grant keeps 6 ns
+  localparam logic [WINDOW_W-1:0] ALLOW_NS = 14;
+
+  typedef struct packed {
+    logic [DUR_W-1:0]   dur;
+    logic [DUR_W-1:0]   need;
+    logic [WORDS_W-1:0] build;
+  } job_t;
+
+  // words of a background frame and its gap, as in the guard band
+  function automatic logic [WORDS_W-1:0] frame_words(logic [LEN_W-1:0] len);
+    return WORDS_W'((32'(len) + 34) >> 3);
+  endfunction
+
+  // ceil(41 w / 16)
+  function automatic logic [DUR_W-1:0] words_ns(logic [WORDS_W-1:0] words);
+    logic [WORDS_W+5:0] scaled;
+    scaled = ((WORDS_W + 6)'(words) << 5) + ((WORDS_W + 6)'(words) << 3) + (WORDS_W + 6)'(words);
+    return DUR_W'((scaled + (WORDS_W + 6)'(15)) >> INC_BOUND_SHIFT);
+  endfunction
+
+  function automatic job_t job_of(logic [LEN_W-1:0] len);
+    job_t job;
+    job.dur   = words_ns(frame_words(len));
+    job.build = WORDS_W'(BUILD_WORDS) + WORDS_W'((32'(len) + 15) >> 4);
+    job.need  = job.dur + words_ns(job.build);
+    return job;
+  endfunction
+
+  // jobs made and still in the pool
+  logic        [   SLOTS-1:0][    JOBS_W-1:0] jobs;
+  job_t        [   SLOTS-1:0]                 job_head;
+  job_t        [   SLOTS-1:0]                 job_next;
+  job_t                                       job_made;
+
+  // frames that left the pool and have not started
+  logic        [     DUR_W:0]                 queue_ns;
+  logic        [   SLOTS-1:0][INFLIGHT_W-1:0] inflight;
+  logic        [ WORDS_W-1:0]                 wire_words;
+  logic        [ WORDS_W-1:0]                 wire_words_next;
+  logic        [   DUR_W-1:0]                 wire_ns_q;
+
+  // window to the next time-triggered frame
+  logic                                       first_valid_q;
+  stg_time_t                                  first_q;
+  stg_time_t                                  tl_q;
+  logic        [WINDOW_W-1:0]                 window;
+  logic        [WINDOW_W-1:0]                 build_limit_q;
+  logic        [WINDOW_W-1:0]                 queue_limit_q;
+
+  // admission
+  logic        [  ROOM_W-1:0]                 ahead_ns;
+  logic signed [  ROOM_W-1:0]                 queue_room;
+  logic        [   SLOTS-1:0]                 admit_next;
+  logic        [   SLOTS-1:0]                 admit_q;
+
+  assign job_made = job_of(be_done.len);
+
+  // jobs in the pool, oldest first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs <= '0;
+      job_head <= '0;
+      job_next <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        logic made;
+        logic taken;
+        made  = be_done_valid && !be_done.dropped && (be_done.slot == SLOT_W'(s));
+        taken = be_take_valid && (be_take.slot == SLOT_W'(s));
+        jobs[s] <= jobs[s] + JOBS_W'(made) - JOBS_W'(taken);
+        if (taken) begin
+          job_head[s] <= (made && jobs[s] == JOBS_W'(1)) ? job_made : job_next[s];
+          if (made && jobs[s] != JOBS_W'(1)) begin
+            job_next[s] <= job_made;
+          end
+        end else if (made) begin
+          if (jobs[s] == '0) begin
+            job_head[s] <= job_made;
+          end else begin
+            job_next[s] <= job_made;
+          end
+        end
+      end
+    end
+  end
+
+  // frames on their way to the wire
+  always_comb begin
+    if (be_start) begin
+      wire_words_next = frame_words(be_head_len) - 1'b1;
+    end else if (mac_start_ok || wire_words == '0) begin
+      wire_words_next = '0;
+    end else begin
+      wire_words_next = wire_words - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_ns   <= '0;
+      inflight   <= '0;
+      wire_words <= '0;
+      wire_ns_q  <= '0;
+    end else begin
+      queue_ns <= queue_ns + (be_take_valid ? (DUR_W + 1)'(job_of(
+          be_take.len
+      ).dur) : '0) - (be_start ? (DUR_W + 1)'(job_of(
+          be_head_len
+      ).dur) : '0);
+      for (int s = 0; s < SLOTS; s++) begin
+        inflight[s] <= inflight[s] + INFLIGHT_W'(be_take_valid && be_take.slot == SLOT_W'(s)) -
+            INFLIGHT_W'(be_start && be_head_slot == SLOT_W'(s));
+      end
+      wire_words <= wire_words_next;
+      wire_ns_q  <= words_ns(wire_words_next);
+    end
+  end
+
+  // The first present source and the word time are registered together. A source absent leaves
+  // the window open for the build and caps the queue at the lookahead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid_q <= 1'b0;
+      first_q <= '0;
+      tl_q <= '0;
+    end else begin
+      logic [SOURCES-1:0] present;
+      logic [SOURCES-1:0] first;
+      for (int i = 0; i < SOURCES; i++) begin
+        present[i] = sources[i].valid;
+      end
+      first = next_first(present);
+      first_valid_q <= present != '0;
+      first_q <= '0;
+      for (int i = 0; i < SOURCES; i++) begin
+        if (first[i]) begin
+          first_q <= sources[i].sched;
+        end
+      end
+      tl_q <= tl;
+    end
+  end
+
+  // window in ns, saturated; a bound in the next second adds the rest of this one
+  always_comb begin
+    logic [    NS_W:0] ahead;
+    logic [    NS_W:0] to_second;
+    logic [WINDOW_W:0] wrapped;
+    ahead = {1'b0, first_q.ns} - {1'b0, tl_q.ns};
+    to_second = {1'b0, NS_PER_SEC} - {1'b0, tl_q.ns};
+    wrapped = (WINDOW_W + 1)'(first_q.ns) + (WINDOW_W + 1)'(to_second);
+    if (!first_valid_q) begin
+      window = WINDOW_MAX;
+    end else if (first_q.sec < tl_q.sec) begin
+      window = '0;
+    end else if (first_q.sec == tl_q.sec) begin
+      if (ahead[NS_W]) begin
+        window = '0;
+      end else begin
+        window = (ahead >= (NS_W + 1)'(WINDOW_MAX)) ? WINDOW_MAX : WINDOW_W'(ahead);
+      end
+    end else if (to_second >= (NS_W + 1)'(WINDOW_MAX) || first_q.ns >= NS_W'(WINDOW_MAX) ||
+                 wrapped[WINDOW_W]) begin
+      window = WINDOW_MAX;
+    end else begin
+      window = wrapped[WINDOW_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_limit_q <= '0;
+      queue_limit_q <= '0;
+    end else begin
+      logic [WINDOW_W-1:0] capped;
+      capped = (window > CAP_NS) ? CAP_NS : window;
+      build_limit_q <= (window > ALLOW_NS) ? window - ALLOW_NS : '0;
+      queue_limit_q <= (capped > ALLOW_NS) ? capped - ALLOW_NS : '0;
+    end
+  end
+
+  // admission
+  assign ahead_ns   = ROOM_W'(queue_ns) + ROOM_W'(wire_ns_q);
+  assign queue_room = $signed(ROOM_W'(queue_limit_q)) - $signed(ahead_ns);
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic fits;
+      logic gap_fits;
+      fits = (jobs[s] != '0) && (job_head[s].need <= DUR_W'(build_limit_q)) &&
+          ($signed(ROOM_W'(job_head[s].dur)) <= queue_room);
+      gap_fits = !gap_active[s] ||
+          (gap_ready[s] && inflight[s] == '0 && $signed(gap_rest[s]) <=
+           $signed({(REST_W - WORDS_W - 3)'(0), job_head[s].build, 3'b000}));
+      admit_next[s] = fits && gap_fits;
+    end
+  end
+
+  // no admission in the cycle after a take, while the accounts take it in
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_q <= '0;
+    end else begin
+      admit_q <= (be_take_valid || step_valid) ? '0 : admit_next;
+    end
+  end
+
+  // the step arrives in its event word, so it closes the registered vector directly
+  assign be_admit = step_valid ? '0 : admit_q;
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as data, which the linter reports as a mixed use
+  /* verilator lint_off SYNCASYNCNET */
+  take_of_made_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_take_valid |-> jobs[be_take.slot] != '0 && job_of(
+      be_take.len
+  ) == job_head[be_take.slot])
+  else $error("stg_bg_admit: take of slot %0d does not match its oldest job", be_take.slot);
+
+  made_jobs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_done_valid && !be_done.dropped |-> 32'(jobs[be_done.slot]) < JOBS_MAX ||
+        (be_take_valid && be_take.slot == be_done.slot))
+  else $error("stg_bg_admit: slot %0d has more than two jobs in the pool", be_done.slot);
+
+  start_of_taken_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_start |-> inflight[be_head_slot] != '0 && queue_ns >= (DUR_W + 1)'(job_of(
+      be_head_len
+  ).dur))
+  else $error("stg_bg_admit: start of a slot %0d frame that did not leave the pool", be_head_slot);
+
+  queue_within_window :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_ns <= (DUR_W + 1)'(WINDOW_MAX))
+  else $error("stg_bg_admit: %0d ns of frames admitted", queue_ns);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
+    inflight_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) inflight[s] != '1)
+    else $error("stg_bg_admit: slot %0d has too many frames in flight", s);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
