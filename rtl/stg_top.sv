@@ -56,6 +56,7 @@ module stg_top
 );
 
   localparam int unsigned PORTS = CFG.ports;
+  localparam int unsigned SLOTS = CFG.be_slots;
   localparam int unsigned LINE_BYTES = LINE_DATA_W / 8;
   localparam int unsigned LINE_WORDS = LINE_DATA_W / 16;
 
@@ -124,6 +125,9 @@ module stg_top
   logic            [        PORTS-1:0]                  be_job_valid;
   stg_job_t        [        PORTS-1:0]                  be_job;
   logic            [        PORTS-1:0]                  be_job_ready;
+  logic            [        PORTS-1:0][      SLOTS-1:0] be_admit;
+  logic            [        PORTS-1:0]                  be_take_valid;
+  stg_be_take_t    [        PORTS-1:0]                  be_take;
   logic            [CFG.templates-1:0]                  tmpl_version;
   logic            [CFG.templates-1:0]                  tmpl_busy;
   logic            [        PORTS-1:0]                  tmpl_release_valid;
@@ -164,6 +168,7 @@ module stg_top
   logic            [        PORTS-1:0][      LEN_W-1:0] be_head_len;
   logic            [        PORTS-1:0][     SLOT_W-1:0] be_head_slot;
   logic            [        PORTS-1:0]                  be_grant;
+  logic            [        PORTS-1:0]                  be_start;
   logic            [        PORTS-1:0]                  mac_start_ok;
 
   // events
@@ -396,7 +401,11 @@ module stg_top
       .be_head_slot (be_head_slot),
       .mac_start_ok (mac_start_ok),
       .step_valid   (step.valid),
-      .be_grant     (be_grant)
+      .be_grant     (be_grant),
+      .be_start     (be_start),
+      .be_admit     (be_admit),
+      .be_take_valid(be_take_valid),
+      .be_take      (be_take)
   );
 
   // request and job stages
@@ -427,6 +436,9 @@ module stg_top
       .be_job            (be_job),
       .be_job_ready      (be_job_ready),
       .strm_next         (strm_next),
+      .be_admit          (be_admit),
+      .be_take_valid     (be_take_valid),
+      .be_take           (be_take),
       .stage_next        (stage_next),
       .lane_next         (lane_next),
       .cal_next          (cal_next),
@@ -594,6 +606,7 @@ module stg_top
         .be_head_len     (be_head_len[port]),
         .be_head_slot    (be_head_slot[port]),
         .be_grant        (be_grant[port]),
+        .be_start        (be_start[port]),
         .strm_old_tt     (strm_old_tt[port]),
         .lane_old_tt     (lane_old_tt[port]),
         .lane_flush_valid(lane_flush_valid[port]),
