@@ -97,11 +97,11 @@ Data flow
    stg_bg[p]  ── BE request ──┤                       │        skip and drop events
                               ▼                       │
                stg_strm request stage (1 a cycle)     │
-                              │ job FIFO place reserved
+                              │ job FIFO or pool place reserved
                               ▼                       │
                stg_strm job stage (1 per 2 cycles)    │
                               │                       │
-                 TT job FIFO[p], BE job FIFO[p]       │
+                 TT job FIFO[p], BE job pool[p]       │
                               ▼                       │
    lane[p]:  stg_hdr ──► stg_pay ──► stg_csum ──► stg_stage[p] ──► stg_mac[p] ──► 25GMII[p]
                                                   TT and BE buffers
@@ -253,9 +253,9 @@ Request stage
 
 The request stage takes one request a cycle from the four ports' TT request FIFOs and BE request
 interfaces, TT first within a port and round robin across ports. It takes a request only after
-reserving a place in that port's TT or BE job FIFO, and returns the place when the request is
-dropped. The FIFO between the request and job stages therefore always drains, and a port whose
-staging is full holds back only its own requests.
+reserving a place in that port's TT job FIFO or BE job pool, and returns the place when the
+request is dropped. The FIFO between the request and job stages therefore always drains, and a
+port whose staging is full holds back only its own requests.
 
 The stage reads the descriptor copy chosen by the stream's version bit and the pending commit, and
 drops a request whose stream is disabled, on another port, of the other class, or outside its start
@@ -290,7 +290,7 @@ memory and the build-state memory once per job, with a bypass for back-to-back j
 It reads the modifier definitions and all eight list values of the template copy in one access.
 ``stg_strm_job`` holds the issue slot, the state memories and stages 1 and 2, ``stg_strm_draw``
 the list reads, random draws and job assembly of stages 3 to 6, and ``stg_strm_out`` the PRBS
-offset, the jump-ahead and the job FIFOs of stages 7 to 9.
+offset, the jump-ahead, the TT job FIFOs and the BE job pools of stages 7 to 9.
 
 It assigns the sequence number, decides injection from the injection counters, computes the frame
 length, the eight field values and the PRBS start state, and computes the PRBS state saved for the
@@ -326,6 +326,29 @@ and signature flags and offset, scheduled time and epoch) with every other field
 enters the port's TT job FIFO in order. A rewind whose ``replay`` bit is set is acknowledged in the
 cycle it is offered and never issues.
 
+Background job pool
+~~~~~~~~~~~~~~~~~~~
+
+Each port's background jobs wait for the lane in a pool of eight entries (``BE_POOL_JOBS``), held
+in flops. A job may leave when ``stg_bg`` admits its slot on ``be_admit`` and no older job of its
+slot or of its stream is in the pool. Among the jobs that may leave, the oldest leaves first. Jobs
+of one slot and of one stream therefore leave in job order, and a job whose slot is not admitted
+holds back no job of another slot and stream.
+
+An age matrix orders the entries. A wait matrix marks, per entry, the older entries of its slot or
+stream. Both rows of an entry are written with it and its column is cleared then, so the stale
+bits of a freed entry are hidden by its valid bit until the entry is written again. In a cycle
+with no job offered, the pool picks the oldest job that may leave and offers it to the lane
+(``be_job_valid``) from the next cycle, unchanged until the lane takes it. No job is picked in the
+cycle of a take, so an offer follows the previous take by at least one idle cycle. The take is
+reported to ``stg_bg`` in its cycle on ``be_take_valid`` and ``be_take``, with the slot and length
+that were registered at the pick.
+
+The request stage reserves a pool place for each background request it takes, and returns the
+place at the take or when the request is dropped. ``stg_bg`` keeps at most eight requests of a port
+outstanding, from the request to the take or the drop, so the reservation never holds back a
+request that it presents. An assertion checks this.
+
 Stream commit
 ~~~~~~~~~~~~~
 
@@ -334,8 +357,8 @@ marked stream or template when the TT scheduled time, or TL for a BE request, is
 ``stg_strm`` counts jobs per template and template copy, from the request stage until the lane
 reports ``tmpl_release`` with the job's template and copy after reading its last template line. Each
 of the 1,024 counters compares its own template and copy with the take and the four releases of the
-cycle. The counts are at most 60, the jobs that four ports can hold in their TT and BE job FIFOs
-(six and four places) and their lanes (five jobs). The commit completes when every calendar has
+cycle. The counts are at most 76, the jobs that four ports can hold in their TT job FIFOs, BE job
+pools and lanes (six, eight and five jobs). The commit completes when every calendar has
 emitted past T, no TT request scheduled below T remains in a request FIFO, the request stage or the
 FIFO between the stages, no port has a TT frame below T that has not started (from the four guard
 band bounds, as for the background drop above), TL is at or after T, and these have held for two
@@ -363,9 +386,10 @@ Lanes
 
 Each port has one lane that builds one frame at a time at 128 bits a cycle. Before building, the
 lane reserves the frame's lines in the TT or BE staging buffer from the job's actual length. A
-ready TT job starts before any BE job. A BE job that finds too little space waits at the head of
-its FIFO and TT jobs pass it. No BE build starts while a TT job waits for space, so a background
-build cannot stand between a TT frame and its space.
+ready TT job starts before any BE job. A BE job that finds too little space waits in the lane's
+BE holding register and TT jobs pass it, while the pool offers no other BE job. No BE build starts
+while a TT job waits for space, so a background build cannot stand between a TT frame and its
+space.
 
 A lane takes a job into a TT or BE holding register and requests its lines. A BE request still
 waiting for space is replaced by the TT request when a TT job arrives, so the space request is not

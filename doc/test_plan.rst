@@ -149,6 +149,17 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - passes
    * - ``stg_strm``
      - ``strm``
+     - Background job pool: every offer against a model of the pool rules (the oldest job whose
+       slot is admitted and with no older job of its slot or stream, offered in the cycle after
+       the pick), the offered job unchanged until its take, the take report's slot and length,
+       and never more than eight requests outstanding a port. Directed cases: a slot not admitted
+       holds back no other slot, a stream's job in an admitted slot waits for its older job in
+       another slot, a slot's jobs in job order, and the oldest first whatever the slot numbers
+       (``pool_admission``); random admission on every port with the lane stalling
+       (``pool_random_admit``)
+     - passes
+   * - ``stg_strm``
+     - ``strm``
      - A backward step of 10 us across the change time T of a stream commit, placed in each of
        the ten words from six after to three before the word in which the commit completes
        without a step, and once three words before the time reaches T (``commit_step_sweep``).

@@ -24,7 +24,7 @@ aim. Both are described in the Seim-TG known issues with the other limitations.
   ▲ AXI4 read (AR, R)            │  buffer lines ─► lane[p]            │    │
  stg_bg[p]  ── BE requests ──────┤                                     │    │
                                  ▼                                     │    │
-              stg_strm request stage ─► job stage ─► TT/BE job FIFO[p] │    │
+              stg_strm request stage ─► job stage ─► TT FIFO, BE pool  │    │
                              ▲ rewinds                                 │    │
  lane[p]: stg_hdr ─► stg_pay ─► stg_csum ─► stg_stage[p] ─► stg_mac[p] ─► 25GMII tx[p]
                                              (launch, flush)   (patch, FCS)
