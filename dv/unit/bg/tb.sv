@@ -18,7 +18,7 @@ module tb;
       replay_burst: 16
   };
   localparam int unsigned P = CFG.ports;
-  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam int unsigned WATCHDOG = 2_300_000;
   localparam longint PS_PER_CYCLE = 2560;
   localparam longint START_NS = 64'd41_999_000_000;
   localparam int unsigned RATE_CYCLES = 200_000;
@@ -242,6 +242,7 @@ module tb;
   int staged_1_at[$];
   logic start_1 = 1'b0;
   int admit_seen[P][CFG.be_slots];
+  bit pool_overflow[P];
 
   // the pool's choice: the oldest job admitted by its slot with no older job of its slot or stream
   function automatic int pool_pick(int port);
@@ -261,8 +262,9 @@ module tb;
   // offer, take and the lane's readiness of one port, called once a cycle
   task automatic pool_step(int port, output pool_job_t taken, output bit took);
     took = 0;
-    if (pool[port].size() > BE_POOL_JOBS) begin
+    if (pool[port].size() > BE_POOL_JOBS && !pool_overflow[port]) begin
       $error("port %0d pool holds %0d jobs", port, pool[port].size());
+      pool_overflow[port] = 1;
       errors++;
     end
     for (int s = 0; s < CFG.be_slots; s++) begin
@@ -451,7 +453,9 @@ module tb;
   // band sees the head frames it is given. Through the pool, every request is answered at once
   // with a length in its slot's range, the pool follows the admission, and the lane builds one
   // frame at a time and shows it at the head LANE_CYCLES plus a cycle per 16 bytes after its take.
-  localparam int unsigned LANE_CYCLES = 16;
+  // This lane is faster than the engine's estimate, so a random gap slot alone on the wire starts
+  // in the word its gap passes when the gap is longer than the build of its next frame.
+  localparam int unsigned LANE_CYCLES = 8;
   int waiting_0[$];
   bit pool_mode = 0;
   int slot_len_min[CFG.be_slots];
@@ -465,7 +469,24 @@ module tb;
   longint started_bytes[CFG.be_slots];
   int last_start[CFG.be_slots];
   int last_len[CFG.be_slots];
-  int start_wrong[CFG.be_slots];
+  // pool mode: each slot's pacing as written, and the reference random source of port 0
+  bit slot_gap_active[CFG.be_slots];
+  int slot_gap_min[CFG.be_slots];
+  int slot_gap_span[CFG.be_slots];
+  int slot_gap[CFG.be_slots];
+  bit slot_counted[CFG.be_slots];
+  bit gap_exact[CFG.be_slots];
+  logic [31:0] source_0 = 32'h2545_F491;
+  int gap_early = 0;
+  int gap_late = 0;
+  int gap_checked = 0;
+  int gap_in_flight = 0;
+
+  // a draw of the reference source for a slot, by the rule of the random gap
+  function automatic void draw_0(int slot);
+    source_0 = xorshift(source_0);
+    slot_gap[slot] = slot_gap_min[slot] + int'((longint'(source_0) * slot_gap_span[slot]) >> 32);
+  endfunction
 
   // reference draw, written from the rule: three shifts of one 32-bit word
   function automatic logic [31:0] xorshift(logic [31:0] x);
@@ -563,6 +584,27 @@ module tb;
         end
         idle_run = 0;
         be_sent++;
+        if (pool_mode && slot_gap_active[be_head_slot[0]]) begin
+          automatic int slot = int'(be_head_slot[0]);
+          automatic int want_words = (last_len[slot] + 20 + slot_gap[slot] + 7) / 8;
+          // the first frame after a write counts from the write, which is not checked here
+          if (slot_counted[slot]) begin
+            gap_checked++;
+            if (decided - last_start[slot] < want_words) begin
+              $error("slot %0d started %0d words after its last frame, its gap needs %0d", slot,
+                     decided - last_start[slot], want_words);
+              gap_early++;
+              errors++;
+            end else if (gap_exact[slot] && decided - last_start[slot] != want_words) begin
+              $error("slot %0d started %0d words after its last frame, alone it is due after %0d",
+                     slot, decided - last_start[slot], want_words);
+              gap_late++;
+              errors++;
+            end
+          end
+          slot_counted[slot] = 1;
+          draw_0(slot);
+        end
         started_frames[be_head_slot[0]]++;
         started_bytes[be_head_slot[0]] += be_head_len[0];
         last_start[be_head_slot[0]] = decided;
@@ -642,12 +684,69 @@ module tb;
         pool[0].push_back(job);
       end
       pool_step(0, taken, took);
+      if (took && slot_gap_active[taken.slot]) begin
+        automatic int own = 0;
+        foreach (staged_0[i]) if (staged_0[i].slot == taken.slot) own++;
+        if (be_head_valid[0] && int'(be_head_slot[0]) == taken.slot) own++;
+        if (own != 0) begin
+          $error("random gap slot %0d left the pool with %0d frames of its own in flight",
+                 taken.slot, own);
+          gap_in_flight++;
+          errors++;
+        end
+      end
       if (took) begin
         staged_0.push_back(taken);
         staged_0_at.push_back(cycle + LANE_CYCLES + (taken.len + 15) / 16);
         lane_free_at = cycle + (taken.len + 15) / 16;
       end
       lane_ready[0] <= (lane_free_at <= cycle + 1);
+    end
+  endtask
+
+  // A slot of port 0 in pool mode, written disabled first so that only the enabling write can
+  // draw. frame lengths are chosen from [len_min, len_max].
+  task automatic pool_slot(int slot, bit gap_mode, int rate, int depth, int gap_min_bytes,
+                           int gap_max_bytes, int len_min, int len_max);
+    slot_write(0, slot, B_CTRL, ctrl_word(0, gap_mode, 200 + slot));
+    slot_write(0, slot, B_RATE, rate);
+    slot_write(0, slot, B_DEPTH, depth);
+    slot_write(0, slot, B_GAP, {16'(gap_max_bytes), 16'(gap_min_bytes)});
+    slot_len_min[slot] = len_min;
+    slot_len_max[slot] = len_max;
+    slot_gap_min[slot] = gap_min_bytes;
+    slot_gap_span[slot] = (gap_max_bytes < gap_min_bytes) ? 1 : gap_max_bytes - gap_min_bytes + 1;
+    slot_counted[slot] = 0;
+    slot_write(0, slot, B_CTRL, ctrl_word(1, gap_mode, 200 + slot));
+    slot_gap_active[slot] = gap_mode;
+    if (gap_mode) draw_0(slot);
+  endtask
+
+  // a disabled slot makes no draw
+  task automatic pool_slot_off(int slot, bit gap_mode);
+    slot_write(0, slot, B_CTRL, ctrl_word(0, gap_mode, 200 + slot));
+    slot_gap_active[slot] = 0;
+  endtask
+
+  function automatic int jobs_of(int slot);
+    int count = 0;
+    for (int i = 0; i < pool[0].size(); i++) if (pool[0][i].slot == slot) count++;
+    for (int i = 0; i < staged_0.size(); i++) if (staged_0[i].slot == slot) count++;
+    if (be_head_valid[0] && int'(be_head_slot[0]) == slot) count++;
+    return count;
+  endfunction
+
+  // the frames of a disabled slot leave within the limit
+  task automatic drain(int slot, int limit);
+    int waited = 0;
+    while (jobs_of(slot) != 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (jobs_of(slot) != 0) begin
+      $error("%0d frames of disabled slot %0d still waiting after %0d cycles", jobs_of(slot), slot,
+             limit);
+      errors++;
     end
   endtask
 
@@ -1096,6 +1195,135 @@ module tb;
     if (requests_seen[5] < 5) begin
       $error("requests did not resume after reset");
       errors++;
+    end
+    slot_write(1, 5, B_CTRL, ctrl_word(0, 0, 105));
+
+    // From here port 0 runs through the pool, and its random source starts from the seed again.
+    pool_mode = 1;
+    source_0 = 32'h2545_F491;
+
+    // A slot whose 9,216-byte frames never fit between time-triggered frames 2,500 ns apart
+    // (2,963 ns by the guard band) is never admitted, and a slot of 64-byte frames beside it keeps
+    // its rate of one frame per 64 cycles.
+    begin
+      automatic int first = cycle + 100;
+      automatic int frames_before;
+      automatic int measured = 12_000;
+      automatic int want = measured / 64;
+      automatic int admit_before;
+      for (int i = 0; i < 60; i++) begin
+        tt_list.push_back(tt_at(first + int'(longint'(i) * 2_500_000 / PS_PER_CYCLE), 64, 0));
+      end
+      pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
+      repeat (4000) @(posedge clk);
+      pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
+      repeat (2000) @(posedge clk);
+      frames_before = started_frames[3];
+      admit_before = admit_seen[0][5];
+      repeat (measured) @(posedge clk);
+      $display("frames that never fit: slot 3 started %0d frames in %0d cycles (rate %0d), slot 5 %0d admitted cycles, %0d jobs waiting",
+               started_frames[3] - frames_before, measured, want, admit_seen[0][5], jobs_of(5));
+      if (started_frames[3] - frames_before < want * 9 / 10) begin
+        $error("a slot of frames that never fit held back the slot beside it");
+        errors++;
+      end
+      if (admit_seen[0][5] != admit_before || started_frames[5] != 0 || jobs_of(5) == 0) begin
+        $error("frames that never fit were admitted, or none waited");
+        errors++;
+      end
+      pool_slot_off(3, 0);
+      wait_tt_done();
+      // with no time-triggered frame ahead the long frames leave an idle port
+      repeat (4000) @(posedge clk);
+      $display("idle port: %0d frames of 9,216 bytes", started_frames[5]);
+      if (started_frames[5] < 2) begin
+        $error("9,216-byte frames held back on an idle port");
+        errors++;
+      end
+      pool_slot_off(5, 0);
+      drain(5, 10_000);
+    end
+
+    // A long random gap beside a token bucket: the bucket slot keeps 2 bytes a cycle, and the gap
+    // slot starts every ceil((256 + 20 + 16,000) / 8) = 2,035 words or a frame later.
+    begin
+      automatic int measured = 23_000;
+      automatic longint bytes_before;
+      automatic int frames_before;
+      pool_slot(2, 0, 128, 2128, 0, 0, 256, 256);
+      pool_slot(4, 1, 0, 0, 16_000, 16_000, 256, 256);
+      repeat (3000) @(posedge clk);
+      bytes_before = started_bytes[2];
+      frames_before = started_frames[4];
+      repeat (measured) @(posedge clk);
+      $display("long gap beside a bucket: slot 2 %0d bytes in %0d cycles, slot 4 %0d frames",
+               started_bytes[2] - bytes_before, measured, started_frames[4] - frames_before);
+      if (started_bytes[2] - bytes_before < longint'(measured) * 2 * 9 / 10) begin
+        $error("a long random gap held back the token bucket slot beside it");
+        errors++;
+      end
+      if (started_frames[4] - frames_before < measured / 2035 - 1) begin
+        $error("random gap slot sent fewer frames than its gap allows");
+        errors++;
+      end
+      pool_slot_off(2, 0);
+      pool_slot_off(4, 1);
+      drain(2, 2000);
+      drain(4, 3000);
+    end
+
+    // A random gap slot disabled with GAP_MODE kept: its frames leave without a gap, it draws
+    // nothing, not even for a register write, and the port's other slots carry on.
+    begin
+      automatic int left;
+      automatic int off_cycle;
+      automatic int checked_before;
+      automatic longint bytes_before;
+      pool_slot(6, 1, 0, 0, 2000, 2400, 64, 264);
+      repeat (7800) @(posedge clk);
+      // off between two draws: ten cycles after a start, with the next frame some 250 words away
+      begin
+        automatic int seen = started_frames[6];
+        wait (started_frames[6] != seen);
+      end
+      repeat (10) @(posedge clk);
+      pool_slot_off(6, 1);
+      off_cycle = cycle;
+      left = jobs_of(6);
+      slot_write(0, 6, B_GAP, {16'd900, 16'd800});
+      while (jobs_of(6) != 0 && cycle < off_cycle + 200) @(posedge clk);
+      $display("gap slot disabled: %0d frames, %0d left at the write, %0d still waiting after %0d cycles",
+               started_frames[6], left, jobs_of(6), cycle - off_cycle);
+      if (left == 0 || jobs_of(6) != 0) begin
+        $error("frames of a disabled random gap slot waited for a gap");
+        errors++;
+      end
+      checked_before = gap_checked;
+      pool_slot(7, 1, 0, 0, 300, 600, 64, 64);
+      gap_exact[7] = 1;
+      repeat (5000) @(posedge clk);
+      pool_slot_off(7, 1);
+      $display("gap slot after it: %0d gaps checked against the reference draws",
+               gap_checked - checked_before);
+      if (gap_checked - checked_before < 50) begin
+        $error("too few gaps checked after the disabled slot");
+        errors++;
+      end
+      drain(7, 2000);
+      pool_slot(2, 0, 256, 4000, 0, 0, 64, 1518);
+      repeat (1000) @(posedge clk);
+      bytes_before = started_bytes[2];
+      repeat (11_700) @(posedge clk);
+      $display("token bucket slot after it: %0d bytes in 11,700 cycles", started_bytes[2] - bytes_before);
+      if (started_bytes[2] - bytes_before < 11_700 * 4 * 9 / 10) begin
+        $error("the port stopped after a random gap slot was disabled");
+        errors++;
+      end
+      pool_slot_off(2, 0);
+    end
+    if (gap_early != 0 || gap_late != 0 || gap_in_flight != 0) begin
+      $error("random gaps: %0d early, %0d late, %0d admitted with a frame in flight", gap_early,
+             gap_late, gap_in_flight);
     end
 
     if (tt_late != 0) begin
