@@ -242,55 +242,44 @@ bind stg_replay_emit stg_replay_emit_cover u_cover (
 );
 
 module stg_replay_guard_cover (
-  input logic                                clk,
-  input logic                                rst_n,
-  input stg_pkg::stg_next_t                  cal_next,
-  input logic [stg_pkg::NEXT_SOURCES-1:0]    source_first,
-  input logic                                head_steady,
-  input logic                                in_time,
-  input logic                                gap_ok,
-  input logic                                step_valid,
-  input logic                                step_q,
-  input logic                                fits
+  input logic                                           clk,
+  input logic                                           rst_n,
+  input stg_pkg::stg_next_t [stg_pkg::NEXT_SOURCES-1:0] sources,
+  input logic                                           window_closed,
+  input logic                                           waiting
 );
   import stg_pkg::*;
 
   // the calendar source, which carries the replay's next time while the replay is active
   localparam int unsigned CAL_SOURCE = 3;
 
-  stg_next_t cal_next_q;
-  logic      unknown_q;
+  logic [1:0] unknown_q;
 
-  // the guard band compares the bounds of the word before
+  // Only the replay reports a present time of zero, which stands for a time not yet known. The
+  // calendar reports at least the current word. The admission's window is two cycles behind.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cal_next_q <= '0;
+      unknown_q <= '0;
     end else begin
-      cal_next_q <= cal_next;
+      logic [NEXT_SOURCES-1:0] present;
+      for (int i = 0; i < NEXT_SOURCES; i++) begin
+        present[i] = sources[i].valid;
+      end
+      unknown_q <= {unknown_q[0], next_first(present) == NEXT_SOURCES'(1) << CAL_SOURCE &&
+                    sources[CAL_SOURCE].sched == '0};
     end
   end
 
-  // Only the replay reports a present time of zero, which stands for a time not yet known. The
-  // calendar reports at least the current word.
-  assign unknown_q = cal_next_q.valid && cal_next_q.sched == '0;
-
   replay_unknown_holds_background :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    head_steady && in_time && gap_ok && !step_valid && !step_q && !fits
-    && source_first == NEXT_SOURCES'(1) << CAL_SOURCE && unknown_q);
+  cover property (@(posedge clk) disable iff (!rst_n) unknown_q[1] && window_closed && waiting);
 
 endmodule
 
-// the background frame held back is seen only in the guard band of the port
-bind stg_bg_engine stg_replay_guard_cover u_replay_cover (
+// a background job held back in the pool while the replay's next time is unknown
+bind stg_bg_admit stg_replay_guard_cover u_replay_cover (
   .clk(clk),
   .rst_n(rst_n),
-  .cal_next(cal_next),
-  .source_first(source_first),
-  .head_steady(head_steady),
-  .in_time(in_time),
-  .gap_ok(gap_ok),
-  .step_valid(step_valid),
-  .step_q(step_q),
-  .fits(fits)
+  .sources(sources),
+  .window_closed(build_limit_q == '0),
+  .waiting(jobs != '0)
 );
