@@ -40,7 +40,7 @@ Units
        request stage and job stage shared by all ports, stream commit
    * - ``stg_bg``
      - 4 engines
-     - Background slots with token bucket or random gap, guard band
+     - Background slots with token bucket or random gap, admission of pool jobs, guard band
    * - ``stg_hdr``
      - 1, with 4 lane front ends
      - Template byte and layout memories, template fetch, field placement, length fields,
@@ -446,10 +446,38 @@ of a step or the word after it, and a forward step also moves TL past the allowe
 registers its own bound as well, which keeps the record queue read off the grant path.
 
 Each slot may have two requests outstanding, which lets one slot keep up with 64-byte frames
-across the job latency. A free-running 64-cycle counter refills slot s when it equals s, and a
-refill that meets a charge waits one cycle. The random gaps of a port come from one xorshift32
-source, drawn one slot at a time with the multiply (x * span) >> 32 done one byte of x a cycle.
-The gap is counted in whole idle words after the MAC's minimum gap.
+across the job latency. The engine counts a request from the cycle it is made until ``be_take``
+of its slot or a dropped ``be_done``, and keeps the port's total, so eligibility is a compare of
+that total and of the count of enabled slots with none outstanding. A free-running 64-cycle
+counter refills slot s when it equals s, and a refill that meets a charge waits one cycle. The
+random gaps of a port come from one xorshift32 source, drawn one slot at a time with the multiply
+(x * span) >> 32 done one byte of x a cycle. Each slot keeps the rest of its gap as an 18-bit
+signed byte count. ``be_start`` of its frame sets it to L + 20, from ``be_head_len`` and
+``be_head_slot`` of that cycle, and a write sets it to 0. It falls by 8 every cycle and rises by g
+when the draw ends, and it stops at -2^17, which stays negative whatever gap is added. A registered
+bit per slot says that the gap has passed, so the grant only selects it by the head's slot.
+
+Admission
+~~~~~~~~~
+
+``stg_bg_admit``, one per engine, forms the registered ``be_admit``. Per slot it keeps the guard
+band duration D, the build time and their sum for the slot's jobs in the pool, at most two, added
+by ``be_done`` and removed by ``be_take``, and the count of its frames taken and not started. Per
+port it keeps Q, the sum of D over the frames taken and not started, and the words left of the
+background frame on the wire, which ``mac_start_ok`` clears. The window takes the first present of
+the four guard band sources, and TL, into one register stage, forms t - TL saturated to 13 bits in
+the next, and registers two limits, the window less 14 ns and the window capped at the lookahead
+less 14 ns. Each slot compares its build time plus D with the first and Q plus D with the second,
+in 13 to 15 bits, and the vector is registered. A take clears it for the next cycle, which gives
+the accounts that cycle to take the frame in, and ``step_valid`` closes it in the event word.
+
+The build time is 19 cycles plus one per 16 bytes of the frame, from admission to a head that the
+guard band can grant with the lane free. It was measured in simulation of the top level, with
+background frames of 129 to 9,170 bytes sent one at a time beside a calendar. From ``be_take`` to
+the cycle in which the BE head was valid, primed and steady for three cycles took 17 or 18 cycles
+plus ceil(L / 16) in all 54 frames, and the pool's offer register adds one cycle from
+``be_admit`` to the take. A lane busy with other frames, or with time-triggered jobs, makes the
+frame later than this, and the head then waits for its window under the guard band.
 
 Time step
 ~~~~~~~~~

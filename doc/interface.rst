@@ -925,7 +925,8 @@ Background
 ~~~~~~~~~~
 
 Slot k of port p is at 0x00_3000 + 0x100 x p + 0x10 x k. Slot registers are live, not double
-copied, and a write applies from the next request of the slot.
+copied. A write applies from the next request of the slot, and to admission and frame starts from
+the next word.
 
 .. list-table::
    :header-rows: 1
@@ -1982,9 +1983,13 @@ adjustment that makes a cycle shorter than its frames does the same and needs no
 Background frames
 ~~~~~~~~~~~~~~~~~
 
-Background frames of a port leave in the order their jobs were made. The head background frame
-starts in word w only when no time-triggered frame is due in w, the wire allows it, the random gap
-of its slot has passed, and the guard band allows it. Background frames are not flagged late.
+Background jobs of a port wait in a pool of eight until their slot admits them, under
+`Background traffic`_, and their frames are built and leave in the order the jobs left the pool.
+Frames of one stream leave in the order their jobs were made, and so in sequence-number order, and
+so do the frames of one slot. Frames of different slots or streams may leave in another order. The
+head background frame starts in word w only when no time-triggered frame is due in w, the wire
+allows it, the guard band allows it, and the random gap of its slot has passed if the slot is
+enabled in random gap mode at that time. Background frames are not flagged late.
 
 The guard band lets a background frame of length L start in word w only when the next
 time-triggered frame of the port has a scheduled time t with::
@@ -2006,9 +2011,38 @@ Background traffic
 
 Each port has eight background slots. A slot names a stream of the background class on the same
 port, whose requests are otherwise dropped and counted, and paces it by a token bucket or by a
-random gap. An enabled slot is eligible for a request when it has fewer than two requests
-outstanding and, in token bucket mode, its bucket is not negative. Eligible slots of a port are
-served round robin. A request is outstanding until its job is made or it is dropped.
+random gap. A request is outstanding from the cycle the slot makes it until its job leaves the
+port's pool or the request is dropped. An enabled slot is eligible for a request when, in token
+bucket mode, its bucket is not negative, and either it has no request outstanding and the port has
+fewer than eight, or it has one outstanding and the port's outstanding requests plus its other
+enabled slots with none outstanding are fewer than eight. Eligible slots of a port are served round
+robin. A slot therefore has at most two requests outstanding, the pool never overflows, and an
+enabled slot with nothing outstanding always finds a place.
+
+Admission
+   A job leaves the pool only when its slot admits it. Slot s admits its oldest job in the pool, of
+   length L, in word w when all of these hold:
+
+   * B + D + 14 <= t - W and Q + D + 14 <= min(t - W, 4,000), in ns.
+   * If s is enabled in random gap mode, its gap is drawn, no frame of s has left the pool without
+     starting, and the rest of its gap, L + 20 + g less 8 bytes for each word counted under
+     Random gap below, is at most 8 x (19 + ceil(L / 16)) bytes.
+   * No job left the pool in word w - 1, and neither w nor w - 1 is the event word of a step.
+
+   D is the guard band's duration of the frame, ceil(41 x floor((L + 34) / 8) / 16). B is its
+   build time, ceil(41 x (19 + ceil(L / 16)) / 16), the time from admission to a frame ready at the
+   head of its buffer when the lane is free. Q is the sum of D over the background frames that
+   have left the pool and not started, plus ceil(41 x R / 16) for the R words of a background frame
+   and its gap that are still to come on the wire, counted from its start and zero once the wire
+   is free. The next time-triggered frame t is taken as the guard band takes it, and with no such
+   frame the first condition holds and the second reads Q + D + 14 <= 4,000. t and W are those of
+   word w - 3, and the 14 ns allow for these three words and for the guard band's own allowance. Q
+   and the rest of the gap are those of word w - 1. A frame admitted under these rules can start
+   at the head without waiting for a later window, unless the lane is busy with other frames or a
+   time-triggered frame appears that was not yet visible.
+
+   A frame whose D never fits between two time-triggered frames is never admitted while they run.
+   It waits in the pool and holds back no other slot, and its template stays busy meanwhile.
 
 Token bucket
    The bucket is a signed byte count, zero after a core reset. Slot k gains ``B_RATE`` bytes in
@@ -2023,16 +2057,24 @@ Token bucket
 Mode change
    A request keeps the pacing mode in force when it was made, and jobs of requests made in random
    gap mode are not charged to the bucket. After a write changes ``GAP_MODE``, the slot makes no
-   request until its requests made in the other mode are no longer outstanding.
+   request until its requests made in the other mode are no longer outstanding. Admission and the
+   start of a frame follow the mode in force when they are checked.
 
 Random gap
    The slot draws a gap g from the port's background random source in [``B_GAP`` min, ``B_GAP``
-   max], or takes the minimum when the maximum is below it. It draws when it is enabled in this
-   mode, after any write to its registers, and after every frame start on the port that was
-   decided while its head frame was granted, which is its own start or a time-triggered frame that
-   went first. When several slots need a draw at once, the lowest-numbered slot draws first. The
-   head frame of the slot starts only after ceil(g / 8) words in which the port could have started
-   a frame, counted from the first word that the gap rule under `Wire timing`_ allows.
+   max], or takes the minimum when the maximum is below it. It draws while it is enabled in this
+   mode, after every write to its registers and after every start of one of its own frames. A
+   cause of a draw that comes while the slot's previous draw is still waiting or being made takes
+   no draw of its own. When several slots need a draw at once, the lowest-numbered slot draws
+   first. A disabled slot makes no draw, and its frames that are already built or in the pool start
+   without a gap, as do those of a slot no longer in random gap mode.
+
+   The gap of the slot has passed in word w when at least ceil((L + 20 + g) / 8) words have passed
+   since the start word of its previous frame of length L, whatever other frames use the wire in
+   between. After a write to its registers the count restarts from the word of the write with
+   L + 20 taken as 0. When a start and a write fall in one word, the start counts. The 20 bytes are
+   the preamble and the smallest interframe gap, so a slot alone on the wire leaves about g idle
+   bytes beyond the smallest gap.
 
 Time step
 ---------
@@ -2806,7 +2848,8 @@ Concurrent requests
    * - Receive frame arriving while the clock is set or stepped
      - Its arrival time and epoch are those of its start word, as the time line gives them
    * - Background slot write while the slot has a request outstanding
-     - The outstanding request completes with the old settings
+     - The request keeps the stream and pacing mode it was made with. Its job is admitted, and its
+       frame starts, under the settings in force when each is checked.
    * - Time step while a step sequence runs
      - The sequences restart, and each frame is flushed and counted once
    * - Time step while a calendar commit is pending

@@ -10,7 +10,11 @@ Limitations
 
 * The guard band uses the worst-case gap after a background frame rather than the actual deficit
   idle count, and it compares bounds registered one word earlier, so background fill is up to one
-  word per frame below the best possible (about 65 % of the wire in ``tt_exact``).
+  word per frame below the best possible. Admission adds to this. A frame is admitted only when it
+  ends before the next time-triggered frame, so a frame for the window after a time-triggered frame
+  is admitted once that frame has started and then needs its build time (19 cycles plus one per 16
+  bytes) before it can start. Admission also takes the window three words early with an allowance
+  of 14 ns.
 * Background building pauses while a step sequence runs and while the rewinds of any port are
   applied, because a commit may have moved a stream to another port or class. With four full TT
   buffers of 64-byte frames the rewinds take about 2,100 core cycles, so the first frames after
@@ -32,7 +36,8 @@ Limitations
   ``strm_commit_latency`` shows it and is listed as known failing. The bound of four words that it
   allows is taken from the specification's rule that the conditions are checked two words behind.
 * Writes to a retired template copy answer ``SLVERR`` for as long as a background job made from it
-  waits in its lane, which the guard band can make long. Software waits for the template's bit in
+  waits in the pool or its lane. A frame that never fits between the time-triggered frames of its
+  port waits in the pool for as long as they run. Software waits for the template's bit in
   ``M_TMPL_BUSY`` to clear.
 * The generator's counters clear only at core reset, because no clear register is defined for
   them. Software works with differences between snapshots. ``R_CLEAR`` clears the receive side

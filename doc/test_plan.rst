@@ -168,9 +168,16 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        in the new time line are built from the old copies
    * - ``stg_bg``
      - ``bg``
-     - Token bucket accounting, round robin, at most two requests outstanding per slot, random
-       gap draws, guard band decision against an exact model of the wire, falling next-TT bounds
-       and time steps forward and back, one during the rewind of another
+     - Token bucket accounting, round robin, at most two requests outstanding per slot and eight
+       per port against a model of the pool and lane, random gap draws and start-to-start
+       distances against the reference draws, guard band decision against an exact model of the
+       wire, falling next-TT bounds and time steps forward and back, one during the rewind of
+       another. Directed cases: 9,216-byte frames that never fit between time-triggered frames
+       2,500 ns apart are never admitted and leave once the port is idle, while a slot of 64-byte
+       frames beside them keeps its rate; a 16,000-byte random gap beside a token bucket of
+       2 bytes a cycle, which keeps its rate; a random gap slot disabled with ``GAP_MODE`` kept,
+       whose frames leave at once and which draws nothing, followed by a gap slot whose starts
+       follow the reference draws exactly and a token bucket slot at its rate
      - passes
    * - lane
      - ``lane``
