@@ -110,8 +110,8 @@ module stg_bg_engine #(
   logic                                           pick_valid;
   logic                                           req_take;
   logic                                           req_make;
-  logic        [        SLOTS-1:0]                made;
-  logic        [        SLOTS-1:0]                left;
+  logic        [        SLOTS-1:0]                asked;
+  logic        [        SLOTS-1:0]                taken;
 
   // random gaps
   draw_state_e                                    draw_state;
@@ -262,11 +262,11 @@ module stg_bg_engine #(
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      made[s] = req_make && (pick == SLOT_W'(s));
-      left[s] = 1'b0;
+      asked[s] = req_make && (pick == SLOT_W'(s));
+      taken[s] = 1'b0;
     end
     if (be_take_valid) begin
-      left[be_take.slot] = 1'b1;
+      taken[be_take.slot] = 1'b1;
     end
   end
 
@@ -284,8 +284,8 @@ module stg_bg_engine #(
       for (int s = 0; s < SLOTS; s++) begin
         logic dropped;
         dropped = be_done_valid && be_done.dropped && (be_done.slot == SLOT_W'(s));
-        pending[s] <= pending[s] + PENDING_W'(made[s]) - PENDING_W'(left[s]) - PENDING_W'(dropped);
-        ended = ended + OUTSTANDING_W'(left[s]) + OUTSTANDING_W'(dropped);
+        pending[s] <= pending[s] + PENDING_W'(asked[s]) - PENDING_W'(taken[s]) - PENDING_W'(dropped);
+        ended = ended + OUTSTANDING_W'(taken[s]) + OUTSTANDING_W'(dropped);
       end
       outstanding <= outstanding + OUTSTANDING_W'(req_make) - ended;
       if (req_make) begin
