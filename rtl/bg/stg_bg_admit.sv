@@ -32,12 +32,13 @@ module stg_bg_admit #(
   localparam int unsigned DUR_W = 13;
   localparam int unsigned WINDOW_W = 13;
   localparam int unsigned ROOM_W = WINDOW_W + 2;
+  // the frames in flight stay within the lookahead, at most 129 of 64 bytes
   localparam int unsigned INFLIGHT_W = 8;
   localparam int unsigned JOBS_MAX = 2;
   localparam int unsigned JOBS_W = $clog2(JOBS_MAX + 1);
   localparam logic [WINDOW_W-1:0] WINDOW_MAX = '1;
   localparam logic [WINDOW_W-1:0] CAP_NS = WINDOW_W'(CFG.lookahead_ns);
-  // cycles from a job's take to its frame primed at the head, without its lines
+  // cycles from admission to a head that can start with the lane free, besides one per 16 bytes
   localparam int unsigned BUILD_WORDS = 19;
   // the window is three words old when the pool acts on it, and the head grant keeps 6 ns
   localparam logic [WINDOW_W-1:0] ALLOW_NS = 14;
