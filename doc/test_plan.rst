@@ -177,6 +177,17 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - passes
    * - ``stg_strm``
      - ``strm``
+     - Background job pool: every offer against a model of the pool rules (the oldest job whose
+       slot is admitted and with no older job of its slot or stream, offered in the cycle after
+       the pick), the offered job unchanged until its take, the take report's slot and length,
+       and never more than eight requests outstanding a port. Directed cases: a slot not admitted
+       holds back no other slot, a stream's job in an admitted slot waits for its older job in
+       another slot, a slot's jobs in job order, and the oldest first whatever the slot numbers
+       (``pool_admission``); random admission on every port with the lane stalling
+       (``pool_random_admit``)
+     - passes
+   * - ``stg_strm``
+     - ``strm``
      - A backward step of 10 us across the change time T of a stream commit, placed in each of
        the ten words from six after to three before the word in which the commit completes
        without a step, and once three words before the time reaches T (``commit_step_sweep``).
@@ -196,9 +207,16 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - passes
    * - ``stg_bg``
      - ``bg``
-     - Token bucket accounting, round robin, at most two requests outstanding per slot, random
-       gap draws, guard band decision against an exact model of the wire, falling next-TT bounds
-       and time steps forward and back, one during the rewind of another
+     - Token bucket accounting, round robin, at most two requests outstanding per slot and eight
+       per port against a model of the pool and lane, random gap draws and start-to-start
+       distances against the reference draws, guard band decision against an exact model of the
+       wire, falling next-TT bounds and time steps forward and back, one during the rewind of
+       another. Directed cases: 9,216-byte frames that never fit between time-triggered frames
+       2,500 ns apart are never admitted and leave once the port is idle, while a slot of 64-byte
+       frames beside them keeps its rate; a 16,000-byte random gap beside a token bucket of
+       2 bytes a cycle, which keeps its rate; a random gap slot disabled with ``GAP_MODE`` kept,
+       whose frames leave at once and which draws nothing, followed by a gap slot whose starts
+       follow the reference draws exactly and a token bucket slot at its rate
      - passes
    * - lane
      - ``lane``

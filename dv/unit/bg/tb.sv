@@ -18,7 +18,7 @@ module tb;
       replay_burst: 16
   };
   localparam int unsigned P = CFG.ports;
-  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam int unsigned WATCHDOG = 2_300_000;
   localparam longint PS_PER_CYCLE = 2560;
   localparam longint START_NS = 64'd41_999_000_000;
   localparam int unsigned RATE_CYCLES = 200_000;
@@ -43,6 +43,19 @@ module tb;
   logic [P-1:0][SLOT_W-1:0] be_head_slot = '0;
   logic [P-1:0] mac_start_ok;
   logic [P-1:0] be_grant;
+  logic [P-1:0] be_start;
+  logic [P-1:0][CFG.be_slots-1:0] be_admit;
+  logic [P-1:0] be_take_valid;
+  stg_be_take_t [P-1:0] be_take;
+
+  // job pools of both ports: a job is offered when its slot admits it, and leaves when the lane
+  // is ready
+  logic [P-1:0] offer_valid = '0;
+  stg_be_take_t [P-1:0] offer = '0;
+  logic [P-1:0] lane_ready = '0;
+
+  assign be_take_valid = offer_valid & lane_ready;
+  assign be_take = offer;
 
   stg_bg #(
     .CFG(CFG)
@@ -66,7 +79,11 @@ module tb;
     .be_head_slot(be_head_slot),
     .mac_start_ok(mac_start_ok),
     .step_valid(bg_step.valid),
-    .be_grant(be_grant)
+    .be_grant(be_grant),
+    .be_start(be_start),
+    .be_admit(be_admit),
+    .be_take_valid(be_take_valid),
+    .be_take(be_take)
   );
 
   // port 0 drives a real mac, so the guard band is judged on the wire it protects
@@ -97,7 +114,8 @@ module tb;
     .launch_evt(launch_evt)
   );
 
-  assign mac_start_ok[1] = 1'b0;
+  // port 1 stands for a port whose wire is always free
+  assign mac_start_ok[1] = 1'b1;
 
   always #2 clk = ~clk;
   initial #1 rst_n = 1'b0;
@@ -211,7 +229,65 @@ module tb;
     return value;
   endfunction
 
-  // port 1: request stage model with random readiness and job latency
+  // Port 1: request stage model with random readiness and job latency, the pool, and a lane that
+  // starts each frame a few cycles after it leaves the pool.
+  typedef struct {
+    int slot;
+    int len;
+    int stream;
+  } pool_job_t;
+
+  pool_job_t pool[P][$];
+  pool_job_t staged_1[$];
+  int staged_1_at[$];
+  logic start_1 = 1'b0;
+  int admit_seen[P][CFG.be_slots];
+  bit pool_overflow[P];
+
+  // the pool's choice: the oldest job admitted by its slot with no older job of its slot or stream
+  function automatic int pool_pick(int port);
+    for (int i = 0; i < pool[port].size(); i++) begin
+      automatic bit blocked = 0;
+      for (int j = 0; j < i; j++) begin
+        if (pool[port][j].slot == pool[port][i].slot ||
+            pool[port][j].stream == pool[port][i].stream) begin
+          blocked = 1;
+        end
+      end
+      if (!blocked && be_admit[port][pool[port][i].slot]) return i;
+    end
+    return -1;
+  endfunction
+
+  // offer, take and the lane's readiness of one port, called once a cycle
+  task automatic pool_step(int port, output pool_job_t taken, output bit took);
+    took = 0;
+    if (pool[port].size() > BE_POOL_JOBS && !pool_overflow[port]) begin
+      $error("port %0d pool holds %0d jobs", port, pool[port].size());
+      pool_overflow[port] = 1;
+      errors++;
+    end
+    for (int s = 0; s < CFG.be_slots; s++) begin
+      if (be_admit[port][s]) admit_seen[port][s]++;
+    end
+    if (offer_valid[port] && lane_ready[port]) begin
+      for (int i = 0; i < pool[port].size(); i++) begin
+        if (pool[port][i].slot == int'(offer[port].slot)) begin
+          taken = pool[port][i];
+          pool[port].delete(i);
+          break;
+        end
+      end
+      took = 1;
+      offer_valid[port] <= 1'b0;
+    end else if (!offer_valid[port]) begin
+      automatic int i = pool_pick(port);
+      if (i >= 0) begin
+        offer_valid[port] <= 1'b1;
+        offer[port] <= '{slot: SLOT_W'(pool[port][i].slot), len: LEN_W'(pool[port][i].len)};
+      end
+    end
+  endtask
   int done_delay[$];
   stg_be_done_t done_queue[$];
   longint bytes_made[CFG.be_slots];
@@ -236,6 +312,14 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       be_done_valid[1] <= 1'b0;
+      offer_valid[1] <= 1'b0;
+      lane_ready[1] <= 1'b0;
+      start_1 <= 1'b0;
+      done_queue.delete();
+      done_delay.delete();
+      pool[1].delete();
+      staged_1.delete();
+      staged_1_at.delete();
     end else begin
       be_done_valid[1] <= 1'b0;
       if (be_req_valid[1] && be_req_ready[1]) begin
@@ -269,11 +353,32 @@ module tb;
           be_done_valid[1] <= 1'b1;
           be_done[1] <= d;
           if (count_bytes && !d.dropped) bytes_made[d.slot] += d.len;
-          if (!d.dropped) jobs_made[d.slot]++;
+          if (!d.dropped) begin
+            jobs_made[d.slot]++;
+            pool[1].push_back('{slot: int'(d.slot), len: int'(d.len), stream: 100 + int'(d.slot)});
+          end
           break;
         end
       end
       be_req_ready[1] <= ($urandom_range(0, 9) < 7);
+      begin
+        automatic pool_job_t job;
+        automatic bit took;
+        pool_step(1, job, took);
+        lane_ready[1] <= ($urandom_range(0, 9) < 7);
+        if (took) begin
+          staged_1.push_back(job);
+          staged_1_at.push_back(cycle + $urandom_range(2, 20));
+        end
+      end
+      start_1 <= 1'b0;
+      if (staged_1.size() != 0 && staged_1_at[0] <= cycle) begin
+        start_1 <= 1'b1;
+        be_head_len[1] <= LEN_W'(staged_1[0].len);
+        be_head_slot[1] <= SLOT_W'(staged_1[0].slot);
+        void'(staged_1.pop_front());
+        void'(staged_1_at.pop_front());
+      end
     end
   end
 
@@ -304,6 +409,11 @@ module tb;
 
   tt_frame_t tt_list[$];
   int tt_head = 0;
+  bit tt_due_q = 0;
+
+  // the start the sequencer decides in this cycle
+  assign be_start[0] = be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !tt_due_q;
+  assign be_start[1] = start_1;
   bit lower_bounds = 0;
   int bounds_lowered = 0;
   bit step_event = 0;
@@ -334,6 +444,49 @@ module tb;
   logic [31:0] gap_model = 32'h2545_F491;
   int gap_want = 0;
   int gap_mismatch = 0;
+  int gap_slot = 1;
+  int gap_min = 100;
+  int gap_span = 301;
+
+  // Port 0 answers requests in one of two ways. Directly, a request of be_slot is answered when
+  // the head is free, and its job leaves the pool at once whatever the admission, so the guard
+  // band sees the head frames it is given. Through the pool, every request is answered at once
+  // with a length in its slot's range, the pool follows the admission, and the lane builds one
+  // frame at a time and shows it at the head LANE_CYCLES plus a cycle per 16 bytes after its take.
+  // This lane is faster than the engine's estimate, so a random gap slot alone on the wire starts
+  // in the word its gap passes when the gap is longer than the build of its next frame.
+  localparam int unsigned LANE_CYCLES = 8;
+  int waiting_0[$];
+  bit pool_mode = 0;
+  int slot_len_min[CFG.be_slots];
+  int slot_len_max[CFG.be_slots];
+  int direct_state = 0;
+  pool_job_t direct_job;
+  pool_job_t staged_0[$];
+  int staged_0_at[$];
+  int lane_free_at = 0;
+  int started_frames[CFG.be_slots];
+  longint started_bytes[CFG.be_slots];
+  int last_start[CFG.be_slots];
+  int last_len[CFG.be_slots];
+  // pool mode: each slot's pacing as written, and the reference random source of port 0
+  bit slot_gap_active[CFG.be_slots];
+  int slot_gap_min[CFG.be_slots];
+  int slot_gap_span[CFG.be_slots];
+  int slot_gap[CFG.be_slots];
+  bit slot_counted[CFG.be_slots];
+  bit gap_exact[CFG.be_slots];
+  logic [31:0] source_0 = 32'h2545_F491;
+  int gap_early = 0;
+  int gap_late = 0;
+  int gap_checked = 0;
+  int gap_in_flight = 0;
+
+  // a draw of the reference source for a slot, by the rule of the random gap
+  function automatic void draw_0(int slot);
+    source_0 = xorshift(source_0);
+    slot_gap[slot] = slot_gap_min[slot] + int'((longint'(source_0) * slot_gap_span[slot]) >> 32);
+  endfunction
 
   // reference draw, written from the rule: three shifts of one 32-bit word
   function automatic logic [31:0] xorshift(logic [31:0] x);
@@ -347,13 +500,30 @@ module tb;
     if (!rst_n) begin
       launch_valid <= 1'b0;
       word_valid <= 1'b0;
+      be_head_valid[0] <= 1'b0;
+      be_done_valid[0] <= 1'b0;
+      be_req_ready[0] <= 1'b0;
+      offer_valid[0] <= 1'b0;
+      lane_ready[0] <= 1'b0;
+      direct_state = 0;
+      waiting_0.delete();
+      pool[0].delete();
+      staged_0.delete();
+      staged_0_at.delete();
+      lane_free_at = 0;
     end else begin
       // values seen now belong to the cycle just decided
       automatic int decided = cycle - 1;
       automatic bit tt_due = (tt_head < tt_list.size()) &&
           (tt_list[tt_head].sched_ns < word_ns(decided + 1));
+      if (tt_due != tt_due_q) begin
+        $error("time-triggered due %0d in cycle %0d, the start output had %0d", tt_due, decided,
+               tt_due_q);
+        errors++;
+      end
       launch_valid <= 1'b0;
       word_valid <= 1'b0;
+      be_done_valid[0] <= 1'b0;
       if (mac_start_ok[0]) idle_run++;
       if (words_left != 0) begin
         word_valid <= 1'b1;
@@ -388,16 +558,22 @@ module tb;
         word_valid <= 1'b1;
         word <= {$urandom, $urandom};
         words_left = (int'(be_head_len[0]) - 4 + 7) / 8 - 1;
-        if (fixed_gap) begin
+        if (fixed_gap && int'(be_head_slot[0]) == gap_slot) begin
           fixed_samples++;
-          if (idle_run != 200 / 8 + 1) fixed_wrong++;
+          if (decided - last_start[gap_slot] != (last_len[gap_slot] + 20 + 200 + 7) / 8) begin
+            fixed_wrong++;
+          end
         end
-        if (measure_gap) begin
+        if (measure_gap && int'(be_head_slot[0]) == gap_slot) begin
+          // the gap has passed ceil((L + 20 + g) / 8) words after the previous start of the slot
+          automatic int want_words;
           gap_model = xorshift(gap_model);
-          gap_want = 100 + int'((longint'(gap_model) * 301) >> 32);
-          if (idle_run != (gap_want + 7) / 8 + 1) begin
-            if (gap_mismatch == 0) begin
-              $display("gap %0d: %0d idle words, %0d bytes drawn", gap_samples, idle_run, gap_want);
+          gap_want = gap_min + int'((longint'(gap_model) * gap_span) >> 32);
+          want_words = (last_len[gap_slot] + 20 + gap_want + 7) / 8;
+          if (decided - last_start[gap_slot] != want_words) begin
+            if (gap_mismatch < 3) begin
+              $display("gap %0d: start %0d words after the last, %0d bytes drawn, %0d words due",
+                       gap_samples, decided - last_start[gap_slot], gap_want, want_words);
             end
             gap_mismatch++;
           end
@@ -408,23 +584,171 @@ module tb;
         end
         idle_run = 0;
         be_sent++;
+        if (pool_mode && slot_gap_active[be_head_slot[0]]) begin
+          automatic int slot = int'(be_head_slot[0]);
+          automatic int want_words = (last_len[slot] + 20 + slot_gap[slot] + 7) / 8;
+          // the first frame after a write counts from the write, which is not checked here
+          if (slot_counted[slot]) begin
+            gap_checked++;
+            if (decided - last_start[slot] < want_words) begin
+              $error("slot %0d started %0d words after its last frame, its gap needs %0d", slot,
+                     decided - last_start[slot], want_words);
+              gap_early++;
+              errors++;
+            end else if (gap_exact[slot] && decided - last_start[slot] != want_words) begin
+              $error("slot %0d started %0d words after its last frame, alone it is due after %0d",
+                     slot, decided - last_start[slot], want_words);
+              gap_late++;
+              errors++;
+            end
+          end
+          slot_counted[slot] = 1;
+          draw_0(slot);
+        end
+        started_frames[be_head_slot[0]]++;
+        started_bytes[be_head_slot[0]] += be_head_len[0];
+        last_start[be_head_slot[0]] = decided;
+        last_len[be_head_slot[0]] = int'(be_head_len[0]);
         if (rewinding) be_in_rewind++;
         be_last = decided;
         be_head_valid[0] <= 1'b0;
         be_pause = 2;
-      end else if (!be_head_valid[0] && be_offer) begin
+      end else if (!be_head_valid[0] && pool_mode) begin
+        if (staged_0.size() != 0 && staged_0_at[0] <= cycle) begin
+          be_head_valid[0] <= 1'b1;
+          be_head_len[0] <= LEN_W'(staged_0[0].len);
+          be_head_slot[0] <= SLOT_W'(staged_0[0].slot);
+          void'(staged_0.pop_front());
+          void'(staged_0_at.pop_front());
+        end
+      end else if (!be_head_valid[0] && (be_offer || direct_state != 0)) begin
         if (be_pause != 0) begin
           be_pause--;
         end else begin
-          be_head_valid[0] <= 1'b1;
-          be_head_len[0] <= LEN_W'(be_len_next != 0 ? be_len_next : random_len());
-          be_head_slot[0] <= SLOT_W'(be_slot);
+          direct_head();
         end
       end
+      port_0_requests();
       if (!mac_start_ok[0] && !launch_valid) idle_run = 0;
+      tt_due_q = (tt_head < tt_list.size()) && (tt_list[tt_head].sched_ns < word_ns(cycle + 1));
       present_next();
     end
   end
+
+  // head frame of be_slot on demand: job made, then taken, then at the head
+  task automatic direct_head();
+    case (direct_state)
+      0: begin
+        foreach (waiting_0[i]) begin
+          if (waiting_0[i] == be_slot) begin
+            direct_job = '{slot: be_slot, len: be_len_next != 0 ? be_len_next : random_len(),
+                           stream: 200 + be_slot};
+            waiting_0.delete(i);
+            be_done_valid[0] <= 1'b1;
+            be_done[0] <= '{slot: SLOT_W'(be_slot), len: LEN_W'(direct_job.len), dropped: 1'b0};
+            direct_state = 1;
+            break;
+          end
+        end
+      end
+      1: begin
+        offer_valid[0] <= 1'b1;
+        offer[0] <= '{slot: SLOT_W'(direct_job.slot), len: LEN_W'(direct_job.len)};
+        lane_ready[0] <= 1'b1;
+        direct_state = 2;
+      end
+      default: begin
+        offer_valid[0] <= 1'b0;
+        lane_ready[0] <= 1'b0;
+        be_head_valid[0] <= 1'b1;
+        be_head_len[0] <= LEN_W'(direct_job.len);
+        be_head_slot[0] <= SLOT_W'(direct_job.slot);
+        direct_state = 0;
+      end
+    endcase
+  endtask
+
+  task automatic port_0_requests();
+    pool_job_t job;
+    pool_job_t taken;
+    bit took;
+    if (be_req_valid[0] && be_req_ready[0]) waiting_0.push_back(int'(be_req[0].slot));
+    be_req_ready[0] <= 1'b1;
+    if (pool_mode) begin
+      if (waiting_0.size() != 0) begin
+        job.slot = waiting_0.pop_front();
+        job.len = $urandom_range(slot_len_min[job.slot], slot_len_max[job.slot]);
+        job.stream = 200 + job.slot;
+        be_done_valid[0] <= 1'b1;
+        be_done[0] <= '{slot: SLOT_W'(job.slot), len: LEN_W'(job.len), dropped: 1'b0};
+        pool[0].push_back(job);
+      end
+      pool_step(0, taken, took);
+      if (took && slot_gap_active[taken.slot]) begin
+        automatic int own = 0;
+        foreach (staged_0[i]) if (staged_0[i].slot == taken.slot) own++;
+        if (be_head_valid[0] && int'(be_head_slot[0]) == taken.slot) own++;
+        if (own != 0) begin
+          $error("random gap slot %0d left the pool with %0d frames of its own in flight",
+                 taken.slot, own);
+          gap_in_flight++;
+          errors++;
+        end
+      end
+      if (took) begin
+        staged_0.push_back(taken);
+        staged_0_at.push_back(cycle + LANE_CYCLES + (taken.len + 15) / 16);
+        lane_free_at = cycle + (taken.len + 15) / 16;
+      end
+      lane_ready[0] <= (lane_free_at <= cycle + 1);
+    end
+  endtask
+
+  // A slot of port 0 in pool mode, written disabled first so that only the enabling write can
+  // draw. frame lengths are chosen from [len_min, len_max].
+  task automatic pool_slot(int slot, bit gap_mode, int rate, int depth, int gap_min_bytes,
+                           int gap_max_bytes, int len_min, int len_max);
+    slot_write(0, slot, B_CTRL, ctrl_word(0, gap_mode, 200 + slot));
+    slot_write(0, slot, B_RATE, rate);
+    slot_write(0, slot, B_DEPTH, depth);
+    slot_write(0, slot, B_GAP, {16'(gap_max_bytes), 16'(gap_min_bytes)});
+    slot_len_min[slot] = len_min;
+    slot_len_max[slot] = len_max;
+    slot_gap_min[slot] = gap_min_bytes;
+    slot_gap_span[slot] = (gap_max_bytes < gap_min_bytes) ? 1 : gap_max_bytes - gap_min_bytes + 1;
+    slot_counted[slot] = 0;
+    slot_write(0, slot, B_CTRL, ctrl_word(1, gap_mode, 200 + slot));
+    slot_gap_active[slot] = gap_mode;
+    if (gap_mode) draw_0(slot);
+  endtask
+
+  // a disabled slot makes no draw
+  task automatic pool_slot_off(int slot, bit gap_mode);
+    slot_write(0, slot, B_CTRL, ctrl_word(0, gap_mode, 200 + slot));
+    slot_gap_active[slot] = 0;
+  endtask
+
+  function automatic int jobs_of(int slot);
+    int count = 0;
+    for (int i = 0; i < pool[0].size(); i++) if (pool[0][i].slot == slot) count++;
+    for (int i = 0; i < staged_0.size(); i++) if (staged_0[i].slot == slot) count++;
+    if (be_head_valid[0] && int'(be_head_slot[0]) == slot) count++;
+    return count;
+  endfunction
+
+  // the frames of a disabled slot leave within the limit
+  task automatic drain(int slot, int limit);
+    int waited = 0;
+    while (jobs_of(slot) != 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (jobs_of(slot) != 0) begin
+      $error("%0d frames of disabled slot %0d still waiting after %0d cycles", jobs_of(slot), slot,
+             limit);
+      errors++;
+    end
+  endtask
 
   // The next frame is reported by the first part of the path that holds it. With lower_bounds
   // set, the first present bound drops below the frame by a random amount each cycle, so it falls
@@ -508,6 +832,7 @@ module tb;
     step_offset += amount;
     tt_flushed += tt_list.size() - tt_head;
     tt_head = tt_list.size();
+    tt_due_q = 0;
     step_event = 1;
     rewinding = 1;
     steps_done++;
@@ -630,7 +955,9 @@ module tb;
       bucket_jobs = jobs_made[DIRECTED_SLOT] - jobs_before;
       $display("random gap, long frames: %0d requests; then token bucket: %0d jobs, %0d allowed",
                gap_requests, bucket_jobs, allowed);
-      if (gap_requests < 500) begin
+      // a frame of at most LEN_OVERSIZE bytes and no gap, then the next one admitted: at least one
+      // request in 1,233 words
+      if (gap_requests < 10_000 / ((LEN_OVERSIZE + 20 + 7) / 8 + 30) - 1) begin
         $error("random gap slot stopped requesting");
         errors++;
       end
@@ -708,6 +1035,9 @@ module tb;
     end
 
     // background only, nothing time-triggered ahead: any frame fits
+    slot_write(0, 2, B_RATE, 32'hFFFF);
+    slot_write(0, 2, B_DEPTH, 32'hFF_FFFF);
+    slot_write(0, 2, B_CTRL, ctrl_word(1, 0, 2002));
     be_offer = 1;
     be_slot = 2;
     repeat (20_000) @(posedge clk);
@@ -824,7 +1154,8 @@ module tb;
       $error("%0d of %0d gaps differ from the reference draw", gap_mismatch, gap_samples);
       errors++;
     end
-    if (gap_samples < 300 || gap_min_seen < 100 || gap_max_seen > 400 + 24 ||
+    // the idle bytes differ from the drawn gap by the rounding to words and the deficit idle count
+    if (gap_samples < 300 || gap_min_seen < 100 - 8 || gap_max_seen > 400 + 24 ||
         real'(gap_sum) / gap_samples < 240.0 || real'(gap_sum) / gap_samples > 280.0) begin
       $error("random gaps outside [100, 400] or off their mean");
       errors++;
@@ -864,6 +1195,135 @@ module tb;
     if (requests_seen[5] < 5) begin
       $error("requests did not resume after reset");
       errors++;
+    end
+    slot_write(1, 5, B_CTRL, ctrl_word(0, 0, 105));
+
+    // From here port 0 runs through the pool, and its random source starts from the seed again.
+    pool_mode = 1;
+    source_0 = 32'h2545_F491;
+
+    // A slot whose 9,216-byte frames never fit between time-triggered frames 2,500 ns apart
+    // (2,963 ns by the guard band) is never admitted, and a slot of 64-byte frames beside it keeps
+    // its rate of one frame per 64 cycles.
+    begin
+      automatic int first = cycle + 100;
+      automatic int frames_before;
+      automatic int measured = 12_000;
+      automatic int want = measured / 64;
+      automatic int admit_before;
+      for (int i = 0; i < 60; i++) begin
+        tt_list.push_back(tt_at(first + int'(longint'(i) * 2_500_000 / PS_PER_CYCLE), 64, 0));
+      end
+      pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
+      repeat (4000) @(posedge clk);
+      pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
+      repeat (2000) @(posedge clk);
+      frames_before = started_frames[3];
+      admit_before = admit_seen[0][5];
+      repeat (measured) @(posedge clk);
+      $display("frames that never fit: slot 3 started %0d frames in %0d cycles (rate %0d), slot 5 %0d admitted cycles, %0d jobs waiting",
+               started_frames[3] - frames_before, measured, want, admit_seen[0][5], jobs_of(5));
+      if (started_frames[3] - frames_before < want * 9 / 10) begin
+        $error("a slot of frames that never fit held back the slot beside it");
+        errors++;
+      end
+      if (admit_seen[0][5] != admit_before || started_frames[5] != 0 || jobs_of(5) == 0) begin
+        $error("frames that never fit were admitted, or none waited");
+        errors++;
+      end
+      pool_slot_off(3, 0);
+      wait_tt_done();
+      // with no time-triggered frame ahead the long frames leave an idle port
+      repeat (4000) @(posedge clk);
+      $display("idle port: %0d frames of 9,216 bytes", started_frames[5]);
+      if (started_frames[5] < 2) begin
+        $error("9,216-byte frames held back on an idle port");
+        errors++;
+      end
+      pool_slot_off(5, 0);
+      drain(5, 10_000);
+    end
+
+    // A long random gap beside a token bucket: the bucket slot keeps 2 bytes a cycle, and the gap
+    // slot starts every ceil((256 + 20 + 16,000) / 8) = 2,035 words or a frame later.
+    begin
+      automatic int measured = 23_000;
+      automatic longint bytes_before;
+      automatic int frames_before;
+      pool_slot(2, 0, 128, 2128, 0, 0, 256, 256);
+      pool_slot(4, 1, 0, 0, 16_000, 16_000, 256, 256);
+      repeat (3000) @(posedge clk);
+      bytes_before = started_bytes[2];
+      frames_before = started_frames[4];
+      repeat (measured) @(posedge clk);
+      $display("long gap beside a bucket: slot 2 %0d bytes in %0d cycles, slot 4 %0d frames",
+               started_bytes[2] - bytes_before, measured, started_frames[4] - frames_before);
+      if (started_bytes[2] - bytes_before < longint'(measured) * 2 * 9 / 10) begin
+        $error("a long random gap held back the token bucket slot beside it");
+        errors++;
+      end
+      if (started_frames[4] - frames_before < measured / 2035 - 1) begin
+        $error("random gap slot sent fewer frames than its gap allows");
+        errors++;
+      end
+      pool_slot_off(2, 0);
+      pool_slot_off(4, 1);
+      drain(2, 2000);
+      drain(4, 3000);
+    end
+
+    // A random gap slot disabled with GAP_MODE kept: its frames leave without a gap, it draws
+    // nothing, not even for a register write, and the port's other slots carry on.
+    begin
+      automatic int left;
+      automatic int off_cycle;
+      automatic int checked_before;
+      automatic longint bytes_before;
+      pool_slot(6, 1, 0, 0, 2000, 2400, 64, 264);
+      repeat (7800) @(posedge clk);
+      // off between two draws: ten cycles after a start, with the next frame some 250 words away
+      begin
+        automatic int seen = started_frames[6];
+        wait (started_frames[6] != seen);
+      end
+      repeat (10) @(posedge clk);
+      pool_slot_off(6, 1);
+      off_cycle = cycle;
+      left = jobs_of(6);
+      slot_write(0, 6, B_GAP, {16'd900, 16'd800});
+      while (jobs_of(6) != 0 && cycle < off_cycle + 200) @(posedge clk);
+      $display("gap slot disabled: %0d frames, %0d left at the write, %0d still waiting after %0d cycles",
+               started_frames[6], left, jobs_of(6), cycle - off_cycle);
+      if (left == 0 || jobs_of(6) != 0) begin
+        $error("frames of a disabled random gap slot waited for a gap");
+        errors++;
+      end
+      checked_before = gap_checked;
+      pool_slot(7, 1, 0, 0, 300, 600, 64, 64);
+      gap_exact[7] = 1;
+      repeat (5000) @(posedge clk);
+      pool_slot_off(7, 1);
+      $display("gap slot after it: %0d gaps checked against the reference draws",
+               gap_checked - checked_before);
+      if (gap_checked - checked_before < 50) begin
+        $error("too few gaps checked after the disabled slot");
+        errors++;
+      end
+      drain(7, 2000);
+      pool_slot(2, 0, 256, 4000, 0, 0, 64, 1518);
+      repeat (1000) @(posedge clk);
+      bytes_before = started_bytes[2];
+      repeat (11_700) @(posedge clk);
+      $display("token bucket slot after it: %0d bytes in 11,700 cycles", started_bytes[2] - bytes_before);
+      if (started_bytes[2] - bytes_before < 11_700 * 4 * 9 / 10) begin
+        $error("the port stopped after a random gap slot was disabled");
+        errors++;
+      end
+      pool_slot_off(2, 0);
+    end
+    if (gap_early != 0 || gap_late != 0 || gap_in_flight != 0) begin
+      $error("random gaps: %0d early, %0d late, %0d admitted with a frame in flight", gap_early,
+             gap_late, gap_in_flight);
     end
 
     if (tt_late != 0) begin
