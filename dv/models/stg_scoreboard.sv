@@ -20,6 +20,9 @@ package stg_sb_pkg;
     int     max_len;
     longint enable_word;
     longint bytes;
+    longint gap_word;
+    int     gap_bytes;
+    longint settled_word;
   } slot_cfg_t;
 
   // timestamp entry expected from a sent frame
@@ -147,6 +150,18 @@ package stg_sb_pkg;
     function void set_slot(int port, int k, slot_cfg_t cfg);
       slot[port][k] = cfg;
       slot[port][k].bytes = 0;
+      slot[port][k].gap_word = cfg.enable_word;
+      slot[port][k].gap_bytes = 0;
+      slot[port][k].settled_word = cfg.enable_word;
+    endfunction
+
+    // A slot write restarts the gap count in the word it reaches the core, which lies between the
+    // word it was issued and the word its response came back. Frames that start in that interval
+    // are neither checked nor counted from, so the check never depends on where the write landed.
+    function void slot_written(int port, int k, longint issued, longint answered);
+      slot[port][k].gap_word = issued;
+      slot[port][k].gap_bytes = 0;
+      slot[port][k].settled_word = answered;
     endfunction
 
     // a loopback run with planted faults counts them without failing the simulation
@@ -366,12 +381,19 @@ package stg_sb_pkg;
               fail(port, $sformatf("slot %0d sent %0d bytes by word %0d, its bucket allows %0d", k,
                                    slot[port][k].bytes, start_word, allowance));
             end
-          end else if (prev_valid[port] && prev_be[port]) begin
+          end else if (start_word >= slot[port][k].settled_word) begin
+            longint due;
+
+            // every word since the slot's own previous start counts, whoever used the wire
+            due = (slot[port][k].gap_bytes + slot[port][k].gap_min + 7) / 8;
             gap_checked[port]++;
-            if (start_word - free_word < (slot[port][k].gap_min + 7) / 8) begin
-              fail(port, $sformatf("slot %0d frame in word %0d, %0d words after the wire freed, gap minimum %0d bytes",
-                                   k, start_word, start_word - free_word, slot[port][k].gap_min));
+            if (start_word - slot[port][k].gap_word < due) begin
+              fail(port, $sformatf("slot %0d frame in word %0d, %0d words after word %0d, %0d due with gap minimum %0d bytes",
+                                   k, start_word, start_word - slot[port][k].gap_word, slot[port][k].gap_word, due,
+                                   slot[port][k].gap_min));
             end
+            slot[port][k].gap_word = start_word;
+            slot[port][k].gap_bytes = raw.size() + 20;
           end
         end
       end else begin

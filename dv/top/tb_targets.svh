@@ -3,6 +3,7 @@
                              int gap_max, int max_len);
     int unsigned base;
     slot_cfg_t cfg;
+    longint issued;
     base = WIN_BG_BASE + port * BG_PORT_STRIDE + k * BG_SLOT_STRIDE;
     cfg.en = 1;
     cfg.gap_mode = gap_mode;
@@ -17,7 +18,9 @@
     host.write_ok(22'(base + B_RATE), 32'(rate));
     host.write_ok(22'(base + B_DEPTH), 32'(depth));
     host.write_ok(22'(base + B_GAP), {16'(gap_max), 16'(gap_min)});
+    issued = word;
     host.write_ok(22'(base + B_CTRL), 32'(1 << B_CTRL_EN | gap_mode << B_CTRL_GAP_MODE | stream << B_CTRL_STREAM_LSB));
+    sb.slot_written(port, k, issued, word);
   endtask
 
   task automatic disable_slot(int port, int k);
