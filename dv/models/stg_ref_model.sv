@@ -26,8 +26,9 @@ package stg_ref_pkg;
     int              templates;
     int              entries;
 
-    // background frames built before a time step leave from staging and the lanes, so no more than
-    // this many bytes of them can follow the event word on a port
+    // background frames of a stream made before a time step leave from its port's pool, lane and
+    // staging ahead of its later frames, so no more than this many bytes of the stream can follow
+    // the event word before them
     longint          be_before_step_bytes;
 
     // background frames that can wait built on one port: a staging buffer full of runts, and two
@@ -48,7 +49,7 @@ package stg_ref_pkg;
 
     fixed_t          be_floor[int];
     be_copy_t        be_before_step[int][$];
-    longint          be_bytes_since_step[MAX_PORTS];
+    longint          be_bytes_since_step[int];
     stg_frame        prebuilt[string];
     stg_stream_state before_rewind[int];
     bit              mark_stream[int];
@@ -75,7 +76,7 @@ package stg_ref_pkg;
       streams = cfg.streams;
       templates = cfg.templates;
       entries = cfg.entries;
-      be_before_step_bytes = longint'(cfg.stage_bytes) + 2 * longint'(LEN_OVERSIZE);
+      be_before_step_bytes = longint'(cfg.stage_bytes) + longint'(BE_POOL_JOBS + 2) * longint'(LEN_OVERSIZE);
       staged_frames_max = int'(cfg.stage_bytes) / (LEN_RUNT - 4) + 2 * int'(cfg.be_slots);
       for (int p = 0; p < MAX_PORTS; p++) begin
         cal_admin[p] = new();
@@ -103,8 +104,8 @@ package stg_ref_pkg;
       held_copies.delete();
       held_count = 0;
       gaps.delete();
+      be_bytes_since_step.delete();
       for (int p = 0; p < MAX_PORTS; p++) begin
-        be_bytes_since_step[p] = 0;
         engine[p].reset();
         cal_oper[p] = null;
         cal_admin[p] = new();
@@ -235,7 +236,7 @@ package stg_ref_pkg;
     // after the step is seen; the floors were times of the old line and are dropped.
     function void settle(fixed_t done_before);
       foreach (desc_hist[stream]) keep_be_copies(stream, done_before);
-      for (int p = 0; p < MAX_PORTS; p++) be_bytes_since_step[p] = 0;
+      be_bytes_since_step.delete();
       be_floor.delete();
       prebuilt.delete();
       foreach (desc_hist[stream]) begin
@@ -622,7 +623,7 @@ package stg_ref_pkg;
         for (int i = 0; i < be_before_step[stream].size(); i++) begin
           be_copy_t c;
           c = be_before_step[stream][i];
-          if (be_bytes_since_step[c.desc.port()] > be_before_step_bytes) break;
+          if (be_bytes_since_step.exists(stream) && be_bytes_since_step[stream] > be_before_step_bytes) break;
           if (built_keys.exists(c.key)) continue;
           built_keys[c.key] = "";
           be_numberings(stream, c.desc, c.version, c.tmpl, '0, c.key, 1, saved, options);
@@ -672,7 +673,7 @@ package stg_ref_pkg;
     // carries a number of the old run, while the rewound number waits for the next frame built.
     function void accept_be(stg_frame f);
       stg_stream_state rewound;
-      be_bytes_since_step[f.port] += f.len;
+      be_bytes_since_step[f.stream] = (be_bytes_since_step.exists(f.stream) ? be_bytes_since_step[f.stream] : 0) + f.len;
 
       // a held frame leaves the stream's own state alone, and passes older held copies
       if (f.old_copy) begin
@@ -702,7 +703,8 @@ package stg_ref_pkg;
         before_rewind.delete(f.stream);
       end
 
-      // frames leave in the order their jobs were made, so older copies of the old line are passed
+      // frames of a stream leave in the order their jobs were made, so older copies of the old line
+      // are passed
       if (be_before_step.exists(f.stream)) begin
         int at;
         at = -1;
