@@ -283,6 +283,7 @@ module tb;
   `include "tb_copies.svh"
   `include "tb_random.svh"
   `include "tb_fixes.svh"
+  `include "tb_background.svh"
   `include "tb_rx.svh"
   `include "tb_rx_net.svh"
   `include "tb_replay.svh"

@@ -898,6 +898,7 @@
 `endif
     join
     if (!test_found) run_fix_test(name);
+    if (!test_found) run_background_test(name);
     if (!test_found) run_rx_test(name);
     if (!test_found) run_replay_test(name);
     if (!test_found) begin
