@@ -19,8 +19,9 @@ Limitations
   one port to time-triggered on another can carry its numbers out of order across the two ports.
   Its new-copy frames are built in the lookahead before T, so an old-copy frame that turns late
   afterwards, or an old-copy request scheduled within a few cycles of T that waits in its port's
-  queue, leaves after them (``move_late_order``). A background frame of the old copy that is still
-  staged when the first new-copy frame leaves is sent out of order too (``move_be_order``). A step
+  queue, leaves after them (``move_late_order``). A background frame of the old copy that still
+  waits in the pool or in staging when the first new-copy frame leaves is sent out of order too
+  (``move_be_order``). A step
   never sends a number twice: a flushed frame at or below the stream's launch mark becomes a gap
   (``move_late_step``). For a move from time-triggered to background, the new copy's requests are
   dropped until the old copy's frames below T have started or been flushed.
@@ -113,7 +114,7 @@ Checks with limits
   run once before the table was committed.
 * Frames of one stream can leave in another order than they were built when a stream commit moves
   the stream to another port or class, because frames of the old copy can leave late or wait in
-  background staging after frames of the new copy have left. The scoreboard takes the build order
+  the background pool or staging after frames of the new copy have left. The scoreboard takes the build order
   from the sequence numbers the frames carry. A frame that carries a later number than the model
   expects, by up to 308, makes the model set those numbers aside for background frames of the old
   copy, which are then matched against the state that copy left, or else build the stream's

@@ -199,11 +199,12 @@
     expect_true(frames.size() - first_new >= 6, $sformatf("%s: only %0d new-copy frames", name, frames.size() - first_new));
   endfunction
 
-  // Stream 4 is background on port 0 and moves to time-triggered on port 1. Port 0 sends a 64-byte
-  // time-triggered frame every 400 ns for the first 14 us of each 30 us cycle, so the guard band
-  // holds its 1,518-byte background frames there, and the stream's frames staged behind one of
-  // them wait until the quiet part. The change time lies 8 us into a cycle, and port 1 sends the
-  // new copy at 8.1, 8.6 and 9.1 us, before the old-copy frames that wait.
+  // Stream 4 is background on port 0 with 1,518-byte frames and moves to time-triggered on port 1.
+  // Port 0 sends a 64-byte time-triggered frame every 400 ns for the first 14 us of each 30 us
+  // cycle, so no 1,518-byte background frame fits there, and the two jobs that the stream's slot
+  // makes early in the cycle wait in the pool until the quiet part. The change time lies 8 us into
+  // a cycle, and port 1 sends the new copy at 8.1, 8.6 and 9.1 us, before the old-copy frames that
+  // wait.
   localparam longint MOVE_BE_CYCLE = 30_000;
   localparam longint MOVE_BE_DENSE = 14_000;
   localparam int     MOVE_BE_STREAM = 4;
@@ -231,7 +232,7 @@
     s.pay_mode = PAY_PRBS7;
     write_stream_desc(s);
     write_stream_desc(be_stream_cfg(1, 0, 0, 1518, 1518));
-    s = be_stream_cfg(MOVE_BE_STREAM, 0, 1, 100, 100);
+    s = be_stream_cfg(MOVE_BE_STREAM, 0, 1, 1518, 1518);
     write_stream_desc(s);
     s = stream_default(8, 1, 0, 64);
     write_stream_desc(s);
@@ -246,7 +247,7 @@
     sb.capture_stream[MOVE_BE_STREAM] = 1;
     start_traffic(2, swap);
     enable_slot(0, 0, 1, 0, 256, 4096, 0, 0, 1518);
-    enable_slot(0, 1, MOVE_BE_STREAM, 0, 64, 1024, 0, 0, 100);
+    enable_slot(0, 1, MOVE_BE_STREAM, 0, 128, 4096, 0, 0, 1518);
     run_until(swap + ns_fixed(2 * MOVE_BE_CYCLE));
 
     s = stream_default(MOVE_BE_STREAM, 1, 1, 100);
