@@ -146,6 +146,7 @@
     longint window;
     longint starts[$];
     longint gaps[$];
+    string spacing_text;
     real solo;
     real beside;
     real bucket;
@@ -177,13 +178,17 @@
     // slot B's starts, each a gap after the one before
     spacing = (BESIDE_LEN + 20 + BESIDE_GAP + 7) / 8;
     stream_starts(0, BESIDE_GAP_STREAM, gap_on, gap_on + window, starts);
-    for (int i = 1; i < starts.size(); i++) gaps.push_back(starts[i] - starts[i-1]);
+    spacing_text = "";
+    for (int i = 1; i < starts.size(); i++) begin
+      gaps.push_back(starts[i] - starts[i-1]);
+      spacing_text = {spacing_text, $sformatf(" %0d", gaps[$])};
+    end
     wanted = 1 + int'((window - (BESIDE_GAP / 8 + BESIDE_ALLOWANCE) - (gap_answered - gap_on)) /
                       (spacing + BESIDE_ALLOWANCE));
     $display("FIGURE bg_gap_beside_bucket slot A %0.3f bytes a cycle alone, %0.3f beside slot B, bucket %0.3f",
              solo, beside, bucket);
-    $display("FIGURE bg_gap_beside_bucket slot B frames %0d, spacing %p words, %0d to %0d allowed", starts.size(),
-             gaps, spacing, spacing + BESIDE_ALLOWANCE);
+    $display("FIGURE bg_gap_beside_bucket slot B frames %0d, spacing%s words, %0d to %0d allowed", starts.size(),
+             spacing_text, spacing, spacing + BESIDE_ALLOWANCE);
     expect_true(solo >= 0.95 * bucket,
                 $sformatf("bg_gap_beside_bucket: slot A alone sends %0.3f bytes a cycle, %0.3f by its bucket", solo,
                           bucket));
