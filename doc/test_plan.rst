@@ -66,7 +66,12 @@ byte, and checks the invariants on every frame:
   flushed frames are rewound;
 * every frame matches the configuration in force at its scheduled time;
 * no time-triggered frame leaves after its word unless it is flagged late;
-* no frame is lost or duplicated between the staging buffers and the wire.
+* no frame is lost or duplicated between the staging buffers and the wire;
+* a token-bucket slot has sent no more than its depth, its refills since it was enabled and two
+  of its longest frames;
+* a frame of a random-gap slot starts at least ceil((L + 20 + g) / 8) words after the slot's
+  previous frame of length L, with g the slot's minimum gap, and at least ceil(g / 8) words after
+  a write to the slot's registers.
 
 After each top-level run tshark decodes the pcap with IPv4 and UDP checksum validation on, and the
 run fails on any bad checksum that was not injected.
@@ -415,8 +420,8 @@ Every test runs on seed 1 unless the table names other seeds.
        copy continues from the number after the last one sent.
      - passes
    * - ``move_be_order``
-     - A BE stream on port 0 moves to TT on port 1 while the guard band holds a 1,518-byte
-       background frame with the stream's frames behind it. Old-copy and new-copy frames each rise
+     - A BE stream of 1,518-byte frames on port 0 moves to TT on port 1 while two of its jobs wait
+       in the pool for a window that fits them. Old-copy and new-copy frames each rise
        by one, the new copy starts after the old copy's last number, and old-copy frames leave
        after the first new-copy frame. The model must set numbers aside for old background frames.
      - passes
@@ -437,6 +442,24 @@ Every test runs on seed 1 unless the table names other seeds.
        template are written and accepted, and writes to the marked ones and to the mark registers
        are refused. Every frame matches the copy the model puts in force, through a second commit
        that marks the unmarked ones.
+     - passes
+   * - ``bg_never_fits``
+     - One TT frame every 2,500 ns. Slot 3 sends 64-byte frames from a token bucket of B_RATE 64,
+       then slot 5 asks for 9,216-byte frames, whose guard band fits no gap. Over 30 us slot 3 must
+       send its credit of one frame every 64 cycles less 10 frames, and no fewer than 10 below its
+       count over the 30 us before, while slot 5 sends nothing and every TT frame leaves exactly.
+     - passes
+   * - ``bg_gap_beside_bucket``
+     - Slot 0 sends 256-byte frames at 2 bytes a cycle, then slot 1 asks for a random gap of
+       16,000 bytes. Over 60 us slot 0 must keep 90 % of its measured rate alone and of its bucket
+       rate, and slot 1's frames must start 2,035 to 2,164 words apart. The 129 words above the gap
+       cover two frames of slot 0 staged ahead and one on the wire, and one build.
+     - passes
+   * - ``bg_disable_gap_mode``
+     - A random-gap slot with gaps of 100 to 600 bytes and frames of 64 to 264 bytes is disabled
+       with ``GAP_MODE`` kept. At most three of its frames may start after the write is answered,
+       all within 300 words. A token bucket of B_RATE 256 must then send 95 % of its rate on the
+       idle port, and another slot must send the disabled slot's stream.
      - passes
    * - ``rx_self``
      - The receive reference of the testbench alone. Frames, runts and FCS errors made up by the
