@@ -464,7 +464,8 @@ Every test runs on seed 1 unless the table names other seeds.
      - Slot 0 sends 256-byte frames at 2 bytes a cycle, then slot 1 asks for a random gap of
        16,000 bytes. Over 60 us slot 0 must keep 90 % of its measured rate alone and of its bucket
        rate, and slot 1's frames must start 2,035 to 2,164 words apart. The 129 words above the gap
-       cover two frames of slot 0 staged ahead and one on the wire, and one build.
+       cover two frames of slot 0 staged ahead and one on the wire, one build and 8 words of
+       registered bounds.
      - passes
    * - ``bg_disable_gap_mode``
      - A random-gap slot with gaps of 100 to 600 bytes and frames of 64 to 264 bytes is disabled
