@@ -304,3 +304,48 @@
     end
     expect_true(!first_prbs && !first_list, "no frame after the commit");
   endtask
+
+  // Port 0 sends a 9,216-byte time-triggered frame every 5,800 ns, which leaves gaps of about
+  // 2,840 ns. A background slot of 9,216-byte frames (2,963 ns by the guard band) never fits
+  // them, so the slot of 64-byte frames beside it must keep filling the gaps.
+  task automatic test_bg_long_tt_hold();
+    mod_cfg_t none[$];
+    longint offset[$];
+    int stream[$];
+    fixed_t swap;
+    stream_cfg_t s;
+    longint alone;
+    longint beside;
+    longint long_frames;
+    sb.strict_on_time = 1;
+    boot();
+    template_l2(0, none);
+    template_udp(1, none);
+    s = stream_default(0, 0, 1, LEN_MAX);
+    write_stream_desc(s);
+    write_stream_desc(be_stream_cfg(100, 0, 0, 64, 64));
+    write_stream_desc(be_stream_cfg(101, 0, 0, LEN_MAX, LEN_MAX));
+    offset = '{100};
+    stream = '{0};
+    write_calendar(0, to_fixed('{sec: 11, ns: 0}), 5_800, offset, stream);
+    start_traffic(1, swap);
+    run_until(swap + ns_fixed(10_000));
+    enable_slot(0, 3, 100, 0, 64, 2000, 0, 0, 64);
+    run_until(swap + ns_fixed(20_000));
+    alone = sb.stream_frames.exists(100) ? sb.stream_frames[100] : 0;
+    run_until(swap + ns_fixed(50_000));
+    alone = sb.stream_frames[100] - alone;
+    enable_slot(0, 5, 101, 0, 4000, 20_000, 0, 0, LEN_MAX);
+    run_until(swap + ns_fixed(60_000));
+    beside = sb.stream_frames[100];
+    run_until(swap + ns_fixed(90_000));
+    beside = sb.stream_frames[100] - beside;
+    long_frames = sb.stream_frames.exists(101) ? sb.stream_frames[101] : 0;
+    $display("FIGURE bg_long_tt_hold 64-byte frames in 30 us alone %0d beside the long slot %0d, long frames %0d, late %0d",
+             alone, beside, long_frames, sb.late[0]);
+    expect_true(sb.late[0] == 0, $sformatf("port 0 sent %0d frames late", sb.late[0]));
+    expect_true(alone > 100, $sformatf("%0d frames of the 64-byte slot alone", alone));
+    expect_true(beside >= alone / 2, $sformatf("%0d frames of the 64-byte slot beside the long one, %0d alone",
+                                               beside, alone));
+  endtask
+

@@ -829,6 +829,9 @@
 `ifndef STG_TB_SKIP_stats
       if (chosen(name, "stats")) test_stats();
 `endif
+`ifndef STG_TB_SKIP_bg_long_tt_hold
+      if (chosen(name, "bg_long_tt_hold")) test_bg_long_tt_hold();
+`endif
 `ifndef STG_TB_SKIP_rev2_case1
       if (chosen(name, "rev2_case1")) test_rev2_case1();
 `endif

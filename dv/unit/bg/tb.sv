@@ -855,6 +855,127 @@ module tb;
     repeat (60) @(posedge clk);
   endtask
 
+  task automatic wait_take(int slot);
+    do @(negedge clk); while (!(be_take_valid[0] && int'(be_take[0].slot) == slot));
+  endtask
+
+  // time-triggered frames of 64 bytes every 2,500 ns from a word on
+  task automatic tt_every_2500(int first, int frames);
+    for (int i = 0; i < frames; i++) begin
+      tt_list.push_back(tt_at(first + int'(longint'(i) * 2_500_000 / PS_PER_CYCLE), 64, 0));
+    end
+  endtask
+
+  // Time-triggered frames of 9,216 bytes every 5,800 ns leave gaps of about 2,840 ns, in which no
+  // 9,216-byte background frame fits (2,963 ns by the guard band). The background slot of such
+  // frames must wait in the pool, and the slot of 64-byte frames beside it keep its rate.
+  task automatic long_tt_case();
+    int measured = 12_000;
+    int frames_before;
+    int jumbo_before;
+    int tt_before;
+    int first = cycle + int'(4_100_000 / PS_PER_CYCLE);
+    for (int i = 0; i < 30; i++) begin
+      tt_list.push_back(tt_at(first + int'(longint'(i) * 5_800_000 / PS_PER_CYCLE), 9216, 0));
+    end
+    pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
+    repeat (4000) @(posedge clk);
+    frames_before = started_frames[3];
+    tt_before = tt_sent;
+    repeat (measured) @(posedge clk);
+    $display("long time-triggered frames, slot 3 alone: %0d frames in %0d cycles, %0d time-triggered",
+             started_frames[3] - frames_before, measured, tt_sent - tt_before);
+    pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
+    repeat (2000) @(posedge clk);
+    frames_before = started_frames[3];
+    jumbo_before = started_frames[5];
+    tt_before = tt_sent;
+    repeat (measured) @(posedge clk);
+    $display("long time-triggered frames, slot 5 beside: slot 3 %0d frames, slot 5 %0d, %0d time-triggered, head slot %0d length %0d",
+             started_frames[3] - frames_before, started_frames[5] - jumbo_before,
+             tt_sent - tt_before, be_head_slot[0], be_head_len[0]);
+    if (started_frames[3] - frames_before < 20) begin
+      $error("a frame admitted during a long time-triggered frame held back the slot beside it");
+      errors++;
+    end
+    pool_slot_off(3, 0);
+    pool_slot_off(5, 0);
+    wait_tt_done();
+    drain(3, 20_000);
+    drain(5, 20_000);
+  endtask
+
+  // A 9,216-byte frame leaves the pool with no time-triggered frame in sight, and a calendar
+  // then shows its first frame 4,100 ns after the take, with one every 2,500 ns after it. The
+  // frame cannot end before that first frame, and no later window fits it, so the slot of
+  // 64-byte frames beside it must still keep its rate.
+  task automatic late_calendar_case();
+    int measured = 12_000;
+    int want = measured / 64;
+    int frames_before;
+    int jumbo_before;
+    pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
+    repeat (2000) @(posedge clk);
+    pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
+    wait_take(5);
+    tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 45);
+    repeat (2000) @(posedge clk);
+    frames_before = started_frames[3];
+    jumbo_before = started_frames[5];
+    repeat (measured) @(posedge clk);
+    $display("calendar after the take: slot 3 started %0d frames in %0d cycles (rate %0d), slot 5 %0d, head slot %0d length %0d",
+             started_frames[3] - frames_before, measured, want, started_frames[5] - jumbo_before,
+             be_head_slot[0], be_head_len[0]);
+    if (started_frames[3] - frames_before < want * 9 / 10) begin
+      $error("a frame taken before the calendar appeared held back the slot beside it");
+      errors++;
+    end
+    pool_slot_off(3, 0);
+    pool_slot_off(5, 0);
+    wait_tt_done();
+    drain(3, 20_000);
+    drain(5, 20_000);
+  endtask
+
+  // Frames that never fit fill the pool, and their slots are then disabled. A slot enabled after
+  // that must still find a place and keep its rate, and so must a disabled slot enabled again
+  // with a stream of short frames.
+  task automatic full_pool_case();
+    int measured = 12_000;
+    int want = measured / 64;
+    int frames_before;
+    tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 80);
+    pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
+    repeat (1000) @(posedge clk);
+    pool_slot_off(5, 0);
+    pool_slot(5, 0, 64, 2000, 0, 0, 64, 64);
+    repeat (2000) @(posedge clk);
+    frames_before = started_frames[5];
+    repeat (measured) @(posedge clk);
+    $display("slot enabled again after frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs of it in the pool",
+             started_frames[5] - frames_before, measured, want, jobs_of(5));
+    if (started_frames[5] - frames_before < want * 9 / 10) begin
+      $error("a slot enabled again after frames that never fit sent too little");
+      errors++;
+    end
+    pool_slot_off(5, 0);
+    for (int s = 0; s < 3; s++) pool_slot(s, 0, 4000, 20_000, 0, 0, 9216, 9216);
+    repeat (1000) @(posedge clk);
+    for (int s = 0; s < 3; s++) pool_slot_off(s, 0);
+    pool_slot(4, 0, 64, 2000, 0, 0, 64, 64);
+    repeat (2000) @(posedge clk);
+    frames_before = started_frames[4];
+    repeat (measured) @(posedge clk);
+    $display("slot enabled beside a pool of frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs in the pool, outstanding %0d",
+             started_frames[4] - frames_before, measured, want, pool[0].size(),
+             dut.g_port[0].u_engine.outstanding);
+    if (started_frames[4] - frames_before < want * 9 / 10) begin
+      $error("a pool full of frames of disabled slots held back an enabled slot");
+      errors++;
+    end
+    pool_slot_off(4, 0);
+  endtask
+
   initial begin
     int target;
     int launched_before;
@@ -862,6 +983,20 @@ module tb;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+
+`ifdef BG_POOL_HOLD_ALONE
+    pool_mode = 1;
+    long_tt_case();
+    late_calendar_case();
+    full_pool_case();
+    if (tt_late != 0) begin
+      $error("%0d time-triggered frames left after their word", tt_late);
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+`endif
 
     // registers
     for (int p = 0; p < P; p++) begin
