@@ -513,7 +513,12 @@ Admission
 band duration D, the build time and their sum for the slot's jobs in the pool, at most two, added
 by ``be_done`` and removed by ``be_take``, and the count of its frames taken and not started. Per
 port it keeps Q, the sum of D over the frames taken and not started, and the words left of the
-background frame on the wire, which ``mac_start_ok`` clears. The window takes the first present of
+frame last started on the wire, which ``mac_start_ok`` clears. ``stg_stage`` reports every start,
+time-triggered or background, on ``frame_start`` with its length on ``frame_len``. The start is
+registered once before it enters these accounts, which keeps the launch decision off the duration
+adders, and a background frame leaves Q in that same cycle, so Q never drops in between. A
+time-triggered frame therefore counts from the second word after its start, while the window
+still ends at that frame, so nothing is admitted in the word it is missing. The window takes the first present of
 the four guard band sources, and TL, into one register stage, forms t - TL saturated to 13 bits in
 the next, and registers two limits, the window less 14 ns and the window capped at the lookahead
 less 14 ns. Each slot compares its build time plus D with the first and Q plus D with the second,

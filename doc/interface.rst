@@ -2044,14 +2044,19 @@ Admission
    D is the guard band's duration of the frame, ceil(41 x floor((L + 34) / 8) / 16). B is its
    build time, ceil(41 x (19 + ceil(L / 16)) / 16), the time from admission to a frame ready at the
    head of its buffer when the lane is free. Q is the sum of D over the background frames that
-   have left the pool and not started, plus ceil(41 x R / 16) for the R words of a background frame
-   and its gap that are still to come on the wire, counted from its start and zero once the wire
-   is free. The next time-triggered frame t is taken as the guard band takes it, and with no such
-   frame the first condition holds and the second reads Q + D + 14 <= 4,000. t and W are those of
-   word w - 3, and the 14 ns allow for these three words and for the guard band's own allowance. Q
-   and the rest of the gap are those of word w - 1. A frame admitted under these rules can start
-   at the head without waiting for a later window, unless the lane is busy with other frames or a
-   time-triggered frame appears that was not yet visible.
+   have left the pool and not started, plus ceil(41 x R / 16) for the R words of the frame last
+   started on the port, time-triggered or background, and its gap that are still to come on the
+   wire, zero once the wire allows another start. The next time-triggered frame t is taken as the
+   guard band takes it, and with no such frame the first condition holds and the second reads
+   Q + D + 14 <= 4,000. t and W are those of word w - 3, and the 14 ns allow for these three words
+   and for the guard band's own allowance. Q and the rest of the gap are those of word w - 1, in
+   which a frame that started in word s counts in R from word s + 2 on and a background frame
+   counts in the sum of D until then.
+
+   A frame admitted under these rules can start at the head without waiting for a later window,
+   except in two cases. The lane can take longer than B because it builds time-triggered frames
+   first. And B + D can exceed 4,000 ns, so that a time-triggered frame that was not yet visible at
+   admission falls before the frame's end. The head then waits for the next window it fits.
 
    A frame whose D never fits between two time-triggered frames is never admitted while they run.
    It waits in the pool and holds back no other slot, and its template stays busy meanwhile.

@@ -234,7 +234,8 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
    * - ``stg_stage``
      - ``stage``
      - Line reservation and free, record order, launch word and late flag, TT before BE, full
-       buffers that wrap, reset with frames staged
+       buffers that wrap, reset with frames staged, ``be_start`` for every background start and
+       ``frame_start`` with ``frame_len`` for every start of either class
      - passes
    * - ``stg_stage``
      - ``stage``
@@ -531,6 +532,12 @@ Every test runs on seed 1 unless the table names other seeds.
        then slot 5 asks for 9,216-byte frames, whose guard band fits no gap. Over 30 us slot 3 must
        send its credit of one frame every 64 cycles less 10 frames, and no fewer than 10 below its
        count over the 30 us before, while slot 5 sends nothing and every TT frame leaves exactly.
+     - passes
+   * - ``bg_long_tt_hold``
+     - One 9,216-byte TT frame every 5,800 ns, which leaves gaps of about 2,840 ns. Slot 3 sends
+       64-byte frames from a token bucket of B_RATE 64, then slot 5 asks for 9,216-byte frames,
+       whose guard band fits no gap. Over 30 us beside slot 5, slot 3 must send at least half of
+       its count over 30 us alone, which must exceed 100, and no frame may leave late.
      - passes
    * - ``bg_gap_beside_bucket``
      - Slot 0 sends 256-byte frames at 2 bytes a cycle, then slot 1 asks for a random gap of

@@ -169,6 +169,8 @@ module stg_top
   logic            [        PORTS-1:0][     SLOT_W-1:0] be_head_slot;
   logic            [        PORTS-1:0]                  be_grant;
   logic            [        PORTS-1:0]                  be_start;
+  logic            [        PORTS-1:0]                  frame_start;
+  logic            [        PORTS-1:0][      LEN_W-1:0] frame_len;
   logic            [        PORTS-1:0]                  mac_start_ok;
 
   // events
@@ -403,6 +405,8 @@ module stg_top
       .step_valid   (step.valid),
       .be_grant     (be_grant),
       .be_start     (be_start),
+      .frame_start  (frame_start),
+      .frame_len    (frame_len),
       .be_admit     (be_admit),
       .be_take_valid(be_take_valid),
       .be_take      (be_take)
@@ -607,6 +611,8 @@ module stg_top
         .be_head_slot    (be_head_slot[port]),
         .be_grant        (be_grant[port]),
         .be_start        (be_start[port]),
+        .frame_start     (frame_start[port]),
+        .frame_len       (frame_len[port]),
         .strm_old_tt     (strm_old_tt[port]),
         .lane_old_tt     (lane_old_tt[port]),
         .lane_flush_valid(lane_flush_valid[port]),

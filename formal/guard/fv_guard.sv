@@ -183,6 +183,8 @@ module fv_guard #(
     .be_grant(be_grant),
     // no job leaves a pool here, so the starts stay off the accounts
     .be_start(1'b0),
+    .frame_start(1'b0),
+    .frame_len('0),
     .be_admit(be_admit),
     .be_take_valid(1'b0),
     .be_take('0)

@@ -24,6 +24,8 @@ module stg_bg #(
     input  logic                                                       step_valid,
     output logic                  [CFG.ports-1:0]                      be_grant,
     input  logic                  [CFG.ports-1:0]                      be_start,
+    input  logic                  [CFG.ports-1:0]                      frame_start,
+    input  logic                  [CFG.ports-1:0][ stg_pkg::LEN_W-1:0] frame_len,
     output logic                  [CFG.ports-1:0][   CFG.be_slots-1:0] be_admit,
     input  logic                  [CFG.ports-1:0]                      be_take_valid,
     input  stg_pkg::stg_be_take_t [CFG.ports-1:0]                      be_take
@@ -122,6 +124,8 @@ module stg_bg #(
         .step_valid   (step_valid),
         .be_grant     (be_grant[p]),
         .be_start     (be_start[p]),
+        .frame_start  (frame_start[p]),
+        .frame_len    (frame_len[p]),
         .be_admit     (be_admit[p]),
         .be_take_valid(be_take_valid[p]),
         .be_take      (be_take[p])

@@ -14,8 +14,9 @@ module stg_bg_admit #(
     input  stg_pkg::stg_be_take_t                                         be_take,
     // frame starts and the wire
     input  logic                                                          be_start,
-    input  logic                  [       stg_pkg::LEN_W-1:0]             be_head_len,
     input  logic                  [      stg_pkg::SLOT_W-1:0]             be_head_slot,
+    input  logic                                                          frame_start,
+    input  logic                  [       stg_pkg::LEN_W-1:0]             frame_len,
     input  logic                                                          mac_start_ok,
     // random gaps
     input  logic                  [         CFG.be_slots-1:0]             gap_active,
@@ -75,9 +76,12 @@ module stg_bg_admit #(
   job_t        [   SLOTS-1:0]                 job_next;
   job_t                                       job_made;
 
-  // frames that left the pool and have not started
+  // frames that left the pool and have not started, and the frame on the wire
   logic        [     DUR_W:0]                 queue_ns;
   logic        [   SLOTS-1:0][INFLIGHT_W-1:0] inflight;
+  logic                                       started_q;
+  logic                                       started_be_q;
+  logic        [   LEN_W-1:0]                 started_len_q;
   logic        [ WORDS_W-1:0]                 wire_words;
   logic        [ WORDS_W-1:0]                 wire_words_next;
   logic        [   DUR_W-1:0]                 wire_ns_q;
@@ -127,10 +131,24 @@ module stg_bg_admit #(
     end
   end
 
-  // frames on their way to the wire
+  // Frames on their way to the wire. Every start, time-triggered ones included, is registered
+  // before it enters the accounts, which keeps the launch decision off the duration adders. A
+  // background frame leaves the queue sum in that same cycle, so the sum never drops in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      started_be_q <= 1'b0;
+      started_len_q <= '0;
+    end else begin
+      started_q <= frame_start;
+      started_be_q <= be_start;
+      started_len_q <= frame_len;
+    end
+  end
+
   always_comb begin
-    if (be_start) begin
-      wire_words_next = frame_words(be_head_len) - 1'b1;
+    if (started_q) begin
+      wire_words_next = frame_words(started_len_q) - WORDS_W'(2);
     end else if (mac_start_ok || wire_words == '0) begin
       wire_words_next = '0;
     end else begin
@@ -147,8 +165,8 @@ module stg_bg_admit #(
     end else begin
       queue_ns <= queue_ns + (be_take_valid ? (DUR_W + 1)'(job_of(
           be_take.len
-      ).dur) : '0) - (be_start ? (DUR_W + 1)'(job_of(
-          be_head_len
+      ).dur) : '0) - (started_be_q ? (DUR_W + 1)'(job_of(
+          started_len_q
       ).dur) : '0);
       for (int s = 0; s < SLOTS; s++) begin
         inflight[s] <= inflight[s] + INFLIGHT_W'(be_take_valid && be_take.slot == SLOT_W'(s)) -
@@ -269,8 +287,8 @@ module stg_bg_admit #(
 
   start_of_taken_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-    be_start |-> inflight[be_head_slot] != '0 && queue_ns >= (DUR_W + 1)'(job_of(
-      be_head_len
+    be_start |-> frame_start && inflight[be_head_slot] != '0 && queue_ns >= (DUR_W + 1)'(job_of(
+      frame_len
   ).dur))
   else $error("stg_bg_admit: start of a slot %0d frame that did not leave the pool", be_head_slot);
 

@@ -28,8 +28,10 @@ module stg_bg_engine #(
     input  logic                                        mac_start_ok,
     input  logic                                        step_valid,
     output logic                                        be_grant,
-    // pool
+    // pool and frame starts
     input  logic                                        be_start,
+    input  logic                                        frame_start,
+    input  logic                  [ stg_pkg::LEN_W-1:0] frame_len,
     output logic                  [   CFG.be_slots-1:0] be_admit,
     input  logic                                        be_take_valid,
     input  stg_pkg::stg_be_take_t                       be_take
@@ -424,8 +426,9 @@ module stg_bg_engine #(
       .be_take_valid(be_take_valid),
       .be_take      (be_take),
       .be_start     (be_start),
-      .be_head_len  (be_head_len),
       .be_head_slot (be_head_slot),
+      .frame_start  (frame_start),
+      .frame_len    (frame_len),
       .mac_start_ok (mac_start_ok),
       .gap_active   (gap_active),
       .gap_ready    (gap_ready),
@@ -595,6 +598,11 @@ module stg_bg_engine #(
   grant_before_next_tt :
   assert property (@(posedge clk) disable iff (!rst_n) be_grant |-> grant_fits)
   else $error("stg_bg_engine: background frame granted past the next time-triggered word");
+
+  background_start_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_start |-> frame_start && frame_len == be_head_len)
+  else $error("stg_bg_engine: background start of %0d bytes not reported", be_head_len);
 
   done_within_oversize :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -33,6 +33,8 @@ module stg_stage #(
     output logic                    [stg_pkg::SLOT_W-1:0] be_head_slot,
     input  logic                                          be_grant,
     output logic                                          be_start,
+    output logic                                          frame_start,
+    output logic                    [ stg_pkg::LEN_W-1:0] frame_len,
     // step sequence
     input  logic                                          strm_old_tt,
     input  logic                                          lane_old_tt,
@@ -219,6 +221,10 @@ module stg_stage #(
   assign be_head_valid = be_valid;
   assign be_head_len   = be_head.len;
   assign be_head_slot  = be_head.slot;
+
+  // starts of either class, for the admission's view of the wire
+  assign frame_start   = tt_start || be_start;
+  assign frame_len     = tt_due ? tt_head.len : be_head.len;
 
   // record counts
   // A launch is taken off the count one cycle late, which keeps the launch decision off the

@@ -44,6 +44,8 @@ module tb;
   logic [P-1:0] mac_start_ok;
   logic [P-1:0] be_grant;
   logic [P-1:0] be_start;
+  logic [P-1:0] frame_start;
+  logic [P-1:0][LEN_W-1:0] frame_len;
   logic [P-1:0][CFG.be_slots-1:0] be_admit;
   logic [P-1:0] be_take_valid;
   stg_be_take_t [P-1:0] be_take;
@@ -81,6 +83,8 @@ module tb;
     .step_valid(bg_step.valid),
     .be_grant(be_grant),
     .be_start(be_start),
+    .frame_start(frame_start),
+    .frame_len(frame_len),
     .be_admit(be_admit),
     .be_take_valid(be_take_valid),
     .be_take(be_take)
@@ -414,6 +418,14 @@ module tb;
   // the start the sequencer decides in this cycle
   assign be_start[0] = be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !tt_due_q;
   assign be_start[1] = start_1;
+
+  // every start with its length, time-triggered ones included
+  logic tt_due_now = 1'b0;
+  logic [LEN_W-1:0] tt_len_now = '0;
+  assign frame_start[0] = be_start[0] || (tt_due_now && mac_start_ok[0]);
+  assign frame_len[0] = tt_due_now ? tt_len_now : be_head_len[0];
+  assign frame_start[1] = start_1;
+  assign frame_len[1] = be_head_len[1];
   bit lower_bounds = 0;
   int bounds_lowered = 0;
   bit step_event = 0;
@@ -505,6 +517,7 @@ module tb;
       be_req_ready[0] <= 1'b0;
       offer_valid[0] <= 1'b0;
       lane_ready[0] <= 1'b0;
+      tt_due_now <= 1'b0;
       direct_state = 0;
       waiting_0.delete();
       pool[0].delete();
@@ -631,6 +644,8 @@ module tb;
       port_0_requests();
       if (!mac_start_ok[0] && !launch_valid) idle_run = 0;
       tt_due_q = (tt_head < tt_list.size()) && (tt_list[tt_head].sched_ns < word_ns(cycle + 1));
+      tt_due_now <= tt_due_q;
+      tt_len_now <= tt_due_q ? LEN_W'(tt_list[tt_head].len) : '0;
       present_next();
     end
   end
@@ -833,6 +848,7 @@ module tb;
     tt_flushed += tt_list.size() - tt_head;
     tt_head = tt_list.size();
     tt_due_q = 0;
+    tt_due_now <= 1'b0;
     step_event = 1;
     rewinding = 1;
     steps_done++;

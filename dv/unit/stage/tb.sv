@@ -50,6 +50,8 @@ module tb;
   logic [SLOT_W-1:0] be_head_slot;
   logic be_grant = 1'b0;
   logic be_start;
+  logic frame_start;
+  logic [LEN_W-1:0] frame_len;
   logic strm_old_tt;
   logic lane_old_tt;
   logic lane_flush_valid = 1'b0;
@@ -92,6 +94,8 @@ module tb;
     .be_head_slot(be_head_slot),
     .be_grant(be_grant),
     .be_start(be_start),
+    .frame_start(frame_start),
+    .frame_len(frame_len),
     .strm_old_tt(strm_old_tt),
     .lane_old_tt(lane_old_tt),
     .lane_flush_valid(lane_flush_valid),
@@ -359,6 +363,16 @@ module tb;
     if (rst_n && be_start) be_starts++;
   end
 
+  // start of a frame of either class, reported in the cycle of the decision with its length
+  bit frame_start_seen[int];
+  int frame_start_len[int];
+  int frame_starts = 0;
+  always @(posedge clk) begin
+    frame_start_seen[cycle-1] = frame_start;
+    frame_start_len[cycle-1] = int'(frame_len);
+    if (rst_n && frame_start) frame_starts++;
+  end
+
   // coverage of full buffers and of frames that wrap the ring
   always @(posedge clk) begin
     if (alloc_valid && !alloc_ready) alloc_stalls++;
@@ -440,6 +454,11 @@ module tb;
             launch.rec.start != LINE_W'(cur.start) || launch.rec.replay != cur.replay ||
             launch.rec.stream != (cur.replay ? '0 : STREAM_W'(cur.id))) begin
           $error("launched record %0d, frame %0d expected", launch.rec.seq, cur.id);
+          errors++;
+        end
+        if (!frame_start_seen[decided] || frame_start_len[decided] != cur.len) begin
+          $error("frame %0d of %0d bytes started with frame_start %0d, %0d bytes", cur.id, cur.len,
+                 frame_start_seen[decided], frame_start_len[decided]);
           errors++;
         end
         if (from_time(launch.launch) != tl_ns) begin
@@ -1109,6 +1128,10 @@ module tb;
     end
     if (be_starts != launched_be) begin
       $error("%0d be_start pulses for %0d background launches", be_starts, launched_be);
+      errors++;
+    end
+    if (frame_starts != launched_be + launched_tt) begin
+      $error("%0d frame_start pulses for %0d launches", frame_starts, launched_be + launched_tt);
       errors++;
     end
     $display("replay frames launched: %0d", launched_replay);
