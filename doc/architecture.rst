@@ -350,8 +350,9 @@ cycle it is offered and never issues.
 Background job pool
 ~~~~~~~~~~~~~~~~~~~
 
-Each port's background jobs wait for the lane in a pool of eight entries (``BE_POOL_JOBS``), held
-in flops. A job may leave when ``stg_bg`` admits its slot on ``be_admit`` and no older job of its
+Each port's background jobs wait for the lane in a pool of 16 entries, two for each of the eight
+slots (``BE_SLOT_JOBS`` times the build's slot count, ``BE_POOL_JOBS`` in the full build), held in
+flops. A job may leave when ``stg_bg`` admits its slot on ``be_admit`` and no older job of its
 slot or of its stream is in the pool. Among the jobs that may leave, the oldest leaves first. Jobs
 of one slot and of one stream therefore leave in job order, and a job whose slot is not admitted
 holds back no job of another slot and stream.
@@ -365,10 +366,17 @@ cycle of a take, so an offer follows the previous take by at least one idle cycl
 reported to ``stg_bg`` in its cycle on ``be_take_valid`` and ``be_take``, with the slot and length
 that were registered at the pick.
 
+An entry holds the 560-bit job, its valid bit and its rows of the age and wait matrices, 593 flops,
+so the pool of a port takes 9,488 flops and its offer register 34 more, about 4,900 more than the
+pool of eight entries it replaced. The pick is two 16-input reductions deep behind the
+registered ``be_admit``, the valid bits and the matrices, and its result is registered in the offer.
+
 The request stage reserves a pool place for each background request it takes, and returns the
-place at the take or when the request is dropped. ``stg_bg`` keeps at most eight requests of a port
-outstanding, from the request to the take or the drop, so the reservation never holds back a
-request that it presents. An assertion checks this.
+place at the take or when the request is dropped. ``stg_bg`` keeps at most two requests of a slot
+outstanding, from the request to the take or the drop, so a port never has more than 16 and the
+reservation never holds back a request that it presents. An assertion checks this. Because every
+slot has its own two places, jobs that wait for a window that never comes, of a slot enabled or
+disabled, leave every other slot its places.
 
 Stream commit
 ~~~~~~~~~~~~~
@@ -378,8 +386,8 @@ marked stream or template when the TT scheduled time, or TL for a BE request, is
 ``stg_strm`` counts jobs per template and template copy, from the request stage until the lane
 reports ``tmpl_release`` with the job's template and copy after reading its last template line. Each
 of the 1,024 counters compares its own template and copy with the take and the four releases of the
-cycle. The counts are at most 76, the jobs that four ports can hold in their TT job FIFOs, BE job
-pools and lanes (six, eight and five jobs). The commit completes when every calendar has
+cycle. The counts are at most 108, the jobs that four ports can hold in their TT job FIFOs, BE job
+pools and lanes (six, 16 and five jobs). The commit completes when every calendar has
 emitted past T, no TT request scheduled below T remains in a request FIFO, the request stage or the
 FIFO between the stages, no port has a TT frame below T that has not started (from the four guard
 band bounds, as for the background drop above), and TL is at or after T. A calendar has emitted
@@ -496,8 +504,7 @@ registers its own bound as well, which keeps the record queue read off the grant
 
 Each slot may have two requests outstanding, which lets one slot keep up with 64-byte frames
 across the job latency. The engine counts a request from the cycle it is made until ``be_take``
-of its slot or a dropped ``be_done``, and keeps the port's total, so eligibility is a compare of
-that total and of the count of enabled slots with none outstanding. A free-running 64-cycle
+of its slot or a dropped ``be_done``, and a slot is eligible while its count is below two. A free-running 64-cycle
 counter refills slot s when it equals s, and a refill that meets a charge waits one cycle. The
 random gaps of a port come from one xorshift32 source, drawn one slot at a time with the multiply
 (x * span) >> 32 done one byte of x a cycle. Each slot keeps the rest of its gap as an 18-bit

@@ -1995,8 +1995,8 @@ adjustment that makes a cycle shorter than its frames does the same and needs no
 Background frames
 ~~~~~~~~~~~~~~~~~
 
-Background jobs of a port wait in a pool of eight until their slot admits them, under
-`Background traffic`_, and their frames are built and leave in the order the jobs left the pool.
+Background jobs of a port wait in a pool of sixteen, two places for each slot, until their slot
+admits them under `Background traffic`_, and their frames are built and leave in the order the jobs left the pool.
 Frames of one stream leave in the order their jobs were made, and so in sequence-number order, and
 so do the frames of one slot. Frames of different slots or streams may leave in another order. The
 head background frame starts in word w only when no time-triggered frame is due in w, the wire
@@ -2024,12 +2024,11 @@ Background traffic
 Each port has eight background slots. A slot names a stream of the background class on the same
 port, whose requests are otherwise dropped and counted, and paces it by a token bucket or by a
 random gap. A request is outstanding from the cycle the slot makes it until its job leaves the
-port's pool or the request is dropped. An enabled slot is eligible for a request when, in token
-bucket mode, its bucket is not negative, and either it has no request outstanding and the port has
-fewer than eight, or it has one outstanding and the port's outstanding requests plus its other
-enabled slots with none outstanding are fewer than eight. Eligible slots of a port are served round
-robin. A slot therefore has at most two requests outstanding, the pool never overflows, and an
-enabled slot with nothing outstanding always finds a place.
+port's pool or the request is dropped. Each slot has two places of its own in the pool, and each
+outstanding request holds one of them. An enabled slot is eligible for a request when it has fewer
+than two requests outstanding and, in token bucket mode, its bucket is not negative. Eligible slots
+of a port are served round robin. The pool never overflows, and jobs that wait in it take no place
+of another slot, whether their slot is enabled or not.
 
 Admission
    A job leaves the pool only when its slot admits it. Slot s admits its oldest job in the pool, of

@@ -185,7 +185,7 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - Background job pool: every offer against a model of the pool rules (the oldest job whose
        slot is admitted and with no older job of its slot or stream, offered in the cycle after
        the pick), the offered job unchanged until its take, the take report's slot and length,
-       and never more than eight requests outstanding a port. Directed cases: a slot not admitted
+       and never more than 16 requests outstanding a port. Directed cases: a slot not admitted
        holds back no other slot, a stream's job in an admitted slot waits for its older job in
        another slot, a slot's jobs in job order, and the oldest first whatever the slot numbers
        (``pool_admission``); random admission on every port with the lane stalling
@@ -212,7 +212,7 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - passes
    * - ``stg_bg``
      - ``bg``
-     - Token bucket accounting, round robin, at most two requests outstanding per slot and eight
+     - Token bucket accounting, round robin, at most two requests outstanding per slot and 16
        per port against a model of the pool and lane, random gap draws and start-to-start
        distances against the reference draws, guard band decision against an exact model of the
        wire, falling next-TT bounds and time steps forward and back, one during the rewind of

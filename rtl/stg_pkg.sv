@@ -211,8 +211,10 @@ package stg_pkg;
     logic              dropped;
   } stg_be_done_t;
 
-  // background jobs a port holds between the job stage and its lane
-  localparam int unsigned BE_POOL_JOBS = 8;
+  // Background jobs held between the job stage and the lane. Every slot owns two places in its
+  // port's pool, so a slot whose jobs never fit takes no place of another slot.
+  localparam int unsigned BE_SLOT_JOBS = 2;
+  localparam int unsigned BE_POOL_JOBS = BE_SLOT_JOBS * STG_CFG_FULL.be_slots;
 
   // background job that leaves its port's pool for the lane
   typedef struct packed {

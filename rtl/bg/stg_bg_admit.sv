@@ -35,7 +35,7 @@ module stg_bg_admit #(
   localparam int unsigned ROOM_W = WINDOW_W + 2;
   // the frames in flight stay within the lookahead, at most 129 of 64 bytes
   localparam int unsigned INFLIGHT_W = 8;
-  localparam int unsigned JOBS_MAX = 2;
+  localparam int unsigned JOBS_MAX = BE_SLOT_JOBS;
   localparam int unsigned JOBS_W = $clog2(JOBS_MAX + 1);
   localparam logic [WINDOW_W-1:0] WINDOW_MAX = '1;
   localparam logic [WINDOW_W-1:0] CAP_NS = WINDOW_W'(CFG.lookahead_ns);

@@ -51,9 +51,8 @@ module stg_bg_engine #(
   localparam int unsigned WORDS_W = 12;
   localparam int unsigned HISTORY = 3;
   // two requests in flight let one slot keep up with 64-byte frames across the job latency
-  localparam int unsigned PENDING_MAX = 2;
+  localparam int unsigned PENDING_MAX = BE_SLOT_JOBS;
   localparam int unsigned PENDING_W = $clog2(PENDING_MAX + 1);
-  localparam int unsigned OUTSTANDING_W = $clog2(BE_POOL_JOBS + 1);
   // preamble and the smallest interframe gap, in bytes
   localparam int unsigned WIRE_EXTRA = 20;
   // the rest of a gap falls to this floor and stays below zero whatever gap is added to it
@@ -89,69 +88,67 @@ module stg_bg_engine #(
   endfunction
 
   // slot registers
-  logic        [        SLOTS-1:0]                slot_en;
-  logic        [        SLOTS-1:0]                slot_gap_mode;
-  logic        [        SLOTS-1:0][ STREAM_W-1:0] slot_stream;
-  logic        [        SLOTS-1:0][   RATE_W-1:0] slot_rate;
-  logic        [        SLOTS-1:0][  DEPTH_W-1:0] slot_depth;
-  logic        [        SLOTS-1:0][    GAP_W-1:0] slot_gap_min;
-  logic        [        SLOTS-1:0][    GAP_W-1:0] slot_gap_max;
+  logic        [   SLOTS-1:0]                slot_en;
+  logic        [   SLOTS-1:0]                slot_gap_mode;
+  logic        [   SLOTS-1:0][ STREAM_W-1:0] slot_stream;
+  logic        [   SLOTS-1:0][   RATE_W-1:0] slot_rate;
+  logic        [   SLOTS-1:0][  DEPTH_W-1:0] slot_depth;
+  logic        [   SLOTS-1:0][    GAP_W-1:0] slot_gap_min;
+  logic        [   SLOTS-1:0][    GAP_W-1:0] slot_gap_max;
 
   // pacing
-  logic        [       TICK_W-1:0]                tick;
-  logic signed [     BUCKET_W-1:0]                bucket           [SLOTS];
-  logic        [        SLOTS-1:0]                refill_owed;
-  logic        [        SLOTS-1:0][PENDING_W-1:0] pending;
-  logic        [        SLOTS-1:0]                pending_gap_mode;
-  logic        [OUTSTANDING_W-1:0]                outstanding;
-  logic        [OUTSTANDING_W-1:0]                idle_slots;
-  logic        [        SLOTS-1:0]                eligible;
-  logic        [        SLOTS-1:0]                charge;
-  logic        [       SLOT_W-1:0]                last_slot;
-  logic        [       SLOT_W-1:0]                pick;
-  logic                                           pick_valid;
-  logic                                           req_take;
-  logic                                           req_make;
-  logic        [        SLOTS-1:0]                asked;
-  logic        [        SLOTS-1:0]                taken;
+  logic        [  TICK_W-1:0]                tick;
+  logic signed [BUCKET_W-1:0]                bucket           [SLOTS];
+  logic        [   SLOTS-1:0]                refill_owed;
+  logic        [   SLOTS-1:0][PENDING_W-1:0] pending;
+  logic        [   SLOTS-1:0]                pending_gap_mode;
+  logic        [   SLOTS-1:0]                eligible;
+  logic        [   SLOTS-1:0]                charge;
+  logic        [  SLOT_W-1:0]                last_slot;
+  logic        [  SLOT_W-1:0]                pick;
+  logic                                      pick_valid;
+  logic                                      req_take;
+  logic                                      req_make;
+  logic        [   SLOTS-1:0]                asked;
+  logic        [   SLOTS-1:0]                taken;
 
   // random gaps
-  draw_state_e                                    draw_state;
-  logic        [             31:0]                rand_state;
-  logic        [       SLOT_W-1:0]                draw_slot;
-  logic        [          GAP_W:0]                draw_span;
-  logic        [              1:0]                draw_byte;
-  logic        [             31:0]                draw_x;
-  logic        [          GAP_W:0]                draw_acc;
-  logic        [        SLOTS-1:0]                gap_ready;
-  logic        [        SLOTS-1:0]                gap_wanted;
-  logic        [       SLOT_W-1:0]                want_slot;
-  logic                                           want_valid;
-  logic                                           draw_place;
-  logic        [        SLOTS-1:0]                gap_active;
-  logic        [        SLOTS-1:0][   REST_W-1:0] gap_rest;
-  logic        [        SLOTS-1:0]                gap_passed;
-  logic                                           gap_ok;
+  draw_state_e                               draw_state;
+  logic        [        31:0]                rand_state;
+  logic        [  SLOT_W-1:0]                draw_slot;
+  logic        [     GAP_W:0]                draw_span;
+  logic        [         1:0]                draw_byte;
+  logic        [        31:0]                draw_x;
+  logic        [     GAP_W:0]                draw_acc;
+  logic        [   SLOTS-1:0]                gap_ready;
+  logic        [   SLOTS-1:0]                gap_wanted;
+  logic        [  SLOT_W-1:0]                want_slot;
+  logic                                      want_valid;
+  logic                                      draw_place;
+  logic        [   SLOTS-1:0]                gap_active;
+  logic        [   SLOTS-1:0][   REST_W-1:0] gap_rest;
+  logic        [   SLOTS-1:0]                gap_passed;
+  logic                                      gap_ok;
 
   // guard band
-  stg_next_t   [      SOURCES-1:0]                sources;
-  logic        [      SOURCES-1:0]                bound_valid_q;
-  logic        [      SOURCES-1:0][     NS_W-1:0] bound_ns_q;
-  logic        [      SOURCES-1:0]                sec_below_q;
-  logic        [      SOURCES-1:0]                sec_same_q;
-  logic                                           step_q;
-  logic        [      SOURCES-1:0]                source_fits;
-  logic        [      SOURCES-1:0]                source_first;
-  logic                                           fits;
-  logic                                           in_time;
-  logic        [        DUR_W-1:0]                dur_q;
-  stg_time_t                                      end_q;
-  logic        [         NS_W-1:0]                end_ns_hold_q;
-  stg_time_t                                      late_q;
-  stg_time_t                                      late_hold_q;
-  logic        [      HISTORY-1:0]                head_seen;
-  logic        [      HISTORY-1:0][    LEN_W-1:0] head_len_seen;
-  logic                                           head_steady;
+  stg_next_t   [ SOURCES-1:0]                sources;
+  logic        [ SOURCES-1:0]                bound_valid_q;
+  logic        [ SOURCES-1:0][     NS_W-1:0] bound_ns_q;
+  logic        [ SOURCES-1:0]                sec_below_q;
+  logic        [ SOURCES-1:0]                sec_same_q;
+  logic                                      step_q;
+  logic        [ SOURCES-1:0]                source_fits;
+  logic        [ SOURCES-1:0]                source_first;
+  logic                                      fits;
+  logic                                      in_time;
+  logic        [   DUR_W-1:0]                dur_q;
+  stg_time_t                                 end_q;
+  logic        [    NS_W-1:0]                end_ns_hold_q;
+  stg_time_t                                 late_q;
+  stg_time_t                                 late_hold_q;
+  logic        [ HISTORY-1:0]                head_seen;
+  logic        [ HISTORY-1:0][    LEN_W-1:0] head_len_seen;
+  logic                                      head_steady;
 
   // register reads
   always_comb begin
@@ -231,19 +228,11 @@ module stg_bg_engine #(
   end
 
   // Requests, round robin over eligible slots. A request is outstanding from the cycle it is made
-  // until its job leaves the pool or it is dropped. A slot takes a second place in the pool only
-  // while a place is left for every enabled slot with none, and after a mode change it waits for
-  // the old mode's requests before it asks again.
+  // until its job leaves the pool or it is dropped, and it holds one of its slot's own places in
+  // the pool. After a mode change the slot waits for the old mode's requests before it asks again.
   always_comb begin
-    idle_slots = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      idle_slots = idle_slots + OUTSTANDING_W'(slot_en[s] && pending[s] == '0);
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      logic room;
-      room = (pending[s] == '0) ? (32'(outstanding) < BE_POOL_JOBS) :
-          (32'(outstanding) + 32'(idle_slots) < BE_POOL_JOBS);
-      eligible[s] = slot_en[s] && (32'(pending[s]) < PENDING_MAX) && room &&
+      eligible[s] = slot_en[s] && (32'(pending[s]) < PENDING_MAX) &&
           (pending[s] == '0 || pending_gap_mode[s] == slot_gap_mode[s]) &&
           (slot_gap_mode[s] || !bucket[s][BUCKET_W-1]);
     end
@@ -279,17 +268,12 @@ module stg_bg_engine #(
       last_slot <= SLOT_W'(SLOTS - 1);
       pending <= '0;
       pending_gap_mode <= '0;
-      outstanding <= '0;
     end else begin
-      logic [OUTSTANDING_W-1:0] ended;
-      ended = '0;
       for (int s = 0; s < SLOTS; s++) begin
         logic dropped;
         dropped = be_done_valid && be_done.dropped && (be_done.slot == SLOT_W'(s));
         pending[s] <= pending[s] + PENDING_W'(asked[s]) - PENDING_W'(taken[s]) - PENDING_W'(dropped);
-        ended = ended + OUTSTANDING_W'(taken[s]) + OUTSTANDING_W'(dropped);
       end
-      outstanding <= outstanding + OUTSTANDING_W'(req_make) - ended;
       if (req_make) begin
         pending_gap_mode[pick] <= slot_gap_mode[pick];
       end
@@ -591,10 +575,6 @@ module stg_bg_engine #(
   assert property (@(posedge clk) disable iff (!rst_n) be_take_valid |-> pending[be_take.slot] != '0)
   else $error("stg_bg_engine: take for slot %0d with nothing outstanding", be_take.slot);
 
-  pool_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) <= BE_POOL_JOBS)
-  else $error("stg_bg_engine: %0d requests outstanding", outstanding);
-
   grant_before_next_tt :
   assert property (@(posedge clk) disable iff (!rst_n) be_grant |-> grant_fits)
   else $error("stg_bg_engine: background frame granted past the next time-triggered word");
@@ -613,6 +593,13 @@ module stg_bg_engine #(
   assert property (@(posedge clk) disable iff (!rst_n)
     req_make && pending[pick] != '0 |-> pending_gap_mode[pick] == slot_gap_mode[pick])
   else $error("stg_bg_engine: slot %0d has requests of both pacing modes", pick);
+
+  // a slot's outstanding requests hold its own places in the pool
+  for (genvar s = 0; s < SLOTS; s++) begin : g_place_check
+    own_places_only :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(pending[s]) <= PENDING_MAX)
+    else $error("stg_bg_engine: slot %0d holds %0d places", s, pending[s]);
+  end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_bucket_check
     bucket_above_two_frame_debt :

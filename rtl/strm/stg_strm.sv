@@ -6,7 +6,7 @@ module stg_strm
     parameter type req_t = stg_pkg::stg_reg_req_t,
     parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
     parameter int unsigned TT_JOB_DEPTH = 6,
-    parameter int unsigned BE_JOB_DEPTH = BE_POOL_JOBS
+    parameter int unsigned BE_JOB_DEPTH = BE_SLOT_JOBS * CFG.be_slots
 ) (
     input  logic      clk,
     input  logic      rst_n,

@@ -4,7 +4,7 @@ module stg_strm_out
 #(
     parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
     parameter int unsigned TT_JOB_DEPTH = 6,
-    parameter int unsigned BE_JOB_DEPTH = BE_POOL_JOBS,
+    parameter int unsigned BE_JOB_DEPTH = BE_SLOT_JOBS * CFG.be_slots,
     parameter int unsigned JUMP_BITS_PER_CYCLE = 3,
     localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams)
 ) (

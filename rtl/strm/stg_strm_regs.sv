@@ -7,7 +7,7 @@ module stg_strm_regs
     parameter type req_t = stg_pkg::stg_reg_req_t,
     parameter type rsp_t = stg_pkg::stg_reg_rsp_t,
     parameter int unsigned TT_JOB_DEPTH = 6,
-    parameter int unsigned BE_JOB_DEPTH = BE_POOL_JOBS,
+    parameter int unsigned BE_JOB_DEPTH = BE_SLOT_JOBS * CFG.be_slots,
     localparam int unsigned STREAM_IDX_W = $clog2(CFG.streams),
     localparam int unsigned TMPL_IDX_W = $clog2(CFG.templates),
     localparam int unsigned LIST_ADDR_W = TMPL_IDX_W + 1 + LIST_IDX_W

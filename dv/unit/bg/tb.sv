@@ -982,9 +982,8 @@ module tb;
     repeat (2000) @(posedge clk);
     frames_before = started_frames[4];
     repeat (measured) @(posedge clk);
-    $display("slot enabled beside a pool of frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs in the pool, outstanding %0d",
-             started_frames[4] - frames_before, measured, want, pool[0].size(),
-             dut.g_port[0].u_engine.outstanding);
+    $display("slot enabled beside a pool of frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs in the pool",
+             started_frames[4] - frames_before, measured, want, pool[0].size());
     if (started_frames[4] - frames_before < want * 9 / 10) begin
       $error("a pool full of frames of disabled slots held back an enabled slot");
       errors++;
