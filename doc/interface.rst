@@ -2058,7 +2058,9 @@ Admission
    admission falls before the frame's end. The head then waits for the next window it fits.
 
    A frame whose D never fits between two time-triggered frames is never admitted while they run.
-   It waits in the pool and holds back no other slot, and its template stays busy meanwhile.
+   It waits in the pool and holds back no other slot, and its template stays busy meanwhile. The
+   later jobs of its slot wait behind it, so the slot sends nothing until it has left, also after
+   the slot is disabled and enabled again.
 
 Token bucket
    The bucket is a signed byte count, zero after a core reset. Slot k gains ``B_RATE`` bytes in

@@ -33,6 +33,24 @@ Limitations
   waits in the pool or its lane. A frame that never fits between the time-triggered frames of its
   port waits in the pool for as long as they run. Software waits for the template's bit in
   ``M_TMPL_BUSY`` to clear.
+* Admission checks the build time plus the guard band duration of a frame against the uncapped
+  window, so a frame for which the two exceed the 4,000 ns lookahead is admitted while no
+  time-triggered frame is in sight. A time-triggered frame that appears later can fall before the
+  frame's end, and the frame then waits at the head of the staging buffer, holding back every
+  background frame of its port, until a window fits it. When none comes, the port sends no more
+  background frames. ``bg_late_calendar`` shows this with a 9,216-byte frame taken with no
+  time-triggered frame in sight and a calendar whose first frame appears 4,100 ns after the take,
+  followed by one every 2,500 ns, and fails.
+* A frame that never fits between the time-triggered frames of its port waits in the pool, and the
+  later jobs of its slot wait behind it. A slot that is disabled while it holds such a frame and
+  then enabled again, with another stream or length, therefore sends nothing for as long as the
+  time-triggered frames run. ``bg_reenable_hold`` shows this and fails. Other slots keep their own
+  places in the pool and are not held back (``bg_pool_hold``).
+* Two cases still make an admitted frame wait at the head of the staging buffer, and the port's
+  other background frames with it. A frame whose build takes longer than its estimate, because the
+  lane builds time-triggered frames first, waits for the next window it fits, which a periodic
+  calendar gives within one cycle. A write to the registers of a random-gap slot whose frame is
+  already admitted restarts the slot's gap, and the frame waits for the restarted gap.
 * The generator's counters clear only at core reset, because no clear register is defined for
   them. Software works with differences between snapshots. ``R_CLEAR`` clears the receive side
   only.

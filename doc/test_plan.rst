@@ -223,6 +223,26 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        whose frames leave at once and which draws nothing, followed by a gap slot whose starts
        follow the reference draws exactly and a token bucket slot at its rate
      - passes
+   * - ``stg_bg``
+     - ``bg_pool_hold``
+     - Time-triggered frames of 9,216 bytes every 5,800 ns, whose gaps of about 2,840 ns fit no
+       9,216-byte background frame. Slot 3 sends 64-byte frames from a bucket of 64 bytes every 64
+       cycles, and over 12,000 cycles beside slot 5 of 9,216-byte frames it must still start 20.
+       Then four slots leave two frames each that never fit beside time-triggered frames every
+       2,500 ns and are disabled, the eight frames must still wait, and a slot enabled after them
+       must send 90 % of its 64-byte frames at one every 64 cycles
+     - passes
+   * - ``stg_bg``
+     - ``bg_late_calendar``
+     - A 9,216-byte frame taken with no time-triggered frame in sight, then a calendar whose first
+       frame appears 4,100 ns after the take and one every 2,500 ns after it. A slot of 64-byte
+       frames beside it must keep 90 % of its rate
+     - fails, listed in the known issues
+   * - ``stg_bg``
+     - ``bg_reenable_hold``
+     - A slot whose 9,216-byte frames never fit between time-triggered frames every 2,500 ns is
+       disabled and enabled again with 64-byte frames, and must send 90 % of its rate
+     - fails, listed in the known issues
    * - lane
      - ``lane``
      - ``stg_hdr``, ``stg_pay`` and ``stg_csum`` together: frame bytes for every payload mode,

@@ -953,10 +953,9 @@ module tb;
     drain(5, 20_000);
   endtask
 
-  // Frames that never fit fill the pool, and their slots are then disabled. A slot enabled after
-  // that must still find a place and keep its rate, and so must a disabled slot enabled again
-  // with a stream of short frames.
-  task automatic full_pool_case();
+  // A slot whose frames never fit is disabled and then enabled again with a stream of short
+  // frames, which it must send at its rate.
+  task automatic reenable_case();
     int measured = 12_000;
     int want = measured / 64;
     int frames_before;
@@ -975,20 +974,47 @@ module tb;
       errors++;
     end
     pool_slot_off(5, 0);
-    for (int s = 0; s < 3; s++) pool_slot(s, 0, 4000, 20_000, 0, 0, 9216, 9216);
+  endtask
+
+  // Four slots leave two frames each that never fit in the pool and are then disabled. A slot
+  // enabled after that must still find a place and keep its rate.
+  task automatic full_pool_case();
+    int measured = 12_000;
+    int want = measured / 64;
+    int frames_before;
+    int never_fit;
+    int filler[4] = '{5, 0, 1, 2};
+    tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 80);
+    foreach (filler[i]) pool_slot(filler[i], 0, 4000, 20_000, 0, 0, 9216, 9216);
     repeat (1000) @(posedge clk);
-    for (int s = 0; s < 3; s++) pool_slot_off(s, 0);
+    foreach (filler[i]) pool_slot_off(filler[i], 0);
     pool_slot(4, 0, 64, 2000, 0, 0, 64, 64);
     repeat (2000) @(posedge clk);
     frames_before = started_frames[4];
     repeat (measured) @(posedge clk);
-    $display("slot enabled beside a pool of frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs in the pool",
-             started_frames[4] - frames_before, measured, want, pool[0].size());
+    never_fit = 0;
+    foreach (filler[i]) never_fit += jobs_of(filler[i]);
+    $display("slot enabled beside a pool of frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs in the pool, %0d of disabled slots",
+             started_frames[4] - frames_before, measured, want, pool[0].size(), never_fit);
+    if (never_fit != 8) begin
+      $error("%0d frames that never fit were held, 8 expected", never_fit);
+      errors++;
+    end
     if (started_frames[4] - frames_before < want * 9 / 10) begin
       $error("a pool full of frames of disabled slots held back an enabled slot");
       errors++;
     end
     pool_slot_off(4, 0);
+  endtask
+
+  task automatic pool_hold_end();
+    if (tt_late != 0) begin
+      $error("%0d time-triggered frames left after their word", tt_late);
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
   endtask
 
   initial begin
@@ -1002,15 +1028,18 @@ module tb;
 `ifdef BG_POOL_HOLD_ALONE
     pool_mode = 1;
     long_tt_case();
-    late_calendar_case();
     full_pool_case();
-    if (tt_late != 0) begin
-      $error("%0d time-triggered frames left after their word", tt_late);
-      errors++;
-    end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    pool_hold_end();
+`endif
+`ifdef BG_LATE_CALENDAR_ALONE
+    pool_mode = 1;
+    late_calendar_case();
+    pool_hold_end();
+`endif
+`ifdef BG_REENABLE_HOLD_ALONE
+    pool_mode = 1;
+    reenable_case();
+    pool_hold_end();
 `endif
 
     // registers
