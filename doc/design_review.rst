@@ -406,3 +406,130 @@ each suspected fault was run as a directed case. Three were confirmed and fixed 
      - low
      - The base is added in the cycle that latches the error.
      - ``replay`` unit test (error address read after the error)
+
+Release 1.2 RTL
+---------------
+
+Seven faults of the release 1.2 RTL were each shown by a directed case and fixed, with a test that
+failed before the fix. The background pool and admission that mend F1 and F2, and the reset
+handshake of the register crossing that mends F4, change the architecture, so each was then
+reviewed by working concrete cases through its plan and its RTL. Rows B1 to B4 and H1 to H4 are
+what those two reviews showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 32 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - F1
+     - Every background job of a port entered one buffer that left in job order, and its head
+       waited for its slot's random gap and for a guard-band window. A 9,216-byte frame that fits
+       no gap of a calendar with one entry every 2,500 ns stopped a slot of 64-byte frames, and a
+       slot with a 16,000-byte gap filled the buffer and left a token bucket beside it about 6 %
+       of its rate.
+     - high
+     - Jobs wait in a pool per port until their slot admits them, when the frame is expected to
+       fit before the next time-triggered frame and, for a random-gap slot, its gap is nearly
+       over. The random gap is counted from the slot's own previous start.
+     - ``bg_never_fits``, ``bg_gap_beside_bucket``, ``bg`` and ``strm`` unit tests
+   * - F2
+     - A random-gap slot written with ``EN`` clear and ``GAP_MODE`` kept made no draw, so its
+       built head frame waited for ever and stopped every slot of the port.
+     - high
+     - A disabled slot makes no draw, and its frames start without a gap.
+     - ``bg_disable_gap_mode``, ``bg`` unit test
+   * - F3
+     - A backward step that flushed only frames of a new descriptor copy wrote back the zeroed
+       injection counters that the copy's first job reported, so the old copy's frames built
+       again skipped a number after a count of two was used up (10, 12 for 10, 11, 12).
+     - medium
+     - The first job of a new copy reports the counters it found, with the restart bit of its
+       copy set.
+     - ``inject_count_after_step``, ``strm`` unit test
+   * - F4
+     - A reset of one clock domain cleared state that unreset flops of the other domain sampled
+       at any instant, so a read could complete without a beat or with bits of two entries, and a
+       write that the host never sent could execute.
+     - high
+     - Each side of each crossing FIFO is reset by its own domain and sees the other only
+       through synchronizers, and a handshake clears a pointer only while the other side does
+       not read it. No zero-delay simulation shows the original hazard.
+     - ``host``, ``lib_afifo_reset`` unit tests, ``reset_core_mid``, ``reset_host_mid``,
+       ``afifo`` proof
+   * - F5
+     - A stream commit whose conditions all held completed about one lookahead after T, because a
+       port with an empty request queue counted as past T only when TL reached T plus the
+       lookahead.
+     - medium
+     - Such a port is past T when its calendar's next request is at or after T, or the calendar
+       is idle. The two-cycle wait after the checks was dropped, because a request granted before
+       them reads its copy by the check and is taken by the flip.
+     - ``strm_commit_latency``, ``commit_done_time``
+   * - F6
+     - ``E_STREAM``, ``P_INC_NS``, ``M_MARK_STREAM``, ``M_MARK_TEMPLATE``, ``G_STRM_CHANGE_NS``
+       and ``G_CAL_CHANGE_NS`` refused writes with unnamed bits set.
+     - low
+     - Only the named field is checked.
+     - ``register_unnamed_bits``, ``script_register_access``, ``cal``, ``ptc``, ``strm`` and
+       ``host`` unit tests
+   * - F7
+     - Assertion ``old_work_served`` allowed eight cycles where old work legally waits nine behind
+       the launch marks of four ports.
+     - low
+     - The bound follows from the launch mark unit's busy time and the number of ports.
+     - ``strm`` unit test (old work behind marks)
+   * - B1
+     - Admission counted only a background frame on the wire, so at the start of a long
+       time-triggered frame the window reached to the next one, and a 9,216-byte frame admitted
+       there never fitted a later gap and held the port's buffer.
+     - high
+     - Admission counts the rest of every frame on the wire, of either class.
+     - ``bg_long_tt_hold``, ``bg_pool_hold``
+   * - B2
+     - Pooled jobs that never fit kept their places after their slots were disabled, so four
+       such slots filled a pool of eight and a slot enabled later sent nothing.
+     - high
+     - Every slot has two places of its own in a pool of sixteen.
+     - ``bg_pool_hold``
+   * - B3
+     - A frame whose build time and guard-band duration together exceed the lookahead is admitted
+       with no time-triggered frame in sight, and a calendar whose first frame becomes visible
+       later can fall before its end and hold the port's buffer.
+     - medium
+     - None. Capping the build time at the lookahead would keep frames above about 8 KB from
+       ever being sent. Listed in the known issues.
+     - ``bg_late_calendar`` (known failing)
+   * - B4
+     - A frame that the lane builds later than its estimate, because time-triggered frames went
+       first, misses its window and waits at the head for the next one it fits.
+     - medium
+     - None. A periodic calendar gives the window again within one cycle. Listed in the known
+       issues.
+     - none
+   * - H1
+     - The crossing's wait of a fixed number of write-clock cycles covers the handshake only while
+       the host clock runs at 75 MHz or more. At a 36 ns host period items were lost.
+     - low
+     - The host clock's range is specified.
+     - none (below the range)
+   * - H2
+     - No test failed with the crossing's wait cut to one cycle.
+     - low
+     - Write-side resets placed just after the read side took the offer, at the clocks of both
+       FIFOs.
+     - ``lib_afifo_reset``, ``host`` unit test
+   * - H3
+     - The specification gave no time for the crossing to come back after a reset.
+     - low
+     - 17 host cycles after the later release, checked after every release.
+     - ``host`` unit test
+   * - H4
+     - The reset table allowed one access answered before a core reset to complete with that
+       answer, where up to three can.
+     - low
+     - Any such access may.
+     - ``reset_core_mid``
