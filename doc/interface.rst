@@ -1995,8 +1995,8 @@ adjustment that makes a cycle shorter than its frames does the same and needs no
 Background frames
 ~~~~~~~~~~~~~~~~~
 
-Background jobs of a port wait in a pool of eight until their slot admits them, under
-`Background traffic`_, and their frames are built and leave in the order the jobs left the pool.
+Background jobs of a port wait in a pool of sixteen, two places for each slot, until their slot
+admits them under `Background traffic`_, and their frames are built and leave in the order the jobs left the pool.
 Frames of one stream leave in the order their jobs were made, and so in sequence-number order, and
 so do the frames of one slot. Frames of different slots or streams may leave in another order. The
 head background frame starts in word w only when no time-triggered frame is due in w, the wire
@@ -2024,12 +2024,11 @@ Background traffic
 Each port has eight background slots. A slot names a stream of the background class on the same
 port, whose requests are otherwise dropped and counted, and paces it by a token bucket or by a
 random gap. A request is outstanding from the cycle the slot makes it until its job leaves the
-port's pool or the request is dropped. An enabled slot is eligible for a request when, in token
-bucket mode, its bucket is not negative, and either it has no request outstanding and the port has
-fewer than eight, or it has one outstanding and the port's outstanding requests plus its other
-enabled slots with none outstanding are fewer than eight. Eligible slots of a port are served round
-robin. A slot therefore has at most two requests outstanding, the pool never overflows, and an
-enabled slot with nothing outstanding always finds a place.
+port's pool or the request is dropped. Each slot has two places of its own in the pool, and each
+outstanding request holds one of them. An enabled slot is eligible for a request when it has fewer
+than two requests outstanding and, in token bucket mode, its bucket is not negative. Eligible slots
+of a port are served round robin. The pool never overflows, and jobs that wait in it take no place
+of another slot, whether their slot is enabled or not.
 
 Admission
    A job leaves the pool only when its slot admits it. Slot s admits its oldest job in the pool, of
@@ -2044,17 +2043,24 @@ Admission
    D is the guard band's duration of the frame, ceil(41 x floor((L + 34) / 8) / 16). B is its
    build time, ceil(41 x (19 + ceil(L / 16)) / 16), the time from admission to a frame ready at the
    head of its buffer when the lane is free. Q is the sum of D over the background frames that
-   have left the pool and not started, plus ceil(41 x R / 16) for the R words of a background frame
-   and its gap that are still to come on the wire, counted from its start and zero once the wire
-   is free. The next time-triggered frame t is taken as the guard band takes it, and with no such
-   frame the first condition holds and the second reads Q + D + 14 <= 4,000. t and W are those of
-   word w - 3, and the 14 ns allow for these three words and for the guard band's own allowance. Q
-   and the rest of the gap are those of word w - 1. A frame admitted under these rules can start
-   at the head without waiting for a later window, unless the lane is busy with other frames or a
-   time-triggered frame appears that was not yet visible.
+   have left the pool and not started, plus ceil(41 x R / 16) for the R words of the frame last
+   started on the port, time-triggered or background, and its gap that are still to come on the
+   wire, zero once the wire allows another start. The next time-triggered frame t is taken as the
+   guard band takes it, and with no such frame the first condition holds and the second reads
+   Q + D + 14 <= 4,000. t and W are those of word w - 3, and the 14 ns allow for these three words
+   and for the guard band's own allowance. Q and the rest of the gap are those of word w - 1, in
+   which a frame that started in word s counts in R from word s + 2 on and a background frame
+   counts in the sum of D until then.
+
+   A frame admitted under these rules can start at the head without waiting for a later window,
+   except in two cases. The lane can take longer than B because it builds time-triggered frames
+   first. And B + D can exceed 4,000 ns, so that a time-triggered frame that was not yet visible at
+   admission falls before the frame's end. The head then waits for the next window it fits.
 
    A frame whose D never fits between two time-triggered frames is never admitted while they run.
-   It waits in the pool and holds back no other slot, and its template stays busy meanwhile.
+   It waits in the pool and holds back no other slot, and its template stays busy meanwhile. The
+   later jobs of its slot wait behind it, so the slot sends nothing until it has left, also after
+   the slot is disabled and enabled again.
 
 Token bucket
    The bucket is a signed byte count, zero after a core reset. Slot k gains ``B_RATE`` bytes in

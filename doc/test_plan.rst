@@ -185,7 +185,7 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - Background job pool: every offer against a model of the pool rules (the oldest job whose
        slot is admitted and with no older job of its slot or stream, offered in the cycle after
        the pick), the offered job unchanged until its take, the take report's slot and length,
-       and never more than eight requests outstanding a port. Directed cases: a slot not admitted
+       and never more than 16 requests outstanding a port. Directed cases: a slot not admitted
        holds back no other slot, a stream's job in an admitted slot waits for its older job in
        another slot, a slot's jobs in job order, and the oldest first whatever the slot numbers
        (``pool_admission``); random admission on every port with the lane stalling
@@ -212,7 +212,7 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - passes
    * - ``stg_bg``
      - ``bg``
-     - Token bucket accounting, round robin, at most two requests outstanding per slot and eight
+     - Token bucket accounting, round robin, at most two requests outstanding per slot and 16
        per port against a model of the pool and lane, random gap draws and start-to-start
        distances against the reference draws, guard band decision against an exact model of the
        wire, falling next-TT bounds and time steps forward and back, one during the rewind of
@@ -223,6 +223,26 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        whose frames leave at once and which draws nothing, followed by a gap slot whose starts
        follow the reference draws exactly and a token bucket slot at its rate
      - passes
+   * - ``stg_bg``
+     - ``bg_pool_hold``
+     - Time-triggered frames of 9,216 bytes every 5,800 ns, whose gaps of about 2,840 ns fit no
+       9,216-byte background frame. Slot 3 sends 64-byte frames from a bucket of 64 bytes every 64
+       cycles, and over 12,000 cycles beside slot 5 of 9,216-byte frames it must still start 20.
+       Then four slots leave two frames each that never fit beside time-triggered frames every
+       2,500 ns and are disabled, the eight frames must still wait, and a slot enabled after them
+       must send 90 % of its 64-byte frames at one every 64 cycles
+     - passes
+   * - ``stg_bg``
+     - ``bg_late_calendar``
+     - A 9,216-byte frame taken with no time-triggered frame in sight, then a calendar whose first
+       frame appears 4,100 ns after the take and one every 2,500 ns after it. A slot of 64-byte
+       frames beside it must keep 90 % of its rate
+     - fails, listed in the known issues
+   * - ``stg_bg``
+     - ``bg_reenable_hold``
+     - A slot whose 9,216-byte frames never fit between time-triggered frames every 2,500 ns is
+       disabled and enabled again with 64-byte frames, and must send 90 % of its rate
+     - fails, listed in the known issues
    * - lane
      - ``lane``
      - ``stg_hdr``, ``stg_pay`` and ``stg_csum`` together: frame bytes for every payload mode,
@@ -234,7 +254,8 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
    * - ``stg_stage``
      - ``stage``
      - Line reservation and free, record order, launch word and late flag, TT before BE, full
-       buffers that wrap, reset with frames staged
+       buffers that wrap, reset with frames staged, ``be_start`` for every background start and
+       ``frame_start`` with ``frame_len`` for every start of either class
      - passes
    * - ``stg_stage``
      - ``stage``
@@ -531,6 +552,12 @@ Every test runs on seed 1 unless the table names other seeds.
        then slot 5 asks for 9,216-byte frames, whose guard band fits no gap. Over 30 us slot 3 must
        send its credit of one frame every 64 cycles less 10 frames, and no fewer than 10 below its
        count over the 30 us before, while slot 5 sends nothing and every TT frame leaves exactly.
+     - passes
+   * - ``bg_long_tt_hold``
+     - One 9,216-byte TT frame every 5,800 ns, which leaves gaps of about 2,840 ns. Slot 3 sends
+       64-byte frames from a token bucket of B_RATE 64, then slot 5 asks for 9,216-byte frames,
+       whose guard band fits no gap. Over 30 us beside slot 5, slot 3 must send at least half of
+       its count over 30 us alone, which must exceed 100, and no frame may leave late.
      - passes
    * - ``bg_gap_beside_bucket``
      - Slot 0 sends 256-byte frames at 2 bytes a cycle, then slot 1 asks for a random gap of

@@ -44,6 +44,8 @@ module tb;
   logic [P-1:0] mac_start_ok;
   logic [P-1:0] be_grant;
   logic [P-1:0] be_start;
+  logic [P-1:0] frame_start;
+  logic [P-1:0][LEN_W-1:0] frame_len;
   logic [P-1:0][CFG.be_slots-1:0] be_admit;
   logic [P-1:0] be_take_valid;
   stg_be_take_t [P-1:0] be_take;
@@ -81,6 +83,8 @@ module tb;
     .step_valid(bg_step.valid),
     .be_grant(be_grant),
     .be_start(be_start),
+    .frame_start(frame_start),
+    .frame_len(frame_len),
     .be_admit(be_admit),
     .be_take_valid(be_take_valid),
     .be_take(be_take)
@@ -414,6 +418,14 @@ module tb;
   // the start the sequencer decides in this cycle
   assign be_start[0] = be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !tt_due_q;
   assign be_start[1] = start_1;
+
+  // every start with its length, time-triggered ones included
+  logic tt_due_now = 1'b0;
+  logic [LEN_W-1:0] tt_len_now = '0;
+  assign frame_start[0] = be_start[0] || (tt_due_now && mac_start_ok[0]);
+  assign frame_len[0] = tt_due_now ? tt_len_now : be_head_len[0];
+  assign frame_start[1] = start_1;
+  assign frame_len[1] = be_head_len[1];
   bit lower_bounds = 0;
   int bounds_lowered = 0;
   bit step_event = 0;
@@ -505,6 +517,7 @@ module tb;
       be_req_ready[0] <= 1'b0;
       offer_valid[0] <= 1'b0;
       lane_ready[0] <= 1'b0;
+      tt_due_now <= 1'b0;
       direct_state = 0;
       waiting_0.delete();
       pool[0].delete();
@@ -631,6 +644,8 @@ module tb;
       port_0_requests();
       if (!mac_start_ok[0] && !launch_valid) idle_run = 0;
       tt_due_q = (tt_head < tt_list.size()) && (tt_list[tt_head].sched_ns < word_ns(cycle + 1));
+      tt_due_now <= tt_due_q;
+      tt_len_now <= tt_due_q ? LEN_W'(tt_list[tt_head].len) : '0;
       present_next();
     end
   end
@@ -833,6 +848,7 @@ module tb;
     tt_flushed += tt_list.size() - tt_head;
     tt_head = tt_list.size();
     tt_due_q = 0;
+    tt_due_now <= 1'b0;
     step_event = 1;
     rewinding = 1;
     steps_done++;
@@ -855,6 +871,152 @@ module tb;
     repeat (60) @(posedge clk);
   endtask
 
+  task automatic wait_take(int slot);
+    do @(negedge clk); while (!(be_take_valid[0] && int'(be_take[0].slot) == slot));
+  endtask
+
+  // time-triggered frames of 64 bytes every 2,500 ns from a word on
+  task automatic tt_every_2500(int first, int frames);
+    for (int i = 0; i < frames; i++) begin
+      tt_list.push_back(tt_at(first + int'(longint'(i) * 2_500_000 / PS_PER_CYCLE), 64, 0));
+    end
+  endtask
+
+  // Time-triggered frames of 9,216 bytes every 5,800 ns leave gaps of about 2,840 ns, in which no
+  // 9,216-byte background frame fits (2,963 ns by the guard band). The background slot of such
+  // frames must wait in the pool, and the slot of 64-byte frames beside it keep its rate.
+  task automatic long_tt_case();
+    int measured = 12_000;
+    int frames_before;
+    int jumbo_before;
+    int tt_before;
+    int first = cycle + int'(4_100_000 / PS_PER_CYCLE);
+    for (int i = 0; i < 30; i++) begin
+      tt_list.push_back(tt_at(first + int'(longint'(i) * 5_800_000 / PS_PER_CYCLE), 9216, 0));
+    end
+    pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
+    repeat (4000) @(posedge clk);
+    frames_before = started_frames[3];
+    tt_before = tt_sent;
+    repeat (measured) @(posedge clk);
+    $display("long time-triggered frames, slot 3 alone: %0d frames in %0d cycles, %0d time-triggered",
+             started_frames[3] - frames_before, measured, tt_sent - tt_before);
+    pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
+    repeat (2000) @(posedge clk);
+    frames_before = started_frames[3];
+    jumbo_before = started_frames[5];
+    tt_before = tt_sent;
+    repeat (measured) @(posedge clk);
+    $display("long time-triggered frames, slot 5 beside: slot 3 %0d frames, slot 5 %0d, %0d time-triggered, head slot %0d length %0d",
+             started_frames[3] - frames_before, started_frames[5] - jumbo_before,
+             tt_sent - tt_before, be_head_slot[0], be_head_len[0]);
+    if (started_frames[3] - frames_before < 20) begin
+      $error("a frame admitted during a long time-triggered frame held back the slot beside it");
+      errors++;
+    end
+    pool_slot_off(3, 0);
+    pool_slot_off(5, 0);
+    wait_tt_done();
+    drain(3, 20_000);
+    drain(5, 20_000);
+  endtask
+
+  // A 9,216-byte frame leaves the pool with no time-triggered frame in sight, and a calendar
+  // then shows its first frame 4,100 ns after the take, with one every 2,500 ns after it. The
+  // frame cannot end before that first frame, and no later window fits it, so the slot of
+  // 64-byte frames beside it must still keep its rate.
+  task automatic late_calendar_case();
+    int measured = 12_000;
+    int want = measured / 64;
+    int frames_before;
+    int jumbo_before;
+    pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
+    repeat (2000) @(posedge clk);
+    pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
+    wait_take(5);
+    tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 45);
+    repeat (2000) @(posedge clk);
+    frames_before = started_frames[3];
+    jumbo_before = started_frames[5];
+    repeat (measured) @(posedge clk);
+    $display("calendar after the take: slot 3 started %0d frames in %0d cycles (rate %0d), slot 5 %0d, head slot %0d length %0d",
+             started_frames[3] - frames_before, measured, want, started_frames[5] - jumbo_before,
+             be_head_slot[0], be_head_len[0]);
+    if (started_frames[3] - frames_before < want * 9 / 10) begin
+      $error("a frame taken before the calendar appeared held back the slot beside it");
+      errors++;
+    end
+    pool_slot_off(3, 0);
+    pool_slot_off(5, 0);
+    wait_tt_done();
+    drain(3, 20_000);
+    drain(5, 20_000);
+  endtask
+
+  // A slot whose frames never fit is disabled and then enabled again with a stream of short
+  // frames, which it must send at its rate.
+  task automatic reenable_case();
+    int measured = 12_000;
+    int want = measured / 64;
+    int frames_before;
+    tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 80);
+    pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
+    repeat (1000) @(posedge clk);
+    pool_slot_off(5, 0);
+    pool_slot(5, 0, 64, 2000, 0, 0, 64, 64);
+    repeat (2000) @(posedge clk);
+    frames_before = started_frames[5];
+    repeat (measured) @(posedge clk);
+    $display("slot enabled again after frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs of it in the pool",
+             started_frames[5] - frames_before, measured, want, jobs_of(5));
+    if (started_frames[5] - frames_before < want * 9 / 10) begin
+      $error("a slot enabled again after frames that never fit sent too little");
+      errors++;
+    end
+    pool_slot_off(5, 0);
+  endtask
+
+  // Four slots leave two frames each that never fit in the pool and are then disabled. A slot
+  // enabled after that must still find a place and keep its rate.
+  task automatic full_pool_case();
+    int measured = 12_000;
+    int want = measured / 64;
+    int frames_before;
+    int never_fit;
+    int filler[4] = '{5, 0, 1, 2};
+    tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 80);
+    foreach (filler[i]) pool_slot(filler[i], 0, 4000, 20_000, 0, 0, 9216, 9216);
+    repeat (1000) @(posedge clk);
+    foreach (filler[i]) pool_slot_off(filler[i], 0);
+    pool_slot(4, 0, 64, 2000, 0, 0, 64, 64);
+    repeat (2000) @(posedge clk);
+    frames_before = started_frames[4];
+    repeat (measured) @(posedge clk);
+    never_fit = 0;
+    foreach (filler[i]) never_fit += jobs_of(filler[i]);
+    $display("slot enabled beside a pool of frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs in the pool, %0d of disabled slots",
+             started_frames[4] - frames_before, measured, want, pool[0].size(), never_fit);
+    if (never_fit != 8) begin
+      $error("%0d frames that never fit were held, 8 expected", never_fit);
+      errors++;
+    end
+    if (started_frames[4] - frames_before < want * 9 / 10) begin
+      $error("a pool full of frames of disabled slots held back an enabled slot");
+      errors++;
+    end
+    pool_slot_off(4, 0);
+  endtask
+
+  task automatic pool_hold_end();
+    if (tt_late != 0) begin
+      $error("%0d time-triggered frames left after their word", tt_late);
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  endtask
+
   initial begin
     int target;
     int launched_before;
@@ -862,6 +1024,23 @@ module tb;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+
+`ifdef BG_POOL_HOLD_ALONE
+    pool_mode = 1;
+    long_tt_case();
+    full_pool_case();
+    pool_hold_end();
+`endif
+`ifdef BG_LATE_CALENDAR_ALONE
+    pool_mode = 1;
+    late_calendar_case();
+    pool_hold_end();
+`endif
+`ifdef BG_REENABLE_HOLD_ALONE
+    pool_mode = 1;
+    reenable_case();
+    pool_hold_end();
+`endif
 
     // registers
     for (int p = 0; p < P; p++) begin
