@@ -233,11 +233,13 @@ package stg_ref_pkg;
     // after a time step the version bits of done commits hold in either time line, so their copies
     // apply to every frame built later whatever its scheduled time. Background frames are not flushed,
     // so the copies in force between a stream's floor and the event stay on offer until a frame built
-    // after the step is seen; the floors were times of the old line and are dropped.
-    function void settle(fixed_t done_before);
+    // after the step is seen. The floors were times of the old line. No request enters the request
+    // stage before the last event word, so its time in the new line is every stream's floor.
+    function void settle(fixed_t done_before, fixed_t resumed);
       foreach (desc_hist[stream]) keep_be_copies(stream, done_before);
       be_bytes_since_step.delete();
       be_floor.delete();
+      foreach (desc_hist[stream]) be_floor[stream] = resumed;
       prebuilt.delete();
       foreach (desc_hist[stream]) begin
         for (int i = 0; i < desc_hist[stream].size(); i++) if (desc_hist[stream][i].change < done_before) desc_hist[stream][i].change = '0;
@@ -716,6 +718,11 @@ package stg_ref_pkg;
         else if (f.before_step) be_before_step[f.stream] = be_before_step[f.stream][at:$];
       end
       if (f.before_step) return;
+
+      // A frame that can have been made before the latest step leaves no floor. Its job was made in
+      // the old line, or before the first event of a pair, and a time of the line it arrives in can
+      // lie above the request times of later frames, which may still fall below a pending change.
+      if (be_before_step.exists(f.stream) && be_bytes_since_step[f.stream] - f.len <= be_before_step_bytes) return;
       if (!be_floor.exists(f.stream) || f.chosen > be_floor[f.stream]) be_floor[f.stream] = f.chosen;
     endfunction
 

@@ -830,7 +830,7 @@
                               upper[p]));
         sb.flushed(p, int'(flushed[p] < 0 ? 0 : flushed[p] > upper[p] ? upper[p] : flushed[p]));
       end
-      model.settle(old_time);
+      model.settle(old_time, word_time(gm.timeline.time_of(event_last)));
 
       // per-stream counters follow the frames the model flushed
       read_stream_flushed(stream_after);
