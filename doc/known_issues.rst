@@ -2,8 +2,12 @@ Seim-TG known issues
 ====================
 
 Release 1.2 has every feature of the requirements, the receive analyzer and capture replay, the
-first two items of their later work. No hang or data corruption is known. The issues below are
-limitations of the design and checks whose reach is limited, each with its reason.
+first two items of their later work. No data corruption is known. Two cases are known in which the
+background traffic of a port stops while time-triggered traffic goes on: a frame longer than about
+8 KB admitted before a calendar starts (``bg_late_calendar``), and a slot enabled again behind its
+own frames that never fit (``bg_reenable_hold``). Both tests are listed as known failing. The
+issues below are limitations of the design and checks whose reach is limited, each with its
+reason.
 
 Limitations
 -----------
