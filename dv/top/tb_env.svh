@@ -4,6 +4,9 @@
   // counters may lag a frame by 1 us
   localparam longint STAT_DELAY_WORDS = 391;
 
+  // register response time in the core
+  localparam longint REG_RESPONSE_WORDS = 256;
+
   // configuration writes go to the design through the host and to the model
   logic [21:0] pending_addr[$];
   logic [31:0] pending_data[$];

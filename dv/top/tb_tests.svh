@@ -472,6 +472,7 @@
     fixed_t swap;
     fixed_t swap_b;
     fixed_t ignored;
+    longint reach;
     sb.strict_on_time = 1;
     boot();
     template_l2(0, none);
@@ -501,11 +502,19 @@
     // the old calendar is shown until the lookahead reaches S, and the commit is done after S
     run_until(swap_b - ns_fixed(CFG.lookahead_ns + 1_500));
     host.expect_read(22'(WIN_CAL_CTRL_BASE + C_OPER_CYCLE_NS), 32'd10_000);
-    run_until(swap_b - ns_fixed(500));
-    host.expect_read(22'(WIN_CAL_CTRL_BASE + C_OPER_CYCLE_NS), 32'd8_000);
 
-    // the busy refusal leaves the state at refused with the pending bit set
+    // The busy refusal leaves the state at refused with the pending bit set until the word after S.
+    // The crossing adds a delay of its own that has no stated bound, so the read starts two
+    // register response times before W reaches S and its answer must come back before then.
+    reach = decided_word(swap_b);
+    while (word < reach - 2 * REG_RESPONSE_WORDS) @(posedge clk_core);
     host.expect_read(22'(WIN_GLOBAL_BASE + G_CAL_COMMIT_BASE + G_CAL_STATUS), 32'h123, 32'h173);
+    expect_true(word < reach, $sformatf("G_CAL_STATUS answered at word %0d, W reached S at word %0d", word,
+                                        reach));
+
+    // the new calendar is shown before S
+    wait_until(swap_b - ns_fixed(500));
+    host.expect_read(22'(WIN_CAL_CTRL_BASE + C_OPER_CYCLE_NS), 32'd8_000);
     run_until(swap_b + ns_fixed(2_000));
     host.expect_read(22'(WIN_GLOBAL_BASE + G_CAL_COMMIT_BASE + G_CAL_STATUS), 32'h002, 32'h173);
 
