@@ -8,7 +8,7 @@ reference flow with the regular threshold cells. Memories over 4,096 bits are bu
 PDK's fakeram macros behind the RAM wrapper (``STG_ASAP7_MACROS``). Which program runs each step,
 and its version, is listed in the Tools document of the tools folder.
 
-The release figures below were measured on commit cd4d1ed, whose RTL is the release RTL.
+The release figures below were measured on commit c0fb8ac, whose RTL is the release RTL.
 Older figures name their commits. Each figure names the make target that produced it.
 
 Constraints
@@ -114,7 +114,9 @@ Full build
 threshold) and writes its reports to ``build/synth/``. Synthesis gives two setup figures. The
 estimate of the layout counts the buffers, wires and clock tree that layout will add. The static
 timing report takes ideal clocks and wires by fan-out alone, before any buffer is placed, so it is
-the pessimistic one. The table gives both for commit 07a2c6d, the RTL of release 1.2, for commit
+the pessimistic one. The table gives both for commit c0fb8ac, the RTL of release 1.2 with the
+background job pool, the reset handshake of the register crossing and the stream commit check by
+the calendar's bound, for commit 07a2c6d, the first RTL of release 1.2, for commit
 a503da9, with capture replay before the fixes of this release, for the RTL of
 release 1.1 (commit 501af8c, with the receive analyzer), for the release 1.0 RTL of commit
 cd4d1ed, for the RTL of commit d08f2e3 before the step sequence was built, and for commit ccc9e0b,
@@ -124,6 +126,7 @@ before the calendar and stream paths were pipelined.
    :header-rows: 1
 
    * - Figure
+     - c0fb8ac
      - 07a2c6d
      - a503da9
      - 501af8c
@@ -132,6 +135,7 @@ before the calendar and stream paths were pipelined.
      - ccc9e0b
      - Target
    * - Cells
+     - 1,372,693
      - 1,241,886
      - 1,242,238
      - 1,114,122
@@ -140,6 +144,7 @@ before the calendar and stream paths were pipelined.
      - 643,834
      - ``synth``
    * - Registers
+     - 337,063
      - 303,778
      - 303,614
      - 270,495
@@ -148,6 +153,7 @@ before the calendar and stream paths were pipelined.
      - 149,791
      - ``synth``
    * - Area, all cells (um\ :sup:`2`)
+     - 1,494,317
      - 1,474,231
      - 1,474,158
      - 1,410,642
@@ -156,6 +162,7 @@ before the calendar and stream paths were pipelined.
      - 946,639
      - ``synth``
    * - Worst setup slack at the slow corner, layout estimate (ps)
+     - +102
      - +71
      - +97
      - +81
@@ -164,6 +171,7 @@ before the calendar and stream paths were pipelined.
      - +85
      - ``synth``
    * - Worst setup slack at the slow corner, ideal clocks and no buffers (ps)
+     - +32.46
      - -49.43
      - +62.42
      - +46.25
@@ -172,6 +180,7 @@ before the calendar and stream paths were pipelined.
      - -107.2
      - ``synth``
    * - Total negative setup slack, ideal clocks and no buffers (ps)
+     - 0
      - -78.58 (5 endpoints)
      - 0
      - 0
@@ -180,6 +189,7 @@ before the calendar and stream paths were pipelined.
      - -2,381
      - ``synth``
    * - Worst crossing path, ``clk_host`` to ``clk_core`` and back (ps, against 2,560)
+     - +1,227, +2,244
      - +1,275, +2,160
      - +1,110, +2,160
      - +1,086, +2,160
@@ -187,6 +197,13 @@ before the calendar and stream paths were pipelined.
      - not bounded
      - not bounded
      - ``synth``
+
+Commit c0fb8ac meets the clock by both figures. Its worst endpoint with ideal clocks is the free
+line count of a background staging buffer (+32.46 ps), and the latest path of the layout estimate
+is the update stage of ``stg_rx_stream``. The stream commit check no longer forms T plus the
+lookahead, and a port whose request queue is empty is compared through the calendar's registered
+bound, so the path that missed the clock on commit 07a2c6d is gone. The background job pools (16
+jobs of 593 bits a port) and the admission add about 33,000 registers.
 
 Commit 07a2c6d misses the clock by the pessimistic figure. Its worst path runs from the state
 register of a replay port through the time that the guard band takes for a port whose next header
