@@ -146,6 +146,27 @@ module tb;
     return t;
   endfunction
 
+  function automatic logic [255:0] admit_state(int p);
+    case (p)
+      0: return 256'({dut.g_port[0].u_engine.u_admit.jobs,
+                      dut.g_port[0].u_engine.u_admit.queue_ns,
+                      dut.g_port[0].u_engine.u_admit.inflight,
+                      dut.g_port[0].u_engine.u_admit.started_q,
+                      dut.g_port[0].u_engine.u_admit.wire_words,
+                      dut.g_port[0].u_engine.u_admit.wire_ns_q,
+                      dut.g_port[0].u_engine.u_admit.first_valid_q,
+                      dut.g_port[0].u_engine.u_admit.admit_q});
+      default: return 256'({dut.g_port[1].u_engine.u_admit.jobs,
+                            dut.g_port[1].u_engine.u_admit.queue_ns,
+                            dut.g_port[1].u_engine.u_admit.inflight,
+                            dut.g_port[1].u_engine.u_admit.started_q,
+                            dut.g_port[1].u_engine.u_admit.wire_words,
+                            dut.g_port[1].u_engine.u_admit.wire_ns_q,
+                            dut.g_port[1].u_engine.u_admit.first_valid_q,
+                            dut.g_port[1].u_engine.u_admit.admit_q});
+    endcase
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     tl <= to_time(word_ns(cycle));
@@ -1007,6 +1028,72 @@ module tb;
     pool_slot_off(4, 0);
   endtask
 
+  // frame starts and first admissions of port 0, by word
+  int start_word_0 = -1;
+  int start_len_0 = 0;
+  int admit_word_0[CFG.be_slots];
+
+  always @(posedge clk) begin
+    if (rst_n && frame_start[0]) begin
+      start_word_0 = cycle;
+      start_len_0 = int'(frame_len[0]);
+    end
+    for (int s = 0; s < CFG.be_slots; s++) begin
+      if (rst_n && be_admit[0][s] && admit_word_0[s] < 0) admit_word_0[s] = cycle;
+    end
+  end
+
+  function automatic int ceil_ns(int words);
+    return (41 * words + 15) / 16;
+  endfunction
+
+  // A 9,216-byte time-triggered frame is on the wire with nothing scheduled after it, and a slot
+  // of 9,216-byte frames waits in the pool. With no frame in sight the rule reduces to
+  // Q + D + 14 <= 4,000, and Q counts down with the rest of the frame on the wire, so the slot
+  // must admit in the first word whose previous word leaves R small enough. For these lengths
+  // Q + D + 14 reaches 4,000 exactly, so the boundary itself is checked.
+  task automatic admit_bound_case();
+    int slot = 1;
+    int len = 9216;
+    int dur = ceil_ns((len + 34) / 8);
+    int rest_max = -1;
+    int first;
+    int want;
+    int wire_words;
+    int limit;
+    wait_wire_idle();
+    first = cycle + 100;
+    tt_list.push_back(tt_at(first, len, 0));
+    while (tt_head < tt_list.size()) @(posedge clk);
+    @(posedge clk);
+    admit_word_0[slot] = -1;
+    pool_slot(slot, 0, 4000, 20_000, 0, 0, len, len);
+
+    // R of word w - 1 is N - (w - 1 - s) from word s + 2 on
+    while (ceil_ns(rest_max + 1) + dur + 14 <= 4000) rest_max++;
+    wire_words = (start_len_0 + 34) / 8;
+    want = start_word_0 + 1 + wire_words - rest_max;
+    limit = want + 2000;
+    $display("admission bound: frame of %0d bytes started in word %0d, R at most %0d, D %0d ns, first word %0d, boundary %0s",
+             start_len_0, start_word_0, rest_max, dur, want,
+             (ceil_ns(rest_max) + dur + 14 == 4000) ? "exact" : "not exact");
+    while (jobs_of(slot) == 0 && cycle + 20 < want) @(posedge clk);
+    if (start_len_0 != len || jobs_of(slot) == 0 || cycle + 20 >= want ||
+        ceil_ns(rest_max) + dur + 14 != 4000) begin
+      $error("admission bound: the case did not set up as planned");
+      errors++;
+    end
+    while (admit_word_0[slot] < 0 && cycle < limit) @(posedge clk);
+    if (admit_word_0[slot] != want) begin
+      $error("slot %0d admitted in word %0d, the rule allows it from word %0d", slot,
+             admit_word_0[slot], want);
+      errors++;
+    end
+    pool_slot_off(slot, 0);
+    drain(slot, 20_000);
+    wait_wire_idle();
+  endtask
+
   task automatic pool_hold_end();
     if (tt_late != 0) begin
       $error("%0d time-triggered frames left after their word", tt_late);
@@ -1022,6 +1109,15 @@ module tb;
     int launched_before;
     int fit_trials;
     repeat (5) @(posedge clk);
+
+    // admission state must be known while the reset is held
+    #1;
+    for (int p = 0; p < P; p++) begin
+      if ($isunknown(admit_state(p))) begin
+        $error("port %0d admission state unknown in reset", p);
+        errors++;
+      end
+    end
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
@@ -1380,6 +1476,7 @@ module tb;
     // From here port 0 runs through the pool, and its random source starts from the seed again.
     pool_mode = 1;
     source_0 = 32'h2545_F491;
+    admit_bound_case();
 
     // A slot whose 9,216-byte frames never fit between time-triggered frames 2,500 ns apart
     // (2,963 ns by the guard band) is never admitted, and a slot of 64-byte frames beside it keeps
