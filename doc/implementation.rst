@@ -101,11 +101,11 @@ Synthesis runs the constraint file as commands of its script, so a line that it 
 ``make synth`` instead of being passed over with a warning. ``make synth`` lists the worst crossing
 paths of each direction in ``host_to_core.rpt`` and ``core_to_host.rpt``.
 
-``make pnr`` on commit cd4d1ed laid out the reduced build with these constraints, and no step
-reported a constraint line it passed over. The worst crossing path at WC is well inside its bound (see
-Reduced build). In the full build of ``make synth`` the
-worst crossing paths of commit cd4d1ed have +1,153 ps from ``clk_host`` to ``clk_core`` and +2,183 ps
-the other way.
+``make pnr`` on commit c0fb8ac laid out the reduced build with these constraints, and its
+synthesis step, which fails on a constraint line it passes over, passed. In the full build of
+``make synth`` the worst crossing paths of commit c0fb8ac have +1,227 ps from ``clk_host`` to
+``clk_core`` and +2,244 ps the other way. The crossing paths of the routed reduced build were not
+listed on that commit.
 
 Full build
 ----------
@@ -406,80 +406,105 @@ Results
 ~~~~~~~
 
 ``make pnr`` runs the steps below in order, and fails if any of them fails. The figures are those
-of commit 07a2c6d, the RTL of release 1.2, whose reduced build has the replay port and the AXI4
-read master beside the transmit and receive ports, and of release 1.1 (commit 501af8c).
+of commit c0fb8ac, the release RTL, of commit 07a2c6d, the first RTL of release 1.2, whose reduced
+build has the replay port and the AXI4 read master beside the transmit and receive ports, and of
+release 1.1 (commit 501af8c).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - c0fb8ac
      - 07a2c6d
      - 501af8c
      - Target
    * - Cells after synthesis
+     - 422,339, of them 103,802 registers
      - 386,986, of them 94,837 registers
      - 351,275, of them 85,148 registers
      - ``pnr-synth``
    * - Memory macros
      - 272 (80 fakeram7_2048x39, 40 fakeram7_256x256, 152 fakeram7_256x32)
+     - 272 (80 fakeram7_2048x39, 40 fakeram7_256x256, 152 fakeram7_256x32)
      - 268 (80 fakeram7_2048x39, 36 fakeram7_256x256, 152 fakeram7_256x32)
      - ``pnr-synth``
    * - Setup slack by the synthesis estimate (ps)
+     - +105
      - +31
      - +5
      - ``pnr-synth``
    * - Design area after layout, utilization
+     - 511,981 um\ :sup:`2`, 56 %
      - 505,088 um\ :sup:`2`, 56 %
      - 487,452 um\ :sup:`2`, 56 %
      - ``pnr-layout``
    * - Signal nets, unrouted nets
+     - 537,032, 0
      - 494,549, 0
      - 448,231, 0
      - ``pnr-layout``
    * - Router DRC violations
      - 0
      - 0
+     - 0
      - ``pnr-layout``
    * - Worst setup slack, WC and BC (ps)
+     - +302.42, +984.81
      - +181.25, +715.38
      - +233.37, +1,222.04
      - ``pnr-layout``
    * - Worst hold slack, WC and BC (ps)
+     - +38.02, +13.68
      - +30.72, +14.02
      - +35.68, +12.48
      - ``pnr-layout``
    * - Total negative slack, setup and hold, both corners (ps)
      - 0
      - 0
+     - 0
      - ``pnr-layout``
    * - Ports without both a minimum and a maximum delay
+     - 0
      - 0
      - 0
      - ``pnr-layout``
    * - Routed netlist against synthesized netlist
      - equivalent, register by register
      - equivalent, register by register
+     - equivalent, register by register
      - ``pnr-equivalence``
    * - Routed netlist against RTL
      - equivalent
      - equivalent
+     - equivalent
      - ``pnr-equivalence``
    * - Synthesized netlist from X through both resets
+     - passed
      - passed
      - passed, without the AXI4 read master
      - ``pnr-reset-check``
    * - Top-level test ``one_port_one_stream`` on the synthesized netlist
      - passed
      - passed
+     - passed
      - ``pnr-top-test``
    * - Top-level test ``rx_one_port`` on the synthesized netlist
+     - passed
      - passed
      - passed
      - ``pnr-top-test``
    * - Top-level test ``rp_short_period`` on the synthesized netlist
      - passed
+     - passed
      - not built then
      - ``pnr-top-test``
+
+On commit c0fb8ac, with the background job pool and the reset handshake of the register crossing,
+the hold repair after the clock tree found 3,545 endpoints short of hold and inserted 10,858
+buffers, and the repair after global routing 8,707 more. ``make pnr`` took 18 minutes with four
+threads, on a machine whose other cores ran simulations. The worst crossing path of the full build
+in ``make synth`` of the same commit has +1,227 ps from ``clk_host`` to ``clk_core`` and +2,244 ps
+the other way.
 
 The port delays of commit 07a2c6d are timed against the virtual clocks, which follow the clock
 tree from clock tree synthesis on (see Constraints). ``clk_core`` reaches its 94,681 register pins
