@@ -502,9 +502,7 @@ release 1.1 (commit 501af8c).
 On commit c0fb8ac, with the background job pool and the reset handshake of the register crossing,
 the hold repair after the clock tree found 3,545 endpoints short of hold and inserted 10,858
 buffers, and the repair after global routing 8,707 more. ``make pnr`` took 18 minutes with four
-threads, on a machine whose other cores ran simulations. The worst crossing path of the full build
-in ``make synth`` of the same commit has +1,227 ps from ``clk_host`` to ``clk_core`` and +2,244 ps
-the other way.
+threads, on a machine whose other cores ran simulations.
 
 The port delays of commit 07a2c6d are timed against the virtual clocks, which follow the clock
 tree from clock tree synthesis on (see Constraints). ``clk_core`` reaches its 94,681 register pins
