@@ -87,16 +87,16 @@ Limitations
 Checks with limits
 ------------------
 
-* ``make synth`` of the full build on commit 07a2c6d misses the clock by the pessimistic figure
-  of synthesis (ideal clocks, wires by fan-out, before any buffer), at -49.43 ps and a total of
-  -78.58 ps over five endpoints: the compare of the guard band's time for a replaying port with
-  the change time in the stream commit check (``bound_split`` of ``stg_strm_regs``), reached from
-  the replay port's state, and four bits of the replay line reader's fetch counters. The layout
-  estimate of the same run meets the clock with 71 ps to spare, and the layout of the reduced
-  build on the same commit, which holds the same paths for one port, meets setup at both corners
-  (+181.25 ps at WC). These are the best
-  figures after two attempts on this release (see the Seim-TG implementation document, Synthesis).
-  The requirement of no negative slack by either figure is not met.
+* ``two_step_four_ports`` does not reach the nine-cycle wait of old time-triggered work behind the
+  launch marks of four ports, for which ``old_work_served`` used to fire. The ``strm`` unit test
+  reaches it, with every port starting a frame in the word before a step's event word.
+* No zero-delay simulation shows the hazard of a reset of one clock domain meeting an edge of the
+  other, which the reset handshake of the register crossing removes. The host and FIFO unit tests
+  place each reset within a fraction of a cycle of the other clock's edges and check that every
+  access completes once and that no write the host did not send executes, and the FIFO proof is
+  bounded. The crossing's wait counts a fixed number of cycles of each write clock, which covers
+  the handshake only while the host clock runs at 75 MHz or more, and the host unit test runs at
+  100 MHz only.
 * The port delays of the layout are given against virtual clocks that take the arrival of the
   block's own clock tree, because the neighbouring registers are assumed to hang on the same
   balanced tree. An integration that clocks the AXI4 memory, the host bus or the 25GMII side
