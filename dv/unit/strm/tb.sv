@@ -4907,7 +4907,10 @@ module tb;
     pool_request(port, c, 1);
     wait_pool(port, 3, 0, "slot order");
     repeat (20) @(posedge clk);
-    check_takes(port, {}, {}, "nothing admitted");
+    begin
+      int none[$];
+      check_takes(port, none, none, "nothing admitted");
+    end
     admit_mask[port] = 8'b0000_0010;
     wait_pool(port, 3, 2, "slot order");
     repeat (100) @(posedge clk);
