@@ -325,13 +325,21 @@ module stg_strm_out
     ) && ((offer_entry & pool_valid) == offer_entry))
     else $error("stg_strm_out: port %0d offer of an entry not held", p);
 
+    // The offer of the cycle before is kept in registers of this port, because the coverage
+    // build's Verilator compared $stable of this generate block against another port's value.
+    logic                            offer_kept_q;
+    logic         [BE_JOB_DEPTH-1:0] offer_entry_q;
+    stg_be_take_t                    offer_take_q;
+
+    always_ff @(posedge clk) begin
+      offer_kept_q  <= offer_valid && !take;
+      offer_entry_q <= offer_entry;
+      offer_take_q  <= offer_take;
+    end
+
     offer_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      offer_valid && !take |=> offer_valid && $stable(
-        offer_entry
-    ) && $stable(
-        offer_take
-    ))
+      offer_kept_q |-> offer_valid && (offer_entry == offer_entry_q) && (offer_take == offer_take_q))
     else $error("stg_strm_out: port %0d offer changed before its take", p);
 
     offer_write_apart :
