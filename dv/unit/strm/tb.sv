@@ -349,11 +349,9 @@ module tb;
   // The sequences of the given ports run while their rewinds come with gaps, as the stage's do,
   // and end once every rewind has been offered.
   task automatic rewinds_in_sequence(logic [PORTS-1:0] ports);
+    step_busy <= step_busy | ports;
     for (int p = 0; p < PORTS; p++) begin
-      if (ports[p]) begin
-        step_busy[p] <= 1'b1;
-        rewind_percent[p] = 30 + $urandom_range(70);
-      end
+      if (ports[p]) rewind_percent[p] = 30 + $urandom_range(70);
     end
     for (int p = 0; p < PORTS; p++) begin
       while (ports[p] && rewind_queue[p].size() > 0) @(posedge clk);
@@ -849,6 +847,7 @@ module tb;
   // whose slot is admitted and that has no older job of its slot or stream in the pool.
   int pool_jobs[PORTS];
   int be_outstanding[PORTS];
+  int slot_outstanding[PORTS][CFG.be_slots];
   bit offer_seen[PORTS];
   bit offer_taken[PORTS];
   stg_job_t offer_job[PORTS];
@@ -886,9 +885,10 @@ module tb;
       if (be_job_valid[p]) fail($sformatf("port %0d: be job offered in the cycle after a take", p));
     end else if (pick_due[p]) begin
       if (!be_job_valid[p] || be_job[p] !== pick_job[p]) begin
-        fail($sformatf("port %0d: offer %0b stream %0d slot %0d, want oldest admitted stream %0d",
-                       p, be_job_valid[p], be_job[p].stream, be_job[p].slot, pick_job[p].stream,
-                       pick_job[p].slot));
+        fail($sformatf(
+             "port %0d: offer %0b stream %0d slot %0d, want oldest admitted stream %0d slot %0d", p,
+             be_job_valid[p], be_job[p].stream, be_job[p].slot, pick_job[p].stream,
+             pick_job[p].slot));
       end
     end else if (be_job_valid[p]) begin
       fail($sformatf("port %0d: be job of stream %0d offered with none admitted", p,
@@ -914,6 +914,7 @@ module tb;
     for (int p = 0; p < PORTS; p++) begin
       pool_jobs[p] = 0;
       be_outstanding[p] = 0;
+      slot_outstanding[p] = '{default: 0};
       offer_seen[p] = 1'b0;
       offer_taken[p] = 1'b0;
       pick_due[p] = 1'b0;
@@ -1011,6 +1012,12 @@ module tb;
   logic [TMPL_W:0] release_queue[PORTS][$];
   int release_delay[PORTS][$];
 
+  // Valid bits are gathered over the port loop and written once. Verilator keeps only the last of
+  // several nonblocking writes to bits of a vector that other processes also write.
+  logic [PORTS-1:0] tt_valid_next;
+  logic [PORTS-1:0] be_valid_next;
+  logic [PORTS-1:0] rewind_valid_next;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       tt_req_valid <= '0;
@@ -1045,9 +1052,9 @@ module tb;
         step <= '{valid: 1'b1, epoch: m_epoch + 1'b1};
         step_busy <= '1;
         stage_next <= '0;
-        for (int p = 0; p < PORTS; p++) begin
-          cal_next[p] <= '{valid: 1'b1, sched: time_plus(stepped, CFG.lookahead_ns)};
-        end
+        cal_next <= {PORTS{
+          stg_next_t'{valid: 1'b1, sched: time_plus(stepped, CFG.lookahead_ns)}
+        }};
       end else begin
         tl <= time_plus(tl, tl_inc);
       end
@@ -1164,6 +1171,9 @@ module tb;
         m_active = 1'b0;
       end
 
+      tt_valid_next = tt_req_valid;
+      be_valid_next = be_req_valid;
+      rewind_valid_next = rewind_valid;
       for (int p = 0; p < PORTS; p++) begin
         pool_checks(p);
 
@@ -1173,6 +1183,15 @@ module tb;
                              int'(be_done_valid[p] && be_done[p].dropped);
         if (be_outstanding[p] < 0 || be_outstanding[p] > BE_JOB_DEPTH) begin
           fail($sformatf("port %0d: %0d background requests outstanding", p, be_outstanding[p]));
+        end
+
+        // the engine's own limit, two a slot from the request to the pool take or drop
+        if (be_job_valid[p] && be_job_ready[p]) slot_outstanding[p][be_job[p].slot]--;
+        if (be_done_valid[p] && be_done[p].dropped) slot_outstanding[p][be_done[p].slot]--;
+        for (int s = 0; s < CFG.be_slots; s++) begin
+          if (slot_outstanding[p][s] < 0) begin
+            fail($sformatf("port %0d: slot %0d left the pool more often than requested", p, s));
+          end
         end
 
         // requests handed over this cycle
@@ -1201,19 +1220,21 @@ module tb;
         end
         if ((tt_req_valid[p] && tt_req_ready[p]) || !tt_req_valid[p]) begin
           if (tt_queue[p].size() > 0 && $urandom_range(99) < valid_percent) begin
-            tt_req_valid[p] <= 1'b1;
+            tt_valid_next[p] = 1'b1;
             tt_req[p] <= tt_queue[p][0];
           end else begin
-            tt_req_valid[p] <= 1'b0;
+            tt_valid_next[p] = 1'b0;
           end
         end
         if ((be_req_valid[p] && be_req_ready[p]) || !be_req_valid[p]) begin
           if (be_queue[p].size() > 0 && $urandom_range(99) < valid_percent &&
-              be_outstanding[p] < BE_JOB_DEPTH) begin
-            be_req_valid[p] <= 1'b1;
+              be_outstanding[p] < BE_JOB_DEPTH &&
+              slot_outstanding[p][be_queue[p][0].slot] < BE_SLOT_JOBS) begin
+            be_valid_next[p] = 1'b1;
             be_req[p] <= be_queue[p][0];
+            slot_outstanding[p][be_queue[p][0].slot]++;
           end else begin
-            be_req_valid[p] <= 1'b0;
+            be_valid_next[p] = 1'b0;
           end
         end
 
@@ -1322,11 +1343,11 @@ module tb;
               (rewind_after_done[p] || $urandom_range(99) < rewind_percent[p])) begin
             int i;
             i = $urandom_range(rewind_queue[p].size() - 1);
-            rewind_valid[p] <= 1'b1;
+            rewind_valid_next[p] = 1'b1;
             rewind[p] <= rewind_queue[p][i];
             rewind_queue[p].delete(i);
           end else begin
-            rewind_valid[p] <= 1'b0;
+            rewind_valid_next[p] = 1'b0;
           end
         end
       end
@@ -1336,9 +1357,12 @@ module tb;
         m_epoch = step.epoch;
         for (int p = 0; p < PORTS; p++) begin
           tt_queue[p].delete();
-          tt_req_valid[p] <= 1'b0;
+          tt_valid_next[p] = 1'b0;
         end
       end
+      tt_req_valid <= tt_valid_next;
+      be_req_valid <= be_valid_next;
+      rewind_valid <= rewind_valid_next;
 
     end
   end
@@ -4373,7 +4397,7 @@ module tb;
 
         // Frames below and after T, each sent once the lookahead reaches it. Every calendar's
         // next entry after them is past T, and the staged frames below T start before T.
-        for (int q = 0; q < PORTS; q++) cal_next[q] <= '{valid: 1'b1, sched: later_entry};
+        cal_next <= {PORTS{stg_next_t'{valid: 1'b1, sched: later_entry}}};
         send_around_change(p, s, change, later_entry, OLD_FRAMES, OLD_FRAMES + NEW_FRAMES, 150);
         stage_next[p] <= '{valid: 1'b1, sched: watched[0][0].sched};
         for (int i = 0; i < OLD_FRAMES; i++) start_job(p, watched[0][i]);
@@ -4490,8 +4514,13 @@ module tb;
 
           // The calendars restart in the new time line, below T and after it, and the frames
           // below T start in their words.
-          for (int q = 0; q < PORTS; q++) begin
-            if (q != p) cal_next[q] <= '{valid: 1'b1, sched: later_entry};
+          begin
+            stg_next_t [PORTS-1:0] restart;
+            restart = cal_next;
+            for (int q = 0; q < PORTS; q++) begin
+              if (q != p) restart[q] = '{valid: 1'b1, sched: later_entry};
+            end
+            cal_next <= restart;
           end
           send_around_change(p, s, change, later_entry, LATER_BELOW, LATER_FRAMES, 200);
           for (int i = 0; i < LATER_BELOW; i++) begin
