@@ -1900,7 +1900,13 @@ module tb;
     valid_percent = 100;
     set_ready(100);
     tt_ready_percent[2] = 0;
-    s = pick_stream(2, 1'b0);
+
+    // a stream whose requests are taken, since the window case leaves stream 2 dropping its own
+    do begin
+      s = pick_stream(2, 1'b0);
+    end while (!m_desc[s][m_version[s]].en || m_desc[s][m_version[s]].be ||
+               m_desc[s][m_version[s]].port != PORT_W'(2) || m_desc[s][m_version[s]].start != '0 ||
+               m_desc[s][m_version[s]].stop != '0);
     sched_next[2] = tl;
     for (int i = 0; i < 40; i++) begin
       tt_queue[2].push_back(tt_request(2, s, 60));
