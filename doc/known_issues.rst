@@ -97,6 +97,12 @@ Checks with limits
   bounded. The crossing's wait counts a fixed number of cycles of each write clock, which covers
   the handshake only while the host clock runs at 75 MHz or more, and the host unit test runs at
   100 MHz only.
+* In the coverage build, Verilator evaluated ``$stable`` in the assertion ``offer_held`` of
+  ``stg_strm_out``, inside a loop over the ports, against the value of another port, so the
+  assertion failed where the simulator of ``make test`` saw it hold. That assertion now keeps the
+  values of the cycle before in registers of its own port. ``be_request_stable`` in
+  ``stg_strm_req`` has the same form, has not fired in either simulator, and was not rewritten, so
+  under Verilator its check may be made against another port's request.
 * The port delays of the layout are given against virtual clocks that take the arrival of the
   block's own clock tree, because the neighbouring registers are assumed to hang on the same
   balanced tree. An integration that clocks the AXI4 memory, the host bus or the 25GMII side
