@@ -367,8 +367,7 @@ reported to ``stg_bg`` in its cycle on ``be_take_valid`` and ``be_take``, with t
 that were registered at the pick.
 
 An entry holds the 560-bit job, its valid bit and its rows of the age and wait matrices, 593 flops,
-so the pool of a port takes 9,488 flops and its offer register 34 more, about 4,900 more than the
-pool of eight entries it replaced. The pick is two 16-input reductions deep behind the
+so the pool of a port takes 9,488 flops and its offer register 34 more. The pick is two 16-input reductions deep behind the
 registered ``be_admit``, the valid bits and the matrices, and its result is registered in the offer.
 
 The request stage reserves a pool place for each background request it takes, and returns the

@@ -217,9 +217,11 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` as a step of one ``.ci/run`` of commit
-07a2c6d, with four jobs on four pinned cores, over every unit testbench but ``replay_models`` and
-the seven top-level runs of the list. Every build and every run passed, except the unit test
-``strm_commit_latency``, which is listed as known failing and whose data is not merged.
+0f8e8e0, with four jobs on four pinned cores, over every unit testbench but ``replay_models`` and
+the seven top-level runs of the list. Every build and every run passed, except the unit tests
+``bg_late_calendar`` and ``bg_reenable_hold``, which are listed as known failing and whose data is
+not merged. The builds and runs were not timed one by one in that run, and the figures per file
+and the times below come from the runs of commits 07a2c6d and e46c7e9.
 
 .. list-table::
    :header-rows: 1
@@ -230,10 +232,10 @@ the seven top-level runs of the list. Every build and every run passed, except t
      - Result
    * - RTL lines
      - 90 %
-     - 97.7 % (1,040 of 1,065)
+     - 97.5 % (1,091 of 1,119)
    * - RTL branches
      - 90 %
-     - 99.0 % (1,477 of 1,492)
+     - 98.9 % (1,541 of 1,558)
    * - Test plan cover points
      - all hit
      - 85 of 85 hit
@@ -242,13 +244,13 @@ the seven top-level runs of the list. Every build and every run passed, except t
      - 7 of 7 pass
    * - Builds
      -
-     - 22, 2,169 s of processor time, the runtime library 24 s of it
+     - 22 on commit 07a2c6d, 2,169 s of processor time, the runtime library 24 s of it
    * - Runs
      -
-     - 59, 854 s of processor time
+     - 59 on commit 07a2c6d, 854 s of processor time
    * - ``make coverage`` in all
      -
-     - 1,876 s wall time beside the other steps
+     - 1,193 s wall time beside the other steps
 
 The processor time of each build in the run of commit e46c7e9 was this, in seconds. The ``strm``
 model has more than 300,000 generated lines, so it is compiled in parts at ``-O1``, and its parts

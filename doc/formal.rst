@@ -34,9 +34,10 @@ Results
 -------
 
 Every task and simulation twin below passed in ``make formal`` as a step of the ``.ci/run`` of
-commit 07a2c6d on four pinned cores (1,280 s of wall time beside the other steps), as in that of
-commit e46c7e9. A depth counts solver steps from reset. The asynchronous FIFO
-runs with both clocks free, so its 24 steps hold about a dozen edges of each clock.
+commit 0f8e8e0 on four pinned cores (676 s of wall time beside the other steps). The times of the
+table were taken in the run of commit 07a2c6d, except where a row says otherwise. A depth counts
+solver steps from reset. The asynchronous FIFO runs with both clocks free, so its 40 steps hold
+about twenty edges of each clock.
 
 .. list-table::
    :header-rows: 1

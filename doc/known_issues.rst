@@ -160,15 +160,12 @@ Checks with limits
   expects bad frames and does not tell which frames they are. The scoreboard still checks every
   byte of every frame.
 * CI misses the requirements' aim of half an hour, and on two cores its limit of 60 minutes. One
-  ``.ci/run`` of commit 07a2c6d in a fresh clone with an empty HOME, on four pinned cores with four
-  jobs, passed in 2,544 s with 167 minutes of processor time: ``make test`` 2,539 s, ``make
-  coverage`` 1,876 s, ``make formal`` 1,280 s, ``make mutants`` 754 s, ``make lint`` 205 s and
-  ``make elab`` 8 s, side by side. That commit was not run on two cores. Its processor time alone
-  would take about 84 minutes there. The last two-core run, of commit 50e8c16, passed in 6,007 s
-  (100 minutes, 197 minutes of processor time), after a first attempt of about 130 minutes. The
-  simulator's time per top-level run is most of ``make test``, and a split of one run found the
-  design and the host accesses, not the testbench models, to be most of it. ``swap_all``,
-  ``guard`` and ``replay_buffer`` take most of ``make formal``.
+  ``.ci/run`` of commit 0f8e8e0 in a fresh clone with an empty HOME, on four pinned cores with four
+  jobs, passed in 2,077 s: ``make test`` 2,073 s, ``make coverage`` 1,193 s, ``make mutants``
+  718 s, ``make formal`` 676 s, ``make lint`` 87 s and ``make elab`` 2 s, side by side.
+  TWOCORE The simulator's time per top-level run is most of ``make test``, and a split of one run
+  found the design and the host accesses, not the testbench models, to be most of it.
+  ``swap_all``, ``guard`` and ``replay_buffer`` take most of ``make formal``.
 * The receive top-level tests feed the reference model each receive word 2,048 cycles after it
   arrives, because the testbench learns the time line of a set or step only when it reads the
   event latch back. Every receive test ends with a check that the model has taken every word.

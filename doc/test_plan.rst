@@ -18,13 +18,14 @@ where the test says so.
 first. One run of each testbench fills the simulator's compile cache before its other runs start,
 and runs of other testbenches use the free jobs meanwhile. Each run is held to one core of its
 own, except the three ``+long`` lines, which are marked ``+all_cores``. The status columns below
-give the outcome of ``make test``, and ``dv/known_failing.txt`` lists no test. ``make ci`` runs
+give the outcome of ``make test``, and ``dv/known_failing.txt`` lists ``bg_late_calendar`` and
+``bg_reenable_hold``, whose failures the known issues describe. ``make ci`` runs
 ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``, and each step runs even
 when an earlier one fails.
 
 The steps run side by side on one budget of jobs, the one with the longest chain first and the
-mutant rows last. One ``.ci/run`` of commit 07a2c6d on four pinned cores with four jobs, in a fresh
-clone with an empty HOME, passed in 2,544 s, against the requirements' aim of half an hour, as the
+mutant rows last. One ``.ci/run`` of commit 0f8e8e0 on four pinned cores with four jobs, in a fresh
+clone with an empty HOME, passed in 2,077 s, against the requirements' aim of half an hour, as the
 known issues describe. The wall time of each step in that run is given below.
 
 .. list-table::
@@ -34,17 +35,18 @@ known issues describe. The wall time of each step in that run is given below.
    * - Make target
      - Wall time (s)
    * - ``test``
-     - 2,539, 154 runs and checks passed, ``strm_commit_latency`` failing as listed
+     - 2,073, 164 runs and checks passed, ``bg_late_calendar`` and ``bg_reenable_hold`` failing as
+       listed
    * - ``coverage``
-     - 1,876
+     - 1,193
    * - ``formal``
-     - 1,280
+     - 676
    * - ``mutants``
-     - 754
+     - 718
    * - ``lint``
-     - 205
+     - 87
    * - ``elab``
-     - 8
+     - 2
 
 Testbench
 ---------
@@ -1166,7 +1168,7 @@ Coverage and mutants
 
 Line and branch coverage of the RTL must reach 90 %, with every exclusion given a reason.
 ``make coverage`` measures it with Verilator over every unit testbench and the top-level runs of
-``dv/coverage/top_runs``, and gave the figures below in one ``.ci/run`` of commit 07a2c6d. The
+``dv/coverage/top_runs``, and gave the figures below in one ``.ci/run`` of commit 0f8e8e0. The
 Seim-TG coverage document gives them per file and lists the runs.
 
 .. list-table::
@@ -1178,10 +1180,10 @@ Seim-TG coverage document gives them per file and lists the runs.
      - Result
    * - RTL lines
      - 90 %
-     - 97.7 % (1,040 of 1,065)
+     - 97.5 % (1,091 of 1,119)
    * - RTL branches
      - 90 %
-     - 99.0 % (1,477 of 1,492)
+     - 98.9 % (1,541 of 1,558)
    * - Plan cover points
      - all hit
      - 85 hit
@@ -1190,15 +1192,17 @@ Seim-TG coverage document gives them per file and lists the runs.
      - 7 of 7 pass
    * - Unit runs in Verilator
      - all pass
-     - all pass but ``strm_commit_latency``, which is listed as known failing and not merged
+     - all pass but ``bg_late_calendar`` and ``bg_reenable_hold``, which are listed as known
+       failing and not merged
 
 Each mutant is a one-line RTL fault from ``dv/mutants/table.csv``, applied to a copy of the RTL
 and run against the test named in its row. The first 30 rows were drawn once across the units,
 half in control logic. Rows 31 to 40 were drawn later over the lines changed for the step
-sequence, rows 41 to 52 over the receive analyzer and rows 53 to 64 over ``stg_replay``, and row
-15 left the table because its line is gone. A survivor gets a new test or is proved equivalent,
+sequence, rows 41 to 52 over the receive analyzer, rows 53 to 64 over ``stg_replay`` and rows 65
+to 76 over the background admission, the job pool and the stream commit check. Rows 3, 4, 15, 27
+and 29 left the table because their lines are gone. A survivor gets a new test or is proved equivalent,
 and at most two may be waived. ``make mutants``, a step of ``make ci``, gave these results in
-one ``.ci/run`` of commit 07a2c6d, and the same in those of commits e46c7e9 and 50e8c16.
+one ``.ci/run`` of commit 0f8e8e0.
 
 .. list-table::
    :header-rows: 1

@@ -120,28 +120,28 @@ simulation.
 ## Measured results
 
 Each figure was measured by the make target named beside it. The test, coverage, formal, mutant
-and CI figures come from one `.ci/run` of commit cc01a2c in a fresh clone with an empty HOME, on
+and CI figures come from one `.ci/run` of commit 0f8e8e0 in a fresh clone with an empty HOME, on
 four pinned cores with four jobs. Synthesis of the full build and the layout steps ran on commit
 c0fb8ac, whose RTL and constraints the CI commit keeps.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
 | Line rate, 64-byte frames from all 4,096 streams, 4 ports | 100 %, 12-byte average gap | 100.00 %, 11.998-byte average gap, 0 late, every port | `make test` (`line_rate`) |
-| TT frames in their scheduled word under full background load | 20,000 a port, all exact | 20,114 a port, 0 late, 20,114 exact, every port | `make test` (`tt_exact`, `+long` line) |
+| TT frames in their scheduled word under full background load | 20,000 a port, all exact | 20,112 a port, 0 late, 20,112 exact, every port | `make test` (`tt_exact`, `+long` line) |
 | 50 reconfigurations and two time steps under traffic | no loss, duplicate or wrong configuration | 50 changes (20 calendar, 30 stream) and 2 steps, 0 errors, sequence gaps only where injected | `make test` (`reconfig`) |
-| Step sequence, event word to IRQ_STEP_DONE | 2,000 core cycles | longest 794 cycles (`overload_port_step`), 524 with four full TT buffers (`step_full_buffer`) | `make test` (step tests) |
+| Step sequence, event word to IRQ_STEP_DONE | 2,000 core cycles | longest 1,407 cycles (`overload_port_step`), 525 with four full TT buffers (`step_full_buffer`) | `make test` (step tests) |
 | Receive, four ports at the shortest gaps, all 4,096 streams | every frame analyzed, no record lost, every figure equal to the model | 32,768 frames a port (64-byte frames at 8-byte gaps and 67-byte frames at the 5-byte minimum, half of them starting in lane 4), 32,768 records a port, 0 lost, every read figure equal | `make test` (`rx_source_rate`, `+long` line) |
-| Receive, transmit ports wired to receive ports at line rate | latency exactly 0 ns, jitter 0; through a delay of k words, the model's latency | ports 0 and 1 wired straight: 1,416 and 1,453 frames, every latency 0 ns; ports 2 and 3 through 37 and 1,200 words: 94 to 95 ns and 3,072 ns, equal to the model | `make test` (`rx_line_rate`) |
-| Receive, every impairment, two steps, snapshots and a clear | 20,000 frames a port, every figure equal to the model | 22,908 to 23,038 frames a port on the wire, each impairment 82 to 155 times a port, 2 steps, 11 snapshots, 1 clear, every per-port counter and every figure of 64 streams equal | `make test` (`rx_impaired`, `+long` line) |
-| Replay, four ports of 64-byte frames at line rate, 1 us read latency, stalls and interleaved read data | every frame in its word, stamped with that word's time, byte-exact, none late | 2,000 frames a port, 0 late, 2,000 exact, average gap 11.998 bytes; 4,982 of 10,000 beats interleaved, 290 bursts completed out of order | `make test` (`rp_line_rate`) |
+| Receive, transmit ports wired to receive ports at line rate | latency exactly 0 ns, jitter 0; through a delay of k words, the model's latency | ports 0 and 1 wired straight: 1,438 and 1,476 frames, every latency 0 ns; ports 2 and 3 through 37 and 1,200 words: 94 to 95 ns and 3,072 ns, equal to the model | `make test` (`rx_line_rate`) |
+| Receive, every impairment, two steps, snapshots and a clear | 20,000 frames a port, every figure equal to the model | 23,072 to 23,137 frames a port on the wire, each impairment 83 to 155 times a port, 2 steps, 11 snapshots, 1 clear, every per-port counter and every figure of 64 streams equal | `make test` (`rx_impaired`, `+long` line) |
+| Replay, four ports of 64-byte frames at line rate, 1 us read latency, stalls and interleaved read data | every frame in its word, stamped with that word's time, byte-exact, none late | 2,000 frames a port, 0 late, 2,000 exact, average gap 11.998 bytes; 4,980 of 10,000 beats interleaved, 297 bursts completed out of order | `make test` (`rp_line_rate`) |
 | Replay, lengths 60 to 9,600 bytes at line rate, 4 us read latency | none late | 100 frames a port from 60 to 9,600 bytes, 0 late, 100 exact | `make test` (`rp_mixed_lengths`) |
-| Replay with loops, background load, two time steps and a stop | 20,000 frames a port, every frame, counter and timestamp entry equal to the model | 20,103 to 20,216 frames a port, 0 late, every frame exact, 33 to 36 flushed a port, every counter and timestamp entry equal | `make test` (`rp_exact`, `+long` line) |
-| Unit and top-level tests | all pass | 154 test runs and checks passed; `strm_commit_latency`, listed as known failing, fails as expected (known issues) | `make test` |
-| Line and branch coverage | 90 % | 97.7 % of lines (1,040/1,065), 99.0 % of branches (1,477/1,492), 85 of 85 cover points, every unit testbench but the known-failing `strm_commit_latency` and the seven top-level runs of `dv/coverage/top_runs` passing | `make coverage` |
-| Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity, swap boundary and replay buffer bounded (depths 24, 20, 15, 24 for a swap between two running calendars under one fixed stimulus, and 20), covers reached | `make formal` |
-| Mutants | all killed, at most two waived | 63 rows (12 over `stg_replay`, 6 of them in control logic), 57 killed, 6 proved equivalent, none waived | `make mutants` |
+| Replay with loops, background load, two time steps and a stop | 20,000 frames a port, every frame, counter and timestamp entry equal to the model | 20,104 to 20,218 frames a port, 0 late, every frame exact, 32 to 35 flushed a port, every counter and timestamp entry equal | `make test` (`rp_exact`, `+long` line) |
+| Unit and top-level tests | all pass | 164 test runs and checks passed; `bg_late_calendar` and `bg_reenable_hold`, listed as known failing, fail as expected (known issues) | `make test` |
+| Line and branch coverage | 90 % | 97.5 % of lines (1,091/1,119), 98.9 % of branches (1,541/1,558), 85 of 85 cover points, every unit testbench but the known-failing `bg_late_calendar` and `bg_reenable_hold` and the seven top-level runs of `dv/coverage/top_runs` passing | `make coverage` |
+| Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity, swap boundary and replay buffer bounded (depths 40, 20, 15, 24 for a swap between two running calendars under one fixed stimulus, and 20), covers reached | `make formal` |
+| Mutants | all killed, at most two waived | 71 rows (12 over `stg_replay`, 12 over the background admission, the job pool and the stream commit check), 63 killed, 8 proved equivalent, none waived | `make mutants` |
 | Full build, cells and registers | | 1,372,693 cells, 337,063 registers, 1,494,317 um2 | `make synth` |
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns by both figures | +32.46 ps with ideal clocks before repair (the free line count of a background staging buffer), total 0, +102 ps by the layout estimate | `make synth` |
 | Reduced build with its replay port, layout | every net routed, no DRC, no negative slack at WC and BC, min and max delay on every port | 537,032 nets, 0 unrouted, 0 DRC violations, setup +302.42 and +984.81 ps, hold +38.02 and +13.68 ps at WC and BC, no port without both delays, port delays against virtual clocks that follow the tree | `make pnr` (`pnr-layout`) |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one replay test passes | routed netlist equivalent to the synthesized netlist and to the RTL; every control output known after reset from X on the synthesized netlist; `one_port_one_stream`, `rx_one_port` and `rp_short_period` pass on it | `make pnr` (`pnr-equivalence`, `pnr-reset-check`, `pnr-top-test`) |
-| CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | 2,544 s (42 minutes, 167 minutes of processor time) on four pinned cores with four jobs: `make test` 2,539 s, `make coverage` 1,876 s, `make formal` 1,280 s, `make mutants` 754 s, `make lint` 205 s, `make elab` 8 s, side by side; over the aim. Not run on two cores for this commit; the last two-core run (commit 50e8c16) took 100 minutes, over the limit (known issues) | `.ci/run`, `make ci` |
+| CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | 2,077 s (35 minutes) on four pinned cores with four jobs: `make test` 2,073 s, `make coverage` 1,193 s, `make mutants` 718 s, `make formal` 676 s, `make lint` 87 s, `make elab` 2 s, side by side; over the aim. TWOCORE | `.ci/run`, `make ci` |
