@@ -163,7 +163,11 @@ Checks with limits
   ``.ci/run`` of commit 0f8e8e0 in a fresh clone with an empty HOME, on four pinned cores with four
   jobs, passed in 2,077 s: ``make test`` 2,073 s, ``make coverage`` 1,193 s, ``make mutants``
   718 s, ``make formal`` 676 s, ``make lint`` 87 s and ``make elab`` 2 s, side by side.
-  TWOCORE The simulator's time per top-level run is most of ``make test``, and a split of one run
+  The same commit on two pinned cores with two jobs
+  passed in 3,909 s (65 minutes): ``make test`` 3,130 s, ``make coverage`` 1,864 s, ``make
+  formal`` 774 s, ``make mutants`` 729 s, ``make lint`` 95 s and ``make elab`` 3 s, five minutes
+  over the limit.
+  The simulator's time per top-level run is most of ``make test``, and a split of one run
   found the design and the host accesses, not the testbench models, to be most of it.
   ``swap_all``, ``guard`` and ``replay_buffer`` take most of ``make formal``.
 * The receive top-level tests feed the reference model each receive word 2,048 cycles after it

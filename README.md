@@ -144,4 +144,4 @@ c0fb8ac, whose RTL and constraints the CI commit keeps.
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns by both figures | +32.46 ps with ideal clocks before repair (the free line count of a background staging buffer), total 0, +102 ps by the layout estimate | `make synth` |
 | Reduced build with its replay port, layout | every net routed, no DRC, no negative slack at WC and BC, min and max delay on every port | 537,032 nets, 0 unrouted, 0 DRC violations, setup +302.42 and +984.81 ps, hold +38.02 and +13.68 ps at WC and BC, no port without both delays, port delays against virtual clocks that follow the tree | `make pnr` (`pnr-layout`) |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one replay test passes | routed netlist equivalent to the synthesized netlist and to the RTL; every control output known after reset from X on the synthesized netlist; `one_port_one_stream`, `rx_one_port` and `rp_short_period` pass on it | `make pnr` (`pnr-equivalence`, `pnr-reset-check`, `pnr-top-test`) |
-| CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | 2,077 s (35 minutes) on four pinned cores with four jobs: `make test` 2,073 s, `make coverage` 1,193 s, `make mutants` 718 s, `make formal` 676 s, `make lint` 87 s, `make elab` 2 s, side by side; over the aim. TWOCORE | `.ci/run`, `make ci` |
+| CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | 2,077 s (35 minutes) on four pinned cores with four jobs: `make test` 2,073 s, `make coverage` 1,193 s, `make mutants` 718 s, `make formal` 676 s, `make lint` 87 s, `make elab` 2 s, side by side; over the aim. The same commit on two pinned cores with two jobs passed in 3,909 s (65 minutes: `make test` 3,130 s, `make coverage` 1,864 s), over the limit (known issues) | `.ci/run`, `make ci` |
