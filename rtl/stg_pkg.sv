@@ -113,22 +113,6 @@ package stg_pkg;
   localparam int unsigned INC_BOUND_NUM = 41;
   localparam int unsigned INC_BOUND_SHIFT = 4;
 
-  // Guard band of a background frame: the words that the preamble, the frame and the gap that
-  // clears the deficit can take, floor((L + 34) / 8), and words in ns at the bound, rounded up.
-  localparam int unsigned GUARD_WORDS_W = 12;
-  localparam int unsigned GUARD_NS_W = 13;
-
-  function automatic logic [GUARD_WORDS_W-1:0] guard_words(logic [LEN_W-1:0] len);
-    return GUARD_WORDS_W'((32'(len) + 34) >> 3);
-  endfunction
-
-  function automatic logic [GUARD_NS_W-1:0] words_ns(logic [GUARD_WORDS_W-1:0] words);
-    logic [GUARD_WORDS_W+5:0] scaled;
-    scaled = ((GUARD_WORDS_W + 6)'(words) << 5) + ((GUARD_WORDS_W + 6)'(words) << 3) +
-        (GUARD_WORDS_W + 6)'(words);
-    return GUARD_NS_W'((scaled + (GUARD_WORDS_W + 6)'(15)) >> INC_BOUND_SHIFT);
-  endfunction
-
   // cycles from the launch decision for a word to that word at the 25gmii pins
   localparam int unsigned LAUNCH_LATENCY = 4;
 

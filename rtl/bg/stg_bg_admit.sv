@@ -29,8 +29,8 @@ module stg_bg_admit #(
 
   localparam int unsigned SLOTS = CFG.be_slots;
   localparam int unsigned SOURCES = NEXT_SOURCES;
-  localparam int unsigned WORDS_W = GUARD_WORDS_W;
-  localparam int unsigned DUR_W = GUARD_NS_W;
+  localparam int unsigned WORDS_W = 12;
+  localparam int unsigned DUR_W = 13;
   localparam int unsigned WINDOW_W = 13;
   localparam int unsigned ROOM_W = WINDOW_W + 2;
   // the frames in flight stay within the lookahead, at most 129 of 64 bytes
@@ -50,9 +50,21 @@ module stg_bg_admit #(
     logic [WORDS_W-1:0] build;
   } job_t;
 
+  // words of a background frame and its gap, as in the guard band
+  function automatic logic [WORDS_W-1:0] frame_words(logic [LEN_W-1:0] len);
+    return WORDS_W'((32'(len) + 34) >> 3);
+  endfunction
+
+  // ceil(41 w / 16)
+  function automatic logic [DUR_W-1:0] words_ns(logic [WORDS_W-1:0] words);
+    logic [WORDS_W+5:0] scaled;
+    scaled = ((WORDS_W + 6)'(words) << 5) + ((WORDS_W + 6)'(words) << 3) + (WORDS_W + 6)'(words);
+    return DUR_W'((scaled + (WORDS_W + 6)'(15)) >> INC_BOUND_SHIFT);
+  endfunction
+
   function automatic job_t job_of(logic [LEN_W-1:0] len);
     job_t job;
-    job.dur   = words_ns(guard_words(len));
+    job.dur   = words_ns(frame_words(len));
     job.build = WORDS_W'(BUILD_WORDS) + WORDS_W'((32'(len) + 15) >> 4);
     job.need  = job.dur + words_ns(job.build);
     return job;
@@ -136,7 +148,7 @@ module stg_bg_admit #(
 
   always_comb begin
     if (started_q) begin
-      wire_words_next = guard_words(started_len_q) - WORDS_W'(2);
+      wire_words_next = frame_words(started_len_q) - WORDS_W'(2);
     end else if (mac_start_ok || wire_words == '0) begin
       wire_words_next = '0;
     end else begin

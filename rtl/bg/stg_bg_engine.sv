@@ -47,7 +47,8 @@ module stg_bg_engine #(
   localparam int unsigned GAP_W = 16;
   localparam int unsigned TICK_W = $clog2(BG_RATE_CYCLES);
   localparam int unsigned REST_W = 18;
-  localparam int unsigned DUR_W = GUARD_NS_W;
+  localparam int unsigned DUR_W = 13;
+  localparam int unsigned WORDS_W = 12;
   localparam int unsigned HISTORY = 3;
   // two requests in flight let one slot keep up with 64-byte frames across the job latency
   localparam int unsigned PENDING_MAX = BE_SLOT_JOBS;
@@ -75,6 +76,15 @@ module stg_bg_engine #(
     value = value ^ (value >> 17);
     value = value ^ (value << 5);
     return value;
+  endfunction
+
+  // wire words of a background frame: preamble, frame, and the gap that clears the deficit
+  function automatic logic [DUR_W-1:0] wire_ns(logic [LEN_W-1:0] len);
+    logic [WORDS_W-1:0] words;
+    logic [WORDS_W+5:0] scaled;
+    words  = WORDS_W'(1) + WORDS_W'((32'(len) + 26) >> 3);
+    scaled = ((WORDS_W + 6)'(words) << 5) + ((WORDS_W + 6)'(words) << 3) + (WORDS_W + 6)'(words);
+    return DUR_W'((32'(scaled) + 15) >> INC_BOUND_SHIFT);
   endfunction
 
   // slot registers
@@ -423,7 +433,7 @@ module stg_bg_engine #(
       head_seen <= '0;
       head_len_seen <= '0;
     end else begin
-      dur_q <= words_ns(guard_words(be_head_len)) + DUR_W'(LEAD_NS);
+      dur_q <= wire_ns(be_head_len) + DUR_W'(LEAD_NS);
       end_q <= time_add_ns(tl, NS_W'(dur_q));
       end_ns_hold_q <= end_q.ns;
       late_q <= time_add_ns(tl, NS_W'(LEAD_NS));
@@ -539,7 +549,7 @@ module stg_bg_engine #(
   assign req_waits = be_req_valid && !be_req_ready;
   assign req_kept = be_req_valid && (be_req == req_last);
   assign grant_fits = !next_now.valid || !time_lt(
-      next_now.sched, time_add_ns(tl, NS_W'(words_ns(guard_words(be_head_len))))
+      next_now.sched, time_add_ns(tl, NS_W'(wire_ns(be_head_len)))
   );
 
   // sources that are not present may hold any time, unknown ones included
