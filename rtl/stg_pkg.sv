@@ -380,6 +380,7 @@ package stg_pkg;
     logic [LEN_W-1:0]    len;
     stg_seq_state_t      seq_state;
     logic                replay;
+    logic                be;
   } stg_flush_evt_t;
 
   // signature, at an even template offset, big-endian on the wire

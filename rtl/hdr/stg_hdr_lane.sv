@@ -225,6 +225,7 @@ module stg_hdr_lane
   assign flush.len = tt_cand.len;
   assign flush.seq_state = tt_cand.seq_state;
   assign flush.replay = 1'b0;
+  assign flush.be = 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

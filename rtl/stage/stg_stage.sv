@@ -2,7 +2,8 @@
 /* verilator lint_off UNUSEDPARAM */
 module stg_stage #(
     parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-    parameter int unsigned PORT = 0
+    parameter int unsigned PORT = 0,
+    parameter int unsigned REWIND_DEPTH = 512
 ) (
     /* verilator lint_on UNUSEDPARAM */
     input  logic                                          clk,
@@ -33,6 +34,8 @@ module stg_stage #(
     output logic                    [stg_pkg::SLOT_W-1:0] be_head_slot,
     input  logic                                          be_grant,
     output logic                                          be_start,
+    input  logic                                          be_drop,
+    output logic                                          be_dropped,
     output logic                                          frame_start,
     output logic                    [ stg_pkg::LEN_W-1:0] frame_len,
     // step sequence
@@ -54,7 +57,6 @@ module stg_stage #(
   import stg_pkg::*;
 
   localparam int unsigned LINES = CFG.stage_bytes / (LINE_DATA_W / 8);
-  localparam int unsigned REWIND_DEPTH = 512;
   localparam int unsigned EVENT_DEPTH = 2;
   localparam int unsigned RECORDS_W = LINE_W;
 
@@ -75,6 +77,7 @@ module stg_stage #(
   logic                                       be_valid;
   stg_rec_t                                   be_head;
   logic                                       be_primed;
+  logic                                       be_flush;
   logic                                       be_word_valid;
   logic           [               WIRE_W-1:0] be_word;
 
@@ -157,7 +160,7 @@ module stg_stage #(
       .queue_valid(),
       .queue_sched(),
       .start      (be_start),
-      .head_flush (1'b0),
+      .head_flush (be_flush),
       .word_valid (be_word_valid),
       .word       (be_word)
   );
@@ -248,7 +251,9 @@ module stg_stage #(
   end
 
   // flush merge
-  // A lane discard goes first because the lane stalls until it is taken.
+  // A lane discard goes first because the lane stalls until it is taken. A background flush goes
+  // last. It is decided without the grant, which keeps the grant off the record memory enable that
+  // a flush drives, and the background unit never drops a head in a cycle in which it grants one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_of_reset <= 1'b0;
@@ -259,16 +264,26 @@ module stg_stage #(
 
   assign lane_flush_ready = out_of_reset && event_in_ready;
   assign head_flush = tt_head_valid && head_old && event_in_ready && !lane_flush_valid;
-  assign event_in_valid = (lane_flush_valid && out_of_reset) || head_flush;
+  assign be_flush = be_drop && be_valid && be_primed && event_in_ready && out_of_reset &&
+      !lane_flush_valid && !(tt_head_valid && head_old);
+  assign be_dropped = be_flush;
+  assign event_in_valid = (lane_flush_valid && out_of_reset) || head_flush || be_flush;
 
   always_comb begin
     if (lane_flush_valid) begin
       event_in = lane_flush;
-    end else begin
+    end else if (tt_head_valid && head_old) begin
       event_in.stream = tt_head.stream;
       event_in.len = tt_head.len;
       event_in.seq_state = tt_head.seq_state;
       event_in.replay = tt_head.replay;
+      event_in.be = 1'b0;
+    end else begin
+      event_in.stream = be_head.stream;
+      event_in.len = be_head.len;
+      event_in.seq_state = be_head.seq_state;
+      event_in.replay = 1'b0;
+      event_in.be = 1'b1;
     end
   end
 
@@ -289,11 +304,12 @@ module stg_stage #(
   );
 
   // Each event goes to the statistics and the rewind queue in the same cycle. A replay frame has
-  // no stream state to rewind, so it is kept out of the queue.
+  // no stream state to rewind, so it is kept out of the queue. A background frame is kept out
+  // too, because its stream goes on from the next number and the receiver sees a gap.
   assign flush_evt_valid = event_valid && !rewind_full;
   assign flush_evt = event_out;
   assign event_pop = flush_evt_valid && flush_evt_ready;
-  assign rewind_push = event_pop && !event_out.replay;
+  assign rewind_push = event_pop && !event_out.replay && !event_out.be;
 
   stg_stage_rewind #(
       .DEPTH(REWIND_DEPTH)
@@ -334,8 +350,9 @@ module stg_stage #(
   assert property (@(posedge clk) PORT < CFG.ports)
   else $error("stg_stage: PORT %0d outside the build", PORT);
 
-  buffer_lines_match :
-  assert property (@(posedge clk) LINES == (1 << LINE_W))
+  // a smaller buffer of a power of two lines takes the line numbers modulo its size
+  buffer_lines_fit :
+  assert property (@(posedge clk) LINES <= (1 << LINE_W) && $onehot(LINES))
   else $error("stg_stage: %0d lines per buffer, line field holds %0d", LINES, 1 << LINE_W);
 
   one_buffer_streams :
@@ -390,8 +407,9 @@ module stg_stage #(
       end else if (busy) begin
         sequence_cycles <= sequence_cycles + 1'b1;
       end
-      flushes_taken <= flushes_taken + 32'(head_flush) + 32'(lane_flush_valid && lane_flush_ready);
-      events_sent   <= events_sent + 32'(event_pop);
+      flushes_taken <= flushes_taken + 32'(head_flush) + 32'(lane_flush_valid && lane_flush_ready) +
+          32'(be_flush);
+      events_sent <= events_sent + 32'(event_pop);
     end
   end
 
@@ -447,6 +465,39 @@ module stg_stage #(
   no_replay_rewind :
   assert property (@(posedge clk) disable iff (!rst_n) rewind_valid |-> !rewind.replay)
   else $error("stg_stage: rewind sent for a replay frame");
+
+  // background flush
+  be_drop_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) be_drop |-> !be_grant)
+  else $error("stg_stage: background head dropped and granted in one cycle");
+
+  be_flush_not_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(be_flush && be_start))
+  else $error("stg_stage: background head flushed and started in one cycle");
+
+  be_flush_only_primed :
+  assert property (@(posedge clk) disable iff (!rst_n) be_flush |-> be_valid && be_primed)
+  else $error("stg_stage: background head flushed before it was primed");
+
+  one_flush_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {head_flush, lane_flush_valid && lane_flush_ready, be_flush}
+  ))
+  else $error("stg_stage: two flushes taken in one cycle");
+
+  no_background_rewind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(rewind_push && event_out.be) && !(rewind_valid && rewind.be))
+  else $error("stg_stage: rewind queued for a background frame");
+
+  background_event_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_evt_valid && flush_evt.be |-> !flush_evt.replay)
+  else $error("stg_stage: background flush event with the replay bit");
+
+  lane_discard_not_be :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_flush_valid |-> !lane_flush.be)
+  else $error("stg_stage: lane discard marked as a background frame");
 
   lane_discard_not_replay :
   assert property (@(posedge clk) disable iff (!rst_n) lane_flush_valid |-> !lane_flush.replay)

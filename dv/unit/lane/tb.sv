@@ -613,6 +613,9 @@ module tb;
             if (job.replay || lane_flush[p].replay !== 1'b0) begin
               fail($sformatf("port %0d: replay job reported as a flushed frame", p));
             end
+            if (lane_flush[p].be !== 1'b0) begin
+              fail($sformatf("port %0d: discard reported as a background frame", p));
+            end
             if (lane_flush[p].stream !== job.stream || lane_flush[p].len !== job.len
                 || lane_flush[p].seq_state !== job.seq_state) begin
               fail($sformatf("port %0d: discard of stream %0h reports stream %0h len %0d", p,

@@ -50,6 +50,8 @@ module tb;
   logic [SLOT_W-1:0] be_head_slot;
   logic be_grant = 1'b0;
   logic be_start;
+  logic be_drop;
+  logic be_dropped;
   logic frame_start;
   logic [LEN_W-1:0] frame_len;
   logic strm_old_tt;
@@ -94,6 +96,8 @@ module tb;
     .be_head_slot(be_head_slot),
     .be_grant(be_grant),
     .be_start(be_start),
+    .be_drop(be_drop),
+    .be_dropped(be_dropped),
     .frame_start(frame_start),
     .frame_len(frame_len),
     .strm_old_tt(strm_old_tt),
@@ -183,6 +187,18 @@ module tb;
   int launched_replay = 0;
   int replay_flushed = 0;
   int replay_dropped = 0;
+  // background heads dropped: up to a target count or at random, never with a grant
+  int drop_target = 0;
+  int drops_seen = 0;
+  int drop_pct = 0;
+  bit drop_random = 0;
+  bit drop_on_discard = 0;
+  frame_t be_flushed[$];
+  bit be_flushed_id[int];
+  int be_drops = 0;
+  int be_events = 0;
+  int drop_waits_tt = 0;
+  int drop_waits_lane = 0;
 
   function automatic frame_t make_frame(bit be, int len, longint sched_ns);
     frame_t f;
@@ -288,6 +304,7 @@ module tb;
     discards_pending++;
     @(negedge clk);
     lane_flush_valid = 1'b1;
+    if (drop_on_discard && drops_seen >= drop_target) drop_target = drops_seen + 1;
     lane_flush.stream = STREAM_W'(f.id);
     lane_flush.len = LEN_W'(f.len);
     lane_flush.seq_state = seq_state_of(f);
@@ -343,7 +360,12 @@ module tb;
     end
     wire_free <= (cycle >= busy_until) && ($urandom_range(0, 99) >= mac_extra);
     be_grant <= ($urandom_range(0, 99) < grant_pct);
+    drops_seen <= drops_seen + int'(be_dropped);
   end
+
+  // the background unit never drops a head in a cycle in which it grants one
+  always @(negedge clk) drop_random = ($urandom_range(0, 99) < drop_pct);
+  assign be_drop = (drops_seen < drop_target || drop_random) && !be_grant;
 
   // launch and word checks
   frame_t cur;
@@ -400,6 +422,10 @@ module tb;
           end else begin
             cur = be_staged.pop_front();
             launched_be++;
+            if (be_flushed_id.exists(int'(launch.rec.seq))) begin
+              $error("dropped background frame %0d launched", launch.rec.seq);
+              errors++;
+            end
             if (!be_grant_seen[decided]) begin
               $error("background frame %0d started without a grant", cur.id);
               errors++;
@@ -498,6 +524,29 @@ module tb;
           errors++;
         end
       end
+
+      // a dropped head leaves the buffer, and waits for the other flushes of its cycle
+      if (be_dropped) begin
+        if (!be_head_valid || be_staged.size() == 0) begin
+          $error("background drop with no head");
+          errors++;
+        end else begin
+          automatic frame_t f = be_staged.pop_front();
+          be_flushed.push_back(f);
+          be_flushed_id[f.id] = 1'b1;
+          be_drops++;
+        end
+        if (!be_drop || be_start || dut.head_flush || (lane_flush_valid && lane_flush_ready)) begin
+          $error("background drop with be_drop %0d, be_start %0d, tt flush %0d, lane discard %0d",
+                 be_drop, be_start, dut.head_flush, lane_flush_valid && lane_flush_ready);
+          errors++;
+        end
+      end
+      if (be_drop && be_head_valid && dut.be_primed) begin
+        if (dut.head_flush) drop_waits_tt++;
+        if (lane_flush_valid && lane_flush_ready) drop_waits_lane++;
+      end
+
       // stage_next is registered, so it covers a frame from the second cycle after its push,
       // while the lane still covers it in the first
       begin
@@ -582,9 +631,24 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // A replay flush carries no stream or sequence, so it is matched to the oldest staged replay
-      // frame of an old epoch, and it owes no rewind.
-      if (flush_evt_valid && flush_evt_ready && flush_evt.replay) begin
+      // A background flush is matched to the oldest dropped head. A replay flush carries no stream
+      // or sequence, so it is matched to the oldest staged replay frame of an old epoch. Neither
+      // owes a rewind.
+      if (flush_evt_valid && flush_evt_ready && flush_evt.be) begin
+        if (be_flushed.size() == 0) begin
+          $error("background flush event of stream %0h with no background frame dropped",
+                 flush_evt.stream);
+          errors++;
+        end else begin
+          automatic frame_t f = be_flushed.pop_front();
+          if (!same_row(flush_evt, f) || flush_evt.replay) begin
+            $error("background flush event of frame %0d carries stream %0h len %0d seq %0d",
+                   f.id, flush_evt.stream, flush_evt.len, flush_evt.seq_state.seq);
+            errors++;
+          end
+        end
+        be_events++;
+      end else if (flush_evt_valid && flush_evt_ready && flush_evt.replay) begin
         automatic int id = -1;
         foreach (alive[k]) begin
           if (alive[k].replay && alive[k].epoch != tb_epoch) begin
@@ -646,6 +710,10 @@ module tb;
       end
       if (rewind_valid && rewind.replay) begin
         $error("rewind with the replay bit");
+        errors++;
+      end
+      if (rewind_valid && rewind.be) begin
+        $error("rewind of background frame %0d", rewind.seq_state.seq);
         errors++;
       end
       if (rewind_valid && rewind_ready) begin
@@ -727,7 +795,7 @@ module tb;
 
   task automatic wait_drained();
     while (tt_jobs.size() != 0 || be_jobs.size() != 0 || tt_staged.size() != 0 ||
-           be_staged.size() != 0 || cur_word >= 0) begin
+           be_staged.size() != 0 || cur_word >= 0 || be_flushed.size() != 0) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
@@ -950,6 +1018,7 @@ module tb;
     alive.delete();
     tt_staged.delete();
     be_staged.delete();
+    be_flushed.delete();
     rewind_owed.delete();
     queued_rewinds = 0;
     cur_word = -1;
@@ -1017,6 +1086,137 @@ module tb;
     end
     $display("steps: %0d sequences, %0d flushed, %0d rewound, longest sequence %0d cycles",
              sequences_ended, flushed_total, rewound_total, longest_sequence);
+  endtask
+
+  task automatic wait_drops(string name, int count);
+    int waited = 0;
+    while (be_drops < count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20_000) begin
+        $error("%s: %0d background heads dropped, %0d asked for", name, be_drops, count);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // background heads dropped by the background unit
+  task automatic drop_scenarios();
+    int launched_before;
+    int drops_before;
+    int events_before;
+    int expected;
+    frame_t first;
+    frame_t second;
+
+    grant_pct = 0;
+    mac_extra = 0;
+    lane_gaps = 0;
+    stat_stall_max = 0;
+    rewind_stall_max = 0;
+
+    // a primed head dropped never starts, and the frames behind it start as usual
+    for (int i = 0; i < 3; i++) be_jobs.push_back(make_frame(1, $urandom_range(64, 1518), 0));
+    while (be_staged.size() < 3) @(posedge clk);
+    while (!(be_head_valid && dut.be_primed)) @(posedge clk);
+    repeat (10) @(posedge clk);
+    first = be_staged[0];
+    second = be_staged[1];
+    launched_before = launched_be;
+    drops_before = be_drops;
+    events_before = be_events;
+    @(negedge clk);
+    drop_target = drops_seen + 1;
+    repeat (200) @(posedge clk);
+    if (be_drops != drops_before + 1 || be_events != events_before + 1 ||
+        !be_flushed_id.exists(first.id) || launched_be != launched_before) begin
+      $error("primed head: %0d dropped, %0d events, head %0d dropped %0d, %0d launched",
+             be_drops - drops_before, be_events - events_before, first.id,
+             be_flushed_id.exists(first.id), launched_be - launched_before);
+      errors++;
+    end
+    grant_pct = 100;
+    wait_drained();
+    if (launched_be != launched_before + 2 || be_flushed_id.exists(second.id)) begin
+      $error("primed head: %0d frames started after the drop, 2 expected", launched_be -
+             launched_before);
+      errors++;
+    end
+
+    // a drop asked for before the head is primed takes that head once it is primed
+    grant_pct = 0;
+    drops_before = be_drops;
+    @(negedge clk);
+    drop_target = drops_seen + 1;
+    be_jobs.push_back(make_frame(1, 1500, 0));
+    be_jobs.push_back(make_frame(1, 64, 0));
+    first = be_jobs[0];
+    wait_drops("early drop", drops_before + 1);
+    if (!be_flushed_id.exists(first.id)) begin
+      $error("early drop: frame %0d not the one dropped", first.id);
+      errors++;
+    end
+    grant_pct = 100;
+    wait_drained();
+
+    // drops wait for the time-triggered flushes of a step
+    grant_pct = 0;
+    for (int i = 0; i < 8; i++) be_jobs.push_back(make_frame(1, 64, 0));
+    while (be_jobs.size() != 0 || lane_busy) @(posedge clk);
+    stage_future(40, 64);
+    expected = alive.size();
+    drops_before = be_drops;
+    time_step();
+    drop_target = drops_seen + 8;
+    wait_sequence_end();
+    expect_flushes("drops during a step", expected);
+    wait_drops("drops during a step", drops_before + 8);
+    wait_drained();
+
+    // drops wait for lane discards
+    drop_on_discard = 1;
+    lane_gaps = 3;
+    for (int i = 0; i < 30; i++) be_jobs.push_back(make_frame(1, 64, 0));
+    while (be_jobs.size() != 0 || lane_busy) @(posedge clk);
+    stage_future(20, 64, 25);
+    expected = alive.size();
+    time_step(200);
+    wait_sequence_end();
+    expect_flushes("drops beside lane discards", expected);
+    drop_on_discard = 0;
+    lane_gaps = 0;
+    @(negedge clk);
+    drop_target = drops_seen;
+    grant_pct = 100;
+    wait_drained();
+
+    // random drops among mixed traffic, the wire the bottleneck
+    grant_pct = 60;
+    mac_extra = 50;
+    drop_pct = 3;
+    begin
+      longint sched = ns_at(cycle) + 1_000;
+      for (int i = 0; i < 800; i++) begin
+        if ($urandom_range(0, 1) == 0) begin
+          tt_jobs.push_back(make_frame(0, random_len(), sched));
+          sched += $urandom_range(0, 400);
+        end else begin
+          be_jobs.push_back(make_frame(1, random_len(), 0));
+        end
+      end
+    end
+    wait_drained();
+    drop_pct = 0;
+    mac_extra = 0;
+
+    $display("drops: %0d heads dropped, %0d events, %0d waits for a step flush, %0d for a discard",
+             be_drops, be_events, drop_waits_tt, drop_waits_lane);
+    if (be_events != be_drops || drop_waits_tt == 0 || drop_waits_lane == 0 || be_drops < 50) begin
+      $error("drops: %0d events for %0d drops, %0d and %0d waits", be_events, be_drops,
+             drop_waits_tt, drop_waits_lane);
+      errors++;
+    end
   endtask
 
   initial #1 rst_n = 1'b0;
@@ -1097,6 +1297,7 @@ module tb;
     alive.delete();
     tt_staged.delete();
     be_staged.delete();
+    be_flushed.delete();
     cur_word = -1;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -1113,6 +1314,7 @@ module tb;
 
     replay_pct = 0;
     step_scenarios();
+    drop_scenarios();
 
     $display("tt %0d (late %0d), be %0d, allocation stalls %0d, wrapped frames %0d/%0d",
              launched_tt, launched_late, launched_be, alloc_stalls, wrap_tt, wrap_be);
@@ -1120,10 +1322,11 @@ module tb;
       $error("full buffers or ring wrap not exercised");
       errors++;
     end
-    if (launched_tt + launched_be + flushed_total + dropped_by_reset + replay_dropped != next_id)
-    begin
-      $error("%0d frames launched, %0d flushed, %0d lost to resets, %0d replay dropped, %0d made",
-             launched_tt + launched_be, flushed_total, dropped_by_reset, replay_dropped, next_id);
+    if (launched_tt + launched_be + flushed_total + be_drops + dropped_by_reset + replay_dropped !=
+        next_id) begin
+      $error({"%0d frames launched, %0d flushed, %0d dropped, %0d lost to resets, ",
+              "%0d replay dropped, %0d made"}, launched_tt + launched_be, flushed_total, be_drops,
+             dropped_by_reset, replay_dropped, next_id);
       errors++;
     end
     if (be_starts != launched_be) begin

@@ -81,6 +81,7 @@ module tb;
   int flush_replay_percent = 0;
   int replay_launches = 0;
   int replay_flushes = 0;
+  int be_flushes = 0;
   int ts_replay_popped = 0;
   int ts_plain_popped = 0;
   bit flush_start = 0;
@@ -219,6 +220,7 @@ module tb;
             replay_flushes++;
           end else begin
             pending_flushes[p].push_back('{1, int'(flush_evt[p].stream), 0, 0});
+            be_flushes += int'(flush_evt[p].be);
           end
           last_flush_cycle = cycle;
           last_accept_cycle[p] = cycle;
@@ -232,9 +234,11 @@ module tb;
           flush_left--;
           flush_evt_valid[p] <= 1'b1;
           if ($urandom_range(0, 99) < flush_replay_percent) begin
-            flush_evt[p] <= '{stream: '0, len: LEN_W'(64), seq_state: '0, replay: 1'b1};
+            flush_evt[p] <= '{stream: '0, len: LEN_W'(64), seq_state: '0, replay: 1'b1, be: 1'b0};
           end else begin
-            flush_evt[p] <= '{stream: STREAM_W'(flush_stream), len: LEN_W'(64), seq_state: '0, replay: 1'b0};
+            // a flushed background frame counts as any other
+            flush_evt[p] <= '{stream: STREAM_W'(flush_stream), len: LEN_W'(64), seq_state: '0,
+                              replay: 1'b0, be: (flush_left % 3 == 0)};
           end
           if (flush_spread || $urandom_range(0, 2) == 0) begin
             flush_stream = next_flush_stream(hot_streams);
@@ -1028,6 +1032,11 @@ module tb;
              same_stream_back_to_back);
     if (same_stream_back_to_back < 10) begin
       $error("too few back-to-back updates of one stream");
+      errors++;
+    end
+    $display("stat: %0d flushes of background frames", be_flushes);
+    if (be_flushes == 0) begin
+      $error("no background flush counted");
       errors++;
     end
     if (errors == 0) begin

@@ -1255,6 +1255,7 @@ module tb;
               f.len = tt_job[p].len;
               f.seq_state = tt_job[p].seq_state;
               f.replay = tt_job[p].replay;
+              f.be = 1'b0;
               rewind_queue[p].push_back(f);
             end
           end
@@ -2549,13 +2550,15 @@ module tb;
     value.inj_phase = 16'($urandom());
     value.inj_done = 16'($urandom());
     value.restart = '0;
-    rewind_queue[3].push_back('{stream: STREAM_W'(s), len: '0, seq_state: value, replay: 1'b0});
+    rewind_queue[3].push_back('{stream: STREAM_W'(s), len: '0, seq_state: value,
+                                replay: 1'b0, be: 1'b0});
     drain("later rewind");
     tt_queue[3].push_back(tt_request(3, s, 10));
     drain("after a later rewind");
     stored = m_seq[s];
     value.seq = stored.seq - 32'($urandom_range(1, 32'h7FFF_FFFF));
-    rewind_queue[3].push_back('{stream: STREAM_W'(s), len: '0, seq_state: value, replay: 1'b0});
+    rewind_queue[3].push_back('{stream: STREAM_W'(s), len: '0, seq_state: value,
+                                replay: 1'b0, be: 1'b0});
     drain("earlier rewind");
     m_seq[s] = value;
     for (int i = 0; i < 3; i++) begin
@@ -2669,7 +2672,7 @@ module tb;
       expect_row[s] = (cut < n) ? history[s][cut] : m_seq[s];
       for (int i = cut; i < n; i++) begin
         rewind_queue[s % PORTS].push_back(
-          '{stream: STREAM_W'(s), len: '0, seq_state: history[s][i], replay: 1'b0});
+          '{stream: STREAM_W'(s), len: '0, seq_state: history[s][i], replay: 1'b0, be: 1'b0});
       end
     end
     rewind_percent = '{default: 0};
@@ -2716,7 +2719,7 @@ module tb;
     expect_row = history[SOLO_STREAM][n-4];
     for (int i = n - 4; i < n; i++) begin
       rewind_queue[3].push_back('{stream: STREAM_W'(SOLO_STREAM), len: '0,
-                                  seq_state: history[SOLO_STREAM][i], replay: 1'b0});
+                                  seq_state: history[SOLO_STREAM][i], replay: 1'b0, be: 1'b0});
     end
     rewind_percent = '{default: 0};
     m_loose = 1'b1;
@@ -2802,7 +2805,7 @@ module tb;
       value.seq = stored.seq - 32'(7 + i);
       value.restart = 2'b11;
       rewind_queue[3].push_back('{stream: STREAM_W'(s), len: LEN_W'(64), seq_state: value,
-                                  replay: 1'b1});
+                                  replay: 1'b1, be: 1'b0});
     end
     drain("replay rewind");
     if (replay_rewinds_taken - rewinds_before != 4) begin
@@ -2817,7 +2820,7 @@ module tb;
     value.seq = stored.seq - 32'd3;
     value.restart = '0;
     rewind_queue[3].push_back('{stream: STREAM_W'(s), len: LEN_W'(64), seq_state: value,
-                                replay: 1'b0});
+                                replay: 1'b0, be: 1'b0});
     drain("own rewind after a replay start");
     if (!m_start_known[s] || seq_above(value.seq, m_start_mark[s])) m_seq[s] = value;
     for (int i = 0; i < 2; i++) tt_queue[3].push_back(tt_request(3, s, 10));
@@ -2842,7 +2845,7 @@ module tb;
     expect_row = history[SOLO_STREAM][n-4];
     for (int i = n - 4; i < n; i++) begin
       rewind_queue[3].push_back('{stream: STREAM_W'(SOLO_STREAM), len: '0,
-                                  seq_state: history[SOLO_STREAM][i], replay: 1'b0});
+                                  seq_state: history[SOLO_STREAM][i], replay: 1'b0, be: 1'b0});
     end
     rewind_percent = '{default: 0};
     old_before = replay_old_jobs_seen;
@@ -2917,7 +2920,8 @@ module tb;
       row.inj_done = 16'd0;
       row.restart = '0;
       rewind_after_done[p] = 1'b1;
-      rewind_queue[p].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row, replay: 1'b0});
+      rewind_queue[p].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row,
+                                  replay: 1'b0, be: 1'b0});
       drain("wrap preset");
       rewind_after_done[p] = 1'b0;
       m_seq[s] = row;
@@ -2953,7 +2957,8 @@ module tb;
       oldest.inj_phase = 16'($urandom());
       oldest.inj_done = 16'($urandom());
       oldest.restart = '0;
-      rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest, replay: 1'b0});
+      rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest,
+                                  replay: 1'b0, be: 1'b0});
     end
     rewind_after_done[0] = 1'b1;
     do @(posedge clk); while (!rewind_valid[0]);
@@ -3021,7 +3026,8 @@ module tb;
       oldest.inj_phase = 16'($urandom());
       oldest.inj_done = 16'($urandom());
       oldest.restart = '0;
-      rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest, replay: 1'b0});
+      rewind_queue[0].push_back('{stream: STREAM_W'(HOLD_STREAM), len: '0, seq_state: oldest,
+                                  replay: 1'b0, be: 1'b0});
     end
     rewind_percent[0] = 0;
     m_seq[HOLD_STREAM] = oldest;
@@ -3074,7 +3080,7 @@ module tb;
       expect_row = history[MOVE_STREAM][n-3];
       for (int i = n - 3; i < n; i++) begin
         rewind_queue[0].push_back('{stream: STREAM_W'(MOVE_STREAM), len: '0,
-                                    seq_state: history[MOVE_STREAM][i], replay: 1'b0});
+                                    seq_state: history[MOVE_STREAM][i], replay: 1'b0, be: 1'b0});
       end
     end
 
@@ -3150,7 +3156,7 @@ module tb;
         oldest[p].inj_done = 16'($urandom());
         oldest[p].restart = '0;
         rewind_queue[p].push_back('{stream: STREAM_W'(step_stream(p, 2)), len: '0,
-                                    seq_state: oldest[p], replay: 1'b0});
+                                    seq_state: oldest[p], replay: 1'b0, be: 1'b0});
       end
     end
     rewind_percent = '{default: 0};
@@ -3268,7 +3274,8 @@ module tb;
       row = '0;
       row.seq = 32'hFFFF_FFFC;
       rewind_after_done[old_port] = 1'b1;
-      rewind_queue[old_port].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row, replay: 1'b0});
+      rewind_queue[old_port].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row,
+                                         replay: 1'b0, be: 1'b0});
       drain({name, ", preset"});
       rewind_after_done[old_port] = 1'b0;
       m_seq[s] = row;
@@ -3319,7 +3326,8 @@ module tb;
         end
         foreach (flushed[i]) begin
           rewind_queue[(i < 4 - old_started) ? old_port : new_port].push_back(
-            '{stream: STREAM_W'(s), len: '0, seq_state: flushed[i].seq_state, replay: 1'b0});
+            '{stream: STREAM_W'(s), len: '0, seq_state: flushed[i].seq_state,
+              replay: 1'b0, be: 1'b0});
         end
         m_seq[s] = row;
         for (int i = 0; i < 3; i++) tt_queue[new_port].push_back(tt_request(new_port, s, 20));
@@ -3402,7 +3410,7 @@ module tb;
         row = rewound_row(s, flushed);
         foreach (flushed[i]) begin
           rewind_queue[2].push_back('{stream: STREAM_W'(s), len: '0,
-                                      seq_state: flushed[i].seq_state, replay: 1'b0});
+                                      seq_state: flushed[i].seq_state, replay: 1'b0, be: 1'b0});
         end
         m_seq[s] = row;
         if (old_after) begin
@@ -3959,7 +3967,7 @@ module tb;
       if (!watched[0][i].be && i != started) begin
         flushed_jobs.push_back(watched[0][i]);
         flushed.push_back('{stream: STREAM_W'(s), len: watched[0][i].len,
-                            seq_state: watched[0][i].seq_state, replay: 1'b0});
+                            seq_state: watched[0][i].seq_state, replay: 1'b0, be: 1'b0});
       end
     end
     if (flushed.size() == 0) begin
@@ -4495,7 +4503,7 @@ module tb;
           end
           foreach (flushed[i]) begin
             events.push_back('{stream: STREAM_W'(s), len: flushed[i].len,
-                               seq_state: flushed[i].seq_state, replay: 1'b0});
+                               seq_state: flushed[i].seq_state, replay: 1'b0, be: 1'b0});
           end
           events.shuffle();
           foreach (events[i]) rewind_queue[p].push_back(events[i]);
@@ -4716,7 +4724,7 @@ module tb;
         row = rewound_row(s, flushed);
         foreach (flushed[i]) begin
           rewind_queue[p].push_back('{stream: STREAM_W'(s), len: flushed[i].len,
-                                      seq_state: flushed[i].seq_state, replay: 1'b0});
+                                      seq_state: flushed[i].seq_state, replay: 1'b0, be: 1'b0});
         end
         m_seq[s] = row;
         sched_next[p] = time_plus(tl, 32'(CFG.lookahead_ns));
@@ -4822,7 +4830,8 @@ module tb;
       s = step_stream(p, 0);
       row = m_seq_valid[s] ? m_seq[s] : '0;
       rewind_after_done[p] = 1'b1;
-      rewind_queue[p].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row, replay: 1'b0});
+      rewind_queue[p].push_back('{stream: STREAM_W'(s), len: '0, seq_state: row,
+                                  replay: 1'b0, be: 1'b0});
     end
     @(posedge clk);
     step <= '0;
