@@ -173,6 +173,7 @@ module fv_swap #(
     .oper_cycle(oper_cycle),
     .oper_count(oper_count),
     .swap_time(swap_time),
+    .cal_cycle(),
     .host_valid(host_valid),
     .host_write(host_write),
     .host_word(host_word),

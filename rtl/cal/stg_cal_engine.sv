@@ -28,6 +28,7 @@ module stg_cal_engine
     output logic      [   NS_W-1:0] oper_cycle,
     output logic      [COUNT_W-1:0] oper_count,
     output stg_time_t               swap_time,
+    output logic      [   NS_W-1:0] cal_cycle,
 
     // host access to the administrative bank
     input  logic               host_valid,
@@ -153,6 +154,15 @@ module stg_cal_engine
       .skip_evt         (skip_evt)
   );
 
+  // the walk emits nothing with no entries, so an empty calendar shows as none
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_cycle <= '0;
+    end else begin
+      cal_cycle <= (running && run_count != '0) ? run_cycle : '0;
+    end
+  end
+
   stg_cal_bank #(
       .CFG(CFG)
   ) u_bank (
@@ -172,6 +182,12 @@ module stg_cal_engine
   );
 
 `ifndef SYNTHESIS
+  cycle_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cal_cycle == '0 || (cal_cycle >= NS_W'(stg_regmap_pkg::CYCLE_NS_MIN)
+                        && cal_cycle <= NS_W'(stg_regmap_pkg::CYCLE_NS_MAX)))
+  else $error("stg_cal_engine: cycle output %0d ns outside the cycle range", cal_cycle);
+
   old_before_change :
   assert property (@(posedge clk) disable iff (!rst_n) emit && phase == PHASE_ANCHOR |-> time_lt(
       head_sched, change

@@ -50,6 +50,7 @@ module tb;
   stg_next_t [P-1:0] rp_next;
   logic [P-1:0] cal_oper_nonzero;
   logic [P-1:0] cal_admin_nonzero;
+  logic [P-1:0][NS_W-1:0] cal_cycle;
 
   stg_cal #(
     .CFG(CFG)
@@ -76,7 +77,8 @@ module tb;
     .rp_req_ready(rp_req_ready),
     .rp_next(rp_next),
     .cal_oper_nonzero(cal_oper_nonzero),
-    .cal_admin_nonzero(cal_admin_nonzero)
+    .cal_admin_nonzero(cal_admin_nonzero),
+    .cal_cycle(cal_cycle)
   );
 
   initial begin
@@ -399,6 +401,8 @@ module tb;
   int switches_at_anchor;
   int done_at_restart;
   int done_after_restart;
+  int cycle_checks;
+  int cycle_checks_running;
 
   // The word in which emission restarts is not seen at the ports, so it is taken from the
   // re-anchor state of each engine.
@@ -669,6 +673,19 @@ module tb;
         fail($sformatf("port %0d: commit done missing, tl passed the swap instant at %0d", p,
                        swap_passed_cycle[p]));
         swap_passed_cycle[p] = NEVER - 10;
+      end
+
+      // Outside a commit the walk runs the calendar in force, and cal_cycle shows its cycle time,
+      // or 0 when it has no entries. During a commit the swap word is not seen at the ports.
+      if (!pending[p]) begin
+        longint unsigned want;
+        want = 0;
+        if (model[p].current != null && model[p].current.count != 0) want = model[p].current.cycle;
+        if (64'(cal_cycle[p]) != want) begin
+          fail($sformatf("port %0d: cal_cycle %0d, expected %0d", p, cal_cycle[p], want));
+        end
+        cycle_checks++;
+        if (want != 0) cycle_checks_running++;
       end
     end
 
@@ -1010,6 +1027,8 @@ module tb;
     switches_at_anchor = 0;
     done_at_restart = 0;
     done_after_restart = 0;
+    cycle_checks = 0;
+    cycle_checks_running = 0;
     reg_outstanding = 1'b0;
     reg_issued = 0;
     reg_answered = 0;
@@ -1526,6 +1545,11 @@ module tb;
     if (done_at_restart < 2) fail($sformatf("%0d commits done when emission restarts", done_at_restart));
     if (done_after_restart == 0) fail("no commit done after the restart that swapped it");
     if (reveal_reads != 6) fail($sformatf("reveal case: %0d of 6 reads answered", reveal_reads));
+    $display("cal_cycle checked in %0d port cycles, %0d of them with a calendar running",
+             cycle_checks, cycle_checks_running);
+    if (cycle_checks_running < 10_000 || cycle_checks - cycle_checks_running < 1_000) begin
+      fail("cal_cycle not checked both with and without a calendar running");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
