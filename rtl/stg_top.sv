@@ -169,6 +169,9 @@ module stg_top
   logic            [        PORTS-1:0][     SLOT_W-1:0] be_head_slot;
   logic            [        PORTS-1:0]                  be_grant;
   logic            [        PORTS-1:0]                  be_start;
+  logic            [        PORTS-1:0]                  be_drop;
+  logic            [        PORTS-1:0]                  be_dropped;
+  logic            [        PORTS-1:0][       NS_W-1:0] cal_cycle;
   logic            [        PORTS-1:0]                  frame_start;
   logic            [        PORTS-1:0][      LEN_W-1:0] frame_len;
   logic            [        PORTS-1:0]                  mac_start_ok;
@@ -329,7 +332,8 @@ module stg_top
       .tt_req           (tt_req),
       .tt_req_ready     (tt_req_ready),
       .cal_next         (cal_next),
-      .skip_evt         (skip_evt)
+      .skip_evt         (skip_evt),
+      .cal_cycle        (cal_cycle)
   );
 
   // capture replay, one engine for every port
@@ -398,6 +402,7 @@ module stg_top
       .lane_next    (lane_next),
       .strm_next    (strm_next),
       .cal_next     (cal_next),
+      .cal_cycle    (cal_cycle),
       .be_head_valid(be_head_valid),
       .be_head_len  (be_head_len),
       .be_head_slot (be_head_slot),
@@ -405,6 +410,8 @@ module stg_top
       .step_valid   (step.valid),
       .be_grant     (be_grant),
       .be_start     (be_start),
+      .be_drop      (be_drop),
+      .be_dropped   (be_dropped),
       .frame_start  (frame_start),
       .frame_len    (frame_len),
       .be_admit     (be_admit),
@@ -611,6 +618,8 @@ module stg_top
         .be_head_slot    (be_head_slot[port]),
         .be_grant        (be_grant[port]),
         .be_start        (be_start[port]),
+        .be_drop         (be_drop[port]),
+        .be_dropped      (be_dropped[port]),
         .frame_start     (frame_start[port]),
         .frame_len       (frame_len[port]),
         .strm_old_tt     (strm_old_tt[port]),
