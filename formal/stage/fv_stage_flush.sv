@@ -407,11 +407,15 @@ module fv_stage_flush #(
 
   assign lane_taken = lane_flush_valid && lane_flush_ready;
 
+  logic               drop_asked;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flushes <= '0;
       events <= '0;
+      drop_asked <= 1'b0;
     end else begin
+      drop_asked <= be_drop;
       flushes <= flushes + COUNT_W'(u_stage.head_flush) + COUNT_W'(lane_taken)
                + COUNT_W'(be_dropped);
       events <= events + COUNT_W'(flush_evt_valid && flush_evt_ready);
@@ -429,7 +433,7 @@ module fv_stage_flush #(
         || (watch == WATCH_FLUSHED && flush_evt.len == watch_len && !flush_evt.replay
             && flush_evt.seq_state == watch_row));
       one_event_per_flush : assert (flushes == events + COUNT_W'(u_stage.u_events.count));
-      drop_only_when_asked : assert (!be_dropped || be_drop);
+      drop_only_when_asked : assert (!be_dropped || drop_asked);
       drop_not_with_start : assert (!(be_dropped && be_start));
       drop_waits_for_flushes : assert (!(be_dropped && (u_stage.head_flush || lane_taken)));
       background_never_rewound : assert (!(u_stage.rewind_push && u_stage.event_out.be)

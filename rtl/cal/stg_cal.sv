@@ -29,7 +29,7 @@ module stg_cal
     input  stg_pkg::stg_next_t   [CFG.ports-1:0]           rp_next,
     output logic                 [CFG.ports-1:0]           cal_oper_nonzero,
     output logic                 [CFG.ports-1:0]           cal_admin_nonzero,
-    // cycle time of each running walk, 0 when none runs
+    // cycle time of each running walk, 0 when none runs, all ones while the port replays
     output logic                 [CFG.ports-1:0][NS_W-1:0] cal_cycle
 );
 
@@ -71,6 +71,7 @@ module stg_cal
   stg_tt_req_t [CFG.ports-1:0]              engine_req;
   logic        [CFG.ports-1:0]              engine_req_ready;
   stg_next_t   [CFG.ports-1:0]              engine_next;
+  logic        [CFG.ports-1:0][   NS_W-1:0] walk_cycle;
 
   stg_cal_regs #(
       .CFG  (CFG),
@@ -123,7 +124,7 @@ module stg_cal
         .oper_cycle (oper_cycle[p]),
         .oper_count (oper_count[p]),
         .swap_time  (swap_time[p]),
-        .cal_cycle  (cal_cycle[p]),
+        .cal_cycle  (walk_cycle[p]),
         .host_valid (host_valid[p]),
         .host_write (host_write),
         .host_word  (host_word),
@@ -147,6 +148,15 @@ module stg_cal
 
     assign cal_oper_nonzero[p] = (oper_count[p] != '0);
     assign cal_admin_nonzero[p] = (admin_count[p] != '0);
+
+    // a replay has no cycle, so the background unit gets the longest one
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cal_cycle[p] <= '0;
+      end else begin
+        cal_cycle[p] <= rp_active[p] ? '1 : walk_cycle[p];
+      end
+    end
   end
 
 `ifndef SYNTHESIS

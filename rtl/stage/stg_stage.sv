@@ -78,6 +78,8 @@ module stg_stage #(
   stg_rec_t                                   be_head;
   logic                                       be_primed;
   logic                                       be_flush;
+  logic                                       be_drop_q;
+  logic                                       be_popped_q;
   logic                                       be_word_valid;
   logic           [               WIRE_W-1:0] be_word;
 
@@ -186,7 +188,7 @@ module stg_stage #(
   assign tt_due   = tt_head_valid && !head_old && time_lt(tt_head.sched, tl_next);
   assign tt_late  = time_lt(tt_head.sched, tl);
   assign tt_start = tt_due && tt_primed && mac_start_ok;
-  assign be_start = !tt_due && be_valid && be_primed && mac_start_ok && be_grant;
+  assign be_start = !tt_due && be_valid && be_primed && mac_start_ok && be_grant && !be_drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,20 +254,26 @@ module stg_stage #(
 
   // flush merge
   // A lane discard goes first because the lane stalls until it is taken. A background flush goes
-  // last. It is decided without the grant, which keeps the grant off the record memory enable that
-  // a flush drives, and the background unit never drops a head in a cycle in which it grants one.
+  // last. The drop request is registered, which keeps the guard band compare off the record
+  // memory enable that a flush drives. The request then stands for the head of the cycle before,
+  // so it is ignored after a background pop, and it holds back the start in its cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_of_reset <= 1'b0;
+      be_drop_q <= 1'b0;
+      be_popped_q <= 1'b0;
     end else begin
       out_of_reset <= 1'b1;
+      be_drop_q <= be_drop;
+      be_popped_q <= be_start || be_flush;
     end
   end
 
   assign lane_flush_ready = out_of_reset && event_in_ready;
   assign head_flush = tt_head_valid && head_old && event_in_ready && !lane_flush_valid;
-  assign be_flush = be_drop && be_valid && be_primed && event_in_ready && out_of_reset &&
-      !lane_flush_valid && !(tt_head_valid && head_old);
+  assign be_flush = be_drop_q && !be_popped_q && be_valid && be_primed && event_in_ready &&
+      out_of_reset && !lane_flush_valid && !(tt_head_valid && head_old) && !step_busy &&
+      !step.valid;
   assign be_dropped = be_flush;
   assign event_in_valid = (lane_flush_valid && out_of_reset) || head_flush || be_flush;
 
@@ -470,6 +478,10 @@ module stg_stage #(
   be_drop_not_granted :
   assert property (@(posedge clk) disable iff (!rst_n) be_drop |-> !be_grant)
   else $error("stg_stage: background head dropped and granted in one cycle");
+
+  be_flush_outside_step :
+  assert property (@(posedge clk) disable iff (!rst_n) be_flush |-> !step_busy && !step.valid)
+  else $error("stg_stage: background head flushed during a step sequence");
 
   be_flush_not_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(be_flush && be_start))

@@ -44,6 +44,7 @@ module tb;
   stg_next_t [P-1:0] cal_next;
   logic [P-1:0] skip_evt;
   logic [P-1:0] rp_active;
+  logic [P-1:0] replay_seen = '0;
   logic [P-1:0] rp_req_valid;
   stg_tt_req_t [P-1:0] rp_req;
   logic [P-1:0] rp_req_ready;
@@ -681,6 +682,7 @@ module tb;
         longint unsigned want;
         want = 0;
         if (model[p].current != null && model[p].current.count != 0) want = model[p].current.cycle;
+        if (replay_seen[p]) want = (64'(1) << NS_W) - 1;
         if (64'(cal_cycle[p]) != want) begin
           fail($sformatf("port %0d: cal_cycle %0d, expected %0d", p, cal_cycle[p], want));
         end
@@ -690,6 +692,7 @@ module tb;
     end
 
     if (step.valid) epoch_in_force = step.epoch;
+    replay_seen = rp_active;
 
     // responses only to requests
     if (rst_n && !reg_rsp.valid && reg_rsp != '0) fail("response bus not zero while idle");

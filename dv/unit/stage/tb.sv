@@ -363,9 +363,17 @@ module tb;
     drops_seen <= drops_seen + int'(be_dropped);
   end
 
-  // the background unit never drops a head in a cycle in which it grants one
+  // the background unit never drops a head in a cycle in which it grants one, and the stage acts
+  // on the request a cycle later
   always @(negedge clk) drop_random = ($urandom_range(0, 99) < drop_pct);
   assign be_drop = (drops_seen < drop_target || drop_random) && !be_grant;
+
+  logic drop_asked = 1'b0;
+  logic popped_before = 1'b0;
+  always @(posedge clk) begin
+    drop_asked <= be_drop;
+    popped_before <= be_start || be_dropped;
+  end
 
   // launch and word checks
   frame_t cur;
@@ -536,13 +544,19 @@ module tb;
           be_flushed_id[f.id] = 1'b1;
           be_drops++;
         end
-        if (!be_drop || be_start || dut.head_flush || (lane_flush_valid && lane_flush_ready)) begin
-          $error("background drop with be_drop %0d, be_start %0d, tt flush %0d, lane discard %0d",
-                 be_drop, be_start, dut.head_flush, lane_flush_valid && lane_flush_ready);
+        if (!drop_asked || popped_before || be_start || dut.head_flush || step_busy ||
+            (lane_flush_valid && lane_flush_ready)) begin
+          $error("background drop with be_drop %0d a cycle before, a pop %0d a cycle before, be_start %0d, tt flush %0d, lane discard %0d, step %0d",
+                 drop_asked, popped_before, be_start, dut.head_flush,
+                 lane_flush_valid && lane_flush_ready, step_busy);
           errors++;
         end
       end
-      if (be_drop && be_head_valid && dut.be_primed) begin
+      if (be_start && drop_asked) begin
+        $error("background start in a cycle after a drop request");
+        errors++;
+      end
+      if (drop_asked && !popped_before && be_head_valid && dut.be_primed) begin
         if (dut.head_flush) drop_waits_tt++;
         if (lane_flush_valid && lane_flush_ready) drop_waits_lane++;
       end
