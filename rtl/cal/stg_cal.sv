@@ -5,30 +5,32 @@ module stg_cal
     parameter type req_t = stg_pkg::stg_reg_req_t,
     parameter type rsp_t = stg_pkg::stg_reg_rsp_t
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  req_t                                 reg_req,
-    output rsp_t                                 reg_rsp,
-    input  stg_pkg::stg_time_t                   tl,
-    input  stg_pkg::stg_step_t                   step,
-    input  logic                 [CFG.ports-1:0] rewind_done,
-    input  stg_pkg::stg_commit_t [CFG.ports-1:0] cal_commit,
-    output logic                 [CFG.ports-1:0] cal_commit_done,
-    output logic                 [CFG.ports-1:0] cal_admin_ok,
-    input  logic                 [CFG.ports-1:0] cal_pending,
-    output logic                 [CFG.ports-1:0] tt_req_valid,
-    output stg_pkg::stg_tt_req_t [CFG.ports-1:0] tt_req,
-    input  logic                 [CFG.ports-1:0] tt_req_ready,
-    output stg_pkg::stg_next_t   [CFG.ports-1:0] cal_next,
-    output logic                 [CFG.ports-1:0] skip_evt,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  req_t                                           reg_req,
+    output rsp_t                                           reg_rsp,
+    input  stg_pkg::stg_time_t                             tl,
+    input  stg_pkg::stg_step_t                             step,
+    input  logic                 [CFG.ports-1:0]           rewind_done,
+    input  stg_pkg::stg_commit_t [CFG.ports-1:0]           cal_commit,
+    output logic                 [CFG.ports-1:0]           cal_commit_done,
+    output logic                 [CFG.ports-1:0]           cal_admin_ok,
+    input  logic                 [CFG.ports-1:0]           cal_pending,
+    output logic                 [CFG.ports-1:0]           tt_req_valid,
+    output stg_pkg::stg_tt_req_t [CFG.ports-1:0]           tt_req,
+    input  logic                 [CFG.ports-1:0]           tt_req_ready,
+    output stg_pkg::stg_next_t   [CFG.ports-1:0]           cal_next,
+    output logic                 [CFG.ports-1:0]           skip_evt,
     // capture replay in place of the calendar
-    input  logic                 [CFG.ports-1:0] rp_active,
-    input  logic                 [CFG.ports-1:0] rp_req_valid,
-    input  stg_pkg::stg_tt_req_t [CFG.ports-1:0] rp_req,
-    output logic                 [CFG.ports-1:0] rp_req_ready,
-    input  stg_pkg::stg_next_t   [CFG.ports-1:0] rp_next,
-    output logic                 [CFG.ports-1:0] cal_oper_nonzero,
-    output logic                 [CFG.ports-1:0] cal_admin_nonzero
+    input  logic                 [CFG.ports-1:0]           rp_active,
+    input  logic                 [CFG.ports-1:0]           rp_req_valid,
+    input  stg_pkg::stg_tt_req_t [CFG.ports-1:0]           rp_req,
+    output logic                 [CFG.ports-1:0]           rp_req_ready,
+    input  stg_pkg::stg_next_t   [CFG.ports-1:0]           rp_next,
+    output logic                 [CFG.ports-1:0]           cal_oper_nonzero,
+    output logic                 [CFG.ports-1:0]           cal_admin_nonzero,
+    // cycle time of each running walk, 0 when none runs, all ones while the port replays
+    output logic                 [CFG.ports-1:0][NS_W-1:0] cal_cycle
 );
 
   localparam int unsigned INDEX_W = (CFG.entries > 1) ? $clog2(CFG.entries) : 1;
@@ -69,6 +71,7 @@ module stg_cal
   stg_tt_req_t [CFG.ports-1:0]              engine_req;
   logic        [CFG.ports-1:0]              engine_req_ready;
   stg_next_t   [CFG.ports-1:0]              engine_next;
+  logic        [CFG.ports-1:0][   NS_W-1:0] walk_cycle;
 
   stg_cal_regs #(
       .CFG  (CFG),
@@ -121,6 +124,7 @@ module stg_cal
         .oper_cycle (oper_cycle[p]),
         .oper_count (oper_count[p]),
         .swap_time  (swap_time[p]),
+        .cal_cycle  (walk_cycle[p]),
         .host_valid (host_valid[p]),
         .host_write (host_write),
         .host_word  (host_word),
@@ -144,6 +148,15 @@ module stg_cal
 
     assign cal_oper_nonzero[p] = (oper_count[p] != '0);
     assign cal_admin_nonzero[p] = (admin_count[p] != '0);
+
+    // a replay has no cycle, so the background unit gets the longest one
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cal_cycle[p] <= '0;
+      end else begin
+        cal_cycle[p] <= rp_active[p] ? '1 : walk_cycle[p];
+      end
+    end
   end
 
 `ifndef SYNTHESIS
