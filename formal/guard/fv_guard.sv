@@ -25,7 +25,9 @@ module fv_guard #(
   input logic [stg_pkg::LEN_W-1:0]    be_head_len,
   input logic [stg_pkg::SLOT_W-1:0]   be_head_slot,
   input logic                         wire_free,
-  input logic                         start_choice
+  input logic                         start_choice,
+  // calendar cycle, which sets the period of the window maximum
+  input logic [stg_pkg::NS_W-1:0]     cal_cycle
 );
 
   import stg_pkg::*;
@@ -152,6 +154,7 @@ module fv_guard #(
   logic [31:0]          cfg_rdata;
   logic                 mac_start_ok;
   logic                 be_grant;
+  logic                 be_drop;
   logic [SLOTS-1:0]     be_admit;
 
   stg_bg_engine #(
@@ -180,9 +183,12 @@ module fv_guard #(
     .be_head_slot(be_head_slot),
     .mac_start_ok(mac_start_ok),
     .step_valid(stepped),
+    .cal_cycle(cal_cycle),
     .be_grant(be_grant),
-    // no job leaves a pool here, so the starts stay off the accounts
+    .be_drop(be_drop),
+    // no job leaves a pool here, so the starts and flushes stay off the accounts
     .be_start(1'b0),
+    .be_dropped(1'b0),
     .frame_start(1'b0),
     .frame_len('0),
     .be_admit(be_admit),
@@ -252,6 +258,7 @@ module fv_guard #(
       tt_word_free : assert (busy_words == '0 || tt_pending);
       busy_bounded : assert (32'(busy_words) < MAX_FRAME_WORDS);
       grant_before_next_tt : assert (grant_in_rule);
+      drop_not_granted : assert (!(be_drop && be_grant));
     end
   end
 
@@ -269,6 +276,9 @@ module fv_guard #(
 
   grant_before_next_tt_sva :
   assert property (@(posedge clk) disable iff (!rst_n) be_grant |-> grant_in_rule);
+
+  drop_not_granted_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) be_drop |-> !be_grant);
 `endif
 
 endmodule

@@ -26,6 +26,8 @@ module tb;
   logic [SLOT_W-1:0]   be_head_slot;
   logic                wire_free;
   logic                start_choice;
+  logic [NS_W-1:0]     cal_cycle;
+  int                  drops;
   int                  starts;
   int                  close_starts;
   int                  steps;
@@ -53,7 +55,8 @@ module tb;
     .be_head_len(be_head_len),
     .be_head_slot(be_head_slot),
     .wire_free(wire_free),
-    .start_choice(start_choice)
+    .start_choice(start_choice),
+    .cal_cycle(cal_cycle)
   );
 
   initial begin
@@ -81,6 +84,7 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && u_harness.be_grant && fell) grants_after_fall <= grants_after_fall + 1;
+    if (rst_n && u_harness.be_drop) drops <= drops + 1;
   end
 
   // Inputs change at the falling edge, so in the word of a step the bounds driven before it still
@@ -143,6 +147,8 @@ module tb;
     be_head_slot = '0;
     wire_free = 1'b0;
     start_choice = 1'b0;
+    cal_cycle = '0;
+    drops = 0;
     starts = 0;
     close_starts = 0;
     steps = 0;
@@ -156,6 +162,7 @@ module tb;
       @(negedge clk);
       @(negedge clk);
       floor_ns = 31'(time_init >> 4);
+      cal_cycle = ($urandom_range(1) == 0) ? '0 : NS_W'($urandom_range(5000, 1000));
       rst_n = 1'b1;
       for (int cycle = 0; cycle < RUN_CYCLES; cycle++) begin
         increment = 6'($urandom_range(41, 32));
@@ -186,12 +193,13 @@ module tb;
       end
     end
 
-    if (starts < 100 || close_starts < 5 || steps < 20 || falls < 1000 || grants_after_fall < 100) begin
-      $error("%0d background starts, %0d of them close to the tracked frame, %0d steps, %0d falls",
-             starts, close_starts, steps, falls);
+    if (starts < 100 || close_starts < 5 || steps < 20 || falls < 1000 || grants_after_fall < 100 ||
+        drops < 100) begin
+      $error("%0d background starts, %0d of them close to the tracked frame, %0d steps, %0d falls, %0d flush requests",
+             starts, close_starts, steps, falls, drops);
     end
-    $display("%0d background starts, %0d close to the tracked frame, %0d steps, %0d bound falls",
-             starts, close_starts, steps, falls);
+    $display("%0d background starts, %0d close to the tracked frame, %0d steps, %0d bound falls, %0d flush requests",
+             starts, close_starts, steps, falls, drops);
     $display("TEST PASSED");
     $finish;
   end

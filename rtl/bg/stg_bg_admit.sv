@@ -1,20 +1,25 @@
 module stg_bg_admit #(
     parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-    parameter int unsigned REST_W = 18
+    parameter int unsigned REST_W = 18,
+    parameter int unsigned WINDOW_W = 13
 ) (
     input  logic                                                          clk,
     input  logic                                                          rst_n,
     input  stg_pkg::stg_time_t                                            tl,
     input  stg_pkg::stg_next_t    [stg_pkg::NEXT_SOURCES-1:0]             sources,
     input  logic                                                          step_valid,
+    input  logic                  [        stg_pkg::NS_W-1:0]             cal_cycle,
     // jobs made and jobs that leave the pool
     input  logic                                                          be_done_valid,
     input  stg_pkg::stg_be_done_t                                         be_done,
     input  logic                                                          be_take_valid,
     input  stg_pkg::stg_be_take_t                                         be_take,
-    // frame starts and the wire
+    input  logic                  [         CFG.be_slots-1:0]             stale,
+    // frame starts, flushes and the wire
     input  logic                                                          be_start,
+    input  logic                                                          be_dropped,
     input  logic                  [      stg_pkg::SLOT_W-1:0]             be_head_slot,
+    input  logic                  [       stg_pkg::LEN_W-1:0]             be_head_len,
     input  logic                                                          frame_start,
     input  logic                  [       stg_pkg::LEN_W-1:0]             frame_len,
     input  logic                                                          mac_start_ok,
@@ -22,7 +27,8 @@ module stg_bg_admit #(
     input  logic                  [         CFG.be_slots-1:0]             gap_active,
     input  logic                  [         CFG.be_slots-1:0]             gap_ready,
     input  logic                  [         CFG.be_slots-1:0][REST_W-1:0] gap_rest,
-    output logic                  [         CFG.be_slots-1:0]             be_admit
+    output logic                  [         CFG.be_slots-1:0]             be_admit,
+    output logic                  [             WINDOW_W-1:0]             window_max
 );
 
   import stg_pkg::*;
@@ -31,22 +37,27 @@ module stg_bg_admit #(
   localparam int unsigned SOURCES = NEXT_SOURCES;
   localparam int unsigned WORDS_W = 12;
   localparam int unsigned DUR_W = 13;
-  localparam int unsigned WINDOW_W = 13;
   localparam int unsigned ROOM_W = WINDOW_W + 2;
   // the frames in flight stay within the lookahead, at most 129 of 64 bytes
   localparam int unsigned INFLIGHT_W = 8;
   localparam int unsigned JOBS_MAX = BE_SLOT_JOBS;
   localparam int unsigned JOBS_W = $clog2(JOBS_MAX + 1);
   localparam logic [WINDOW_W-1:0] WINDOW_MAX = '1;
-  localparam logic [WINDOW_W-1:0] CAP_NS = WINDOW_W'(CFG.lookahead_ns);
   // cycles from admission to a head that can start with the lane free, besides one per 16 bytes
   localparam int unsigned BUILD_WORDS = 19;
-  // the window is three words old when the pool acts on it, and the head grant keeps 6 ns
+  // the head grant keeps 6 ns, and the accounts are a few words old when the pool acts on them
   localparam logic [WINDOW_W-1:0] ALLOW_NS = 14;
+  localparam logic [ROOM_W-1:0] QUEUE_LIMIT_NS = ROOM_W'(CFG.lookahead_ns) - ROOM_W'(ALLOW_NS);
+  // A period of the window maximum lasts 13/32 core cycles per ns of the calendar cycle, 4 %
+  // more than the word rate, so it spans a whole calendar cycle at any frequency adjustment.
+  // With no calendar running the lookahead stands for the cycle.
+  localparam int unsigned PERIOD_W = NS_W - 1;
+  localparam int unsigned SCALED_W = NS_W + 4;
+  localparam logic [PERIOD_W-1:0] IDLE_PERIOD_LAST =
+      PERIOD_W'((13 * CFG.lookahead_ns + 31) / 32 - 1);
 
   typedef struct packed {
     logic [DUR_W-1:0]   dur;
-    logic [DUR_W-1:0]   need;
     logic [WORDS_W-1:0] build;
   } job_t;
 
@@ -66,7 +77,6 @@ module stg_bg_admit #(
     job_t job;
     job.dur   = words_ns(frame_words(len));
     job.build = WORDS_W'(BUILD_WORDS) + WORDS_W'((32'(len) + 15) >> 4);
-    job.need  = job.dur + words_ns(job.build);
     return job;
   endfunction
 
@@ -76,12 +86,14 @@ module stg_bg_admit #(
   job_t        [   SLOTS-1:0]                 job_next;
   job_t                                       job_made;
 
-  // frames that left the pool and have not started, and the frame on the wire
+  // frames that left the pool and have not started or been flushed, and the frame on the wire
   logic        [     DUR_W:0]                 queue_ns;
   logic        [   SLOTS-1:0][INFLIGHT_W-1:0] inflight;
   logic                                       started_q;
   logic                                       started_be_q;
   logic        [   LEN_W-1:0]                 started_len_q;
+  logic                                       left_q;
+  logic        [   LEN_W-1:0]                 left_len_q;
   logic        [ WORDS_W-1:0]                 wire_words;
   logic        [ WORDS_W-1:0]                 wire_words_next;
   logic        [   DUR_W-1:0]                 wire_ns_q;
@@ -91,8 +103,18 @@ module stg_bg_admit #(
   stg_time_t                                  first_q;
   stg_time_t                                  tl_q;
   logic        [WINDOW_W-1:0]                 window;
-  logic        [WINDOW_W-1:0]                 build_limit_q;
-  logic        [WINDOW_W-1:0]                 queue_limit_q;
+
+  // window maximum
+  logic        [WINDOW_W-1:0]                 window_q;
+  logic        [   DUR_W-1:0]                 rest_q;
+  logic                                       settle_q;
+  logic        [WINDOW_W-1:0]                 omega_q;
+  logic        [WINDOW_W-1:0]                 max_cur_q;
+  logic        [WINDOW_W-1:0]                 max_prev_q;
+  logic        [WINDOW_W-1:0]                 admit_limit_q;
+  logic        [PERIOD_W-1:0]                 period_count_q;
+  logic        [PERIOD_W-1:0]                 period_last_q;
+  logic                                       roll;
 
   // admission
   logic        [  ROOM_W-1:0]                 ahead_ns;
@@ -134,15 +156,20 @@ module stg_bg_admit #(
   // Frames on their way to the wire. Every start, time-triggered ones included, is registered
   // before it enters the accounts, which keeps the launch decision off the duration adders. A
   // background frame leaves the queue sum in that same cycle, so the sum never drops in between.
+  // A flushed background frame leaves the sum in the same way and never enters the wire count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
       started_be_q <= 1'b0;
       started_len_q <= '0;
+      left_q <= 1'b0;
+      left_len_q <= '0;
     end else begin
       started_q <= frame_start;
       started_be_q <= be_start;
       started_len_q <= frame_len;
+      left_q <= be_start || be_dropped;
+      left_len_q <= be_head_len;
     end
   end
 
@@ -165,12 +192,12 @@ module stg_bg_admit #(
     end else begin
       queue_ns <= queue_ns + (be_take_valid ? (DUR_W + 1)'(job_of(
           be_take.len
-      ).dur) : '0) - (started_be_q ? (DUR_W + 1)'(job_of(
-          started_len_q
+      ).dur) : '0) - (left_q ? (DUR_W + 1)'(job_of(
+          left_len_q
       ).dur) : '0);
       for (int s = 0; s < SLOTS; s++) begin
         inflight[s] <= inflight[s] + INFLIGHT_W'(be_take_valid && be_take.slot == SLOT_W'(s)) -
-            INFLIGHT_W'(be_start && be_head_slot == SLOT_W'(s));
+            INFLIGHT_W'((be_start || be_dropped) && be_head_slot == SLOT_W'(s));
       end
       wire_words <= wire_words_next;
       wire_ns_q  <= words_ns(wire_words_next);
@@ -178,7 +205,7 @@ module stg_bg_admit #(
   end
 
   // The first present source and the word time are registered together. A source absent leaves
-  // the window open for the build and caps the queue at the lookahead.
+  // the window at its saturated value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_valid_q <= 1'b0;
@@ -228,27 +255,83 @@ module stg_bg_admit #(
     end
   end
 
+  // Window sample, the window less the rest of the frame on the wire. The rest is taken one word
+  // after the window, so a sample overstates the window after the frame by at most that word, and
+  // the sample of the first word the wire allows a start is exact. In the word after a
+  // time-triggered start a source can already show the next frame while the rest does not count
+  // the started one yet, so that sample is left out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      build_limit_q <= '0;
-      queue_limit_q <= '0;
+      window_q <= '0;
+      rest_q   <= '0;
+      settle_q <= 1'b0;
+      omega_q  <= '0;
     end else begin
-      logic [WINDOW_W-1:0] capped;
-      capped = (window > CAP_NS) ? CAP_NS : window;
-      build_limit_q <= (window > ALLOW_NS) ? window - ALLOW_NS : '0;
-      queue_limit_q <= (capped > ALLOW_NS) ? capped - ALLOW_NS : '0;
+      window_q <= window;
+      rest_q   <= wire_ns_q;
+      settle_q <= started_q && !started_be_q;
+      if (settle_q || WINDOW_W'(rest_q) >= window_q) begin
+        omega_q <= '0;
+      end else begin
+        omega_q <= window_q - WINDOW_W'(rest_q);
+      end
     end
   end
 
-  // admission
+  // period of the window maximum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_last_q <= IDLE_PERIOD_LAST;
+    end else if (cal_cycle == '0) begin
+      period_last_q <= IDLE_PERIOD_LAST;
+    end else begin
+      logic [SCALED_W-1:0] scaled;
+      scaled = (SCALED_W'(cal_cycle) << 3) + (SCALED_W'(cal_cycle) << 2) + SCALED_W'(cal_cycle) -
+          SCALED_W'(1);
+      period_last_q <= PERIOD_W'(scaled >> 5);
+    end
+  end
+
+  // a period that shrinks below the count already reached ends at once
+  assign roll = period_count_q >= period_last_q;
+
+  // Window maximum over the current and the previous period. The copy for admission keeps the
+  // allowance off the compare.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_count_q <= '0;
+      max_cur_q <= '0;
+      max_prev_q <= '0;
+      window_max <= '0;
+      admit_limit_q <= '0;
+    end else begin
+      logic [WINDOW_W-1:0] held;
+      held = (max_cur_q > max_prev_q) ? max_cur_q : max_prev_q;
+      if (roll) begin
+        period_count_q <= '0;
+        max_prev_q <= max_cur_q;
+        max_cur_q <= omega_q;
+      end else begin
+        period_count_q <= period_count_q + 1'b1;
+        if (omega_q > max_cur_q) begin
+          max_cur_q <= omega_q;
+        end
+      end
+      window_max <= held;
+      admit_limit_q <= (held > ALLOW_NS) ? held - ALLOW_NS : '0;
+    end
+  end
+
+  // Admission. A stale job is passed on whatever the window maximum, and the head flush takes it
+  // out if no window fits it.
   assign ahead_ns   = ROOM_W'(queue_ns) + ROOM_W'(wire_ns_q);
-  assign queue_room = $signed(ROOM_W'(queue_limit_q)) - $signed(ahead_ns);
+  assign queue_room = $signed(QUEUE_LIMIT_NS) - $signed(ahead_ns);
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       logic fits;
       logic gap_fits;
-      fits = (jobs[s] != '0) && (job_head[s].need <= DUR_W'(build_limit_q)) &&
+      fits = (jobs[s] != '0) && (stale[s] || job_head[s].dur <= DUR_W'(admit_limit_q)) &&
           ($signed(ROOM_W'(job_head[s].dur)) <= queue_room);
       gap_fits = !gap_active[s] ||
           (gap_ready[s] && inflight[s] == '0 && $signed(gap_rest[s]) <=
@@ -292,14 +375,44 @@ module stg_bg_admit #(
   ).dur))
   else $error("stg_bg_admit: start of a slot %0d frame that did not leave the pool", be_head_slot);
 
+  flush_of_taken_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_dropped |-> !be_start && inflight[be_head_slot] != '0 &&
+        queue_ns >= (DUR_W + 1)'(job_of(
+      be_head_len
+  ).dur))
+  else $error("stg_bg_admit: flush of a slot %0d frame that did not leave the pool", be_head_slot);
+
   queue_within_window :
   assert property (@(posedge clk) disable iff (!rst_n) queue_ns <= (DUR_W + 1)'(WINDOW_MAX))
   else $error("stg_bg_admit: %0d ns of frames admitted", queue_ns);
+
+  period_within_length :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 period_count_q <= $past(period_last_q))
+  else $error("stg_bg_admit: period count %0d past its length", period_count_q);
+
+  sample_within_maximum :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(omega_q) <= max_cur_q)
+  else $error("stg_bg_admit: window sample %0d above the maximum %0d", $past(omega_q), max_cur_q);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     inflight_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) inflight[s] != '1)
     else $error("stg_bg_admit: slot %0d has too many frames in flight", s);
+
+    admitted_within_window_maximum :
+    assert property (@(posedge clk) disable iff (!rst_n) be_admit[s] |-> $past(
+        stale[s]
+    ) || $past(
+        32'(job_head[s].dur) + 32'(ALLOW_NS) <= 32'(window_max)
+    ))
+    else $error("stg_bg_admit: slot %0d admitted a job longer than the window maximum", s);
+
+    admitted_within_lookahead :
+    assert property (@(posedge clk) disable iff (!rst_n) be_admit[s] |-> $past(
+        32'(queue_ns) + 32'(wire_ns_q) + 32'(job_head[s].dur) + 32'(ALLOW_NS) <= CFG.lookahead_ns
+    ))
+    else $error("stg_bg_admit: slot %0d admitted a job past the lookahead", s);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -27,9 +27,12 @@ module stg_bg_engine #(
     input  logic                  [stg_pkg::SLOT_W-1:0] be_head_slot,
     input  logic                                        mac_start_ok,
     input  logic                                        step_valid,
+    input  logic                  [  stg_pkg::NS_W-1:0] cal_cycle,
     output logic                                        be_grant,
+    output logic                                        be_drop,
     // pool and frame starts
     input  logic                                        be_start,
+    input  logic                                        be_dropped,
     input  logic                                        frame_start,
     input  logic                  [ stg_pkg::LEN_W-1:0] frame_len,
     output logic                  [   CFG.be_slots-1:0] be_admit,
@@ -48,6 +51,7 @@ module stg_bg_engine #(
   localparam int unsigned TICK_W = $clog2(BG_RATE_CYCLES);
   localparam int unsigned REST_W = 18;
   localparam int unsigned DUR_W = 13;
+  localparam int unsigned WINDOW_W = 13;
   localparam int unsigned WORDS_W = 12;
   localparam int unsigned HISTORY = 3;
   // two requests in flight let one slot keep up with 64-byte frames across the job latency
@@ -60,6 +64,9 @@ module stg_bg_engine #(
   localparam logic signed [REST_W-1:0] WORD_BYTES = 8;
   // the end is formed two words ahead of the launch, so two extra words of 3 ns are charged
   localparam int unsigned LEAD_NS = 6;
+  // a head is flushed when its duration and this margin exceed the window maximum, which covers
+  // the maximum's own overestimate of a word and rounding
+  localparam int unsigned DROP_NS = 8;
   localparam int unsigned SOURCES = NEXT_SOURCES;
   localparam logic [31:0] RAND_SEED = 32'h2545_F491;
 
@@ -101,6 +108,11 @@ module stg_bg_engine #(
   logic signed [BUCKET_W-1:0]                bucket           [SLOTS];
   logic        [   SLOTS-1:0]                refill_owed;
   logic        [   SLOTS-1:0][PENDING_W-1:0] pending;
+  logic        [   SLOTS-1:0][PENDING_W-1:0] pending_next;
+  logic        [   SLOTS-1:0][PENDING_W-1:0] stale_count;
+  logic        [   SLOTS-1:0]                stale;
+  logic        [   SLOTS-1:0]                req_dropped;
+  logic        [   SLOTS-1:0]                retired;
   logic        [   SLOTS-1:0]                pending_gap_mode;
   logic        [   SLOTS-1:0]                eligible;
   logic        [   SLOTS-1:0]                charge;
@@ -149,6 +161,8 @@ module stg_bg_engine #(
   logic        [ HISTORY-1:0]                head_seen;
   logic        [ HISTORY-1:0][    LEN_W-1:0] head_len_seen;
   logic                                      head_steady;
+  logic        [WINDOW_W-1:0]                window_max;
+  logic                                      too_long_q;
 
   // register reads
   always_comb begin
@@ -259,6 +273,13 @@ module stg_bg_engine #(
     if (be_take_valid) begin
       taken[be_take.slot] = 1'b1;
     end
+    for (int s = 0; s < SLOTS; s++) begin
+      req_dropped[s] = be_done_valid && be_done.dropped && (be_done.slot == SLOT_W'(s));
+      pending_next[s] = pending[s] + PENDING_W'(asked[s]) - PENDING_W'(taken[s]) -
+          PENDING_W'(req_dropped[s]);
+      retired[s] = cfg_write && (cfg_slot == SLOT_W'(s)) && (cfg_word == 2'(B_CTRL >> 2)) &&
+          (!cfg_wdata[B_CTRL_EN] || cfg_wdata[B_CTRL_STREAM_LSB+:STREAM_W] != slot_stream[s]);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -269,11 +290,7 @@ module stg_bg_engine #(
       pending <= '0;
       pending_gap_mode <= '0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        logic dropped;
-        dropped = be_done_valid && be_done.dropped && (be_done.slot == SLOT_W'(s));
-        pending[s] <= pending[s] + PENDING_W'(asked[s]) - PENDING_W'(taken[s]) - PENDING_W'(dropped);
-      end
+      pending <= pending_next;
       if (req_make) begin
         pending_gap_mode[pick] <= slot_gap_mode[pick];
       end
@@ -285,6 +302,32 @@ module stg_bg_engine #(
           last_slot <= pick;
         end
       end
+    end
+  end
+
+  // Requests outstanding when a slot is disabled or given another stream are stale. Their jobs
+  // leave the pool oldest first, so the oldest job of a slot is stale while its count is not zero.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_count <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        logic [PENDING_W:0] left;
+        left = (PENDING_W + 1)'(taken[s]) + (PENDING_W + 1)'(req_dropped[s]);
+        if (retired[s]) begin
+          stale_count[s] <= pending_next[s];
+        end else if ((PENDING_W + 1)'(stale_count[s]) > left) begin
+          stale_count[s] <= stale_count[s] - PENDING_W'(left);
+        end else begin
+          stale_count[s] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      stale[s] = stale_count[s] != '0;
     end
   end
 
@@ -397,27 +440,33 @@ module stg_bg_engine #(
 
   // admission of pool jobs
   stg_bg_admit #(
-      .CFG   (CFG),
-      .REST_W(REST_W)
+      .CFG     (CFG),
+      .REST_W  (REST_W),
+      .WINDOW_W(WINDOW_W)
   ) u_admit (
       .clk          (clk),
       .rst_n        (rst_n),
       .tl           (tl),
       .sources      (sources),
       .step_valid   (step_valid),
+      .cal_cycle    (cal_cycle),
       .be_done_valid(be_done_valid),
       .be_done      (be_done),
       .be_take_valid(be_take_valid),
       .be_take      (be_take),
+      .stale        (stale),
       .be_start     (be_start),
+      .be_dropped   (be_dropped),
       .be_head_slot (be_head_slot),
+      .be_head_len  (be_head_len),
       .frame_start  (frame_start),
       .frame_len    (frame_len),
       .mac_start_ok (mac_start_ok),
       .gap_active   (gap_active),
       .gap_ready    (gap_ready),
       .gap_rest     (gap_rest),
-      .be_admit     (be_admit)
+      .be_admit     (be_admit),
+      .window_max   (window_max)
   );
 
   // Guard band. The frame end and the latest allowed tl are formed from tl two words back, and
@@ -432,6 +481,7 @@ module stg_bg_engine #(
       late_hold_q <= '0;
       head_seen <= '0;
       head_len_seen <= '0;
+      too_long_q <= 1'b0;
     end else begin
       dur_q <= wire_ns(be_head_len) + DUR_W'(LEAD_NS);
       end_q <= time_add_ns(tl, NS_W'(dur_q));
@@ -440,6 +490,8 @@ module stg_bg_engine #(
       late_hold_q <= late_q;
       head_seen <= {head_seen[HISTORY-2:0], be_head_valid};
       head_len_seen <= {head_len_seen[HISTORY-2:0], be_head_len};
+      too_long_q <= (DUR_W + 1)'(dur_q) + (DUR_W + 1)'(DROP_NS - LEAD_NS) >
+          (DUR_W + 1)'(window_max);
     end
   end
 
@@ -499,6 +551,9 @@ module stg_bg_engine #(
   end
 
   assign be_grant = head_steady && fits && in_time && gap_ok && !step_valid && !step_q;
+
+  // flush of a head that no recent window fits; the grant term keeps it off a starting frame
+  assign be_drop  = head_steady && too_long_q && !be_grant;
 
 `ifndef SYNTHESIS
   // a bucket at zero can still owe the two frames in flight
@@ -594,11 +649,23 @@ module stg_bg_engine #(
     req_make && pending[pick] != '0 |-> pending_gap_mode[pick] == slot_gap_mode[pick])
   else $error("stg_bg_engine: slot %0d has requests of both pacing modes", pick);
 
+  drop_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) be_drop |-> !be_grant)
+  else $error("stg_bg_engine: flush asked for a granted head");
+
+  flush_when_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) be_dropped |-> be_drop && !be_start)
+  else $error("stg_bg_engine: head of slot %0d flushed without a request", be_head_slot);
+
   // a slot's outstanding requests hold its own places in the pool
   for (genvar s = 0; s < SLOTS; s++) begin : g_place_check
     own_places_only :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(pending[s]) <= PENDING_MAX)
     else $error("stg_bg_engine: slot %0d holds %0d places", s, pending[s]);
+
+    stale_within_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n) stale_count[s] <= pending[s])
+    else $error("stg_bg_engine: slot %0d has more stale than outstanding requests", s);
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_bucket_check

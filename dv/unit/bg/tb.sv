@@ -43,6 +43,10 @@ module tb;
   logic [P-1:0][SLOT_W-1:0] be_head_slot = '0;
   logic [P-1:0] mac_start_ok;
   logic [P-1:0] be_grant;
+  logic [P-1:0] be_drop;
+  logic [P-1:0] be_dropped;
+  logic [P-1:0][NS_W-1:0] cal_cycle;
+  logic [NS_W-1:0] cal_cycle_0 = '0;
   logic [P-1:0] be_start;
   logic [P-1:0] frame_start;
   logic [P-1:0][LEN_W-1:0] frame_len;
@@ -81,8 +85,11 @@ module tb;
     .be_head_slot(be_head_slot),
     .mac_start_ok(mac_start_ok),
     .step_valid(bg_step.valid),
+    .cal_cycle(cal_cycle),
     .be_grant(be_grant),
+    .be_drop(be_drop),
     .be_start(be_start),
+    .be_dropped(be_dropped),
     .frame_start(frame_start),
     .frame_len(frame_len),
     .be_admit(be_admit),
@@ -118,8 +125,9 @@ module tb;
     .launch_evt(launch_evt)
   );
 
-  // port 1 stands for a port whose wire is always free
+  // port 1 stands for a port whose wire is always free and runs no calendar
   assign mac_start_ok[1] = 1'b1;
+  assign cal_cycle = {NS_W'(0), cal_cycle_0};
 
   always #2 clk = ~clk;
   initial #1 rst_n = 1'b0;
@@ -155,7 +163,12 @@ module tb;
                       dut.g_port[0].u_engine.u_admit.wire_words,
                       dut.g_port[0].u_engine.u_admit.wire_ns_q,
                       dut.g_port[0].u_engine.u_admit.first_valid_q,
-                      dut.g_port[0].u_engine.u_admit.admit_q});
+                      dut.g_port[0].u_engine.u_admit.admit_q,
+                      dut.g_port[0].u_engine.u_admit.window_max,
+                      dut.g_port[0].u_engine.u_admit.max_prev_q,
+                      dut.g_port[0].u_engine.u_admit.period_count_q,
+                      dut.g_port[0].u_engine.stale_count,
+                      dut.g_port[0].u_engine.too_long_q});
       default: return 256'({dut.g_port[1].u_engine.u_admit.jobs,
                             dut.g_port[1].u_engine.u_admit.queue_ns,
                             dut.g_port[1].u_engine.u_admit.inflight,
@@ -163,7 +176,12 @@ module tb;
                             dut.g_port[1].u_engine.u_admit.wire_words,
                             dut.g_port[1].u_engine.u_admit.wire_ns_q,
                             dut.g_port[1].u_engine.u_admit.first_valid_q,
-                            dut.g_port[1].u_engine.u_admit.admit_q});
+                            dut.g_port[1].u_engine.u_admit.admit_q,
+                            dut.g_port[1].u_engine.u_admit.window_max,
+                            dut.g_port[1].u_engine.u_admit.max_prev_q,
+                            dut.g_port[1].u_engine.u_admit.period_count_q,
+                            dut.g_port[1].u_engine.stale_count,
+                            dut.g_port[1].u_engine.too_long_q});
     endcase
   endfunction
 
@@ -440,6 +458,12 @@ module tb;
   assign be_start[0] = be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !tt_due_q;
   assign be_start[1] = start_1;
 
+  // The stage flushes the head on request when its event queue has room, which it has in most
+  // cycles. Port 1 shows no head, so it never flushes.
+  logic flush_ready_0 = 1'b1;
+  assign be_dropped[0] = be_drop[0] && flush_ready_0 && !be_start[0];
+  assign be_dropped[1] = 1'b0;
+
   // every start with its length, time-triggered ones included
   logic tt_due_now = 1'b0;
   logic [LEN_W-1:0] tt_len_now = '0;
@@ -490,6 +514,7 @@ module tb;
   // in the word its gap passes when the gap is longer than the build of its next frame.
   localparam int unsigned LANE_CYCLES = 8;
   int waiting_0[$];
+  int waiting_stream_0[$];
   bit pool_mode = 0;
   int slot_len_min[CFG.be_slots];
   int slot_len_max[CFG.be_slots];
@@ -499,6 +524,17 @@ module tb;
   int staged_0_at[$];
   int lane_free_at = 0;
   int started_frames[CFG.be_slots];
+  int flushed_frames[CFG.be_slots];
+  int head_stream_0 = 0;
+  int started_stream[int];
+  int flushed_stream[int];
+  int last_flush_word = -1;
+  // windows after time-triggered frames: start word, first word the wire allows, and the window
+  // from that word to the next frame
+  int tt_start_word[int];
+  int tt_free_word[int];
+  int tt_window[int];
+  int window_pending = -1;
   longint started_bytes[CFG.be_slots];
   int last_start[CFG.be_slots];
   int last_len[CFG.be_slots];
@@ -541,6 +577,7 @@ module tb;
       tt_due_now <= 1'b0;
       direct_state = 0;
       waiting_0.delete();
+      waiting_stream_0.delete();
       pool[0].delete();
       staged_0.delete();
       staged_0_at.delete();
@@ -558,6 +595,22 @@ module tb;
       launch_valid <= 1'b0;
       word_valid <= 1'b0;
       be_done_valid[0] <= 1'b0;
+      if (window_pending >= 0 && mac_start_ok[0]) begin
+        tt_free_word[window_pending] = decided;
+        if (window_pending + 1 < tt_list.size()) begin
+          tt_window[window_pending] = int'(tt_list[window_pending + 1].sched_ns - word_ns(decided));
+        end
+        window_pending = -1;
+      end
+      if (be_dropped[0]) begin
+        flushed_frames[be_head_slot[0]]++;
+        if (!flushed_stream.exists(head_stream_0)) flushed_stream[head_stream_0] = 0;
+        flushed_stream[head_stream_0]++;
+        last_flush_word = decided;
+        be_head_valid[0] <= 1'b0;
+        be_pause = 2;
+      end
+      flush_ready_0 <= ($urandom_range(0, 3) != 0);
       if (mac_start_ok[0]) idle_run++;
       if (words_left != 0) begin
         word_valid <= 1'b1;
@@ -579,6 +632,8 @@ module tb;
         word_valid <= 1'b1;
         word <= {$urandom, $urandom};
         words_left = (tt_list[tt_head].len - 4 + 7) / 8 - 1;
+        tt_start_word[tt_head] = decided;
+        window_pending = tt_head;
         tt_head++;
         tt_sent++;
         idle_run = 0;
@@ -640,6 +695,8 @@ module tb;
           draw_0(slot);
         end
         started_frames[be_head_slot[0]]++;
+        if (!started_stream.exists(head_stream_0)) started_stream[head_stream_0] = 0;
+        started_stream[head_stream_0]++;
         started_bytes[be_head_slot[0]] += be_head_len[0];
         last_start[be_head_slot[0]] = decided;
         last_len[be_head_slot[0]] = int'(be_head_len[0]);
@@ -652,6 +709,7 @@ module tb;
           be_head_valid[0] <= 1'b1;
           be_head_len[0] <= LEN_W'(staged_0[0].len);
           be_head_slot[0] <= SLOT_W'(staged_0[0].slot);
+          head_stream_0 = staged_0[0].stream;
           void'(staged_0.pop_front());
           void'(staged_0_at.pop_front());
         end
@@ -680,6 +738,7 @@ module tb;
             direct_job = '{slot: be_slot, len: be_len_next != 0 ? be_len_next : random_len(),
                            stream: 200 + be_slot};
             waiting_0.delete(i);
+            waiting_stream_0.delete(i);
             be_done_valid[0] <= 1'b1;
             be_done[0] <= '{slot: SLOT_W'(be_slot), len: LEN_W'(direct_job.len), dropped: 1'b0};
             direct_state = 1;
@@ -699,6 +758,7 @@ module tb;
         be_head_valid[0] <= 1'b1;
         be_head_len[0] <= LEN_W'(direct_job.len);
         be_head_slot[0] <= SLOT_W'(direct_job.slot);
+        head_stream_0 = direct_job.stream;
         direct_state = 0;
       end
     endcase
@@ -708,13 +768,16 @@ module tb;
     pool_job_t job;
     pool_job_t taken;
     bit took;
-    if (be_req_valid[0] && be_req_ready[0]) waiting_0.push_back(int'(be_req[0].slot));
+    if (be_req_valid[0] && be_req_ready[0]) begin
+      waiting_0.push_back(int'(be_req[0].slot));
+      waiting_stream_0.push_back(int'(be_req[0].stream));
+    end
     be_req_ready[0] <= 1'b1;
     if (pool_mode) begin
       if (waiting_0.size() != 0) begin
         job.slot = waiting_0.pop_front();
         job.len = $urandom_range(slot_len_min[job.slot], slot_len_max[job.slot]);
-        job.stream = 200 + job.slot;
+        job.stream = waiting_stream_0.pop_front();
         be_done_valid[0] <= 1'b1;
         be_done[0] <= '{slot: SLOT_W'(job.slot), len: LEN_W'(job.len), dropped: 1'b0};
         pool[0].push_back(job);
@@ -744,7 +807,13 @@ module tb;
   // draw. frame lengths are chosen from [len_min, len_max].
   task automatic pool_slot(int slot, bit gap_mode, int rate, int depth, int gap_min_bytes,
                            int gap_max_bytes, int len_min, int len_max);
-    slot_write(0, slot, B_CTRL, ctrl_word(0, gap_mode, 200 + slot));
+    pool_slot_stream(slot, 200 + slot, gap_mode, rate, depth, gap_min_bytes, gap_max_bytes,
+                     len_min, len_max);
+  endtask
+
+  task automatic pool_slot_stream(int slot, int stream, bit gap_mode, int rate, int depth,
+                                  int gap_min_bytes, int gap_max_bytes, int len_min, int len_max);
+    slot_write(0, slot, B_CTRL, ctrl_word(0, gap_mode, stream));
     slot_write(0, slot, B_RATE, rate);
     slot_write(0, slot, B_DEPTH, depth);
     slot_write(0, slot, B_GAP, {16'(gap_max_bytes), 16'(gap_min_bytes)});
@@ -753,7 +822,7 @@ module tb;
     slot_gap_min[slot] = gap_min_bytes;
     slot_gap_span[slot] = (gap_max_bytes < gap_min_bytes) ? 1 : gap_max_bytes - gap_min_bytes + 1;
     slot_counted[slot] = 0;
-    slot_write(0, slot, B_CTRL, ctrl_word(1, gap_mode, 200 + slot));
+    slot_write(0, slot, B_CTRL, ctrl_word(1, gap_mode, stream));
     slot_gap_active[slot] = gap_mode;
     if (gap_mode) draw_0(slot);
   endtask
@@ -770,6 +839,27 @@ module tb;
     for (int i = 0; i < staged_0.size(); i++) if (staged_0[i].slot == slot) count++;
     if (be_head_valid[0] && int'(be_head_slot[0]) == slot) count++;
     return count;
+  endfunction
+
+  function automatic int jobs_of_stream(int stream);
+    int count = 0;
+    for (int i = 0; i < pool[0].size(); i++) if (pool[0][i].stream == stream) count++;
+    for (int i = 0; i < staged_0.size(); i++) if (staged_0[i].stream == stream) count++;
+    if (be_head_valid[0] && head_stream_0 == stream) count++;
+    return count;
+  endfunction
+
+  function automatic int stream_started(int stream);
+    return started_stream.exists(stream) ? started_stream[stream] : 0;
+  endfunction
+
+  function automatic int stream_flushed(int stream);
+    return flushed_stream.exists(stream) ? flushed_stream[stream] : 0;
+  endfunction
+
+  // period of the window maximum in core cycles, for a calendar cycle in ns or none
+  function automatic int period_cycles(int cycle_ns);
+    return cycle_ns == 0 ? (13 * CFG.lookahead_ns + 31) / 32 : (13 * cycle_ns + 31) / 32;
   endfunction
 
   // the frames of a disabled slot leave within the limit
@@ -887,17 +977,20 @@ module tb;
     while (be_head_valid[0] || idle_run < 30) @(posedge clk);
   endtask
 
+  // the calendar stops once its frames have left
   task automatic wait_tt_done();
     while (tt_head < tt_list.size()) @(posedge clk);
     repeat (60) @(posedge clk);
+    cal_cycle_0 = '0;
   endtask
 
   task automatic wait_take(int slot);
     do @(negedge clk); while (!(be_take_valid[0] && int'(be_take[0].slot) == slot));
   endtask
 
-  // time-triggered frames of 64 bytes every 2,500 ns from a word on
+  // time-triggered frames of 64 bytes every 2,500 ns from a word on, from a calendar of that cycle
   task automatic tt_every_2500(int first, int frames);
+    cal_cycle_0 = 2500;
     for (int i = 0; i < frames; i++) begin
       tt_list.push_back(tt_at(first + int'(longint'(i) * 2_500_000 / PS_PER_CYCLE), 64, 0));
     end
@@ -915,6 +1008,7 @@ module tb;
     for (int i = 0; i < 30; i++) begin
       tt_list.push_back(tt_at(first + int'(longint'(i) * 5_800_000 / PS_PER_CYCLE), 9216, 0));
     end
+    cal_cycle_0 = 5800;
     pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
     repeat (4000) @(posedge clk);
     frames_before = started_frames[3];
@@ -928,11 +1022,15 @@ module tb;
     jumbo_before = started_frames[5];
     tt_before = tt_sent;
     repeat (measured) @(posedge clk);
-    $display("long time-triggered frames, slot 5 beside: slot 3 %0d frames, slot 5 %0d, %0d time-triggered, head slot %0d length %0d",
+    $display("long time-triggered frames, slot 5 beside: slot 3 %0d frames, slot 5 %0d started and %0d flushed, %0d time-triggered",
              started_frames[3] - frames_before, started_frames[5] - jumbo_before,
-             tt_sent - tt_before, be_head_slot[0], be_head_len[0]);
+             flushed_frames[5], tt_sent - tt_before);
     if (started_frames[3] - frames_before < 20) begin
       $error("a frame admitted during a long time-triggered frame held back the slot beside it");
+      errors++;
+    end
+    if (admit_seen[0][5] != 0 || flushed_frames[5] != 0) begin
+      $error("slot 5 admitted frames that fit no window");
       errors++;
     end
     pool_slot_off(3, 0);
@@ -944,27 +1042,44 @@ module tb;
 
   // A 9,216-byte frame leaves the pool with no time-triggered frame in sight, and a calendar
   // then shows its first frame 4,100 ns after the take, with one every 2,500 ns after it. The
-  // frame cannot end before that first frame, and no later window fits it, so the slot of
-  // 64-byte frames beside it must still keep its rate.
+  // frame cannot end before that first frame, and no later window fits it, so it is flushed
+  // within two periods of the window maximum after the first frame starts. The slot of 64-byte
+  // frames beside it keeps its rate, and the later 9,216-byte jobs stay in the pool.
   task automatic late_calendar_case();
     int measured = 12_000;
     int want = measured / 64;
     int frames_before;
-    int jumbo_before;
+    int first_tt;
+    int flush_limit;
+    int tt_first_index;
     pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
     repeat (2000) @(posedge clk);
     pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
     wait_take(5);
+    tt_first_index = tt_list.size();
     tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 45);
-    repeat (2000) @(posedge clk);
+    while (!tt_start_word.exists(tt_first_index)) @(posedge clk);
+    first_tt = tt_start_word[tt_first_index];
+    flush_limit = first_tt + 2 * period_cycles(2500) + 20;
+    while (flushed_frames[5] == 0 && cycle < flush_limit + 100) @(posedge clk);
+    $display("calendar after the take: first time-triggered frame in word %0d, slot 5 frame flushed in word %0d (limit %0d), %0d started",
+             first_tt, last_flush_word, flush_limit, started_frames[5]);
+    if (flushed_frames[5] != 1 || last_flush_word > flush_limit || started_frames[5] != 0) begin
+      $error("the 9,216-byte frame taken before the calendar was not flushed within two periods");
+      errors++;
+    end
+    repeat (500) @(posedge clk);
     frames_before = started_frames[3];
-    jumbo_before = started_frames[5];
     repeat (measured) @(posedge clk);
-    $display("calendar after the take: slot 3 started %0d frames in %0d cycles (rate %0d), slot 5 %0d, head slot %0d length %0d",
-             started_frames[3] - frames_before, measured, want, started_frames[5] - jumbo_before,
-             be_head_slot[0], be_head_len[0]);
+    $display("calendar after the take: slot 3 started %0d frames in %0d cycles (rate %0d), slot 5 %0d admitted cycles, %0d started, %0d flushed, %0d jobs waiting",
+             started_frames[3] - frames_before, measured, want, admit_seen[0][5], started_frames[5],
+             flushed_frames[5], jobs_of(5));
     if (started_frames[3] - frames_before < want * 9 / 10) begin
       $error("a frame taken before the calendar appeared held back the slot beside it");
+      errors++;
+    end
+    if (flushed_frames[5] != 1 || started_frames[5] != 0 || jobs_of(5) == 0) begin
+      $error("slot 5 sent or flushed frames that fit no window, or none waited");
       errors++;
     end
     pool_slot_off(3, 0);
@@ -974,55 +1089,103 @@ module tb;
     drain(5, 20_000);
   endtask
 
-  // A slot whose frames never fit is disabled and then enabled again with a stream of short
-  // frames, which it must send at its rate.
+  // A slot whose frames never fit waits 15 us, is disabled, and is enabled again 3 us later with
+  // another stream of 64-byte frames. Its old jobs are stale, leave the pool and are flushed at
+  // the head, and the new stream is sent at its rate.
   task automatic reenable_case();
     int measured = 12_000;
     int want = measured / 64;
+    int old_stream = 205;
+    int new_stream = 231;
     int frames_before;
+    int other_before;
+    int off_cycle;
+    int cleared_cycle;
+    int tt_first_index = tt_list.size();
     tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 80);
+    pool_slot(2, 0, 64, 2000, 0, 0, 64, 64);
+    while (!tt_start_word.exists(tt_first_index)) @(posedge clk);
+    repeat (2 * period_cycles(2500) + 20) @(posedge clk);
     pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
-    repeat (1000) @(posedge clk);
-    pool_slot_off(5, 0);
-    pool_slot(5, 0, 64, 2000, 0, 0, 64, 64);
-    repeat (2000) @(posedge clk);
-    frames_before = started_frames[5];
-    repeat (measured) @(posedge clk);
-    $display("slot enabled again after frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs of it in the pool",
-             started_frames[5] - frames_before, measured, want, jobs_of(5));
-    if (started_frames[5] - frames_before < want * 9 / 10) begin
-      $error("a slot enabled again after frames that never fit sent too little");
+    repeat (5860) @(posedge clk);
+    $display("slot of frames that never fit: %0d admitted cycles, %0d started, %0d jobs waiting",
+             admit_seen[0][5], started_frames[5], jobs_of(5));
+    if (admit_seen[0][5] != 0 || started_frames[5] != 0 || jobs_of(5) != 2) begin
+      $error("frames that never fit were admitted, or fewer than two waited");
       errors++;
     end
     pool_slot_off(5, 0);
+    off_cycle = cycle;
+    repeat (1170) @(posedge clk);
+    pool_slot_stream(5, new_stream, 0, 64, 2000, 0, 0, 64, 64);
+    while (jobs_of_stream(old_stream) != 0 && cycle < off_cycle + 4000) @(posedge clk);
+    cleared_cycle = cycle;
+    repeat (2000) @(posedge clk);
+    frames_before = stream_started(new_stream);
+    other_before = started_frames[2];
+    repeat (measured) @(posedge clk);
+    $display("slot enabled again with another stream: old jobs gone %0d cycles after the disable, %0d flushed and %0d started; new stream %0d frames in %0d cycles (rate %0d)",
+             cleared_cycle - off_cycle, stream_flushed(old_stream), stream_started(old_stream),
+             stream_started(new_stream) - frames_before, measured, want);
+    if (jobs_of_stream(old_stream) != 0 || stream_flushed(old_stream) != 2 ||
+        stream_started(old_stream) != 0) begin
+      $error("the old jobs of a disabled slot were not passed on and flushed");
+      errors++;
+    end
+    if (stream_started(new_stream) - frames_before < want * 9 / 10) begin
+      $error("a slot enabled again after frames that never fit sent too little");
+      errors++;
+    end
+    $display("slot 2 beside it: %0d frames in %0d cycles (rate %0d)",
+             started_frames[2] - other_before, measured, want);
+    if (started_frames[2] - other_before < want * 9 / 10) begin
+      $error("the slot beside the one enabled again lost its rate");
+      errors++;
+    end
+    pool_slot_off(2, 0);
+    pool_slot_off(5, 0);
   endtask
 
-  // Four slots leave two frames each that never fit in the pool and are then disabled. A slot
-  // enabled after that must still find a place and keep its rate.
+  // Four slots leave frames that never fit in the pool and are then disabled. Their jobs are
+  // passed on and flushed, and a slot enabled after that keeps its rate.
   task automatic full_pool_case();
     int measured = 12_000;
     int want = measured / 64;
     int frames_before;
     int never_fit;
+    int flushed;
+    int started;
+    int owed;
     int filler[4] = '{5, 0, 1, 2};
     tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 80);
     foreach (filler[i]) pool_slot(filler[i], 0, 4000, 20_000, 0, 0, 9216, 9216);
     repeat (1000) @(posedge clk);
     foreach (filler[i]) pool_slot_off(filler[i], 0);
+    // every job of the fillers is flushed, before the disable or after it
+    repeat (4) @(posedge clk);
+    owed = 0;
+    foreach (filler[i]) owed += jobs_of(filler[i]) + flushed_frames[filler[i]];
     pool_slot(4, 0, 64, 2000, 0, 0, 64, 64);
     repeat (2000) @(posedge clk);
     frames_before = started_frames[4];
     repeat (measured) @(posedge clk);
     never_fit = 0;
-    foreach (filler[i]) never_fit += jobs_of(filler[i]);
-    $display("slot enabled beside a pool of frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs in the pool, %0d of disabled slots",
-             started_frames[4] - frames_before, measured, want, pool[0].size(), never_fit);
-    if (never_fit != 8) begin
-      $error("%0d frames that never fit were held, 8 expected", never_fit);
+    flushed = 0;
+    started = 0;
+    foreach (filler[i]) begin
+      never_fit += jobs_of(filler[i]);
+      flushed += flushed_frames[filler[i]];
+      started += started_frames[filler[i]];
+    end
+    $display("slot enabled beside frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs of disabled slots left, %0d of %0d flushed, %0d started",
+             started_frames[4] - frames_before, measured, want, never_fit, flushed, owed, started);
+    if (never_fit != 0 || flushed != owed || owed < 8 || started != 0) begin
+      $error("the frames of disabled slots were not all flushed: %0d left, %0d of %0d flushed, %0d started",
+             never_fit, flushed, owed, started);
       errors++;
     end
     if (started_frames[4] - frames_before < want * 9 / 10) begin
-      $error("a pool full of frames of disabled slots held back an enabled slot");
+      $error("frames of disabled slots held back an enabled slot");
       errors++;
     end
     pool_slot_off(4, 0);
@@ -1048,10 +1211,11 @@ module tb;
   endfunction
 
   // A 9,216-byte time-triggered frame is on the wire with nothing scheduled after it, and a slot
-  // of 9,216-byte frames waits in the pool. With no frame in sight the rule reduces to
-  // Q + D + 14 <= 4,000, and Q counts down with the rest of the frame on the wire, so the slot
-  // must admit in the first word whose previous word leaves R small enough. For these lengths
-  // Q + D + 14 reaches 4,000 exactly, so the boundary itself is checked.
+  // of 9,216-byte frames waits in the pool. With no frame in sight the window maximum stays far
+  // above D + 14, so the rule reduces to Q + D + 14 <= 4,000, and Q counts down with the rest of
+  // the frame on the wire. The slot must admit in the first word whose previous word leaves R
+  // small enough. For these lengths Q + D + 14 reaches 4,000 exactly, so the boundary itself is
+  // checked.
   task automatic admit_bound_case();
     int slot = 1;
     int len = 9216;
@@ -1092,6 +1256,212 @@ module tb;
     pool_slot_off(slot, 0);
     drain(slot, 20_000);
     wait_wire_idle();
+  endtask
+
+  // frame length whose guard band duration is d ns, or 0 when no length has it
+  function automatic int len_for_dur(int d);
+    for (int words = (16 * d) / 41; words <= (16 * d) / 41 + 1; words++) begin
+      if (ceil_ns(words) == d && words >= 13 && 8 * words - 34 <= LEN_MAX) return 8 * words - 34;
+    end
+    return 0;
+  endfunction
+
+  function automatic int dur_of(int len);
+    return ceil_ns((len + 34) / 8);
+  endfunction
+
+  // Time-triggered frames of 64 bytes every period words, each offset ns into its word, from a
+  // calendar of that cycle. The period is a multiple of 25 words (64 ns) and the first word a
+  // multiple of 25, so every window between two frames has the same length.
+  task automatic tt_periodic(int period, int offset, int frames, output int first_index);
+    int first = ((cycle + 400) / 25) * 25;
+    first_index = tt_list.size();
+    cal_cycle_0 = NS_W'(period * 64 / 25);
+    for (int i = 0; i < frames; i++) begin
+      automatic tt_frame_t f = tt_at(first + i * period, 64, 0);
+      f.sched_ns += offset;
+      tt_list.push_back(f);
+    end
+  endtask
+
+  // Waits until the window maximum holds only windows of the schedule, that is two periods after
+  // its first frame, and returns the largest window seen on the wire. Each window runs from the
+  // first word the wire allows a start after a 64-byte frame, which comes before the rest of that
+  // frame is counted down to zero, so the window maximum must equal it.
+  task automatic settle_periodic(int period, int offset, int frames, int want, output int largest);
+    int first_index;
+    int smallest = 1 << 30;
+    bit counted_down = 0;
+    tt_periodic(period, offset, frames, first_index);
+    while (!tt_start_word.exists(first_index)) @(posedge clk);
+    repeat (2 * period_cycles(period * 64 / 25) + 20) @(posedge clk);
+    largest = -1;
+    for (int i = first_index; i < tt_head; i++) begin
+      if (tt_window.exists(i)) begin
+        if (tt_window[i] > largest) largest = tt_window[i];
+        if (tt_window[i] < smallest) smallest = tt_window[i];
+        if (tt_free_word[i] - tt_start_word[i] >= (64 + 34) / 8) counted_down = 1;
+      end
+    end
+    $display("schedule of %0d words, %0d ns into the word: windows %0d..%0d ns, %0d expected",
+             period, offset, smallest, largest, want);
+    if (largest < 0 || smallest != largest || counted_down || (want >= 0 && largest != want)) begin
+      $error("window maximum: the schedule did not set up as planned");
+      errors++;
+    end
+  endtask
+
+  // A job whose D + 14 is one above the window maximum waits in the pool, and one whose D + 14
+  // equals it is admitted. A disabled slot passes its waiting jobs on, and as D + 8 fits they
+  // start.
+  task automatic admit_pair(int period, int len);
+    int largest;
+    int admits_before;
+    int started_before;
+    int flushed_before;
+    int enabled;
+    int slot = 1;
+    for (int offset = 0; offset < 2; offset++) begin
+      settle_periodic(period, offset, 16, dur_of(len) + 13 + offset, largest);
+      admits_before = admit_seen[0][slot];
+      started_before = started_frames[slot];
+      flushed_before = flushed_frames[slot];
+      admit_word_0[slot] = -1;
+      pool_slot(slot, 0, 4000, 20_000, 0, 0, len, len);
+      enabled = cycle;
+      if (offset == 0) begin
+        repeat (3 * period_cycles(period * 64 / 25)) @(posedge clk);
+        $display("window maximum %0d ns, %0d-byte frames with D + 14 = %0d: %0d admitted cycles",
+                 largest, len, dur_of(len) + 14, admit_seen[0][slot] - admits_before);
+        if (admit_seen[0][slot] != admits_before || jobs_of(slot) != 2) begin
+          $error("a job with D + 14 above the window maximum was admitted");
+          errors++;
+        end
+        pool_slot_off(slot, 0);
+        drain(slot, 6 * period);
+        $display("stale jobs of the disabled slot: %0d started, %0d flushed",
+                 started_frames[slot] - started_before, flushed_frames[slot] - flushed_before);
+        if (started_frames[slot] - started_before != 2 || flushed_frames[slot] != flushed_before) begin
+          $error("stale jobs with D + 8 within the window maximum did not start");
+          errors++;
+        end
+      end else begin
+        while (admit_word_0[slot] < 0 && cycle < enabled + 100) @(posedge clk);
+        $display("window maximum %0d ns, %0d-byte frames with D + 14 = %0d: admitted %0d cycles after the enable",
+                 largest, len, dur_of(len) + 14, admit_word_0[slot] - enabled);
+        if (admit_word_0[slot] < 0) begin
+          $error("a job with D + 14 equal to the window maximum was not admitted");
+          errors++;
+        end
+        repeat (2 * period) @(posedge clk);
+        pool_slot_off(slot, 0);
+        drain(slot, 6 * period);
+        if (started_frames[slot] == started_before || flushed_frames[slot] != flushed_before) begin
+          $error("admitted jobs with D + 14 within the window maximum did not start");
+          errors++;
+        end
+      end
+      wait_tt_done();
+    end
+  endtask
+
+  // Stale jobs at the head: one whose D + 8 is one above the window maximum is flushed, and one
+  // whose D + 8 equals it starts.
+  task automatic flush_pair(int period, int len);
+    int largest;
+    int admits_before;
+    int started_before;
+    int flushed_before;
+    int slot = 2;
+    for (int offset = 0; offset < 2; offset++) begin
+      settle_periodic(period, offset, 16, dur_of(len) + 7 + offset, largest);
+      admits_before = admit_seen[0][slot];
+      started_before = started_frames[slot];
+      flushed_before = flushed_frames[slot];
+      pool_slot(slot, 0, 4000, 20_000, 0, 0, len, len);
+      repeat (200) @(posedge clk);
+      if (admit_seen[0][slot] != admits_before || jobs_of(slot) != 2) begin
+        $error("a job with D + 14 above the window maximum was admitted");
+        errors++;
+      end
+      pool_slot_off(slot, 0);
+      drain(slot, 6 * period);
+      $display("window maximum %0d ns, stale %0d-byte frames with D + 8 = %0d: %0d started, %0d flushed",
+               largest, len, dur_of(len) + 8, started_frames[slot] - started_before,
+               flushed_frames[slot] - flushed_before);
+      if (offset == 0 && (started_frames[slot] != started_before ||
+                          flushed_frames[slot] - flushed_before != 2)) begin
+        $error("stale heads with D + 8 above the window maximum were not flushed");
+        errors++;
+      end
+      if (offset == 1 && (started_frames[slot] - started_before != 2 ||
+                          flushed_frames[slot] != flushed_before)) begin
+        $error("stale heads with D + 8 equal to the window maximum did not start");
+        errors++;
+      end
+      wait_tt_done();
+    end
+  endtask
+
+  // A 9,216-byte frame leaves the pool with nothing in sight, and a schedule of 64-byte frames
+  // every 1,000 words (2,560 ns) then starts. No window of it fits the frame, which must be
+  // flushed within two periods after the first frame of the schedule. The largest window then
+  // gives the periods and lengths at which the admission and the flush are checked at their
+  // boundaries, D + 14 and D + 8 against the window maximum, each from both sides.
+  task automatic window_max_case();
+    int largest;
+    int first_index;
+    int flush_limit;
+    int admit_period = 0;
+    int admit_len = 0;
+    int flush_period = 0;
+    int flush_len = 0;
+    int waiting;
+    wait_wire_idle();
+    pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
+    wait_take(5);
+    first_index = tt_list.size();
+    settle_periodic(1000, 0, 12, -1, largest);
+    flush_limit = tt_start_word[first_index] + 2 * period_cycles(2560) + 20;
+    while (flushed_frames[5] == 0 && cycle < flush_limit + 100) @(posedge clk);
+    $display("window maximum: 9,216-byte frame flushed in word %0d, limit %0d (two periods after the first frame)",
+             last_flush_word, flush_limit);
+    if (flushed_frames[5] != 1 || last_flush_word > flush_limit || started_frames[5] != 0 ||
+        dur_of(9216) + 8 <= largest) begin
+      $error("a frame that fits no window of the schedule was not flushed within two periods");
+      errors++;
+    end
+    waiting = jobs_of(5);
+    pool_slot_off(5, 0);
+    drain(5, 4000);
+    wait_tt_done();
+    $display("window maximum: %0d waiting 9,216-byte jobs, %0d flushed after the disable",
+             waiting, flushed_frames[5] - 1);
+    if (waiting == 0 || flushed_frames[5] != 1 + waiting || started_frames[5] != 0) begin
+      $error("the waiting 9,216-byte jobs were not flushed after their slot was disabled");
+      errors++;
+    end
+
+    // windows shorter by 64 ns for each 25 words taken off the period
+    for (int step = 0; step < 30; step++) begin
+      if (admit_len == 0 && len_for_dur(largest - 64 * step - 13) != 0) begin
+        admit_period = 1000 - 25 * step;
+        admit_len = len_for_dur(largest - 64 * step - 13);
+      end
+      if (flush_len == 0 && len_for_dur(largest - 64 * step - 7) != 0) begin
+        flush_period = 1000 - 25 * step;
+        flush_len = len_for_dur(largest - 64 * step - 7);
+      end
+    end
+    $display("window maximum: admission checked with %0d-byte frames every %0d words, flush with %0d-byte frames every %0d words",
+             admit_len, admit_period, flush_len, flush_period);
+    if (admit_len == 0 || flush_len == 0) begin
+      $error("window maximum: no length meets the boundaries");
+      errors++;
+    end else begin
+      admit_pair(admit_period, admit_len);
+      flush_pair(flush_period, flush_len);
+    end
   endtask
 
   task automatic pool_hold_end();
@@ -1477,6 +1847,7 @@ module tb;
     pool_mode = 1;
     source_0 = 32'h2545_F491;
     admit_bound_case();
+    window_max_case();
 
     // A slot whose 9,216-byte frames never fit between time-triggered frames 2,500 ns apart
     // (2,963 ns by the guard band) is never admitted, and a slot of 64-byte frames beside it keeps
@@ -1487,6 +1858,7 @@ module tb;
       automatic int measured = 12_000;
       automatic int want = measured / 64;
       automatic int admit_before;
+      cal_cycle_0 = 2500;
       for (int i = 0; i < 60; i++) begin
         tt_list.push_back(tt_at(first + int'(longint'(i) * 2_500_000 / PS_PER_CYCLE), 64, 0));
       end
