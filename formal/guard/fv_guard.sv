@@ -26,6 +26,8 @@ module fv_guard #(
   input logic [stg_pkg::SLOT_W-1:0]   be_head_slot,
   input logic                         wire_free,
   input logic                         start_choice,
+  // a start that is not background, as the window maximum sees it
+  input logic                         other_start,
   // calendar cycle, which sets the period of the window maximum
   input logic [stg_pkg::NS_W-1:0]     cal_cycle
 );
@@ -156,6 +158,7 @@ module fv_guard #(
   logic                 be_grant;
   logic                 be_drop;
   logic [SLOTS-1:0]     be_admit;
+  logic                 other_started;
 
   stg_bg_engine #(
     .CFG(CFG),
@@ -186,11 +189,12 @@ module fv_guard #(
     .cal_cycle(cal_cycle),
     .be_grant(be_grant),
     .be_drop(be_drop),
-    // no job leaves a pool here, so the starts and flushes stay off the accounts
+    // No job leaves a pool here, so background starts and flushes stay off the accounts. Other
+    // starts give the window maximum its samples.
     .be_start(1'b0),
     .be_dropped(1'b0),
-    .frame_start(1'b0),
-    .frame_len('0),
+    .frame_start(other_started),
+    .frame_len(be_head_len),
     .be_admit(be_admit),
     .be_take_valid(1'b0),
     .be_take('0)
@@ -206,6 +210,7 @@ module fv_guard #(
 
   assign mac_start_ok = wire_free && busy_words == '0;
   assign be_start = be_head_valid && be_grant && mac_start_ok && tt_pending && start_choice;
+  assign other_started = other_start && mac_start_ok && !be_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,6 +254,17 @@ module fv_guard #(
   assign grant_in_rule = !be_grant || (!stepped && (!first_valid_q ||
       32'(first_ns_q) >= 32'(tl_ns) + rule_ns));
 
+  // a flush waits out the event word of a step and the word after it, as a grant does
+  logic stepped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stepped_q <= 1'b0;
+    end else begin
+      stepped_q <= stepped;
+    end
+  end
+
   // proof properties
   always_comb begin
     if (rst_n && started) begin
@@ -259,6 +275,7 @@ module fv_guard #(
       busy_bounded : assert (32'(busy_words) < MAX_FRAME_WORDS);
       grant_before_next_tt : assert (grant_in_rule);
       drop_not_granted : assert (!(be_drop && be_grant));
+      drop_outside_step : assert (!(be_drop && (stepped || stepped_q)));
     end
   end
 
@@ -279,6 +296,9 @@ module fv_guard #(
 
   drop_not_granted_sva :
   assert property (@(posedge clk) disable iff (!rst_n) be_drop |-> !be_grant);
+
+  drop_outside_step_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) be_drop |-> !stepped && !stepped_q);
 `endif
 
 endmodule

@@ -26,6 +26,7 @@ module tb;
   logic [SLOT_W-1:0]   be_head_slot;
   logic                wire_free;
   logic                start_choice;
+  logic                other_start;
   logic [NS_W-1:0]     cal_cycle;
   int                  drops;
   int                  starts;
@@ -56,6 +57,7 @@ module tb;
     .be_head_slot(be_head_slot),
     .wire_free(wire_free),
     .start_choice(start_choice),
+    .other_start(other_start),
     .cal_cycle(cal_cycle)
   );
 
@@ -147,6 +149,7 @@ module tb;
     be_head_slot = '0;
     wire_free = 1'b0;
     start_choice = 1'b0;
+    other_start = 1'b0;
     cal_cycle = '0;
     drops = 0;
     starts = 0;
@@ -188,6 +191,7 @@ module tb;
         end
         wire_free = ($urandom_range(7) != 0);
         start_choice = ($urandom_range(1) == 0);
+        other_start = ($urandom_range(39) == 0);
         be_req_ready = ($urandom_range(1) == 0);
         @(negedge clk);
       end

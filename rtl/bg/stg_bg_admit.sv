@@ -1,7 +1,8 @@
 module stg_bg_admit #(
     parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
     parameter int unsigned REST_W = 18,
-    parameter int unsigned WINDOW_W = 13
+    parameter int unsigned WINDOW_W = 13,
+    parameter int unsigned JOBS_W = $clog2(stg_pkg::BE_SLOT_JOBS + 1)
 ) (
     input  logic                                                          clk,
     input  logic                                                          rst_n,
@@ -14,7 +15,9 @@ module stg_bg_admit #(
     input  stg_pkg::stg_be_done_t                                         be_done,
     input  logic                                                          be_take_valid,
     input  stg_pkg::stg_be_take_t                                         be_take,
-    input  logic                  [         CFG.be_slots-1:0]             stale,
+    // slots disabled or given another stream, and their requests outstanding after this cycle
+    input  logic                  [         CFG.be_slots-1:0]             retired,
+    input  logic                  [         CFG.be_slots-1:0][JOBS_W-1:0] outstanding,
     // frame starts, flushes and the wire
     input  logic                                                          be_start,
     input  logic                                                          be_dropped,
@@ -28,7 +31,8 @@ module stg_bg_admit #(
     input  logic                  [         CFG.be_slots-1:0]             gap_ready,
     input  logic                  [         CFG.be_slots-1:0][REST_W-1:0] gap_rest,
     output logic                  [         CFG.be_slots-1:0]             be_admit,
-    output logic                  [             WINDOW_W-1:0]             window_max
+    output logic                  [             WINDOW_W-1:0]             window_max,
+    output logic                                                          learning
 );
 
   import stg_pkg::*;
@@ -40,14 +44,15 @@ module stg_bg_admit #(
   localparam int unsigned ROOM_W = WINDOW_W + 2;
   // the frames in flight stay within the lookahead, at most 129 of 64 bytes
   localparam int unsigned INFLIGHT_W = 8;
-  localparam int unsigned JOBS_MAX = BE_SLOT_JOBS;
-  localparam int unsigned JOBS_W = $clog2(JOBS_MAX + 1);
   localparam logic [WINDOW_W-1:0] WINDOW_MAX = '1;
+  localparam logic [WINDOW_W-1:0] CAP_NS = WINDOW_W'(CFG.lookahead_ns);
   // cycles from admission to a head that can start with the lane free, besides one per 16 bytes
   localparam int unsigned BUILD_WORDS = 19;
-  // the head grant keeps 6 ns, and the accounts are a few words old when the pool acts on them
+  // the window is three words old when the pool acts on it, and the head grant keeps 6 ns
   localparam logic [WINDOW_W-1:0] ALLOW_NS = 14;
   localparam logic [ROOM_W-1:0] QUEUE_LIMIT_NS = ROOM_W'(CFG.lookahead_ns) - ROOM_W'(ALLOW_NS);
+  // A window sample is exact, and the guard band needs less than 1 ns beyond the duration.
+  localparam logic [WINDOW_W-1:0] FIT_NS = 2;
   // A period of the window maximum lasts 13/32 core cycles per ns of the calendar cycle, 4 %
   // more than the word rate, so it spans a whole calendar cycle at any frequency adjustment.
   // With no calendar running the lookahead stands for the cycle.
@@ -58,6 +63,7 @@ module stg_bg_admit #(
 
   typedef struct packed {
     logic [DUR_W-1:0]   dur;
+    logic [DUR_W-1:0]   need;
     logic [WORDS_W-1:0] build;
   } job_t;
 
@@ -77,6 +83,7 @@ module stg_bg_admit #(
     job_t job;
     job.dur   = words_ns(frame_words(len));
     job.build = WORDS_W'(BUILD_WORDS) + WORDS_W'((32'(len) + 15) >> 4);
+    job.need  = job.dur + words_ns(job.build);
     return job;
   endfunction
 
@@ -85,6 +92,9 @@ module stg_bg_admit #(
   job_t        [   SLOTS-1:0]                 job_head;
   job_t        [   SLOTS-1:0]                 job_next;
   job_t                                       job_made;
+  logic        [   SLOTS-1:0]                 head_stale;
+  logic        [   SLOTS-1:0]                 next_stale;
+  logic        [   SLOTS-1:0][    JOBS_W-1:0] old_left;
 
   // frames that left the pool and have not started or been flushed, and the frame on the wire
   logic        [     DUR_W:0]                 queue_ns;
@@ -103,51 +113,86 @@ module stg_bg_admit #(
   stg_time_t                                  first_q;
   stg_time_t                                  tl_q;
   logic        [WINDOW_W-1:0]                 window;
+  logic        [WINDOW_W-1:0]                 build_limit_q;
+  logic        [WINDOW_W-1:0]                 queue_limit_q;
 
   // window maximum
-  logic        [WINDOW_W-1:0]                 window_q;
-  logic        [   DUR_W-1:0]                 rest_q;
-  logic                                       settle_q;
-  logic        [WINDOW_W-1:0]                 omega_q;
-  logic        [WINDOW_W-1:0]                 max_cur_q;
-  logic        [WINDOW_W-1:0]                 max_prev_q;
-  logic        [WINDOW_W-1:0]                 admit_limit_q;
+  logic                                       armed_q;
+  logic                                       free_q;
+  logic                                       sample_valid_q;
+  logic        [WINDOW_W-1:0]                 sample_q;
+  logic        [    NS_W-1:0]                 cal_cycle_q;
+  logic                                       cycle_changed;
+  logic                                       counting_q;
   logic        [PERIOD_W-1:0]                 period_count_q;
   logic        [PERIOD_W-1:0]                 period_last_q;
   logic                                       roll;
+  logic        [WINDOW_W-1:0]                 max_cur_q;
+  logic        [WINDOW_W-1:0]                 max_prev_q;
+  logic        [WINDOW_W-1:0]                 fit_limit_q;
 
   // admission
   logic        [  ROOM_W-1:0]                 ahead_ns;
+  logic signed [  ROOM_W-1:0]                 window_room;
   logic signed [  ROOM_W-1:0]                 queue_room;
   logic        [   SLOTS-1:0]                 admit_next;
   logic        [   SLOTS-1:0]                 admit_q;
 
   assign job_made = job_of(be_done.len);
 
-  // jobs in the pool, oldest first
+  // Jobs in the pool, oldest first, each with its stale mark. A write that disables a slot or
+  // gives it another stream marks the slot's jobs in the pool, and the jobs of its requests still
+  // to be made, which come first as requests are answered in order.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       jobs <= '0;
       job_head <= '0;
       job_next <= '0;
+      head_stale <= '0;
+      next_stale <= '0;
+      old_left <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        logic made;
-        logic taken;
-        made  = be_done_valid && !be_done.dropped && (be_done.slot == SLOT_W'(s));
+        logic              done;
+        logic              made;
+        logic              taken;
+        logic              made_stale;
+        logic [JOBS_W-1:0] jobs_new;
+        done = be_done_valid && (be_done.slot == SLOT_W'(s));
+        made = done && !be_done.dropped;
         taken = be_take_valid && (be_take.slot == SLOT_W'(s));
-        jobs[s] <= jobs[s] + JOBS_W'(made) - JOBS_W'(taken);
+        made_stale = retired[s] || old_left[s] != '0;
+        jobs_new = jobs[s] + JOBS_W'(made) - JOBS_W'(taken);
+        jobs[s] <= jobs_new;
         if (taken) begin
-          job_head[s] <= (made && jobs[s] == JOBS_W'(1)) ? job_made : job_next[s];
+          if (made && jobs[s] == JOBS_W'(1)) begin
+            job_head[s]   <= job_made;
+            head_stale[s] <= made_stale;
+          end else begin
+            job_head[s]   <= job_next[s];
+            head_stale[s] <= next_stale[s] || retired[s];
+          end
           if (made && jobs[s] != JOBS_W'(1)) begin
-            job_next[s] <= job_made;
+            job_next[s]   <= job_made;
+            next_stale[s] <= made_stale;
           end
         end else if (made) begin
           if (jobs[s] == '0) begin
-            job_head[s] <= job_made;
+            job_head[s]   <= job_made;
+            head_stale[s] <= made_stale;
           end else begin
-            job_next[s] <= job_made;
+            job_next[s]   <= job_made;
+            next_stale[s] <= made_stale;
+            head_stale[s] <= head_stale[s] || retired[s];
           end
+        end else if (retired[s]) begin
+          head_stale[s] <= 1'b1;
+          next_stale[s] <= 1'b1;
+        end
+        if (retired[s]) begin
+          old_left[s] <= outstanding[s] - jobs_new;
+        end else if (done && old_left[s] != '0) begin
+          old_left[s] <= old_left[s] - 1'b1;
         end
       end
     end
@@ -205,7 +250,7 @@ module stg_bg_admit #(
   end
 
   // The first present source and the word time are registered together. A source absent leaves
-  // the window at its saturated value.
+  // the window open for the build and caps the queue at the lookahead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_valid_q <= 1'b0;
@@ -255,25 +300,34 @@ module stg_bg_admit #(
     end
   end
 
-  // Window sample, the window less the rest of the frame on the wire. The rest is taken one word
-  // after the window, so a sample overstates the window after the frame by at most that word, and
-  // the sample of the first word the wire allows a start is exact. In the word after a
-  // time-triggered start a source can already show the next frame while the rest does not count
-  // the started one yet, so that sample is left out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_q <= '0;
-      rest_q   <= '0;
-      settle_q <= 1'b0;
-      omega_q  <= '0;
+      build_limit_q <= '0;
+      queue_limit_q <= '0;
     end else begin
-      window_q <= window;
-      rest_q   <= wire_ns_q;
-      settle_q <= started_q && !started_be_q;
-      if (settle_q || WINDOW_W'(rest_q) >= window_q) begin
-        omega_q <= '0;
-      end else begin
-        omega_q <= window_q - WINDOW_W'(rest_q);
+      logic [WINDOW_W-1:0] capped;
+      capped = (window > CAP_NS) ? CAP_NS : window;
+      build_limit_q <= (window > ALLOW_NS) ? window - ALLOW_NS : '0;
+      queue_limit_q <= (capped > ALLOW_NS) ? capped - ALLOW_NS : '0;
+    end
+  end
+
+  // Window samples. After each start that is not background, the first word the wire allows a
+  // start is marked, and the window of that word is taken in the next cycle, when the registered
+  // window shows it. The word after the start never allows one, so the frame's own start is
+  // never taken. A step drops a sample still to come, since its window would mix the time lines.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+      free_q <= 1'b0;
+      sample_valid_q <= 1'b0;
+      sample_q <= '0;
+    end else begin
+      armed_q <= !step_valid && ((started_q && !started_be_q) || (armed_q && !mac_start_ok));
+      free_q <= armed_q && mac_start_ok && !step_valid;
+      sample_valid_q <= free_q;
+      if (free_q) begin
+        sample_q <= window;
       end
     end
   end
@@ -281,62 +335,89 @@ module stg_bg_admit #(
   // period of the window maximum
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      period_last_q <= IDLE_PERIOD_LAST;
-    end else if (cal_cycle == '0) begin
+      cal_cycle_q   <= '0;
       period_last_q <= IDLE_PERIOD_LAST;
     end else begin
-      logic [SCALED_W-1:0] scaled;
-      scaled = (SCALED_W'(cal_cycle) << 3) + (SCALED_W'(cal_cycle) << 2) + SCALED_W'(cal_cycle) -
-          SCALED_W'(1);
-      period_last_q <= PERIOD_W'(scaled >> 5);
+      cal_cycle_q <= cal_cycle;
+      if (cal_cycle == '0) begin
+        period_last_q <= IDLE_PERIOD_LAST;
+      end else begin
+        logic [SCALED_W-1:0] scaled;
+        scaled = (SCALED_W'(cal_cycle) << 3) + (SCALED_W'(cal_cycle) << 2) +
+            SCALED_W'(cal_cycle) - SCALED_W'(1);
+        period_last_q <= PERIOD_W'(scaled >> 5);
+      end
     end
   end
 
-  // a period that shrinks below the count already reached ends at once
-  assign roll = period_count_q >= period_last_q;
+  assign cycle_changed = cal_cycle != cal_cycle_q;
 
-  // Window maximum over the current and the previous period. The copy for admission keeps the
-  // allowance off the compare.
+  // a period that shrinks below the count already reached ends at once
+  assign roll = counting_q && period_count_q >= period_last_q;
+
+  // Window maximum over the current and the previous period. After the calendar cycle changes it
+  // starts again from nothing, and its first period starts with the first sample, so it is still
+  // learning until that period ends. With no time-triggered frame in sight every frame fits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      learning <= 1'b1;
+      counting_q <= 1'b0;
       period_count_q <= '0;
       max_cur_q <= '0;
       max_prev_q <= '0;
       window_max <= '0;
-      admit_limit_q <= '0;
+      fit_limit_q <= '0;
     end else begin
       logic [WINDOW_W-1:0] held;
+      logic [WINDOW_W-1:0] effective;
       held = (max_cur_q > max_prev_q) ? max_cur_q : max_prev_q;
-      if (roll) begin
+      effective = first_valid_q ? held : WINDOW_MAX;
+      if (cycle_changed) begin
+        learning <= 1'b1;
+        counting_q <= 1'b0;
+        period_count_q <= '0;
+        max_cur_q <= '0;
+        max_prev_q <= '0;
+      end else if (roll) begin
+        learning <= 1'b0;
         period_count_q <= '0;
         max_prev_q <= max_cur_q;
-        max_cur_q <= omega_q;
+        max_cur_q <= sample_valid_q ? sample_q : '0;
       end else begin
-        period_count_q <= period_count_q + 1'b1;
-        if (omega_q > max_cur_q) begin
-          max_cur_q <= omega_q;
+        if (counting_q) begin
+          period_count_q <= period_count_q + 1'b1;
+        end
+        if (sample_valid_q) begin
+          counting_q <= 1'b1;
+          if (sample_q > max_cur_q) begin
+            max_cur_q <= sample_q;
+          end
         end
       end
-      window_max <= held;
-      admit_limit_q <= (held > ALLOW_NS) ? held - ALLOW_NS : '0;
+      window_max  <= effective;
+      fit_limit_q <= (effective > FIT_NS) ? effective - FIT_NS : '0;
     end
   end
 
-  // Admission. A stale job is passed on whatever the window maximum, and the head flush takes it
-  // out if no window fits it.
-  assign ahead_ns   = ROOM_W'(queue_ns) + ROOM_W'(wire_ns_q);
-  assign queue_room = $signed(QUEUE_LIMIT_NS) - $signed(ahead_ns);
+  // Admission, by the window in sight after the build, by a window of the last periods, or for a
+  // stale job by the lookahead alone. A stale job that fits no window is flushed at the head.
+  assign ahead_ns    = ROOM_W'(queue_ns) + ROOM_W'(wire_ns_q);
+  assign window_room = $signed(ROOM_W'(queue_limit_q)) - $signed(ahead_ns);
+  assign queue_room  = $signed(QUEUE_LIMIT_NS) - $signed(ahead_ns);
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      logic fits;
+      logic in_sight;
+      logic in_period;
       logic gap_fits;
-      fits = (jobs[s] != '0) && (stale[s] || job_head[s].dur <= DUR_W'(admit_limit_q)) &&
+      in_sight = (job_head[s].need <= DUR_W'(build_limit_q)) &&
+          ($signed(ROOM_W'(job_head[s].dur)) <= window_room);
+      in_period = (head_stale[s] || job_head[s].dur <= DUR_W'(fit_limit_q)) &&
           ($signed(ROOM_W'(job_head[s].dur)) <= queue_room);
       gap_fits = !gap_active[s] ||
           (gap_ready[s] && inflight[s] == '0 && $signed(gap_rest[s]) <=
            $signed({(REST_W - WORDS_W - 3)'(0), job_head[s].build, 3'b000}));
-      admit_next[s] = fits && gap_fits;
+      admit_next[s] = (jobs[s] != '0) && (in_sight || in_period) && gap_fits;
     end
   end
 
@@ -364,7 +445,7 @@ module stg_bg_admit #(
 
   made_jobs_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    be_done_valid && !be_done.dropped |-> 32'(jobs[be_done.slot]) < JOBS_MAX ||
+    be_done_valid && !be_done.dropped |-> 32'(jobs[be_done.slot]) < BE_SLOT_JOBS ||
         (be_take_valid && be_take.slot == be_done.slot))
   else $error("stg_bg_admit: slot %0d has more than two jobs in the pool", be_done.slot);
 
@@ -391,22 +472,62 @@ module stg_bg_admit #(
   assert property (@(posedge clk) disable iff (!rst_n) ##1 period_count_q <= $past(period_last_q))
   else $error("stg_bg_admit: period count %0d past its length", period_count_q);
 
+  period_waits_for_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) !counting_q |-> period_count_q == '0 &&
+      learning)
+  else $error("stg_bg_admit: period counted before the first window sample");
+
+  // values of the cycle before
+  logic [WINDOW_W-1:0]             sample_last_q;
+  logic [WINDOW_W-1:0]             max_cur_last_q;
+  logic [   SLOTS-1:0][JOBS_W-1:0] outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_last_q  <= '0;
+      max_cur_last_q <= '0;
+      outstanding_q  <= '0;
+    end else begin
+      sample_last_q  <= sample_q;
+      max_cur_last_q <= max_cur_q;
+      outstanding_q  <= outstanding;
+    end
+  end
+
   sample_within_maximum :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(omega_q) <= max_cur_q)
-  else $error("stg_bg_admit: window sample %0d above the maximum %0d", $past(omega_q), max_cur_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sample_valid_q && !cycle_changed |=> max_cur_q >= sample_last_q)
+  else $error("stg_bg_admit: window sample %0d above the maximum %0d", sample_last_q, max_cur_q);
+
+  // no step window and no window of a background frame ever raises the maximum
+  maximum_held_without_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !sample_valid_q |=> max_cur_q <= max_cur_last_q)
+  else $error("stg_bg_admit: window maximum rose to %0d with no sample", max_cur_q);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     inflight_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) inflight[s] != '1)
     else $error("stg_bg_admit: slot %0d has too many frames in flight", s);
 
-    admitted_within_window_maximum :
+    // the requests still to be made and the jobs in the pool are all outstanding
+    old_within_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(old_left[s]) + 32'(jobs[s]) <= 32'(outstanding_q[s]))
+    else $error("stg_bg_admit: slot %0d marks %0d requests still to be made", s, old_left[s]);
+
+    // the window in sight is two words older than the admission's limits
+    admitted_by_rule :
     assert property (@(posedge clk) disable iff (!rst_n) be_admit[s] |-> $past(
-        stale[s]
+        head_stale[s]
     ) || $past(
-        32'(job_head[s].dur) + 32'(ALLOW_NS) <= 32'(window_max)
-    ))
-    else $error("stg_bg_admit: slot %0d admitted a job longer than the window maximum", s);
+        32'(job_head[s].dur) + 32'(FIT_NS) <= 32'(window_max)
+    ) || 32'($past(
+        job_head[s].need
+    )) + 32'(ALLOW_NS) <= 32'($past(
+        window, 2
+    )))
+    else $error("stg_bg_admit: slot %0d admitted a job that fits no window", s);
 
     admitted_within_lookahead :
     assert property (@(posedge clk) disable iff (!rst_n) be_admit[s] |-> $past(

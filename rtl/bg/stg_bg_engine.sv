@@ -64,9 +64,8 @@ module stg_bg_engine #(
   localparam logic signed [REST_W-1:0] WORD_BYTES = 8;
   // the end is formed two words ahead of the launch, so two extra words of 3 ns are charged
   localparam int unsigned LEAD_NS = 6;
-  // a head is flushed when its duration and this margin exceed the window maximum, which covers
-  // the maximum's own overestimate of a word and rounding
-  localparam int unsigned DROP_NS = 8;
+  // a head is flushed when its duration and this margin exceed the window maximum, as for admission
+  localparam int unsigned FIT_NS = 2;
   localparam int unsigned SOURCES = NEXT_SOURCES;
   localparam logic [31:0] RAND_SEED = 32'h2545_F491;
 
@@ -109,8 +108,6 @@ module stg_bg_engine #(
   logic        [   SLOTS-1:0]                refill_owed;
   logic        [   SLOTS-1:0][PENDING_W-1:0] pending;
   logic        [   SLOTS-1:0][PENDING_W-1:0] pending_next;
-  logic        [   SLOTS-1:0][PENDING_W-1:0] stale_count;
-  logic        [   SLOTS-1:0]                stale;
   logic        [   SLOTS-1:0]                req_dropped;
   logic        [   SLOTS-1:0]                retired;
   logic        [   SLOTS-1:0]                pending_gap_mode;
@@ -162,6 +159,7 @@ module stg_bg_engine #(
   logic        [ HISTORY-1:0][    LEN_W-1:0] head_len_seen;
   logic                                      head_steady;
   logic        [WINDOW_W-1:0]                window_max;
+  logic                                      learning;
   logic                                      too_long_q;
 
   // register reads
@@ -305,32 +303,6 @@ module stg_bg_engine #(
     end
   end
 
-  // Requests outstanding when a slot is disabled or given another stream are stale. Their jobs
-  // leave the pool oldest first, so the oldest job of a slot is stale while its count is not zero.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stale_count <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        logic [PENDING_W:0] left;
-        left = (PENDING_W + 1)'(taken[s]) + (PENDING_W + 1)'(req_dropped[s]);
-        if (retired[s]) begin
-          stale_count[s] <= pending_next[s];
-        end else if ((PENDING_W + 1)'(stale_count[s]) > left) begin
-          stale_count[s] <= stale_count[s] - PENDING_W'(left);
-        end else begin
-          stale_count[s] <= '0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      stale[s] = stale_count[s] != '0;
-    end
-  end
-
   // random gap draws, one slot at a time
   always_comb begin
     want_slot  = '0;
@@ -442,7 +414,8 @@ module stg_bg_engine #(
   stg_bg_admit #(
       .CFG     (CFG),
       .REST_W  (REST_W),
-      .WINDOW_W(WINDOW_W)
+      .WINDOW_W(WINDOW_W),
+      .JOBS_W  (PENDING_W)
   ) u_admit (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -454,7 +427,8 @@ module stg_bg_engine #(
       .be_done      (be_done),
       .be_take_valid(be_take_valid),
       .be_take      (be_take),
-      .stale        (stale),
+      .retired      (retired),
+      .outstanding  (pending_next),
       .be_start     (be_start),
       .be_dropped   (be_dropped),
       .be_head_slot (be_head_slot),
@@ -466,7 +440,8 @@ module stg_bg_engine #(
       .gap_ready    (gap_ready),
       .gap_rest     (gap_rest),
       .be_admit     (be_admit),
-      .window_max   (window_max)
+      .window_max   (window_max),
+      .learning     (learning)
   );
 
   // Guard band. The frame end and the latest allowed tl are formed from tl two words back, and
@@ -490,8 +465,8 @@ module stg_bg_engine #(
       late_hold_q <= late_q;
       head_seen <= {head_seen[HISTORY-2:0], be_head_valid};
       head_len_seen <= {head_len_seen[HISTORY-2:0], be_head_len};
-      too_long_q <= (DUR_W + 1)'(dur_q) + (DUR_W + 1)'(DROP_NS - LEAD_NS) >
-          (DUR_W + 1)'(window_max);
+      too_long_q <= (DUR_W + 1)'(dur_q) + (DUR_W + 1)'(FIT_NS) >
+          (DUR_W + 1)'(window_max) + (DUR_W + 1)'(LEAD_NS);
     end
   end
 
@@ -552,8 +527,9 @@ module stg_bg_engine #(
 
   assign be_grant = head_steady && fits && in_time && gap_ok && !step_valid && !step_q;
 
-  // flush of a head that no recent window fits; the grant term keeps it off a starting frame
-  assign be_drop  = head_steady && too_long_q && !be_grant;
+  // Flush of a head that no window of the last periods fits, and that does not fit now. It waits
+  // while the window maximum is still learning, and like the grant it waits out a step.
+  assign be_drop  = head_steady && too_long_q && !fits && !learning && !step_valid && !step_q;
 
 `ifndef SYNTHESIS
   // a bucket at zero can still owe the two frames in flight
@@ -662,10 +638,6 @@ module stg_bg_engine #(
     own_places_only :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(pending[s]) <= PENDING_MAX)
     else $error("stg_bg_engine: slot %0d holds %0d places", s, pending[s]);
-
-    stale_within_outstanding :
-    assert property (@(posedge clk) disable iff (!rst_n) stale_count[s] <= pending[s])
-    else $error("stg_bg_engine: slot %0d has more stale than outstanding requests", s);
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_bucket_check

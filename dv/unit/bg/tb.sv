@@ -18,7 +18,7 @@ module tb;
       replay_burst: 16
   };
   localparam int unsigned P = CFG.ports;
-  localparam int unsigned WATCHDOG = 2_300_000;
+  localparam int unsigned WATCHDOG = 2_600_000;
   localparam longint PS_PER_CYCLE = 2560;
   localparam longint START_NS = 64'd41_999_000_000;
   localparam int unsigned RATE_CYCLES = 200_000;
@@ -167,7 +167,11 @@ module tb;
                       dut.g_port[0].u_engine.u_admit.window_max,
                       dut.g_port[0].u_engine.u_admit.max_prev_q,
                       dut.g_port[0].u_engine.u_admit.period_count_q,
-                      dut.g_port[0].u_engine.stale_count,
+                      dut.g_port[0].u_engine.u_admit.learning,
+                      dut.g_port[0].u_engine.u_admit.armed_q,
+                      dut.g_port[0].u_engine.u_admit.sample_valid_q,
+                      dut.g_port[0].u_engine.u_admit.head_stale,
+                      dut.g_port[0].u_engine.u_admit.old_left,
                       dut.g_port[0].u_engine.too_long_q});
       default: return 256'({dut.g_port[1].u_engine.u_admit.jobs,
                             dut.g_port[1].u_engine.u_admit.queue_ns,
@@ -180,7 +184,11 @@ module tb;
                             dut.g_port[1].u_engine.u_admit.window_max,
                             dut.g_port[1].u_engine.u_admit.max_prev_q,
                             dut.g_port[1].u_engine.u_admit.period_count_q,
-                            dut.g_port[1].u_engine.stale_count,
+                            dut.g_port[1].u_engine.u_admit.learning,
+                            dut.g_port[1].u_engine.u_admit.armed_q,
+                            dut.g_port[1].u_engine.u_admit.sample_valid_q,
+                            dut.g_port[1].u_engine.u_admit.head_stale,
+                            dut.g_port[1].u_engine.u_admit.old_left,
                             dut.g_port[1].u_engine.too_long_q});
     endcase
   endfunction
@@ -459,9 +467,10 @@ module tb;
   assign be_start[1] = start_1;
 
   // The stage flushes the head on request when its event queue has room, which it has in most
-  // cycles. Port 1 shows no head, so it never flushes.
+  // cycles, and not while its step sequence runs. Port 1 shows no head, so it never flushes.
   logic flush_ready_0 = 1'b1;
-  assign be_dropped[0] = be_drop[0] && flush_ready_0 && !be_start[0];
+  bit rewinding = 0;
+  assign be_dropped[0] = be_drop[0] && flush_ready_0 && !be_start[0] && !rewinding;
   assign be_dropped[1] = 1'b0;
 
   // every start with its length, time-triggered ones included
@@ -474,7 +483,6 @@ module tb;
   bit lower_bounds = 0;
   int bounds_lowered = 0;
   bit step_event = 0;
-  bit rewinding = 0;
   int be_in_rewind = 0;
   int tt_flushed = 0;
   int steps_done = 0;
@@ -529,12 +537,31 @@ module tb;
   int started_stream[int];
   int flushed_stream[int];
   int last_flush_word = -1;
+  // word in which the head frame came to the head, and that of the frame last flushed
+  int head_word_0 = 0;
+  int last_flush_head_word = -1;
   // windows after time-triggered frames: start word, first word the wire allows, and the window
   // from that word to the next frame
   int tt_start_word[int];
   int tt_free_word[int];
   int tt_window[int];
   int window_pending = -1;
+  // window samples due: the first free word after a time-triggered start, and the window from
+  // that word to the first bound presented in it
+  typedef struct {
+    int word;
+    int window;
+  } sample_t;
+  sample_t samples_due[$];
+  int samples_checked = 0;
+  int samples_wrong = 0;
+  int samples_cancelled = 0;
+  // the window of the free word is registered twice before it shows as a sample
+  localparam int unsigned SAMPLE_DELAY = 2;
+  // requests of these streams are dropped by the request stage of port 0
+  bit stream_dropped[int];
+  int drop_words[int][$];
+  int take_words[int][$];
   longint started_bytes[CFG.be_slots];
   int last_start[CFG.be_slots];
   int last_len[CFG.be_slots];
@@ -555,6 +582,19 @@ module tb;
   function automatic void draw_0(int slot);
     source_0 = xorshift(source_0);
     slot_gap[slot] = slot_gap_min[slot] + int'((longint'(source_0) * slot_gap_span[slot]) >> 32);
+  endfunction
+
+  // window from the word time w to the first bound presented in that word, saturated at 8,191 ns
+  function automatic int presented_window(stg_time_t w);
+    stg_next_t bound[4] = '{stage_next[0], lane_next[0], strm_next[0], cal_next[0]};
+    foreach (bound[i]) begin
+      if (bound[i].valid) begin
+        automatic longint ahead = longint'(bound[i].sched.sec) * 1_000_000_000 +
+            longint'(bound[i].sched.ns) - longint'(w.sec) * 1_000_000_000 - longint'(w.ns);
+        return ahead < 0 ? 0 : ahead > 8191 ? 8191 : int'(ahead);
+      end
+    end
+    return 8191;
   endfunction
 
   // reference draw, written from the rule: three shifts of one 32-bit word
@@ -582,6 +622,8 @@ module tb;
       staged_0.delete();
       staged_0_at.delete();
       lane_free_at = 0;
+      window_pending = -1;
+      samples_due.delete();
     end else begin
       // values seen now belong to the cycle just decided
       automatic int decided = cycle - 1;
@@ -595,11 +637,17 @@ module tb;
       launch_valid <= 1'b0;
       word_valid <= 1'b0;
       be_done_valid[0] <= 1'b0;
+      // a step drops the sample of a window not yet reached
+      if (bg_step.valid && window_pending >= 0) begin
+        samples_cancelled++;
+        window_pending = -1;
+      end
       if (window_pending >= 0 && mac_start_ok[0]) begin
         tt_free_word[window_pending] = decided;
         if (window_pending + 1 < tt_list.size()) begin
           tt_window[window_pending] = int'(tt_list[window_pending + 1].sched_ns - word_ns(decided));
         end
+        samples_due.push_back('{word: decided, window: presented_window(tl)});
         window_pending = -1;
       end
       if (be_dropped[0]) begin
@@ -607,6 +655,7 @@ module tb;
         if (!flushed_stream.exists(head_stream_0)) flushed_stream[head_stream_0] = 0;
         flushed_stream[head_stream_0]++;
         last_flush_word = decided;
+        last_flush_head_word = head_word_0;
         be_head_valid[0] <= 1'b0;
         be_pause = 2;
       end
@@ -637,6 +686,8 @@ module tb;
         tt_head++;
         tt_sent++;
         idle_run = 0;
+        // a direct head already made goes on, so that its take lasts one cycle
+        if (direct_state != 0) direct_head();
       end else if (!tt_due && be_head_valid[0] && mac_start_ok[0] && be_grant[0]) begin
         launch_valid <= 1'b1;
         launch <= '0;
@@ -710,6 +761,7 @@ module tb;
           be_head_len[0] <= LEN_W'(staged_0[0].len);
           be_head_slot[0] <= SLOT_W'(staged_0[0].slot);
           head_stream_0 = staged_0[0].stream;
+          head_word_0 = cycle;
           void'(staged_0.pop_front());
           void'(staged_0_at.pop_front());
         end
@@ -726,6 +778,38 @@ module tb;
       tt_due_now <= tt_due_q;
       tt_len_now <= tt_due_q ? LEN_W'(tt_list[tt_head].len) : '0;
       present_next();
+    end
+  end
+
+  // Every window sample of port 0 must be one that is due, with the window due, and a fixed
+  // number of words after its free word.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int decided = cycle - 1;
+      while (samples_due.size() != 0 && samples_due[0].word + SAMPLE_DELAY < decided) begin
+        $error("no window sample for the free word %0d", samples_due[0].word);
+        void'(samples_due.pop_front());
+        samples_wrong++;
+        errors++;
+      end
+      if (dut.g_port[0].u_engine.u_admit.sample_valid_q) begin
+        if (samples_due.size() == 0) begin
+          $error("window sample of %0d ns in word %0d with no free word after a time-triggered start",
+                 dut.g_port[0].u_engine.u_admit.sample_q, decided);
+          samples_wrong++;
+          errors++;
+        end else begin
+          automatic sample_t due = samples_due.pop_front();
+          if (decided - due.word != SAMPLE_DELAY ||
+              int'(dut.g_port[0].u_engine.u_admit.sample_q) != due.window) begin
+            $error("window sample of %0d ns in word %0d, %0d ns due from free word %0d",
+                   dut.g_port[0].u_engine.u_admit.sample_q, decided, due.window, due.word);
+            samples_wrong++;
+            errors++;
+          end
+          samples_checked++;
+        end
+      end
     end
   end
 
@@ -759,6 +843,7 @@ module tb;
         be_head_len[0] <= LEN_W'(direct_job.len);
         be_head_slot[0] <= SLOT_W'(direct_job.slot);
         head_stream_0 = direct_job.stream;
+        head_word_0 = cycle;
         direct_state = 0;
       end
     endcase
@@ -779,8 +864,13 @@ module tb;
         job.len = $urandom_range(slot_len_min[job.slot], slot_len_max[job.slot]);
         job.stream = waiting_stream_0.pop_front();
         be_done_valid[0] <= 1'b1;
-        be_done[0] <= '{slot: SLOT_W'(job.slot), len: LEN_W'(job.len), dropped: 1'b0};
-        pool[0].push_back(job);
+        if (stream_dropped.exists(job.stream)) begin
+          be_done[0] <= '{slot: SLOT_W'(job.slot), len: LEN_W'(64), dropped: 1'b1};
+          drop_words[job.stream].push_back(cycle);
+        end else begin
+          be_done[0] <= '{slot: SLOT_W'(job.slot), len: LEN_W'(job.len), dropped: 1'b0};
+          pool[0].push_back(job);
+        end
       end
       pool_step(0, taken, took);
       if (took && slot_gap_active[taken.slot]) begin
@@ -795,6 +885,7 @@ module tb;
         end
       end
       if (took) begin
+        take_words[taken.stream].push_back(cycle);
         staged_0.push_back(taken);
         staged_0_at.push_back(cycle + LANE_CYCLES + (taken.len + 15) / 16);
         lane_free_at = cycle + (taken.len + 15) / 16;
@@ -955,6 +1046,12 @@ module tb;
       @(negedge clk);
       steady = be_head_valid[0] ? steady + 1 : 0;
     end
+    step_now(amount);
+    repeat (rewind_words) @(posedge clk);
+  endtask
+
+  // called at a falling edge; the next word is the event word
+  task automatic step_now(longint amount);
     step_offset += amount;
     tt_flushed += tt_list.size() - tt_head;
     tt_head = tt_list.size();
@@ -963,7 +1060,6 @@ module tb;
     step_event = 1;
     rewinding = 1;
     steps_done++;
-    repeat (rewind_words) @(posedge clk);
   endtask
 
   task automatic rewind_end();
@@ -1042,14 +1138,16 @@ module tb;
 
   // A 9,216-byte frame leaves the pool with no time-triggered frame in sight, and a calendar
   // then shows its first frame 4,100 ns after the take, with one every 2,500 ns after it. The
-  // frame cannot end before that first frame, and no later window fits it, so it is flushed
-  // within two periods of the window maximum after the first frame starts. The slot of 64-byte
-  // frames beside it keeps its rate, and the later 9,216-byte jobs stay in the pool.
+  // frame cannot end before that first frame, and no later window fits it. The window maximum
+  // learns the new calendar for one period from the first window after that frame, so the frame
+  // waits at the head until then and is flushed within two periods. The slot of 64-byte frames
+  // beside it keeps its rate, and the later 9,216-byte jobs stay in the pool.
   task automatic late_calendar_case();
     int measured = 12_000;
     int want = measured / 64;
     int frames_before;
     int first_tt;
+    int learned;
     int flush_limit;
     int tt_first_index;
     pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
@@ -1062,10 +1160,21 @@ module tb;
     first_tt = tt_start_word[tt_first_index];
     flush_limit = first_tt + 2 * period_cycles(2500) + 20;
     while (flushed_frames[5] == 0 && cycle < flush_limit + 100) @(posedge clk);
-    $display("calendar after the take: first time-triggered frame in word %0d, slot 5 frame flushed in word %0d (limit %0d), %0d started",
-             first_tt, last_flush_word, flush_limit, started_frames[5]);
+    learned = tt_free_word.exists(tt_first_index) ?
+        tt_free_word[tt_first_index] + period_cycles(2500) : flush_limit;
+    $display("calendar after the take: first time-triggered frame in word %0d, window maximum learnt in word %0d, slot 5 frame at the head from word %0d, flushed in word %0d (limit %0d), %0d started",
+             first_tt, learned, last_flush_head_word, last_flush_word, flush_limit,
+             started_frames[5]);
+    if (flushed_frames[5] != 0 && last_flush_head_word >= first_tt) begin
+      $error("the 9,216-byte frame was not at the head when the calendar's first frame started");
+      errors++;
+    end
     if (flushed_frames[5] != 1 || last_flush_word > flush_limit || started_frames[5] != 0) begin
       $error("the 9,216-byte frame taken before the calendar was not flushed within two periods");
+      errors++;
+    end
+    if (last_flush_word < learned) begin
+      $error("the 9,216-byte frame was flushed while the window maximum was learning");
       errors++;
     end
     repeat (500) @(posedge clk);
@@ -1285,13 +1394,11 @@ module tb;
   endtask
 
   // Waits until the window maximum holds only windows of the schedule, that is two periods after
-  // its first frame, and returns the largest window seen on the wire. Each window runs from the
-  // first word the wire allows a start after a 64-byte frame, which comes before the rest of that
-  // frame is counted down to zero, so the window maximum must equal it.
+  // its first frame, and returns the largest window seen on the wire, from the first word the
+  // wire allows a start after a frame to the next frame.
   task automatic settle_periodic(int period, int offset, int frames, int want, output int largest);
     int first_index;
     int smallest = 1 << 30;
-    bit counted_down = 0;
     tt_periodic(period, offset, frames, first_index);
     while (!tt_start_word.exists(first_index)) @(posedge clk);
     repeat (2 * period_cycles(period * 64 / 25) + 20) @(posedge clk);
@@ -1300,21 +1407,29 @@ module tb;
       if (tt_window.exists(i)) begin
         if (tt_window[i] > largest) largest = tt_window[i];
         if (tt_window[i] < smallest) smallest = tt_window[i];
-        if (tt_free_word[i] - tt_start_word[i] >= (64 + 34) / 8) counted_down = 1;
       end
     end
     $display("schedule of %0d words, %0d ns into the word: windows %0d..%0d ns, %0d expected",
              period, offset, smallest, largest, want);
-    if (largest < 0 || smallest != largest || counted_down || (want >= 0 && largest != want)) begin
+    if (largest < 0 || smallest != largest || (want >= 0 && largest != want)) begin
       $error("window maximum: the schedule did not set up as planned");
       errors++;
     end
   endtask
 
-  // A job whose D + 14 is one above the window maximum waits in the pool, and one whose D + 14
-  // equals it is admitted. A disabled slot passes its waiting jobs on, and as D + 8 fits they
-  // start.
-  task automatic admit_pair(int period, int len);
+  // returns a given number of words after the next time-triggered start
+  task automatic wait_tt_phase(int words);
+    int sent = tt_sent;
+    while (tt_sent == sent) @(posedge clk);
+    repeat (words) @(posedge clk);
+  endtask
+
+  // Jobs whose D + 2 is one above the window maximum wait in the pool, and once their slot is
+  // disabled they are stale, leave it and are flushed at the head. Jobs whose D + 2 equals the
+  // window maximum are admitted and start, and none is flushed, also once they are stale. The
+  // slot is disabled 200 words after a time-triggered start, so that its stale heads come up
+  // outside the few words after such a start in which a frame of D + 2 = M + 1 still fits.
+  task automatic fit_boundary(int period, int len);
     int largest;
     int admits_before;
     int started_before;
@@ -1322,7 +1437,7 @@ module tb;
     int enabled;
     int slot = 1;
     for (int offset = 0; offset < 2; offset++) begin
-      settle_periodic(period, offset, 16, dur_of(len) + 13 + offset, largest);
+      settle_periodic(period, offset, 16, dur_of(len) + 1 + offset, largest);
       admits_before = admit_seen[0][slot];
       started_before = started_frames[slot];
       flushed_before = flushed_frames[slot];
@@ -1331,72 +1446,37 @@ module tb;
       enabled = cycle;
       if (offset == 0) begin
         repeat (3 * period_cycles(period * 64 / 25)) @(posedge clk);
-        $display("window maximum %0d ns, %0d-byte frames with D + 14 = %0d: %0d admitted cycles",
-                 largest, len, dur_of(len) + 14, admit_seen[0][slot] - admits_before);
+        $display("window maximum %0d ns, %0d-byte frames with D + 2 = %0d: %0d admitted cycles, %0d jobs waiting",
+                 largest, len, dur_of(len) + 2, admit_seen[0][slot] - admits_before,
+                 jobs_of(slot));
         if (admit_seen[0][slot] != admits_before || jobs_of(slot) != 2) begin
-          $error("a job with D + 14 above the window maximum was admitted");
-          errors++;
-        end
-        pool_slot_off(slot, 0);
-        drain(slot, 6 * period);
-        $display("stale jobs of the disabled slot: %0d started, %0d flushed",
-                 started_frames[slot] - started_before, flushed_frames[slot] - flushed_before);
-        if (started_frames[slot] - started_before != 2 || flushed_frames[slot] != flushed_before) begin
-          $error("stale jobs with D + 8 within the window maximum did not start");
+          $error("a job with D + 2 above the window maximum was admitted");
           errors++;
         end
       end else begin
         while (admit_word_0[slot] < 0 && cycle < enabled + 100) @(posedge clk);
-        $display("window maximum %0d ns, %0d-byte frames with D + 14 = %0d: admitted %0d cycles after the enable",
-                 largest, len, dur_of(len) + 14, admit_word_0[slot] - enabled);
+        $display("window maximum %0d ns, %0d-byte frames with D + 2 = %0d: admitted %0d cycles after the enable",
+                 largest, len, dur_of(len) + 2, admit_word_0[slot] - enabled);
         if (admit_word_0[slot] < 0) begin
-          $error("a job with D + 14 equal to the window maximum was not admitted");
+          $error("a job with D + 2 equal to the window maximum was not admitted");
           errors++;
         end
         repeat (2 * period) @(posedge clk);
-        pool_slot_off(slot, 0);
-        drain(slot, 6 * period);
-        if (started_frames[slot] == started_before || flushed_frames[slot] != flushed_before) begin
-          $error("admitted jobs with D + 14 within the window maximum did not start");
-          errors++;
-        end
       end
-      wait_tt_done();
-    end
-  endtask
-
-  // Stale jobs at the head: one whose D + 8 is one above the window maximum is flushed, and one
-  // whose D + 8 equals it starts.
-  task automatic flush_pair(int period, int len);
-    int largest;
-    int admits_before;
-    int started_before;
-    int flushed_before;
-    int slot = 2;
-    for (int offset = 0; offset < 2; offset++) begin
-      settle_periodic(period, offset, 16, dur_of(len) + 7 + offset, largest);
-      admits_before = admit_seen[0][slot];
-      started_before = started_frames[slot];
-      flushed_before = flushed_frames[slot];
-      pool_slot(slot, 0, 4000, 20_000, 0, 0, len, len);
-      repeat (200) @(posedge clk);
-      if (admit_seen[0][slot] != admits_before || jobs_of(slot) != 2) begin
-        $error("a job with D + 14 above the window maximum was admitted");
-        errors++;
-      end
+      wait_tt_phase(200);
       pool_slot_off(slot, 0);
       drain(slot, 6 * period);
-      $display("window maximum %0d ns, stale %0d-byte frames with D + 8 = %0d: %0d started, %0d flushed",
-               largest, len, dur_of(len) + 8, started_frames[slot] - started_before,
+      $display("window maximum %0d ns, %0d-byte frames with D + 2 = %0d: %0d started, %0d flushed",
+               largest, len, dur_of(len) + 2, started_frames[slot] - started_before,
                flushed_frames[slot] - flushed_before);
       if (offset == 0 && (started_frames[slot] != started_before ||
                           flushed_frames[slot] - flushed_before != 2)) begin
-        $error("stale heads with D + 8 above the window maximum were not flushed");
+        $error("stale heads with D + 2 above the window maximum were not flushed");
         errors++;
       end
-      if (offset == 1 && (started_frames[slot] - started_before != 2 ||
+      if (offset == 1 && (started_frames[slot] - started_before < 2 ||
                           flushed_frames[slot] != flushed_before)) begin
-        $error("stale heads with D + 8 equal to the window maximum did not start");
+        $error("frames with D + 2 equal to the window maximum were flushed or did not start");
         errors++;
       end
       wait_tt_done();
@@ -1405,17 +1485,17 @@ module tb;
 
   // A 9,216-byte frame leaves the pool with nothing in sight, and a schedule of 64-byte frames
   // every 1,000 words (2,560 ns) then starts. No window of it fits the frame, which must be
-  // flushed within two periods after the first frame of the schedule. The largest window then
-  // gives the periods and lengths at which the admission and the flush are checked at their
-  // boundaries, D + 14 and D + 8 against the window maximum, each from both sides.
+  // flushed once the window maximum has learnt the schedule, one period after its first window,
+  // and within two periods after its first frame. The largest window then gives the period and
+  // length at which admission and flush are checked at their boundary, D + 2 against the window
+  // maximum, from both sides.
   task automatic window_max_case();
     int largest;
     int first_index;
     int flush_limit;
-    int admit_period = 0;
-    int admit_len = 0;
-    int flush_period = 0;
-    int flush_len = 0;
+    int learned;
+    int boundary_period = 0;
+    int boundary_len = 0;
     int waiting;
     wait_wire_idle();
     pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
@@ -1424,11 +1504,16 @@ module tb;
     settle_periodic(1000, 0, 12, -1, largest);
     flush_limit = tt_start_word[first_index] + 2 * period_cycles(2560) + 20;
     while (flushed_frames[5] == 0 && cycle < flush_limit + 100) @(posedge clk);
-    $display("window maximum: 9,216-byte frame flushed in word %0d, limit %0d (two periods after the first frame)",
-             last_flush_word, flush_limit);
+    learned = tt_free_word[first_index] + period_cycles(2560);
+    $display("window maximum: 9,216-byte frame flushed in word %0d, learnt in word %0d, limit %0d (two periods after the first frame)",
+             last_flush_word, learned, flush_limit);
     if (flushed_frames[5] != 1 || last_flush_word > flush_limit || started_frames[5] != 0 ||
-        dur_of(9216) + 8 <= largest) begin
+        dur_of(9216) + 2 <= largest) begin
       $error("a frame that fits no window of the schedule was not flushed within two periods");
+      errors++;
+    end
+    if (last_flush_word < learned) begin
+      $error("a frame was flushed while the window maximum was learning");
       errors++;
     end
     waiting = jobs_of(5);
@@ -1443,28 +1528,158 @@ module tb;
     end
 
     // windows shorter by 64 ns for each 25 words taken off the period
-    for (int step = 0; step < 30; step++) begin
-      if (admit_len == 0 && len_for_dur(largest - 64 * step - 13) != 0) begin
-        admit_period = 1000 - 25 * step;
-        admit_len = len_for_dur(largest - 64 * step - 13);
-      end
-      if (flush_len == 0 && len_for_dur(largest - 64 * step - 7) != 0) begin
-        flush_period = 1000 - 25 * step;
-        flush_len = len_for_dur(largest - 64 * step - 7);
+    for (int step = 0; step < 30 && boundary_len == 0; step++) begin
+      if (len_for_dur(largest - 64 * step - 1) != 0) begin
+        boundary_period = 1000 - 25 * step;
+        boundary_len = len_for_dur(largest - 64 * step - 1);
       end
     end
-    $display("window maximum: admission checked with %0d-byte frames every %0d words, flush with %0d-byte frames every %0d words",
-             admit_len, admit_period, flush_len, flush_period);
-    if (admit_len == 0 || flush_len == 0) begin
-      $error("window maximum: no length meets the boundaries");
+    $display("window maximum: boundary checked with %0d-byte frames every %0d words",
+             boundary_len, boundary_period);
+    if (boundary_len == 0) begin
+      $error("window maximum: no length meets the boundary");
       errors++;
     end else begin
-      admit_pair(admit_period, admit_len);
-      flush_pair(flush_period, flush_len);
+      fit_boundary(boundary_period, boundary_len);
+    end
+  endtask
+
+  // A time step under a schedule of 64-byte frames every 1,000 words, two words after one of them
+  // starts. While the step holds the calendar, which shows only a bound a lookahead ahead, no
+  // window is sampled, not even that of the frame on the wire, so the window maximum must not
+  // rise until the first time-triggered frame after the step starts. A slot of 8,400-byte frames
+  // (D = 2,701 ns, B + D + 14 = 4,109 ns) fits no window of the schedule, nor the bound of the
+  // hold after its build, so it is never admitted. The schedule starts again a little less than a
+  // lookahead after the hold, and the window maximum must take its windows again.
+  task automatic step_hold_case();
+    int largest;
+    int admits_before;
+    int held;
+    int at_step;
+    int lowest;
+    int rose = 0;
+    int restart_index;
+    int restart_first;
+    int learned;
+    int flushed_before;
+    int lookahead_words = int'(longint'(CFG.lookahead_ns) * 1000 / PS_PER_CYCLE) + 1;
+    wait_wire_idle();
+    pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
+    settle_periodic(1000, 0, 12, -1, largest);
+    admits_before = admit_seen[0][1];
+    flushed_before = flushed_frames[3];
+    pool_slot(1, 0, 4000, 20_000, 0, 0, 8400, 8400);
+    repeat (1500) @(posedge clk);
+    // the step comes while a time-triggered frame is on the wire, before its window starts
+    wait_tt_phase(2);
+    @(negedge clk);
+    step_now(50_000);
+    repeat (4) @(posedge clk);
+    at_step = int'(dut.g_port[0].u_engine.window_max);
+    held = at_step;
+    lowest = at_step;
+    for (int i = 0; i < 300; i++) begin
+      @(posedge clk);
+      if (int'(dut.g_port[0].u_engine.window_max) > held) rose++;
+      held = int'(dut.g_port[0].u_engine.window_max);
+      if (held < lowest) lowest = held;
+    end
+    restart_index = tt_list.size();
+    restart_first = ((cycle + lookahead_words - 100) / 25) * 25;
+    for (int i = 0; i < 12; i++) tt_list.push_back(tt_at(restart_first + i * 1000, 64, 0));
+    rewind_end();
+    while (!tt_start_word.exists(restart_index)) begin
+      @(posedge clk);
+      if (int'(dut.g_port[0].u_engine.window_max) > held) rose++;
+      held = int'(dut.g_port[0].u_engine.window_max);
+      if (held < lowest) lowest = held;
+    end
+    $display("step hold: window maximum %0d ns at the step, %0d at the lowest, %0d rises before the first frame after the step",
+             at_step, lowest, rose);
+    if (at_step != largest) begin
+      $error("the window maximum at the step was not the window of the schedule");
+      errors++;
+    end
+    if (rose != 0) begin
+      $error("the window maximum rose while a step held the calendar");
+      errors++;
+    end
+    repeat (period_cycles(2560) + 20) @(posedge clk);
+    learned = int'(dut.g_port[0].u_engine.window_max);
+    repeat (period_cycles(2560)) @(posedge clk);
+    $display("step hold: window maximum %0d ns one period after the first frame, %0d admitted cycles of 8,400-byte frames, %0d frames of 64 bytes flushed",
+             learned, admit_seen[0][1] - admits_before, flushed_frames[3] - flushed_before);
+    if (learned != largest) begin
+      $error("the window maximum did not take the windows of the schedule again after the step");
+      errors++;
+    end
+    if (admit_seen[0][1] != admits_before || jobs_of(1) != 2) begin
+      $error("8,400-byte frames that fit no window were admitted around a step");
+      errors++;
+    end
+    pool_slot_off(1, 0);
+    pool_slot_off(3, 0);
+    drain(1, 6000);
+    drain(3, 2000);
+    wait_tt_done();
+  endtask
+
+  // A slot of frames that never fit is disabled and at once enabled again with a stream whose
+  // requests the request stage drops. A dropped request of the new stream comes before the second
+  // old job leaves the pool, and both old jobs must still leave and be flushed.
+  task automatic reenable_dropped_case();
+    int old_stream = 206;
+    int new_stream = 233;
+    int flushed_before = stream_flushed(old_stream);
+    int off_cycle;
+    int waited = 0;
+    bit ordered;
+    stream_dropped[new_stream] = 1;
+    pool_slot_stream(5, old_stream, 0, 4000, 20_000, 0, 0, 9216, 9216);
+    while (jobs_of_stream(old_stream) != 2 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    // the bucket refills from the two long jobs, so that the new stream can ask at once
+    repeat (1000) @(posedge clk);
+    if (jobs_of_stream(old_stream) != 2 || take_words.exists(old_stream)) begin
+      $error("the slot of frames that never fit did not wait with two jobs");
+      errors++;
+    end
+    off_cycle = cycle;
+    slot_write(0, 5, B_CTRL, ctrl_word(0, 0, new_stream));
+    pool_slot_stream(5, new_stream, 0, 64, 2000, 0, 0, 64, 64);
+    while (jobs_of_stream(old_stream) != 0 && cycle < off_cycle + 6000) @(posedge clk);
+    ordered = take_words.exists(old_stream) && take_words[old_stream].size() == 2 &&
+        drop_words.exists(new_stream) && drop_words[new_stream][0] < take_words[old_stream][1];
+    $display("slot enabled again with a dropped stream: %0d old jobs left the pool, %0d flushed, %0d started, %0d requests dropped, first drop %0s the second old job left",
+             take_words.exists(old_stream) ? take_words[old_stream].size() : 0,
+             stream_flushed(old_stream) - flushed_before, stream_started(old_stream),
+             drop_words.exists(new_stream) ? drop_words[new_stream].size() : 0,
+             ordered ? "before" : "not before");
+    if (!ordered) begin
+      $error("no request of the new stream was dropped before the second old job left");
+      errors++;
+    end
+    if (jobs_of_stream(old_stream) != 0 || stream_flushed(old_stream) - flushed_before != 2 ||
+        stream_started(old_stream) != 0) begin
+      $error("old jobs of a slot enabled again were held back by dropped requests of its new stream");
+      errors++;
+    end
+    pool_slot_off(5, 0);
+  endtask
+
+  task automatic samples_end();
+    $display("window samples: %0d checked, %0d wrong, %0d dropped by a step; %0d cycles run",
+             samples_checked, samples_wrong, samples_cancelled, cycle);
+    if (samples_checked == 0) begin
+      $error("no window sample checked");
+      errors++;
     end
   endtask
 
   task automatic pool_hold_end();
+    samples_end();
     if (tt_late != 0) begin
       $error("%0d time-triggered frames left after their word", tt_late);
       errors++;
@@ -1505,6 +1720,7 @@ module tb;
 `ifdef BG_REENABLE_HOLD_ALONE
     pool_mode = 1;
     reenable_case();
+    reenable_dropped_case();
     pool_hold_end();
 `endif
 
@@ -1848,6 +2064,7 @@ module tb;
     source_0 = 32'h2545_F491;
     admit_bound_case();
     window_max_case();
+    step_hold_case();
 
     // A slot whose 9,216-byte frames never fit between time-triggered frames 2,500 ns apart
     // (2,963 ns by the guard band) is never admitted, and a slot of 64-byte frames beside it keeps
@@ -1978,6 +2195,7 @@ module tb;
       $error("%0d time-triggered frames left after their word", tt_late);
       errors++;
     end
+    samples_end();
     $display("guard band picks checked %0d, calendar alone %0d", pick_checks, pick_later_only);
     if (pick_checks == 0 || pick_later_only == 0) begin
       $error("guard band pick checks not reached");
