@@ -357,7 +357,9 @@ module stg_bg_admit #(
 
   // Window maximum over the current and the previous period. After the calendar cycle changes it
   // starts again from nothing, and its first period starts with the first sample, so it is still
-  // learning until that period ends. With no time-triggered frame in sight every frame fits.
+  // learning until that period ends. A step keeps the maximum but stops the period until the
+  // first sample after it, because no sample is taken while the step holds the calendar. With no
+  // time-triggered frame in sight every frame fits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       learning <= 1'b1;
@@ -378,6 +380,10 @@ module stg_bg_admit #(
         period_count_q <= '0;
         max_cur_q <= '0;
         max_prev_q <= '0;
+      end else if (step_valid) begin
+        learning <= 1'b1;
+        counting_q <= 1'b0;
+        period_count_q <= '0;
       end else if (roll) begin
         learning <= 1'b0;
         period_count_q <= '0;

@@ -1604,6 +1604,10 @@ module tb;
       $error("the window maximum rose while a step held the calendar");
       errors++;
     end
+    if (lowest != at_step) begin
+      $error("the window maximum fell to %0d ns while a step held the calendar", lowest);
+      errors++;
+    end
     repeat (period_cycles(2560) + 20) @(posedge clk);
     learned = int'(dut.g_port[0].u_engine.window_max);
     repeat (period_cycles(2560)) @(posedge clk);
@@ -1615,6 +1619,10 @@ module tb;
     end
     if (admit_seen[0][1] != admits_before || jobs_of(1) != 2) begin
       $error("8,400-byte frames that fit no window were admitted around a step");
+      errors++;
+    end
+    if (flushed_frames[3] != flushed_before) begin
+      $error("%0d frames of 64 bytes flushed around a step", flushed_frames[3] - flushed_before);
       errors++;
     end
     pool_slot_off(1, 0);
