@@ -1,20 +1,28 @@
 module stg_bg_admit #(
     parameter stg_pkg::stg_cfg_t CFG = stg_pkg::STG_CFG_FULL,
-    parameter int unsigned REST_W = 18
+    parameter int unsigned REST_W = 18,
+    parameter int unsigned WINDOW_W = 13,
+    parameter int unsigned JOBS_W = $clog2(stg_pkg::BE_SLOT_JOBS + 1)
 ) (
     input  logic                                                          clk,
     input  logic                                                          rst_n,
     input  stg_pkg::stg_time_t                                            tl,
     input  stg_pkg::stg_next_t    [stg_pkg::NEXT_SOURCES-1:0]             sources,
     input  logic                                                          step_valid,
+    input  logic                  [        stg_pkg::NS_W-1:0]             cal_cycle,
     // jobs made and jobs that leave the pool
     input  logic                                                          be_done_valid,
     input  stg_pkg::stg_be_done_t                                         be_done,
     input  logic                                                          be_take_valid,
     input  stg_pkg::stg_be_take_t                                         be_take,
-    // frame starts and the wire
+    // slots disabled or given another stream, and their requests outstanding after this cycle
+    input  logic                  [         CFG.be_slots-1:0]             retired,
+    input  logic                  [         CFG.be_slots-1:0][JOBS_W-1:0] outstanding,
+    // frame starts, flushes and the wire
     input  logic                                                          be_start,
+    input  logic                                                          be_dropped,
     input  logic                  [      stg_pkg::SLOT_W-1:0]             be_head_slot,
+    input  logic                  [       stg_pkg::LEN_W-1:0]             be_head_len,
     input  logic                                                          frame_start,
     input  logic                  [       stg_pkg::LEN_W-1:0]             frame_len,
     input  logic                                                          mac_start_ok,
@@ -22,7 +30,9 @@ module stg_bg_admit #(
     input  logic                  [         CFG.be_slots-1:0]             gap_active,
     input  logic                  [         CFG.be_slots-1:0]             gap_ready,
     input  logic                  [         CFG.be_slots-1:0][REST_W-1:0] gap_rest,
-    output logic                  [         CFG.be_slots-1:0]             be_admit
+    output logic                  [         CFG.be_slots-1:0]             be_admit,
+    output logic                  [             WINDOW_W-1:0]             window_max,
+    output logic                                                          learning
 );
 
   import stg_pkg::*;
@@ -31,18 +41,25 @@ module stg_bg_admit #(
   localparam int unsigned SOURCES = NEXT_SOURCES;
   localparam int unsigned WORDS_W = 12;
   localparam int unsigned DUR_W = 13;
-  localparam int unsigned WINDOW_W = 13;
   localparam int unsigned ROOM_W = WINDOW_W + 2;
   // the frames in flight stay within the lookahead, at most 129 of 64 bytes
   localparam int unsigned INFLIGHT_W = 8;
-  localparam int unsigned JOBS_MAX = BE_SLOT_JOBS;
-  localparam int unsigned JOBS_W = $clog2(JOBS_MAX + 1);
   localparam logic [WINDOW_W-1:0] WINDOW_MAX = '1;
   localparam logic [WINDOW_W-1:0] CAP_NS = WINDOW_W'(CFG.lookahead_ns);
   // cycles from admission to a head that can start with the lane free, besides one per 16 bytes
   localparam int unsigned BUILD_WORDS = 19;
   // the window is three words old when the pool acts on it, and the head grant keeps 6 ns
   localparam logic [WINDOW_W-1:0] ALLOW_NS = 14;
+  localparam logic [ROOM_W-1:0] QUEUE_LIMIT_NS = ROOM_W'(CFG.lookahead_ns) - ROOM_W'(ALLOW_NS);
+  // A window sample is exact, and the guard band needs less than 1 ns beyond the duration.
+  localparam logic [WINDOW_W-1:0] FIT_NS = 2;
+  // A period of the window maximum lasts 13/32 core cycles per ns of the calendar cycle, 4 %
+  // more than the word rate, so it spans a whole calendar cycle at any frequency adjustment.
+  // With no calendar running the lookahead stands for the cycle.
+  localparam int unsigned PERIOD_W = NS_W - 1;
+  localparam int unsigned SCALED_W = NS_W + 4;
+  localparam logic [PERIOD_W-1:0] IDLE_PERIOD_LAST =
+      PERIOD_W'((13 * CFG.lookahead_ns + 31) / 32 - 1);
 
   typedef struct packed {
     logic [DUR_W-1:0]   dur;
@@ -75,13 +92,18 @@ module stg_bg_admit #(
   job_t        [   SLOTS-1:0]                 job_head;
   job_t        [   SLOTS-1:0]                 job_next;
   job_t                                       job_made;
+  logic        [   SLOTS-1:0]                 head_stale;
+  logic        [   SLOTS-1:0]                 next_stale;
+  logic        [   SLOTS-1:0][    JOBS_W-1:0] old_left;
 
-  // frames that left the pool and have not started, and the frame on the wire
+  // frames that left the pool and have not started or been flushed, and the frame on the wire
   logic        [     DUR_W:0]                 queue_ns;
   logic        [   SLOTS-1:0][INFLIGHT_W-1:0] inflight;
   logic                                       started_q;
   logic                                       started_be_q;
   logic        [   LEN_W-1:0]                 started_len_q;
+  logic                                       left_q;
+  logic        [   LEN_W-1:0]                 left_len_q;
   logic        [ WORDS_W-1:0]                 wire_words;
   logic        [ WORDS_W-1:0]                 wire_words_next;
   logic        [   DUR_W-1:0]                 wire_ns_q;
@@ -94,38 +116,83 @@ module stg_bg_admit #(
   logic        [WINDOW_W-1:0]                 build_limit_q;
   logic        [WINDOW_W-1:0]                 queue_limit_q;
 
+  // window maximum
+  logic                                       armed_q;
+  logic                                       free_q;
+  logic                                       sample_valid_q;
+  logic        [WINDOW_W-1:0]                 sample_q;
+  logic        [    NS_W-1:0]                 cal_cycle_q;
+  logic                                       cycle_changed;
+  logic                                       counting_q;
+  logic        [PERIOD_W-1:0]                 period_count_q;
+  logic        [PERIOD_W-1:0]                 period_last_q;
+  logic                                       roll;
+  logic        [WINDOW_W-1:0]                 max_cur_q;
+  logic        [WINDOW_W-1:0]                 max_prev_q;
+  logic        [WINDOW_W-1:0]                 fit_limit_q;
+
   // admission
   logic        [  ROOM_W-1:0]                 ahead_ns;
+  logic signed [  ROOM_W-1:0]                 window_room;
   logic signed [  ROOM_W-1:0]                 queue_room;
   logic        [   SLOTS-1:0]                 admit_next;
   logic        [   SLOTS-1:0]                 admit_q;
 
   assign job_made = job_of(be_done.len);
 
-  // jobs in the pool, oldest first
+  // Jobs in the pool, oldest first, each with its stale mark. A write that disables a slot or
+  // gives it another stream marks the slot's jobs in the pool, and the jobs of its requests still
+  // to be made, which come first as requests are answered in order.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       jobs <= '0;
       job_head <= '0;
       job_next <= '0;
+      head_stale <= '0;
+      next_stale <= '0;
+      old_left <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        logic made;
-        logic taken;
-        made  = be_done_valid && !be_done.dropped && (be_done.slot == SLOT_W'(s));
+        logic              done;
+        logic              made;
+        logic              taken;
+        logic              made_stale;
+        logic [JOBS_W-1:0] jobs_new;
+        done = be_done_valid && (be_done.slot == SLOT_W'(s));
+        made = done && !be_done.dropped;
         taken = be_take_valid && (be_take.slot == SLOT_W'(s));
-        jobs[s] <= jobs[s] + JOBS_W'(made) - JOBS_W'(taken);
+        made_stale = retired[s] || old_left[s] != '0;
+        jobs_new = jobs[s] + JOBS_W'(made) - JOBS_W'(taken);
+        jobs[s] <= jobs_new;
         if (taken) begin
-          job_head[s] <= (made && jobs[s] == JOBS_W'(1)) ? job_made : job_next[s];
+          if (made && jobs[s] == JOBS_W'(1)) begin
+            job_head[s]   <= job_made;
+            head_stale[s] <= made_stale;
+          end else begin
+            job_head[s]   <= job_next[s];
+            head_stale[s] <= next_stale[s] || retired[s];
+          end
           if (made && jobs[s] != JOBS_W'(1)) begin
-            job_next[s] <= job_made;
+            job_next[s]   <= job_made;
+            next_stale[s] <= made_stale;
           end
         end else if (made) begin
           if (jobs[s] == '0) begin
-            job_head[s] <= job_made;
+            job_head[s]   <= job_made;
+            head_stale[s] <= made_stale;
           end else begin
-            job_next[s] <= job_made;
+            job_next[s]   <= job_made;
+            next_stale[s] <= made_stale;
+            head_stale[s] <= head_stale[s] || retired[s];
           end
+        end else if (retired[s]) begin
+          head_stale[s] <= 1'b1;
+          next_stale[s] <= 1'b1;
+        end
+        if (retired[s]) begin
+          old_left[s] <= outstanding[s] - jobs_new;
+        end else if (done && old_left[s] != '0) begin
+          old_left[s] <= old_left[s] - 1'b1;
         end
       end
     end
@@ -134,15 +201,20 @@ module stg_bg_admit #(
   // Frames on their way to the wire. Every start, time-triggered ones included, is registered
   // before it enters the accounts, which keeps the launch decision off the duration adders. A
   // background frame leaves the queue sum in that same cycle, so the sum never drops in between.
+  // A flushed background frame leaves the sum in the same way and never enters the wire count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
       started_be_q <= 1'b0;
       started_len_q <= '0;
+      left_q <= 1'b0;
+      left_len_q <= '0;
     end else begin
       started_q <= frame_start;
       started_be_q <= be_start;
       started_len_q <= frame_len;
+      left_q <= be_start || be_dropped;
+      left_len_q <= be_head_len;
     end
   end
 
@@ -165,12 +237,12 @@ module stg_bg_admit #(
     end else begin
       queue_ns <= queue_ns + (be_take_valid ? (DUR_W + 1)'(job_of(
           be_take.len
-      ).dur) : '0) - (started_be_q ? (DUR_W + 1)'(job_of(
-          started_len_q
+      ).dur) : '0) - (left_q ? (DUR_W + 1)'(job_of(
+          left_len_q
       ).dur) : '0);
       for (int s = 0; s < SLOTS; s++) begin
         inflight[s] <= inflight[s] + INFLIGHT_W'(be_take_valid && be_take.slot == SLOT_W'(s)) -
-            INFLIGHT_W'(be_start && be_head_slot == SLOT_W'(s));
+            INFLIGHT_W'((be_start || be_dropped) && be_head_slot == SLOT_W'(s));
       end
       wire_words <= wire_words_next;
       wire_ns_q  <= words_ns(wire_words_next);
@@ -240,20 +312,118 @@ module stg_bg_admit #(
     end
   end
 
-  // admission
-  assign ahead_ns   = ROOM_W'(queue_ns) + ROOM_W'(wire_ns_q);
-  assign queue_room = $signed(ROOM_W'(queue_limit_q)) - $signed(ahead_ns);
+  // Window samples. After each start that is not background, the first word the wire allows a
+  // start is marked, and the window of that word is taken in the next cycle, when the registered
+  // window shows it. The word after the start never allows one, so the frame's own start is
+  // never taken. A step drops a sample still to come, since its window would mix the time lines.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+      free_q <= 1'b0;
+      sample_valid_q <= 1'b0;
+      sample_q <= '0;
+    end else begin
+      armed_q <= !step_valid && ((started_q && !started_be_q) || (armed_q && !mac_start_ok));
+      free_q <= armed_q && mac_start_ok && !step_valid;
+      sample_valid_q <= free_q;
+      if (free_q) begin
+        sample_q <= window;
+      end
+    end
+  end
+
+  // period of the window maximum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_cycle_q   <= '0;
+      period_last_q <= IDLE_PERIOD_LAST;
+    end else begin
+      cal_cycle_q <= cal_cycle;
+      if (cal_cycle == '0) begin
+        period_last_q <= IDLE_PERIOD_LAST;
+      end else begin
+        logic [SCALED_W-1:0] scaled;
+        scaled = (SCALED_W'(cal_cycle) << 3) + (SCALED_W'(cal_cycle) << 2) +
+            SCALED_W'(cal_cycle) - SCALED_W'(1);
+        period_last_q <= PERIOD_W'(scaled >> 5);
+      end
+    end
+  end
+
+  assign cycle_changed = cal_cycle != cal_cycle_q;
+
+  // a period that shrinks below the count already reached ends at once
+  assign roll = counting_q && period_count_q >= period_last_q;
+
+  // Window maximum over the current and the previous period. After the calendar cycle changes it
+  // starts again from nothing, and its first period starts with the first sample, so it is still
+  // learning until that period ends. A step keeps the maximum but stops the period until the
+  // first sample after it, because no sample is taken while the step holds the calendar. With no
+  // time-triggered frame in sight every frame fits.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      learning <= 1'b1;
+      counting_q <= 1'b0;
+      period_count_q <= '0;
+      max_cur_q <= '0;
+      max_prev_q <= '0;
+      window_max <= '0;
+      fit_limit_q <= '0;
+    end else begin
+      logic [WINDOW_W-1:0] held;
+      logic [WINDOW_W-1:0] effective;
+      held = (max_cur_q > max_prev_q) ? max_cur_q : max_prev_q;
+      effective = first_valid_q ? held : WINDOW_MAX;
+      if (cycle_changed) begin
+        learning <= 1'b1;
+        counting_q <= 1'b0;
+        period_count_q <= '0;
+        max_cur_q <= '0;
+        max_prev_q <= '0;
+      end else if (step_valid) begin
+        learning <= 1'b1;
+        counting_q <= 1'b0;
+        period_count_q <= '0;
+      end else if (roll) begin
+        learning <= 1'b0;
+        period_count_q <= '0;
+        max_prev_q <= max_cur_q;
+        max_cur_q <= sample_valid_q ? sample_q : '0;
+      end else begin
+        if (counting_q) begin
+          period_count_q <= period_count_q + 1'b1;
+        end
+        if (sample_valid_q) begin
+          counting_q <= 1'b1;
+          if (sample_q > max_cur_q) begin
+            max_cur_q <= sample_q;
+          end
+        end
+      end
+      window_max  <= effective;
+      fit_limit_q <= (effective > FIT_NS) ? effective - FIT_NS : '0;
+    end
+  end
+
+  // Admission, by the window in sight after the build, by a window of the last periods, or for a
+  // stale job by the lookahead alone. A stale job that fits no window is flushed at the head.
+  assign ahead_ns    = ROOM_W'(queue_ns) + ROOM_W'(wire_ns_q);
+  assign window_room = $signed(ROOM_W'(queue_limit_q)) - $signed(ahead_ns);
+  assign queue_room  = $signed(QUEUE_LIMIT_NS) - $signed(ahead_ns);
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      logic fits;
+      logic in_sight;
+      logic in_period;
       logic gap_fits;
-      fits = (jobs[s] != '0) && (job_head[s].need <= DUR_W'(build_limit_q)) &&
+      in_sight = (job_head[s].need <= DUR_W'(build_limit_q)) &&
+          ($signed(ROOM_W'(job_head[s].dur)) <= window_room);
+      in_period = (head_stale[s] || job_head[s].dur <= DUR_W'(fit_limit_q)) &&
           ($signed(ROOM_W'(job_head[s].dur)) <= queue_room);
       gap_fits = !gap_active[s] ||
           (gap_ready[s] && inflight[s] == '0 && $signed(gap_rest[s]) <=
            $signed({(REST_W - WORDS_W - 3)'(0), job_head[s].build, 3'b000}));
-      admit_next[s] = fits && gap_fits;
+      admit_next[s] = (jobs[s] != '0) && (in_sight || in_period) && gap_fits;
     end
   end
 
@@ -281,7 +451,7 @@ module stg_bg_admit #(
 
   made_jobs_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    be_done_valid && !be_done.dropped |-> 32'(jobs[be_done.slot]) < JOBS_MAX ||
+    be_done_valid && !be_done.dropped |-> 32'(jobs[be_done.slot]) < BE_SLOT_JOBS ||
         (be_take_valid && be_take.slot == be_done.slot))
   else $error("stg_bg_admit: slot %0d has more than two jobs in the pool", be_done.slot);
 
@@ -292,14 +462,84 @@ module stg_bg_admit #(
   ).dur))
   else $error("stg_bg_admit: start of a slot %0d frame that did not leave the pool", be_head_slot);
 
+  flush_of_taken_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_dropped |-> !be_start && inflight[be_head_slot] != '0 &&
+        queue_ns >= (DUR_W + 1)'(job_of(
+      be_head_len
+  ).dur))
+  else $error("stg_bg_admit: flush of a slot %0d frame that did not leave the pool", be_head_slot);
+
   queue_within_window :
   assert property (@(posedge clk) disable iff (!rst_n) queue_ns <= (DUR_W + 1)'(WINDOW_MAX))
   else $error("stg_bg_admit: %0d ns of frames admitted", queue_ns);
+
+  period_within_length :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 period_count_q <= $past(period_last_q))
+  else $error("stg_bg_admit: period count %0d past its length", period_count_q);
+
+  period_waits_for_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) !counting_q |-> period_count_q == '0 &&
+      learning)
+  else $error("stg_bg_admit: period counted before the first window sample");
+
+  // values of the cycle before
+  logic [WINDOW_W-1:0]             sample_last_q;
+  logic [WINDOW_W-1:0]             max_cur_last_q;
+  logic [   SLOTS-1:0][JOBS_W-1:0] outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_last_q  <= '0;
+      max_cur_last_q <= '0;
+      outstanding_q  <= '0;
+    end else begin
+      sample_last_q  <= sample_q;
+      max_cur_last_q <= max_cur_q;
+      outstanding_q  <= outstanding;
+    end
+  end
+
+  sample_within_maximum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sample_valid_q && !cycle_changed |=> max_cur_q >= sample_last_q)
+  else $error("stg_bg_admit: window sample %0d above the maximum %0d", sample_last_q, max_cur_q);
+
+  // no step window and no window of a background frame ever raises the maximum
+  maximum_held_without_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !sample_valid_q |=> max_cur_q <= max_cur_last_q)
+  else $error("stg_bg_admit: window maximum rose to %0d with no sample", max_cur_q);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     inflight_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) inflight[s] != '1)
     else $error("stg_bg_admit: slot %0d has too many frames in flight", s);
+
+    // the requests still to be made and the jobs in the pool are all outstanding
+    old_within_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(old_left[s]) + 32'(jobs[s]) <= 32'(outstanding_q[s]))
+    else $error("stg_bg_admit: slot %0d marks %0d requests still to be made", s, old_left[s]);
+
+    // the window in sight is two words older than the admission's limits
+    admitted_by_rule :
+    assert property (@(posedge clk) disable iff (!rst_n) be_admit[s] |-> $past(
+        head_stale[s]
+    ) || $past(
+        32'(job_head[s].dur) + 32'(FIT_NS) <= 32'(window_max)
+    ) || 32'($past(
+        job_head[s].need
+    )) + 32'(ALLOW_NS) <= 32'($past(
+        window, 2
+    )))
+    else $error("stg_bg_admit: slot %0d admitted a job that fits no window", s);
+
+    admitted_within_lookahead :
+    assert property (@(posedge clk) disable iff (!rst_n) be_admit[s] |-> $past(
+        32'(queue_ns) + 32'(wire_ns_q) + 32'(job_head[s].dur) + 32'(ALLOW_NS) <= CFG.lookahead_ns
+    ))
+    else $error("stg_bg_admit: slot %0d admitted a job past the lookahead", s);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

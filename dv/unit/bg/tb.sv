@@ -18,7 +18,7 @@ module tb;
       replay_burst: 16
   };
   localparam int unsigned P = CFG.ports;
-  localparam int unsigned WATCHDOG = 2_300_000;
+  localparam int unsigned WATCHDOG = 2_600_000;
   localparam longint PS_PER_CYCLE = 2560;
   localparam longint START_NS = 64'd41_999_000_000;
   localparam int unsigned RATE_CYCLES = 200_000;
@@ -43,6 +43,10 @@ module tb;
   logic [P-1:0][SLOT_W-1:0] be_head_slot = '0;
   logic [P-1:0] mac_start_ok;
   logic [P-1:0] be_grant;
+  logic [P-1:0] be_drop;
+  logic [P-1:0] be_dropped;
+  logic [P-1:0][NS_W-1:0] cal_cycle;
+  logic [NS_W-1:0] cal_cycle_0 = '0;
   logic [P-1:0] be_start;
   logic [P-1:0] frame_start;
   logic [P-1:0][LEN_W-1:0] frame_len;
@@ -81,8 +85,11 @@ module tb;
     .be_head_slot(be_head_slot),
     .mac_start_ok(mac_start_ok),
     .step_valid(bg_step.valid),
+    .cal_cycle(cal_cycle),
     .be_grant(be_grant),
+    .be_drop(be_drop),
     .be_start(be_start),
+    .be_dropped(be_dropped),
     .frame_start(frame_start),
     .frame_len(frame_len),
     .be_admit(be_admit),
@@ -118,8 +125,9 @@ module tb;
     .launch_evt(launch_evt)
   );
 
-  // port 1 stands for a port whose wire is always free
+  // port 1 stands for a port whose wire is always free and runs no calendar
   assign mac_start_ok[1] = 1'b1;
+  assign cal_cycle = {NS_W'(0), cal_cycle_0};
 
   always #2 clk = ~clk;
   initial #1 rst_n = 1'b0;
@@ -155,7 +163,16 @@ module tb;
                       dut.g_port[0].u_engine.u_admit.wire_words,
                       dut.g_port[0].u_engine.u_admit.wire_ns_q,
                       dut.g_port[0].u_engine.u_admit.first_valid_q,
-                      dut.g_port[0].u_engine.u_admit.admit_q});
+                      dut.g_port[0].u_engine.u_admit.admit_q,
+                      dut.g_port[0].u_engine.u_admit.window_max,
+                      dut.g_port[0].u_engine.u_admit.max_prev_q,
+                      dut.g_port[0].u_engine.u_admit.period_count_q,
+                      dut.g_port[0].u_engine.u_admit.learning,
+                      dut.g_port[0].u_engine.u_admit.armed_q,
+                      dut.g_port[0].u_engine.u_admit.sample_valid_q,
+                      dut.g_port[0].u_engine.u_admit.head_stale,
+                      dut.g_port[0].u_engine.u_admit.old_left,
+                      dut.g_port[0].u_engine.too_long_q});
       default: return 256'({dut.g_port[1].u_engine.u_admit.jobs,
                             dut.g_port[1].u_engine.u_admit.queue_ns,
                             dut.g_port[1].u_engine.u_admit.inflight,
@@ -163,7 +180,16 @@ module tb;
                             dut.g_port[1].u_engine.u_admit.wire_words,
                             dut.g_port[1].u_engine.u_admit.wire_ns_q,
                             dut.g_port[1].u_engine.u_admit.first_valid_q,
-                            dut.g_port[1].u_engine.u_admit.admit_q});
+                            dut.g_port[1].u_engine.u_admit.admit_q,
+                            dut.g_port[1].u_engine.u_admit.window_max,
+                            dut.g_port[1].u_engine.u_admit.max_prev_q,
+                            dut.g_port[1].u_engine.u_admit.period_count_q,
+                            dut.g_port[1].u_engine.u_admit.learning,
+                            dut.g_port[1].u_engine.u_admit.armed_q,
+                            dut.g_port[1].u_engine.u_admit.sample_valid_q,
+                            dut.g_port[1].u_engine.u_admit.head_stale,
+                            dut.g_port[1].u_engine.u_admit.old_left,
+                            dut.g_port[1].u_engine.too_long_q});
     endcase
   endfunction
 
@@ -440,6 +466,13 @@ module tb;
   assign be_start[0] = be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !tt_due_q;
   assign be_start[1] = start_1;
 
+  // The stage flushes the head on request when its event queue has room, which it has in most
+  // cycles, and not while its step sequence runs. Port 1 shows no head, so it never flushes.
+  logic flush_ready_0 = 1'b1;
+  bit rewinding = 0;
+  assign be_dropped[0] = be_drop[0] && flush_ready_0 && !be_start[0] && !rewinding;
+  assign be_dropped[1] = 1'b0;
+
   // every start with its length, time-triggered ones included
   logic tt_due_now = 1'b0;
   logic [LEN_W-1:0] tt_len_now = '0;
@@ -450,7 +483,6 @@ module tb;
   bit lower_bounds = 0;
   int bounds_lowered = 0;
   bit step_event = 0;
-  bit rewinding = 0;
   int be_in_rewind = 0;
   int tt_flushed = 0;
   int steps_done = 0;
@@ -490,6 +522,7 @@ module tb;
   // in the word its gap passes when the gap is longer than the build of its next frame.
   localparam int unsigned LANE_CYCLES = 8;
   int waiting_0[$];
+  int waiting_stream_0[$];
   bit pool_mode = 0;
   int slot_len_min[CFG.be_slots];
   int slot_len_max[CFG.be_slots];
@@ -499,6 +532,36 @@ module tb;
   int staged_0_at[$];
   int lane_free_at = 0;
   int started_frames[CFG.be_slots];
+  int flushed_frames[CFG.be_slots];
+  int head_stream_0 = 0;
+  int started_stream[int];
+  int flushed_stream[int];
+  int last_flush_word = -1;
+  // word in which the head frame came to the head, and that of the frame last flushed
+  int head_word_0 = 0;
+  int last_flush_head_word = -1;
+  // windows after time-triggered frames: start word, first word the wire allows, and the window
+  // from that word to the next frame
+  int tt_start_word[int];
+  int tt_free_word[int];
+  int tt_window[int];
+  int window_pending = -1;
+  // window samples due: the first free word after a time-triggered start, and the window from
+  // that word to the first bound presented in it
+  typedef struct {
+    int word;
+    int window;
+  } sample_t;
+  sample_t samples_due[$];
+  int samples_checked = 0;
+  int samples_wrong = 0;
+  int samples_cancelled = 0;
+  // the window of the free word is registered twice before it shows as a sample
+  localparam int unsigned SAMPLE_DELAY = 2;
+  // requests of these streams are dropped by the request stage of port 0
+  bit stream_dropped[int];
+  int drop_words[int][$];
+  int take_words[int][$];
   longint started_bytes[CFG.be_slots];
   int last_start[CFG.be_slots];
   int last_len[CFG.be_slots];
@@ -521,6 +584,19 @@ module tb;
     slot_gap[slot] = slot_gap_min[slot] + int'((longint'(source_0) * slot_gap_span[slot]) >> 32);
   endfunction
 
+  // window from the word time w to the first bound presented in that word, saturated at 8,191 ns
+  function automatic int presented_window(stg_time_t w);
+    stg_next_t bound[4] = '{stage_next[0], lane_next[0], strm_next[0], cal_next[0]};
+    foreach (bound[i]) begin
+      if (bound[i].valid) begin
+        automatic longint ahead = longint'(bound[i].sched.sec) * 1_000_000_000 +
+            longint'(bound[i].sched.ns) - longint'(w.sec) * 1_000_000_000 - longint'(w.ns);
+        return ahead < 0 ? 0 : ahead > 8191 ? 8191 : int'(ahead);
+      end
+    end
+    return 8191;
+  endfunction
+
   // reference draw, written from the rule: three shifts of one 32-bit word
   function automatic logic [31:0] xorshift(logic [31:0] x);
     x ^= x << 13;
@@ -541,10 +617,13 @@ module tb;
       tt_due_now <= 1'b0;
       direct_state = 0;
       waiting_0.delete();
+      waiting_stream_0.delete();
       pool[0].delete();
       staged_0.delete();
       staged_0_at.delete();
       lane_free_at = 0;
+      window_pending = -1;
+      samples_due.delete();
     end else begin
       // values seen now belong to the cycle just decided
       automatic int decided = cycle - 1;
@@ -558,6 +637,29 @@ module tb;
       launch_valid <= 1'b0;
       word_valid <= 1'b0;
       be_done_valid[0] <= 1'b0;
+      // a step drops the sample of a window not yet reached
+      if (bg_step.valid && window_pending >= 0) begin
+        samples_cancelled++;
+        window_pending = -1;
+      end
+      if (window_pending >= 0 && mac_start_ok[0]) begin
+        tt_free_word[window_pending] = decided;
+        if (window_pending + 1 < tt_list.size()) begin
+          tt_window[window_pending] = int'(tt_list[window_pending + 1].sched_ns - word_ns(decided));
+        end
+        samples_due.push_back('{word: decided, window: presented_window(tl)});
+        window_pending = -1;
+      end
+      if (be_dropped[0]) begin
+        flushed_frames[be_head_slot[0]]++;
+        if (!flushed_stream.exists(head_stream_0)) flushed_stream[head_stream_0] = 0;
+        flushed_stream[head_stream_0]++;
+        last_flush_word = decided;
+        last_flush_head_word = head_word_0;
+        be_head_valid[0] <= 1'b0;
+        be_pause = 2;
+      end
+      flush_ready_0 <= ($urandom_range(0, 3) != 0);
       if (mac_start_ok[0]) idle_run++;
       if (words_left != 0) begin
         word_valid <= 1'b1;
@@ -579,9 +681,13 @@ module tb;
         word_valid <= 1'b1;
         word <= {$urandom, $urandom};
         words_left = (tt_list[tt_head].len - 4 + 7) / 8 - 1;
+        tt_start_word[tt_head] = decided;
+        window_pending = tt_head;
         tt_head++;
         tt_sent++;
         idle_run = 0;
+        // a direct head already made goes on, so that its take lasts one cycle
+        if (direct_state != 0) direct_head();
       end else if (!tt_due && be_head_valid[0] && mac_start_ok[0] && be_grant[0]) begin
         launch_valid <= 1'b1;
         launch <= '0;
@@ -640,6 +746,8 @@ module tb;
           draw_0(slot);
         end
         started_frames[be_head_slot[0]]++;
+        if (!started_stream.exists(head_stream_0)) started_stream[head_stream_0] = 0;
+        started_stream[head_stream_0]++;
         started_bytes[be_head_slot[0]] += be_head_len[0];
         last_start[be_head_slot[0]] = decided;
         last_len[be_head_slot[0]] = int'(be_head_len[0]);
@@ -652,6 +760,8 @@ module tb;
           be_head_valid[0] <= 1'b1;
           be_head_len[0] <= LEN_W'(staged_0[0].len);
           be_head_slot[0] <= SLOT_W'(staged_0[0].slot);
+          head_stream_0 = staged_0[0].stream;
+          head_word_0 = cycle;
           void'(staged_0.pop_front());
           void'(staged_0_at.pop_front());
         end
@@ -671,6 +781,38 @@ module tb;
     end
   end
 
+  // Every window sample of port 0 must be one that is due, with the window due, and a fixed
+  // number of words after its free word.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int decided = cycle - 1;
+      while (samples_due.size() != 0 && samples_due[0].word + SAMPLE_DELAY < decided) begin
+        $error("no window sample for the free word %0d", samples_due[0].word);
+        void'(samples_due.pop_front());
+        samples_wrong++;
+        errors++;
+      end
+      if (dut.g_port[0].u_engine.u_admit.sample_valid_q) begin
+        if (samples_due.size() == 0) begin
+          $error("window sample of %0d ns in word %0d with no free word after a time-triggered start",
+                 dut.g_port[0].u_engine.u_admit.sample_q, decided);
+          samples_wrong++;
+          errors++;
+        end else begin
+          automatic sample_t due = samples_due.pop_front();
+          if (decided - due.word != SAMPLE_DELAY ||
+              int'(dut.g_port[0].u_engine.u_admit.sample_q) != due.window) begin
+            $error("window sample of %0d ns in word %0d, %0d ns due from free word %0d",
+                   dut.g_port[0].u_engine.u_admit.sample_q, decided, due.window, due.word);
+            samples_wrong++;
+            errors++;
+          end
+          samples_checked++;
+        end
+      end
+    end
+  end
+
   // head frame of be_slot on demand: job made, then taken, then at the head
   task automatic direct_head();
     case (direct_state)
@@ -680,6 +822,7 @@ module tb;
             direct_job = '{slot: be_slot, len: be_len_next != 0 ? be_len_next : random_len(),
                            stream: 200 + be_slot};
             waiting_0.delete(i);
+            waiting_stream_0.delete(i);
             be_done_valid[0] <= 1'b1;
             be_done[0] <= '{slot: SLOT_W'(be_slot), len: LEN_W'(direct_job.len), dropped: 1'b0};
             direct_state = 1;
@@ -699,6 +842,8 @@ module tb;
         be_head_valid[0] <= 1'b1;
         be_head_len[0] <= LEN_W'(direct_job.len);
         be_head_slot[0] <= SLOT_W'(direct_job.slot);
+        head_stream_0 = direct_job.stream;
+        head_word_0 = cycle;
         direct_state = 0;
       end
     endcase
@@ -708,16 +853,24 @@ module tb;
     pool_job_t job;
     pool_job_t taken;
     bit took;
-    if (be_req_valid[0] && be_req_ready[0]) waiting_0.push_back(int'(be_req[0].slot));
+    if (be_req_valid[0] && be_req_ready[0]) begin
+      waiting_0.push_back(int'(be_req[0].slot));
+      waiting_stream_0.push_back(int'(be_req[0].stream));
+    end
     be_req_ready[0] <= 1'b1;
     if (pool_mode) begin
       if (waiting_0.size() != 0) begin
         job.slot = waiting_0.pop_front();
         job.len = $urandom_range(slot_len_min[job.slot], slot_len_max[job.slot]);
-        job.stream = 200 + job.slot;
+        job.stream = waiting_stream_0.pop_front();
         be_done_valid[0] <= 1'b1;
-        be_done[0] <= '{slot: SLOT_W'(job.slot), len: LEN_W'(job.len), dropped: 1'b0};
-        pool[0].push_back(job);
+        if (stream_dropped.exists(job.stream)) begin
+          be_done[0] <= '{slot: SLOT_W'(job.slot), len: LEN_W'(64), dropped: 1'b1};
+          drop_words[job.stream].push_back(cycle);
+        end else begin
+          be_done[0] <= '{slot: SLOT_W'(job.slot), len: LEN_W'(job.len), dropped: 1'b0};
+          pool[0].push_back(job);
+        end
       end
       pool_step(0, taken, took);
       if (took && slot_gap_active[taken.slot]) begin
@@ -732,6 +885,7 @@ module tb;
         end
       end
       if (took) begin
+        take_words[taken.stream].push_back(cycle);
         staged_0.push_back(taken);
         staged_0_at.push_back(cycle + LANE_CYCLES + (taken.len + 15) / 16);
         lane_free_at = cycle + (taken.len + 15) / 16;
@@ -744,7 +898,13 @@ module tb;
   // draw. frame lengths are chosen from [len_min, len_max].
   task automatic pool_slot(int slot, bit gap_mode, int rate, int depth, int gap_min_bytes,
                            int gap_max_bytes, int len_min, int len_max);
-    slot_write(0, slot, B_CTRL, ctrl_word(0, gap_mode, 200 + slot));
+    pool_slot_stream(slot, 200 + slot, gap_mode, rate, depth, gap_min_bytes, gap_max_bytes,
+                     len_min, len_max);
+  endtask
+
+  task automatic pool_slot_stream(int slot, int stream, bit gap_mode, int rate, int depth,
+                                  int gap_min_bytes, int gap_max_bytes, int len_min, int len_max);
+    slot_write(0, slot, B_CTRL, ctrl_word(0, gap_mode, stream));
     slot_write(0, slot, B_RATE, rate);
     slot_write(0, slot, B_DEPTH, depth);
     slot_write(0, slot, B_GAP, {16'(gap_max_bytes), 16'(gap_min_bytes)});
@@ -753,7 +913,7 @@ module tb;
     slot_gap_min[slot] = gap_min_bytes;
     slot_gap_span[slot] = (gap_max_bytes < gap_min_bytes) ? 1 : gap_max_bytes - gap_min_bytes + 1;
     slot_counted[slot] = 0;
-    slot_write(0, slot, B_CTRL, ctrl_word(1, gap_mode, 200 + slot));
+    slot_write(0, slot, B_CTRL, ctrl_word(1, gap_mode, stream));
     slot_gap_active[slot] = gap_mode;
     if (gap_mode) draw_0(slot);
   endtask
@@ -770,6 +930,27 @@ module tb;
     for (int i = 0; i < staged_0.size(); i++) if (staged_0[i].slot == slot) count++;
     if (be_head_valid[0] && int'(be_head_slot[0]) == slot) count++;
     return count;
+  endfunction
+
+  function automatic int jobs_of_stream(int stream);
+    int count = 0;
+    for (int i = 0; i < pool[0].size(); i++) if (pool[0][i].stream == stream) count++;
+    for (int i = 0; i < staged_0.size(); i++) if (staged_0[i].stream == stream) count++;
+    if (be_head_valid[0] && head_stream_0 == stream) count++;
+    return count;
+  endfunction
+
+  function automatic int stream_started(int stream);
+    return started_stream.exists(stream) ? started_stream[stream] : 0;
+  endfunction
+
+  function automatic int stream_flushed(int stream);
+    return flushed_stream.exists(stream) ? flushed_stream[stream] : 0;
+  endfunction
+
+  // period of the window maximum in core cycles, for a calendar cycle in ns or none
+  function automatic int period_cycles(int cycle_ns);
+    return cycle_ns == 0 ? (13 * CFG.lookahead_ns + 31) / 32 : (13 * cycle_ns + 31) / 32;
   endfunction
 
   // the frames of a disabled slot leave within the limit
@@ -865,6 +1046,12 @@ module tb;
       @(negedge clk);
       steady = be_head_valid[0] ? steady + 1 : 0;
     end
+    step_now(amount);
+    repeat (rewind_words) @(posedge clk);
+  endtask
+
+  // called at a falling edge; the next word is the event word
+  task automatic step_now(longint amount);
     step_offset += amount;
     tt_flushed += tt_list.size() - tt_head;
     tt_head = tt_list.size();
@@ -873,7 +1060,6 @@ module tb;
     step_event = 1;
     rewinding = 1;
     steps_done++;
-    repeat (rewind_words) @(posedge clk);
   endtask
 
   task automatic rewind_end();
@@ -887,17 +1073,20 @@ module tb;
     while (be_head_valid[0] || idle_run < 30) @(posedge clk);
   endtask
 
+  // the calendar stops once its frames have left
   task automatic wait_tt_done();
     while (tt_head < tt_list.size()) @(posedge clk);
     repeat (60) @(posedge clk);
+    cal_cycle_0 = '0;
   endtask
 
   task automatic wait_take(int slot);
     do @(negedge clk); while (!(be_take_valid[0] && int'(be_take[0].slot) == slot));
   endtask
 
-  // time-triggered frames of 64 bytes every 2,500 ns from a word on
+  // time-triggered frames of 64 bytes every 2,500 ns from a word on, from a calendar of that cycle
   task automatic tt_every_2500(int first, int frames);
+    cal_cycle_0 = 2500;
     for (int i = 0; i < frames; i++) begin
       tt_list.push_back(tt_at(first + int'(longint'(i) * 2_500_000 / PS_PER_CYCLE), 64, 0));
     end
@@ -915,6 +1104,7 @@ module tb;
     for (int i = 0; i < 30; i++) begin
       tt_list.push_back(tt_at(first + int'(longint'(i) * 5_800_000 / PS_PER_CYCLE), 9216, 0));
     end
+    cal_cycle_0 = 5800;
     pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
     repeat (4000) @(posedge clk);
     frames_before = started_frames[3];
@@ -928,11 +1118,15 @@ module tb;
     jumbo_before = started_frames[5];
     tt_before = tt_sent;
     repeat (measured) @(posedge clk);
-    $display("long time-triggered frames, slot 5 beside: slot 3 %0d frames, slot 5 %0d, %0d time-triggered, head slot %0d length %0d",
+    $display("long time-triggered frames, slot 5 beside: slot 3 %0d frames, slot 5 %0d started and %0d flushed, %0d time-triggered",
              started_frames[3] - frames_before, started_frames[5] - jumbo_before,
-             tt_sent - tt_before, be_head_slot[0], be_head_len[0]);
+             flushed_frames[5], tt_sent - tt_before);
     if (started_frames[3] - frames_before < 20) begin
       $error("a frame admitted during a long time-triggered frame held back the slot beside it");
+      errors++;
+    end
+    if (admit_seen[0][5] != 0 || flushed_frames[5] != 0) begin
+      $error("slot 5 admitted frames that fit no window");
       errors++;
     end
     pool_slot_off(3, 0);
@@ -944,27 +1138,57 @@ module tb;
 
   // A 9,216-byte frame leaves the pool with no time-triggered frame in sight, and a calendar
   // then shows its first frame 4,100 ns after the take, with one every 2,500 ns after it. The
-  // frame cannot end before that first frame, and no later window fits it, so the slot of
-  // 64-byte frames beside it must still keep its rate.
+  // frame cannot end before that first frame, and no later window fits it. The window maximum
+  // learns the new calendar for one period from the first window after that frame, so the frame
+  // waits at the head until then and is flushed within two periods. The slot of 64-byte frames
+  // beside it keeps its rate, and the later 9,216-byte jobs stay in the pool.
   task automatic late_calendar_case();
     int measured = 12_000;
     int want = measured / 64;
     int frames_before;
-    int jumbo_before;
+    int first_tt;
+    int learned;
+    int flush_limit;
+    int tt_first_index;
     pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
     repeat (2000) @(posedge clk);
     pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
     wait_take(5);
+    tt_first_index = tt_list.size();
     tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 45);
-    repeat (2000) @(posedge clk);
+    while (!tt_start_word.exists(tt_first_index)) @(posedge clk);
+    first_tt = tt_start_word[tt_first_index];
+    flush_limit = first_tt + 2 * period_cycles(2500) + 20;
+    while (flushed_frames[5] == 0 && cycle < flush_limit + 100) @(posedge clk);
+    learned = tt_free_word.exists(tt_first_index) ?
+        tt_free_word[tt_first_index] + period_cycles(2500) : flush_limit;
+    $display("calendar after the take: first time-triggered frame in word %0d, window maximum learnt in word %0d, slot 5 frame at the head from word %0d, flushed in word %0d (limit %0d), %0d started",
+             first_tt, learned, last_flush_head_word, last_flush_word, flush_limit,
+             started_frames[5]);
+    if (flushed_frames[5] != 0 && last_flush_head_word >= first_tt) begin
+      $error("the 9,216-byte frame was not at the head when the calendar's first frame started");
+      errors++;
+    end
+    if (flushed_frames[5] != 1 || last_flush_word > flush_limit || started_frames[5] != 0) begin
+      $error("the 9,216-byte frame taken before the calendar was not flushed within two periods");
+      errors++;
+    end
+    if (last_flush_word < learned) begin
+      $error("the 9,216-byte frame was flushed while the window maximum was learning");
+      errors++;
+    end
+    repeat (500) @(posedge clk);
     frames_before = started_frames[3];
-    jumbo_before = started_frames[5];
     repeat (measured) @(posedge clk);
-    $display("calendar after the take: slot 3 started %0d frames in %0d cycles (rate %0d), slot 5 %0d, head slot %0d length %0d",
-             started_frames[3] - frames_before, measured, want, started_frames[5] - jumbo_before,
-             be_head_slot[0], be_head_len[0]);
+    $display("calendar after the take: slot 3 started %0d frames in %0d cycles (rate %0d), slot 5 %0d admitted cycles, %0d started, %0d flushed, %0d jobs waiting",
+             started_frames[3] - frames_before, measured, want, admit_seen[0][5], started_frames[5],
+             flushed_frames[5], jobs_of(5));
     if (started_frames[3] - frames_before < want * 9 / 10) begin
       $error("a frame taken before the calendar appeared held back the slot beside it");
+      errors++;
+    end
+    if (flushed_frames[5] != 1 || started_frames[5] != 0 || jobs_of(5) == 0) begin
+      $error("slot 5 sent or flushed frames that fit no window, or none waited");
       errors++;
     end
     pool_slot_off(3, 0);
@@ -974,55 +1198,103 @@ module tb;
     drain(5, 20_000);
   endtask
 
-  // A slot whose frames never fit is disabled and then enabled again with a stream of short
-  // frames, which it must send at its rate.
+  // A slot whose frames never fit waits 15 us, is disabled, and is enabled again 3 us later with
+  // another stream of 64-byte frames. Its old jobs are stale, leave the pool and are flushed at
+  // the head, and the new stream is sent at its rate.
   task automatic reenable_case();
     int measured = 12_000;
     int want = measured / 64;
+    int old_stream = 205;
+    int new_stream = 231;
     int frames_before;
+    int other_before;
+    int off_cycle;
+    int cleared_cycle;
+    int tt_first_index = tt_list.size();
     tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 80);
+    pool_slot(2, 0, 64, 2000, 0, 0, 64, 64);
+    while (!tt_start_word.exists(tt_first_index)) @(posedge clk);
+    repeat (2 * period_cycles(2500) + 20) @(posedge clk);
     pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
-    repeat (1000) @(posedge clk);
-    pool_slot_off(5, 0);
-    pool_slot(5, 0, 64, 2000, 0, 0, 64, 64);
-    repeat (2000) @(posedge clk);
-    frames_before = started_frames[5];
-    repeat (measured) @(posedge clk);
-    $display("slot enabled again after frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs of it in the pool",
-             started_frames[5] - frames_before, measured, want, jobs_of(5));
-    if (started_frames[5] - frames_before < want * 9 / 10) begin
-      $error("a slot enabled again after frames that never fit sent too little");
+    repeat (5860) @(posedge clk);
+    $display("slot of frames that never fit: %0d admitted cycles, %0d started, %0d jobs waiting",
+             admit_seen[0][5], started_frames[5], jobs_of(5));
+    if (admit_seen[0][5] != 0 || started_frames[5] != 0 || jobs_of(5) != 2) begin
+      $error("frames that never fit were admitted, or fewer than two waited");
       errors++;
     end
     pool_slot_off(5, 0);
+    off_cycle = cycle;
+    repeat (1170) @(posedge clk);
+    pool_slot_stream(5, new_stream, 0, 64, 2000, 0, 0, 64, 64);
+    while (jobs_of_stream(old_stream) != 0 && cycle < off_cycle + 4000) @(posedge clk);
+    cleared_cycle = cycle;
+    repeat (2000) @(posedge clk);
+    frames_before = stream_started(new_stream);
+    other_before = started_frames[2];
+    repeat (measured) @(posedge clk);
+    $display("slot enabled again with another stream: old jobs gone %0d cycles after the disable, %0d flushed and %0d started; new stream %0d frames in %0d cycles (rate %0d)",
+             cleared_cycle - off_cycle, stream_flushed(old_stream), stream_started(old_stream),
+             stream_started(new_stream) - frames_before, measured, want);
+    if (jobs_of_stream(old_stream) != 0 || stream_flushed(old_stream) != 2 ||
+        stream_started(old_stream) != 0) begin
+      $error("the old jobs of a disabled slot were not passed on and flushed");
+      errors++;
+    end
+    if (stream_started(new_stream) - frames_before < want * 9 / 10) begin
+      $error("a slot enabled again after frames that never fit sent too little");
+      errors++;
+    end
+    $display("slot 2 beside it: %0d frames in %0d cycles (rate %0d)",
+             started_frames[2] - other_before, measured, want);
+    if (started_frames[2] - other_before < want * 9 / 10) begin
+      $error("the slot beside the one enabled again lost its rate");
+      errors++;
+    end
+    pool_slot_off(2, 0);
+    pool_slot_off(5, 0);
   endtask
 
-  // Four slots leave two frames each that never fit in the pool and are then disabled. A slot
-  // enabled after that must still find a place and keep its rate.
+  // Four slots leave frames that never fit in the pool and are then disabled. Their jobs are
+  // passed on and flushed, and a slot enabled after that keeps its rate.
   task automatic full_pool_case();
     int measured = 12_000;
     int want = measured / 64;
     int frames_before;
     int never_fit;
+    int flushed;
+    int started;
+    int owed;
     int filler[4] = '{5, 0, 1, 2};
     tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 80);
     foreach (filler[i]) pool_slot(filler[i], 0, 4000, 20_000, 0, 0, 9216, 9216);
     repeat (1000) @(posedge clk);
     foreach (filler[i]) pool_slot_off(filler[i], 0);
+    // every job of the fillers is flushed, before the disable or after it
+    repeat (4) @(posedge clk);
+    owed = 0;
+    foreach (filler[i]) owed += jobs_of(filler[i]) + flushed_frames[filler[i]];
     pool_slot(4, 0, 64, 2000, 0, 0, 64, 64);
     repeat (2000) @(posedge clk);
     frames_before = started_frames[4];
     repeat (measured) @(posedge clk);
     never_fit = 0;
-    foreach (filler[i]) never_fit += jobs_of(filler[i]);
-    $display("slot enabled beside a pool of frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs in the pool, %0d of disabled slots",
-             started_frames[4] - frames_before, measured, want, pool[0].size(), never_fit);
-    if (never_fit != 8) begin
-      $error("%0d frames that never fit were held, 8 expected", never_fit);
+    flushed = 0;
+    started = 0;
+    foreach (filler[i]) begin
+      never_fit += jobs_of(filler[i]);
+      flushed += flushed_frames[filler[i]];
+      started += started_frames[filler[i]];
+    end
+    $display("slot enabled beside frames that never fit: %0d frames in %0d cycles (rate %0d), %0d jobs of disabled slots left, %0d of %0d flushed, %0d started",
+             started_frames[4] - frames_before, measured, want, never_fit, flushed, owed, started);
+    if (never_fit != 0 || flushed != owed || owed < 8 || started != 0) begin
+      $error("the frames of disabled slots were not all flushed: %0d left, %0d of %0d flushed, %0d started",
+             never_fit, flushed, owed, started);
       errors++;
     end
     if (started_frames[4] - frames_before < want * 9 / 10) begin
-      $error("a pool full of frames of disabled slots held back an enabled slot");
+      $error("frames of disabled slots held back an enabled slot");
       errors++;
     end
     pool_slot_off(4, 0);
@@ -1048,10 +1320,11 @@ module tb;
   endfunction
 
   // A 9,216-byte time-triggered frame is on the wire with nothing scheduled after it, and a slot
-  // of 9,216-byte frames waits in the pool. With no frame in sight the rule reduces to
-  // Q + D + 14 <= 4,000, and Q counts down with the rest of the frame on the wire, so the slot
-  // must admit in the first word whose previous word leaves R small enough. For these lengths
-  // Q + D + 14 reaches 4,000 exactly, so the boundary itself is checked.
+  // of 9,216-byte frames waits in the pool. With no frame in sight the window maximum stays far
+  // above D + 14, so the rule reduces to Q + D + 14 <= 4,000, and Q counts down with the rest of
+  // the frame on the wire. The slot must admit in the first word whose previous word leaves R
+  // small enough. For these lengths Q + D + 14 reaches 4,000 exactly, so the boundary itself is
+  // checked.
   task automatic admit_bound_case();
     int slot = 1;
     int len = 9216;
@@ -1094,7 +1367,327 @@ module tb;
     wait_wire_idle();
   endtask
 
+  // frame length whose guard band duration is d ns, or 0 when no length has it
+  function automatic int len_for_dur(int d);
+    for (int words = (16 * d) / 41; words <= (16 * d) / 41 + 1; words++) begin
+      if (ceil_ns(words) == d && words >= 13 && 8 * words - 34 <= LEN_MAX) return 8 * words - 34;
+    end
+    return 0;
+  endfunction
+
+  function automatic int dur_of(int len);
+    return ceil_ns((len + 34) / 8);
+  endfunction
+
+  // Time-triggered frames of 64 bytes every period words, each offset ns into its word, from a
+  // calendar of that cycle. The period is a multiple of 25 words (64 ns) and the first word a
+  // multiple of 25, so every window between two frames has the same length.
+  task automatic tt_periodic(int period, int offset, int frames, output int first_index);
+    int first = ((cycle + 400) / 25) * 25;
+    first_index = tt_list.size();
+    cal_cycle_0 = NS_W'(period * 64 / 25);
+    for (int i = 0; i < frames; i++) begin
+      automatic tt_frame_t f = tt_at(first + i * period, 64, 0);
+      f.sched_ns += offset;
+      tt_list.push_back(f);
+    end
+  endtask
+
+  // Waits until the window maximum holds only windows of the schedule, that is two periods after
+  // its first frame, and returns the largest window seen on the wire, from the first word the
+  // wire allows a start after a frame to the next frame.
+  task automatic settle_periodic(int period, int offset, int frames, int want, output int largest);
+    int first_index;
+    int smallest = 1 << 30;
+    tt_periodic(period, offset, frames, first_index);
+    while (!tt_start_word.exists(first_index)) @(posedge clk);
+    repeat (2 * period_cycles(period * 64 / 25) + 20) @(posedge clk);
+    largest = -1;
+    for (int i = first_index; i < tt_head; i++) begin
+      if (tt_window.exists(i)) begin
+        if (tt_window[i] > largest) largest = tt_window[i];
+        if (tt_window[i] < smallest) smallest = tt_window[i];
+      end
+    end
+    $display("schedule of %0d words, %0d ns into the word: windows %0d..%0d ns, %0d expected",
+             period, offset, smallest, largest, want);
+    if (largest < 0 || smallest != largest || (want >= 0 && largest != want)) begin
+      $error("window maximum: the schedule did not set up as planned");
+      errors++;
+    end
+  endtask
+
+  // returns a given number of words after the next time-triggered start
+  task automatic wait_tt_phase(int words);
+    int sent = tt_sent;
+    while (tt_sent == sent) @(posedge clk);
+    repeat (words) @(posedge clk);
+  endtask
+
+  // Jobs whose D + 2 is one above the window maximum wait in the pool, and once their slot is
+  // disabled they are stale, leave it and are flushed at the head. Jobs whose D + 2 equals the
+  // window maximum are admitted and start, and none is flushed, also once they are stale. The
+  // slot is disabled 200 words after a time-triggered start, so that its stale heads come up
+  // outside the few words after such a start in which a frame of D + 2 = M + 1 still fits.
+  task automatic fit_boundary(int period, int len);
+    int largest;
+    int admits_before;
+    int started_before;
+    int flushed_before;
+    int enabled;
+    int slot = 1;
+    for (int offset = 0; offset < 2; offset++) begin
+      settle_periodic(period, offset, 16, dur_of(len) + 1 + offset, largest);
+      admits_before = admit_seen[0][slot];
+      started_before = started_frames[slot];
+      flushed_before = flushed_frames[slot];
+      admit_word_0[slot] = -1;
+      pool_slot(slot, 0, 4000, 20_000, 0, 0, len, len);
+      enabled = cycle;
+      if (offset == 0) begin
+        repeat (3 * period_cycles(period * 64 / 25)) @(posedge clk);
+        $display("window maximum %0d ns, %0d-byte frames with D + 2 = %0d: %0d admitted cycles, %0d jobs waiting",
+                 largest, len, dur_of(len) + 2, admit_seen[0][slot] - admits_before,
+                 jobs_of(slot));
+        if (admit_seen[0][slot] != admits_before || jobs_of(slot) != 2) begin
+          $error("a job with D + 2 above the window maximum was admitted");
+          errors++;
+        end
+      end else begin
+        while (admit_word_0[slot] < 0 && cycle < enabled + 100) @(posedge clk);
+        $display("window maximum %0d ns, %0d-byte frames with D + 2 = %0d: admitted %0d cycles after the enable",
+                 largest, len, dur_of(len) + 2, admit_word_0[slot] - enabled);
+        if (admit_word_0[slot] < 0) begin
+          $error("a job with D + 2 equal to the window maximum was not admitted");
+          errors++;
+        end
+        repeat (2 * period) @(posedge clk);
+      end
+      wait_tt_phase(200);
+      pool_slot_off(slot, 0);
+      drain(slot, 6 * period);
+      $display("window maximum %0d ns, %0d-byte frames with D + 2 = %0d: %0d started, %0d flushed",
+               largest, len, dur_of(len) + 2, started_frames[slot] - started_before,
+               flushed_frames[slot] - flushed_before);
+      if (offset == 0 && (started_frames[slot] != started_before ||
+                          flushed_frames[slot] - flushed_before != 2)) begin
+        $error("stale heads with D + 2 above the window maximum were not flushed");
+        errors++;
+      end
+      if (offset == 1 && (started_frames[slot] - started_before < 2 ||
+                          flushed_frames[slot] != flushed_before)) begin
+        $error("frames with D + 2 equal to the window maximum were flushed or did not start");
+        errors++;
+      end
+      wait_tt_done();
+    end
+  endtask
+
+  // A 9,216-byte frame leaves the pool with nothing in sight, and a schedule of 64-byte frames
+  // every 1,000 words (2,560 ns) then starts. No window of it fits the frame, which must be
+  // flushed once the window maximum has learnt the schedule, one period after its first window,
+  // and within two periods after its first frame. The largest window then gives the period and
+  // length at which admission and flush are checked at their boundary, D + 2 against the window
+  // maximum, from both sides.
+  task automatic window_max_case();
+    int largest;
+    int first_index;
+    int flush_limit;
+    int learned;
+    int boundary_period = 0;
+    int boundary_len = 0;
+    int waiting;
+    wait_wire_idle();
+    pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
+    wait_take(5);
+    first_index = tt_list.size();
+    settle_periodic(1000, 0, 12, -1, largest);
+    flush_limit = tt_start_word[first_index] + 2 * period_cycles(2560) + 20;
+    while (flushed_frames[5] == 0 && cycle < flush_limit + 100) @(posedge clk);
+    learned = tt_free_word[first_index] + period_cycles(2560);
+    $display("window maximum: 9,216-byte frame flushed in word %0d, learnt in word %0d, limit %0d (two periods after the first frame)",
+             last_flush_word, learned, flush_limit);
+    if (flushed_frames[5] != 1 || last_flush_word > flush_limit || started_frames[5] != 0 ||
+        dur_of(9216) + 2 <= largest) begin
+      $error("a frame that fits no window of the schedule was not flushed within two periods");
+      errors++;
+    end
+    if (last_flush_word < learned) begin
+      $error("a frame was flushed while the window maximum was learning");
+      errors++;
+    end
+    waiting = jobs_of(5);
+    pool_slot_off(5, 0);
+    drain(5, 4000);
+    wait_tt_done();
+    $display("window maximum: %0d waiting 9,216-byte jobs, %0d flushed after the disable",
+             waiting, flushed_frames[5] - 1);
+    if (waiting == 0 || flushed_frames[5] != 1 + waiting || started_frames[5] != 0) begin
+      $error("the waiting 9,216-byte jobs were not flushed after their slot was disabled");
+      errors++;
+    end
+
+    // windows shorter by 64 ns for each 25 words taken off the period
+    for (int step = 0; step < 30 && boundary_len == 0; step++) begin
+      if (len_for_dur(largest - 64 * step - 1) != 0) begin
+        boundary_period = 1000 - 25 * step;
+        boundary_len = len_for_dur(largest - 64 * step - 1);
+      end
+    end
+    $display("window maximum: boundary checked with %0d-byte frames every %0d words",
+             boundary_len, boundary_period);
+    if (boundary_len == 0) begin
+      $error("window maximum: no length meets the boundary");
+      errors++;
+    end else begin
+      fit_boundary(boundary_period, boundary_len);
+    end
+  endtask
+
+  // A time step under a schedule of 64-byte frames every 1,000 words, two words after one of them
+  // starts. While the step holds the calendar, which shows only a bound a lookahead ahead, no
+  // window is sampled, not even that of the frame on the wire, so the window maximum must not
+  // rise until the first time-triggered frame after the step starts. A slot of 8,400-byte frames
+  // (D = 2,701 ns, B + D + 14 = 4,109 ns) fits no window of the schedule, nor the bound of the
+  // hold after its build, so it is never admitted. The schedule starts again a little less than a
+  // lookahead after the hold, and the window maximum must take its windows again.
+  task automatic step_hold_case();
+    int largest;
+    int admits_before;
+    int held;
+    int at_step;
+    int lowest;
+    int rose = 0;
+    int restart_index;
+    int restart_first;
+    int learned;
+    int flushed_before;
+    int lookahead_words = int'(longint'(CFG.lookahead_ns) * 1000 / PS_PER_CYCLE) + 1;
+    wait_wire_idle();
+    pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
+    settle_periodic(1000, 0, 12, -1, largest);
+    admits_before = admit_seen[0][1];
+    flushed_before = flushed_frames[3];
+    pool_slot(1, 0, 4000, 20_000, 0, 0, 8400, 8400);
+    repeat (1500) @(posedge clk);
+    // the step comes while a time-triggered frame is on the wire, before its window starts
+    wait_tt_phase(2);
+    @(negedge clk);
+    step_now(50_000);
+    repeat (4) @(posedge clk);
+    at_step = int'(dut.g_port[0].u_engine.window_max);
+    held = at_step;
+    lowest = at_step;
+    for (int i = 0; i < 300; i++) begin
+      @(posedge clk);
+      if (int'(dut.g_port[0].u_engine.window_max) > held) rose++;
+      held = int'(dut.g_port[0].u_engine.window_max);
+      if (held < lowest) lowest = held;
+    end
+    restart_index = tt_list.size();
+    restart_first = ((cycle + lookahead_words - 100) / 25) * 25;
+    for (int i = 0; i < 12; i++) tt_list.push_back(tt_at(restart_first + i * 1000, 64, 0));
+    rewind_end();
+    while (!tt_start_word.exists(restart_index)) begin
+      @(posedge clk);
+      if (int'(dut.g_port[0].u_engine.window_max) > held) rose++;
+      held = int'(dut.g_port[0].u_engine.window_max);
+      if (held < lowest) lowest = held;
+    end
+    $display("step hold: window maximum %0d ns at the step, %0d at the lowest, %0d rises before the first frame after the step",
+             at_step, lowest, rose);
+    if (at_step != largest) begin
+      $error("the window maximum at the step was not the window of the schedule");
+      errors++;
+    end
+    if (rose != 0) begin
+      $error("the window maximum rose while a step held the calendar");
+      errors++;
+    end
+    if (lowest != at_step) begin
+      $error("the window maximum fell to %0d ns while a step held the calendar", lowest);
+      errors++;
+    end
+    repeat (period_cycles(2560) + 20) @(posedge clk);
+    learned = int'(dut.g_port[0].u_engine.window_max);
+    repeat (period_cycles(2560)) @(posedge clk);
+    $display("step hold: window maximum %0d ns one period after the first frame, %0d admitted cycles of 8,400-byte frames, %0d frames of 64 bytes flushed",
+             learned, admit_seen[0][1] - admits_before, flushed_frames[3] - flushed_before);
+    if (learned != largest) begin
+      $error("the window maximum did not take the windows of the schedule again after the step");
+      errors++;
+    end
+    if (admit_seen[0][1] != admits_before || jobs_of(1) != 2) begin
+      $error("8,400-byte frames that fit no window were admitted around a step");
+      errors++;
+    end
+    if (flushed_frames[3] != flushed_before) begin
+      $error("%0d frames of 64 bytes flushed around a step", flushed_frames[3] - flushed_before);
+      errors++;
+    end
+    pool_slot_off(1, 0);
+    pool_slot_off(3, 0);
+    drain(1, 6000);
+    drain(3, 2000);
+    wait_tt_done();
+  endtask
+
+  // A slot of frames that never fit is disabled and at once enabled again with a stream whose
+  // requests the request stage drops. A dropped request of the new stream comes before the second
+  // old job leaves the pool, and both old jobs must still leave and be flushed.
+  task automatic reenable_dropped_case();
+    int old_stream = 206;
+    int new_stream = 233;
+    int flushed_before = stream_flushed(old_stream);
+    int off_cycle;
+    int waited = 0;
+    bit ordered;
+    stream_dropped[new_stream] = 1;
+    pool_slot_stream(5, old_stream, 0, 4000, 20_000, 0, 0, 9216, 9216);
+    while (jobs_of_stream(old_stream) != 2 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    // the bucket refills from the two long jobs, so that the new stream can ask at once
+    repeat (1000) @(posedge clk);
+    if (jobs_of_stream(old_stream) != 2 || take_words.exists(old_stream)) begin
+      $error("the slot of frames that never fit did not wait with two jobs");
+      errors++;
+    end
+    off_cycle = cycle;
+    slot_write(0, 5, B_CTRL, ctrl_word(0, 0, new_stream));
+    pool_slot_stream(5, new_stream, 0, 64, 2000, 0, 0, 64, 64);
+    while (jobs_of_stream(old_stream) != 0 && cycle < off_cycle + 6000) @(posedge clk);
+    ordered = take_words.exists(old_stream) && take_words[old_stream].size() == 2 &&
+        drop_words.exists(new_stream) && drop_words[new_stream][0] < take_words[old_stream][1];
+    $display("slot enabled again with a dropped stream: %0d old jobs left the pool, %0d flushed, %0d started, %0d requests dropped, first drop %0s the second old job left",
+             take_words.exists(old_stream) ? take_words[old_stream].size() : 0,
+             stream_flushed(old_stream) - flushed_before, stream_started(old_stream),
+             drop_words.exists(new_stream) ? drop_words[new_stream].size() : 0,
+             ordered ? "before" : "not before");
+    if (!ordered) begin
+      $error("no request of the new stream was dropped before the second old job left");
+      errors++;
+    end
+    if (jobs_of_stream(old_stream) != 0 || stream_flushed(old_stream) - flushed_before != 2 ||
+        stream_started(old_stream) != 0) begin
+      $error("old jobs of a slot enabled again were held back by dropped requests of its new stream");
+      errors++;
+    end
+    pool_slot_off(5, 0);
+  endtask
+
+  task automatic samples_end();
+    $display("window samples: %0d checked, %0d wrong, %0d dropped by a step; %0d cycles run",
+             samples_checked, samples_wrong, samples_cancelled, cycle);
+    if (samples_checked == 0) begin
+      $error("no window sample checked");
+      errors++;
+    end
+  endtask
+
   task automatic pool_hold_end();
+    samples_end();
     if (tt_late != 0) begin
       $error("%0d time-triggered frames left after their word", tt_late);
       errors++;
@@ -1135,6 +1728,7 @@ module tb;
 `ifdef BG_REENABLE_HOLD_ALONE
     pool_mode = 1;
     reenable_case();
+    reenable_dropped_case();
     pool_hold_end();
 `endif
 
@@ -1477,6 +2071,8 @@ module tb;
     pool_mode = 1;
     source_0 = 32'h2545_F491;
     admit_bound_case();
+    window_max_case();
+    step_hold_case();
 
     // A slot whose 9,216-byte frames never fit between time-triggered frames 2,500 ns apart
     // (2,963 ns by the guard band) is never admitted, and a slot of 64-byte frames beside it keeps
@@ -1487,6 +2083,7 @@ module tb;
       automatic int measured = 12_000;
       automatic int want = measured / 64;
       automatic int admit_before;
+      cal_cycle_0 = 2500;
       for (int i = 0; i < 60; i++) begin
         tt_list.push_back(tt_at(first + int'(longint'(i) * 2_500_000 / PS_PER_CYCLE), 64, 0));
       end
@@ -1606,6 +2203,7 @@ module tb;
       $error("%0d time-triggered frames left after their word", tt_late);
       errors++;
     end
+    samples_end();
     $display("guard band picks checked %0d, calendar alone %0d", pick_checks, pick_later_only);
     if (pick_checks == 0 || pick_later_only == 0) begin
       $error("guard band pick checks not reached");
