@@ -285,6 +285,7 @@ module tb;
   `include "tb_fixes.svh"
   `include "tb_regress.svh"
   `include "tb_background.svh"
+  `include "tb_bg_fill.svh"
   `include "tb_rx.svh"
   `include "tb_rx_net.svh"
   `include "tb_replay.svh"
