@@ -253,7 +253,8 @@
     write_stream_desc(stream_default(AGAIN_TT_STREAM, 0, 0, 64));
     write_stream_desc(be_stream_cfg(AGAIN_SMALL_STREAM, 0, 0, 64, 64));
     write_stream_desc(be_stream_cfg(AGAIN_JUMBO_STREAM, 0, AGAIN_JUMBO_TMPL, LEN_MAX, LEN_MAX));
-    write_stream_desc(be_stream_cfg(AGAIN_NEW_STREAM, 0, 1, 64, 64));
+    // a 64-byte frame holds the whole signature only behind the plain Ethernet header
+    write_stream_desc(be_stream_cfg(AGAIN_NEW_STREAM, 0, 0, 64, 64));
     offset = '{100};
     stream = '{AGAIN_TT_STREAM};
     write_calendar(0, to_fixed('{sec: 11, ns: 0}), AGAIN_CYCLE_NS, offset, stream);
