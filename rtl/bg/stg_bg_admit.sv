@@ -50,7 +50,6 @@ module stg_bg_admit #(
   localparam int unsigned BUILD_WORDS = 19;
   // the window is three words old when the pool acts on it, and the head grant keeps 6 ns
   localparam logic [WINDOW_W-1:0] ALLOW_NS = 14;
-  localparam logic [ROOM_W-1:0] QUEUE_LIMIT_NS = ROOM_W'(CFG.lookahead_ns) - ROOM_W'(ALLOW_NS);
   // A window sample is exact, and the guard band needs less than 1 ns beyond the duration.
   localparam logic [WINDOW_W-1:0] FIT_NS = 2;
   // A period of the window maximum lasts 13/32 core cycles per ns of the calendar cycle, 4 %
@@ -130,6 +129,8 @@ module stg_bg_admit #(
   logic        [WINDOW_W-1:0]                 max_cur_q;
   logic        [WINDOW_W-1:0]                 max_prev_q;
   logic        [WINDOW_W-1:0]                 fit_limit_q;
+  logic        [WINDOW_W-1:0]                 window_q;
+  logic        [WINDOW_W-1:0]                 ahead_limit_q;
 
   // admission
   logic        [  ROOM_W-1:0]                 ahead_ns;
@@ -405,11 +406,28 @@ module stg_bg_admit #(
     end
   end
 
+  // Frames admitted for a later window queue for the rest of the window in sight and one window
+  // of the maximum, which keeps a random-gap slot's frame from waiting behind a long queue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+      ahead_limit_q <= '0;
+    end else begin
+      logic [WINDOW_W:0] reach;
+      window_q <= window;
+      reach = (WINDOW_W + 1)'(window_q) + (WINDOW_W + 1)'(window_max);
+      if (reach > (WINDOW_W + 1)'(CAP_NS)) begin
+        reach = (WINDOW_W + 1)'(CAP_NS);
+      end
+      ahead_limit_q <= (reach > (WINDOW_W + 1)'(ALLOW_NS)) ? WINDOW_W'(reach - (WINDOW_W + 1)'(ALLOW_NS)) : '0;
+    end
+  end
+
   // Admission, by the window in sight after the build, by a window of the last periods, or for a
   // stale job by the lookahead alone. A stale job that fits no window is flushed at the head.
   assign ahead_ns    = ROOM_W'(queue_ns) + ROOM_W'(wire_ns_q);
   assign window_room = $signed(ROOM_W'(queue_limit_q)) - $signed(ahead_ns);
-  assign queue_room  = $signed(QUEUE_LIMIT_NS) - $signed(ahead_ns);
+  assign queue_room  = $signed(ROOM_W'(ahead_limit_q)) - $signed(ahead_ns);
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
