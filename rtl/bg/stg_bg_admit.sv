@@ -121,6 +121,9 @@ module stg_bg_admit #(
   logic                                       sample_valid_q;
   logic        [WINDOW_W-1:0]                 sample_q;
   logic        [    NS_W-1:0]                 cal_cycle_q;
+  logic                                       cycle_idle_q;
+  logic        [SCALED_W-1:0]                 twelve_less_one_q;
+  logic        [    NS_W-1:0]                 cycle_once_q;
   logic                                       cycle_changed;
   logic                                       counting_q;
   logic        [PERIOD_W-1:0]                 period_count_q;
@@ -333,19 +336,26 @@ module stg_bg_admit #(
     end
   end
 
-  // period of the window maximum
+  // Period of the window maximum. The product 13 C is split over two stages, which keeps the
+  // carry chains of the cycle time apart.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cal_cycle_q   <= '0;
+      cal_cycle_q <= '0;
+      cycle_idle_q <= 1'b1;
+      twelve_less_one_q <= '0;
+      cycle_once_q <= '0;
       period_last_q <= IDLE_PERIOD_LAST;
     end else begin
       cal_cycle_q <= cal_cycle;
-      if (cal_cycle == '0) begin
+      cycle_idle_q <= cal_cycle_q == '0;
+      twelve_less_one_q <= (SCALED_W'(cal_cycle_q) << 3) + (SCALED_W'(cal_cycle_q) << 2) -
+          SCALED_W'(1);
+      cycle_once_q <= cal_cycle_q;
+      if (cycle_idle_q) begin
         period_last_q <= IDLE_PERIOD_LAST;
       end else begin
         logic [SCALED_W-1:0] scaled;
-        scaled = (SCALED_W'(cal_cycle) << 3) + (SCALED_W'(cal_cycle) << 2) +
-            SCALED_W'(cal_cycle) - SCALED_W'(1);
+        scaled = twelve_less_one_q + SCALED_W'(cycle_once_q);
         period_last_q <= PERIOD_W'(scaled >> 5);
       end
     end
