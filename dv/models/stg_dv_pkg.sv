@@ -217,6 +217,12 @@ package stg_dv_pkg;
     int              version;
     bit              old_copy;
 
+    // frames of the stream built just before this one and flushed at the head of their background
+    // buffer, and for a time-triggered frame the first calendar entry walked to reach it, dropped
+    // or not
+    stg_frame        flushed_ahead[$];
+    fixed_t          entry_sched;
+
     // captured frames: the word they started in, and whether their fcs came inverted
     longint          start_word;
     bit              fcs_inverted;

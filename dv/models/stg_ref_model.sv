@@ -20,6 +20,16 @@ package stg_ref_pkg;
     string   key;
   } be_copy_t;
 
+  // a copy that a background frame can be built from, and the request time it stands for
+  typedef struct {
+    be_copy_t copy;
+    fixed_t   chosen;
+    bit       before_step;
+  } be_choice_t;
+
+  // frames built at most while background frames flushed ahead of a received one are searched for
+  localparam int FLUSH_BUILDS = 2_000;
+
   class stg_ref_model;
     int              ports;
     int              streams;
@@ -65,6 +75,21 @@ package stg_ref_pkg;
     be_copy_t        held_copies[int][$];
     int              held_count;
 
+    // numbers set aside for those frames, and the streams whose older copies skip numbers
+    bit              held_numbers[int][logic [31:0]];
+    bit              held_skips[int];
+
+    // what an attempt to explain a frame can change, kept so that a failed attempt is taken back
+    stg_stream_state kept_state;
+    stg_frame        kept_prebuilt[string];
+    bit              kept_held;
+    stg_stream_state kept_held_state;
+    logic [31:0]     kept_held_end;
+    be_copy_t        kept_held_copies[$];
+    bit              kept_held_numbers[logic [31:0]];
+    bit              kept_held_skips;
+    int              kept_held_count;
+
     stg_stream_state state[int];
     longint          flushed_count[int];
     int              dropped[MAX_PORTS];
@@ -103,6 +128,8 @@ package stg_ref_pkg;
       held_end.delete();
       held_copies.delete();
       held_count = 0;
+      held_numbers.delete();
+      held_skips.delete();
       gaps.delete();
       be_bytes_since_step.delete();
       for (int p = 0; p < MAX_PORTS; p++) begin
@@ -441,10 +468,13 @@ package stg_ref_pkg;
     function stg_frame next_tt(int port);
       int stream;
       fixed_t sched;
+      fixed_t first;
       stg_desc d;
       int version;
+      first = '0;
       forever begin
         if (!engine[port].next(stream, sched)) return null;
+        if (first == 0) first = sched;
         if (!desc_at(stream, sched, d, version)) begin
           error($sformatf("calendar of port %0d names stream %0d at %s, which has no committed descriptor (%0d versions)",
                           port, stream, time_str(sched), desc_hist.exists(stream) ? desc_hist[stream].size() : -1));
@@ -457,12 +487,35 @@ package stg_ref_pkg;
         end
         built[port]++;
         if (prebuilt.size() != 0 && prebuilt.exists(prebuilt_key(port, stream, sched))) begin
-          stg_frame f;
-          f = prebuilt[prebuilt_key(port, stream, sched)];
+          next_tt = prebuilt[prebuilt_key(port, stream, sched)];
           prebuilt.delete(prebuilt_key(port, stream, sched));
-          return f;
+        end else begin
+          next_tt = build(port, stream, d, version, sched, 0);
         end
-        return build(port, stream, d, version, sched, 0);
+        next_tt.entry_sched = first;
+        return next_tt;
+      end
+    endfunction
+
+    // streams of the next frames of a port, counted on a copy of the engine without building them
+    function void tt_streams_ahead(int port, stg_frame held, int count, ref int frames[int]);
+      stg_cal_engine probe;
+      stg_desc d;
+      int version;
+      int stream;
+      int found;
+      fixed_t sched;
+      frames.delete();
+      found = 0;
+      if (held != null && count > 0) begin
+        frames[held.stream] = 1;
+        found = 1;
+      end
+      probe = engine[port].copy();
+      while (found < count && probe.next(stream, sched)) begin
+        if (!desc_at(stream, sched, d, version) || !tt_passes(d, port, sched)) continue;
+        frames[stream] = frames.exists(stream) ? frames[stream] + 1 : 1;
+        found++;
       end
     endfunction
 
@@ -536,8 +589,49 @@ package stg_ref_pkg;
       held_end[stream] = st.seq + 32'(count);
       held_copies[stream] = copies;
       held_count++;
+      for (int k = 0; k < count; k++) held_numbers[stream][st.seq + 32'(k)] = 1;
+      foreach (copies[i]) if (copies[i].desc.inj_kind() == INJ_SKIP_SEQ) held_skips[stream] = 1;
       st.seq += 32'(count);
       return count;
+    endfunction
+
+    function void checkpoint(int stream);
+      kept_state = state.exists(stream) ? state[stream].copy() : null;
+      kept_prebuilt = prebuilt;
+      kept_held = held_state.exists(stream);
+      if (kept_held) begin
+        kept_held_state = held_state[stream].copy();
+        kept_held_end = held_end[stream];
+        kept_held_copies = held_copies[stream];
+      end
+      kept_held_numbers.delete();
+      if (held_numbers.exists(stream)) kept_held_numbers = held_numbers[stream];
+      kept_held_skips = held_skips.exists(stream);
+      kept_held_count = held_count;
+    endfunction
+
+    function void rollback(int stream);
+      if (kept_state == null) state.delete(stream);
+      else state[stream] = kept_state.copy();
+      prebuilt = kept_prebuilt;
+      release_held(stream);
+      if (kept_held) begin
+        held_state[stream] = kept_held_state.copy();
+        held_end[stream] = kept_held_end;
+        held_copies[stream] = kept_held_copies;
+      end
+      if (kept_held_numbers.size() != 0) held_numbers[stream] = kept_held_numbers;
+      held_skips.delete(stream);
+      if (kept_held_skips) held_skips[stream] = 1;
+      held_count = kept_held_count;
+    endfunction
+
+    // an older copy whose frames were all flushed: no number of it is left to come
+    function void release_held(int stream);
+      held_state.delete(stream);
+      held_end.delete(stream);
+      held_copies.delete(stream);
+      held_numbers.delete(stream);
     endfunction
 
     // take back a time-triggered frame just built, and build it again later from the state then
@@ -671,6 +765,106 @@ package stg_ref_pkg;
         f.after = state[stream];
         f.numbered_before_rewind = (numbering == 1);
         options.push_back(f);
+      end
+    endfunction
+
+    // copies in the order their frames can be built: those kept across the latest step, then those
+    // in force from the floor to the latest time, each standing for the latest time it is in force
+    function void be_choices(int stream, fixed_t latest, ref be_choice_t choices[$]);
+      fixed_t times[$];
+      bit seen[string];
+      be_choice_t later[$];
+      choices.delete();
+      be_times(stream, be_floor.exists(stream) ? be_floor[stream] : '0, latest, times);
+      times.sort();
+      for (int i = times.size() - 1; i >= 0; i--) begin
+        be_choice_t c;
+        if (!desc_at(stream, times[i], c.copy.desc, c.copy.version)) continue;
+        c.copy.tmpl = tmpl_at(c.copy.desc.tmpl(), times[i]);
+        c.copy.key = copy_key(c.copy.version, c.copy.desc.tmpl(), tmpl_index(c.copy.desc.tmpl(), times[i]));
+        if (seen.exists(c.copy.key)) continue;
+        seen[c.copy.key] = 1;
+        c.chosen = times[i];
+        c.before_step = 0;
+        later.push_front(c);
+      end
+      if (be_before_step.exists(stream)) begin
+        for (int i = 0; i < be_before_step[stream].size(); i++) begin
+          be_choice_t c;
+          if (be_bytes_since_step.exists(stream) && be_bytes_since_step[stream] > be_before_step_bytes) break;
+          if (seen.exists(be_before_step[stream][i].key)) continue;
+          c.copy = be_before_step[stream][i];
+          c.chosen = '0;
+          c.before_step = 1;
+          choices.push_back(c);
+        end
+      end
+      foreach (later[i]) choices.push_back(later[i]);
+    endfunction
+
+    // Options for a background frame that carries a number ahead of the stream's state, because
+    // frames built before it were flushed at the head of the buffer. The flushed frames advance the
+    // build state as sent ones do, and each comes from the same copy as the frame before it or a
+    // later one. Later copies are tried first, as be_options lists them.
+    function void be_flush_options(int stream, fixed_t latest, logic [31:0] carried, int limit,
+                                   ref stg_frame options[$]);
+      be_choice_t choices[$];
+      stg_stream_state saved;
+      stg_frame none[$];
+      int budget;
+      options.delete();
+      be_choices(stream, latest, choices);
+      saved = stream_state(stream).copy();
+      budget = FLUSH_BUILDS;
+      for (int numbering = 0; numbering < (before_rewind.exists(stream) ? 2 : 1); numbering++) begin
+        stg_stream_state start;
+        start = saved.copy();
+        if (numbering == 1) begin
+          start.seq = before_rewind[stream].seq;
+          start.inj_phase = before_rewind[stream].inj_phase;
+          start.inj_done = before_rewind[stream].inj_done;
+        end
+        flush_chains(stream, choices, 0, start, none, carried, limit, numbering == 1, 0, budget, options);
+      end
+
+      // frames of an older copy built ahead of a newer one, from the state they run on
+      if (held_state.exists(stream)) begin
+        be_choice_t older[$];
+        for (int i = 0; i < held_copies[stream].size(); i++) begin
+          older.push_back('{copy: held_copies[stream][i], chosen: '0, before_step: 0});
+        end
+        flush_chains(stream, older, 0, held_state[stream].copy(), none, carried, limit, 0, 1, budget, options);
+      end
+      state[stream] = saved;
+    endfunction
+
+    function void flush_chains(int stream, const ref be_choice_t choices[$], input int first,
+                               input stg_stream_state from, input stg_frame flushed[$], input logic [31:0] carried,
+                               input int limit, input bit renumbered, input bit old, ref int budget,
+                               ref stg_frame options[$]);
+      for (int i = choices.size() - 1; i >= first && budget > 0; i--) begin
+        stg_frame f;
+        be_copy_t c;
+        c = choices[i].copy;
+        state[stream] = from.copy();
+        f = build(c.desc.port(), stream, c.desc, c.version, choices[i].chosen, 1, c.tmpl);
+        budget--;
+        f.chosen = choices[i].chosen;
+        f.copy_key = c.key;
+        f.before_step = choices[i].before_step;
+        f.after = state[stream];
+        f.numbered_before_rewind = renumbered;
+        f.old_copy = old;
+        if (flushed.size() != 0 && f.seq == carried) begin
+          f.flushed_ahead = flushed;
+          options.push_back(f);
+        end
+        if (flushed.size() < limit && !seq_above(f.after.seq, carried)) begin
+          stg_frame more[$];
+          more = flushed;
+          more.push_back(f);
+          flush_chains(stream, choices, i, f.after.copy(), more, carried, limit, renumbered, old, budget, options);
+        end
       end
     endfunction
 

@@ -36,6 +36,29 @@ package stg_sb_pkg;
   // calendar entries searched for frames of one stream that another port built first
   localparam int AHEAD_SEARCH = 20_000;
 
+  // A window is the time from the word the wire frees to the next time-triggered launch in sight,
+  // in ns, saturating as the port's window maximum does.
+  typedef struct {
+    longint word;
+    int     ns;
+  } window_t;
+
+  localparam int WINDOW_SATURATED = 8_191;
+
+  // The window maximum holds a window for a period of ceil(13 x cycle / 32) core cycles of the
+  // port's calendar, or 1,625 with none. Words are allowed on either side of a window for the
+  // registers between the wire and the flush, and the threshold allows for rounding and for up to
+  // four words by which the port can see the wire free later than the testbench.
+  localparam longint WINDOW_PERIOD_IDLE = 1_625;
+  localparam longint WINDOW_MARGIN_WORDS = 16;
+  localparam int     WINDOW_TOLERANCE_NS = 12;
+  localparam int     FLUSH_MARGIN_NS = 8;
+
+  // guard band duration of a frame of length len, in ns
+  function automatic int guard_ns(int len);
+    return (41 * ((len + 34) / 8) + 15) / 16;
+  endfunction
+
   class stg_scoreboard;
     stg_ref_model model;
     stg_timeline  timeline[MAX_PORTS];
@@ -111,6 +134,24 @@ package stg_sb_pkg;
     logic [31:0]  launch_mark[int];
     bit           wire_gap[int][logic [31:0]];
 
+    // Background frames flushed at the head of their buffer, as the numbers of the frames sent show
+    // them. Frames built ahead of a received one are counted per port and stream. Numbers set aside
+    // for frames of an older copy that never came are counted per stream alone, as at least half
+    // of them when that copy skips numbers.
+    int           be_flushed[MAX_PORTS];
+    longint       be_flushed_stream[int];
+    longint       be_flushed_bad[int];
+    longint       be_held_lost[int];
+    longint       be_last_start[int];
+
+    // frames flushed by time steps, per port, as the step checks counted them
+    longint       step_flushed[MAX_PORTS];
+
+    // windows seen on each port, in word order; none while a step runs or a replay uses the port
+    window_t      windows[MAX_PORTS][$];
+    bit           window_blind[MAX_PORTS];
+    bit           window_paused[MAX_PORTS];
+
     function new(stg_ref_model model);
       this.model = model;
       ahead_max = model.staged_frames_max;
@@ -128,6 +169,7 @@ package stg_sb_pkg;
       deficit[port] = 0;
       prev_valid[port] = 0;
       guard_valid[port] = 0;
+      window_paused[port] = 0;
     endfunction
 
     // forget the wire history, as after a core reset
@@ -136,7 +178,15 @@ package stg_sb_pkg;
         restart_port(p);
         held[p] = null;
         for (int k = 0; k < 8; k++) slot[p][k].en = 0;
+        be_flushed[p] = 0;
+        step_flushed[p] = 0;
+        windows[p].delete();
+        window_blind[p] = 0;
       end
+      be_flushed_stream.delete();
+      be_flushed_bad.delete();
+      be_held_lost.delete();
+      be_last_start.delete();
       wire_seq.delete();
       wire_unread.delete();
       wire_port.delete();
@@ -339,6 +389,7 @@ package stg_sb_pkg;
         free_word = prev_start[port] + (8 + prev_len[port] + allowed) / 8;
         deficit[port] = deficit[port] + 12 - gap;
         if (deficit[port] < 0) deficit[port] = 0;
+        note_window(port, free_word);
       end else begin
         free_word = start_word;
       end
@@ -357,16 +408,26 @@ package stg_sb_pkg;
         if (exp == null && options.size() != 0) begin
           logic [31:0] ahead;
           ahead = 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) - options[0].seq;
+          model.checkpoint(stream);
           if (ahead >= 1 && ahead <= ahead_max && build_ahead(stream, options[0].version, int'(ahead), -1) != 0) begin
             model.be_options(stream, arrival, options);
             exp = match_option(options, plain, raw.size());
+            if (exp == null) begin
+              model.rollback(stream);
+              model.be_options(stream, arrival, options);
+            end
           end
+        end
+        if (exp == null && options.size() != 0) begin
+          exp = flushed_before(port, stream, arrival, plain, raw.size(), 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)),
+                               start_word);
         end
         if (exp == null && options.size() != 0) exp = options[0];
         if (exp != null) model.accept_be(exp);
+        be_last_start[stream] = start_word;
         be_frames[port]++;
         guard_valid[port] = 1;
-        guard_limit[port] = word_time(arrival) + ns_fixed((41 * ((raw.size() + 34) / 8) + 15) / 16);
+        guard_limit[port] = word_time(arrival) + ns_fixed(guard_ns(raw.size()));
 
         // pacing of the slot
         k = slot_of(port, stream);
@@ -411,9 +472,12 @@ package stg_sb_pkg;
             logic [31:0] ahead;
             ahead = 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) - exp.seq;
             if (ahead >= 1 && ahead <= ahead_max) begin
+              fixed_t entry;
+              entry = exp.entry_sched;
               model.unbuild(exp);
               void'(build_ahead(exp.stream, exp.version, int'(ahead), port));
               exp = model.build_again(exp);
+              exp.entry_sched = entry;
             end
           end
         end else if (exp != null && exp.sig_off >= 0 && exp.sig_off < count) begin
@@ -499,7 +563,19 @@ package stg_sb_pkg;
           c.fcs_inverted = (fcs_seen == ~fcs_calc);
           captured.push_back(c);
         end
+        foreach (exp.flushed_ahead[i]) begin
+          flushed_number(exp.stream, exp.flushed_ahead[i].seq);
+          if (exp.flushed_ahead[i].seq != exp.flushed_ahead[i].seq_before) begin
+            flushed_number(exp.stream, exp.flushed_ahead[i].seq_before);
+          end
+        end
         check_sequence(port, exp, has_sig, has_sig ? 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) : 32'h0);
+        if (has_sig && model.held_numbers.exists(exp.stream)) begin
+          logic [31:0] number;
+          number = 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4));
+          model.held_numbers[exp.stream].delete(number);
+          if (exp.seq != exp.seq_before) model.held_numbers[exp.stream].delete(number - 1);
+        end
         begin
           logic [31:0] number;
           number = has_sig ? 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) : exp.seq;
@@ -645,20 +721,42 @@ package stg_sb_pkg;
         foreach (missing[k]) if (wire_seq[stream] - k > ahead_max) lost.push_back(k);
       end
       foreach (lost[i]) begin
-        fail(port, $sformatf("stream %0d never sent sequence %0d, now at %0d", stream, lost[i], wire_seq[stream]));
+        if (!held_flushed(stream, lost[i])) begin
+          fail(port, $sformatf("stream %0d never sent sequence %0d, now at %0d", stream, lost[i], wire_seq[stream]));
+        end
         wire_missing[stream].delete(lost[i]);
       end
     endfunction
 
-    // numbers of moved streams never sent
+    // numbers of moved streams never sent, except those of older background frames, which were flushed
     function void check_sequence_end();
       foreach (wire_missing[stream]) begin
         bit missing[logic [31:0]];
         missing = wire_missing[stream];
         foreach (missing[k]) begin
-          fail(wire_port[stream], $sformatf("stream %0d never sent sequence %0d", stream, k));
+          if (held_flushed(stream, k)) wire_missing[stream].delete(k);
+          else fail(wire_port[stream], $sformatf("stream %0d never sent sequence %0d", stream, k));
         end
       end
+    endfunction
+
+    // a number that a flushed frame took: never sent, and no longer awaited when it was set aside
+    function void flushed_number(int stream, logic [31:0] number);
+      if (wire_missing.exists(stream) && wire_missing[stream].exists(number)) wire_missing[stream].delete(number);
+      else wire_gap[stream][number] = 1;
+      if (model.held_numbers.exists(stream)) model.held_numbers[stream].delete(number);
+    endfunction
+
+    // A number set aside for a background frame of an older copy that was never sent belongs to a
+    // frame flushed at the head of its buffer. The older copy is let go once none of its numbers is
+    // left to come.
+    function bit held_flushed(int stream, logic [31:0] number);
+      if (!model.held_numbers.exists(stream) || !model.held_numbers[stream].exists(number)) return 0;
+      model.held_numbers[stream].delete(number);
+      be_held_lost[stream] = (be_held_lost.exists(stream) ? be_held_lost[stream] : 0) + 1;
+      if (trace) $display("trace: stream %0d sequence %0d of an older background copy taken as flushed", stream, number);
+      if (model.held_numbers[stream].size() == 0) model.release_held(stream);
+      return 1;
     endfunction
 
     // A signature cut by the end of the frame carries only its sent bytes of the egress patch, and its
@@ -704,6 +802,8 @@ package stg_sb_pkg;
     function void flushed(int port, int count);
       model.flush(port, count, held[port], launch_mark);
       held[port] = null;
+      step_flushed[port] += count;
+      window_paused[port] = 1;
       while (model.gaps.size() != 0) begin
         stg_ref_pkg::gap_t g;
         g = model.gaps.pop_front();
@@ -729,6 +829,176 @@ package stg_sb_pkg;
         held[port] = null;
       end else begin
         next_tt = model.next_tt(port);
+      end
+    endfunction
+
+    // The window from the word the wire freed after the previous frame. The next calendar entry in
+    // sight bounds it, dropped entries included, and with no entry left it saturates.
+    function void note_window(int port, longint free_word);
+      stg_cal_engine probe;
+      fixed_t next;
+      fixed_t freed;
+      fixed_t sched;
+      int stream;
+      if (window_blind[port] || window_paused[port] || timeline[port] == null) return;
+      next = '0;
+      if (held[port] != null) begin
+        next = (held[port].entry_sched != 0) ? held[port].entry_sched : held[port].sched;
+      end else begin
+        probe = model.engine[port].copy();
+        if (probe.next(stream, sched)) next = sched;
+      end
+      freed = word_time(timeline[port].time_of(free_word));
+      if (next != 0 && next <= freed) return;
+      windows[port].push_back('{word: free_word,
+                                ns: (next == 0 || ((next - freed) >> 32) > WINDOW_SATURATED) ? WINDOW_SATURATED :
+                                    int'((next - freed) >> 32)});
+    endfunction
+
+    // shortest period of the window maximum the port can have run with
+    function longint window_period(int port);
+      window_period = WINDOW_PERIOD_IDLE;
+      foreach (model.engine[port].history[i]) begin
+        stg_cal c;
+        c = model.engine[port].history[i].cal;
+        if (c == null || c.cycle_ns <= 0) continue;
+        if ((13 * c.cycle_ns + 31) / 32 < window_period) window_period = (13 * c.cycle_ns + 31) / 32;
+      end
+    endfunction
+
+    // Whether the window maximum can have been below a threshold in some word from first to last.
+    // A window at or above it holds the maximum there for a period after its word, and from
+    // idle_from on, when not negative, the wire stayed free with no entry in sight.
+    function bit window_below(int port, int threshold, longint first, longint last, longint idle_from);
+      longint period;
+      longint reach;
+      period = window_period(port);
+      reach = first;
+      for (int i = 0; i < windows[port].size(); i++) begin
+        if (idle_from >= 0 && reach >= idle_from + WINDOW_MARGIN_WORDS) return 0;
+        if (windows[port][i].ns < threshold || windows[port][i].word + period - WINDOW_MARGIN_WORDS < reach) continue;
+        if (windows[port][i].word + WINDOW_MARGIN_WORDS > reach) return 1;
+        reach = windows[port][i].word + period - WINDOW_MARGIN_WORDS + 1;
+        if (reach > last) return 0;
+      end
+      return !(idle_from >= 0 && reach >= idle_from + WINDOW_MARGIN_WORDS);
+    endfunction
+
+    // A background frame whose number runs ahead of the model can follow frames of its stream that
+    // were flushed at the head of the buffer. Such a frame reached the head after the stream's
+    // previous frame started and left it before this one started, and it is flushed only while its
+    // guard band duration plus 8 ns exceeds the window maximum.
+    function stg_frame flushed_before(int port, int stream, fixed_t arrival, const ref byte unsigned plain[$],
+                                      input int size, input logic [31:0] carried, input longint start_word);
+      stg_frame options[$];
+      stg_frame exp;
+      longint first;
+      model.be_flush_options(stream, arrival, carried, ahead_max, options);
+      exp = match_option(options, plain, size);
+      if (exp == null) return null;
+      first = be_last_start.exists(stream) ? be_last_start[stream] : 0;
+      foreach (exp.flushed_ahead[i]) begin
+        stg_frame f;
+        int threshold;
+        f = exp.flushed_ahead[i];
+        be_flushed[port]++;
+        be_flushed_stream[stream] = (be_flushed_stream.exists(stream) ? be_flushed_stream[stream] : 0) + 1;
+        if (f.bad_fcs) be_flushed_bad[stream] = (be_flushed_bad.exists(stream) ? be_flushed_bad[stream] : 0) + 1;
+        threshold = guard_ns(f.len) + FLUSH_MARGIN_NS + WINDOW_TOLERANCE_NS;
+        if (trace) begin
+          $display("trace: port %0d stream %0d sequence %0d of %0d bytes flushed between words %0d and %0d", port,
+                   stream, f.seq, f.len, first, start_word);
+        end
+        if (window_blind[port]) continue;
+        if (!window_below(port, threshold, first - WINDOW_MARGIN_WORDS, start_word, -1)) begin
+          fail(port, $sformatf({"stream %0d sequence %0d of %0d bytes was flushed between words %0d and %0d, where ",
+                                "the window maximum never fell below %0d ns, its guard band duration plus 8 ns"},
+                               stream, f.seq, f.len, first, start_word, threshold - WINDOW_TOLERANCE_NS));
+        end
+      end
+      return exp;
+    endfunction
+
+    // ports that background copies of a stream have named
+    function void be_ports(int stream, ref bit ports[int]);
+      ports.delete();
+      if (!model.desc_hist.exists(stream)) return;
+      for (int i = 0; i < model.desc_hist[stream].size(); i++) begin
+        if (model.desc_hist[stream][i].desc.be()) ports[model.desc_hist[stream][i].desc.port()] = 1;
+      end
+    endfunction
+
+    // Frames of a background stream flushed after its last frame sent, which no number shows. There
+    // are none when each of its ports kept the window maximum above its longest frame's need from
+    // that start to now. Otherwise they are at most the port's pool and the shortest frames that
+    // admission lets wait, 4,000 ns of them.
+    function longint be_tail_max(int stream, longint now_word);
+      bit ports[int];
+      int len_min;
+      int len_max;
+      longint first;
+      bit possible;
+      be_ports(stream, ports);
+      if (ports.size() == 0) return 0;
+      len_min = LEN_MAX;
+      len_max = 0;
+      for (int i = 0; i < model.desc_hist[stream].size(); i++) begin
+        stg_desc d;
+        d = model.desc_hist[stream][i].desc;
+        if (!d.be()) continue;
+        if (d.len_min() < len_min) len_min = d.len_min();
+        if (d.len_max() > len_max) len_max = d.len_max();
+        if (d.len_min() > len_max) len_max = d.len_min();
+        if (d.inj_kind() == INJ_RUNT) len_min = LEN_RUNT;
+        if (d.inj_kind() == INJ_OVERSIZE) len_max = LEN_OVERSIZE;
+      end
+      if (len_min < LEN_RUNT) len_min = LEN_RUNT;
+      if (len_max < len_min) len_max = len_min;
+      first = be_last_start.exists(stream) ? be_last_start[stream] : 0;
+      possible = 0;
+      foreach (ports[p]) begin
+        longint idle_from;
+        idle_from = -1;
+        if (prev_valid[p] && held[p] == null) begin
+          stg_cal_engine probe;
+          int named;
+          fixed_t sched;
+          probe = model.engine[p].copy();
+          if (!probe.next(named, sched)) begin
+            idle_from = prev_start[p] + (8 + prev_len[p] + min_gap(prev_len[p], deficit[p], prev_be[p])) / 8;
+          end
+        end
+        if (window_blind[p] || window_below(p, guard_ns(len_max) + FLUSH_MARGIN_NS + WINDOW_TOLERANCE_NS,
+                                            first - WINDOW_MARGIN_WORDS, now_word, idle_from)) possible = 1;
+      end
+      if (!possible) return 0;
+      return BE_POOL_JOBS + (4_000 - 14) / guard_ns(len_min);
+    endfunction
+
+    // flushed background frames of a stream since the core reset, at least and at most
+    function void be_flush_range(int stream, longint now_word, output longint low, output longint high);
+      longint exact;
+      longint lost;
+      longint waiting;
+      exact = be_flushed_stream.exists(stream) ? be_flushed_stream[stream] : 0;
+      lost = be_held_lost.exists(stream) ? be_held_lost[stream] : 0;
+      waiting = model.held_numbers.exists(stream) ? model.held_numbers[stream].size() : 0;
+      low = exact + (model.held_skips.exists(stream) ? (lost + 1) / 2 : lost);
+      high = exact + lost + waiting + be_tail_max(stream, now_word);
+    endfunction
+
+    // the same for the background frames of a port
+    function void be_port_flush_range(int port, longint now_word, output longint low, output longint high);
+      low = be_flushed[port];
+      high = low;
+      foreach (model.desc_hist[stream]) begin
+        bit ports[int];
+        longint stream_low;
+        longint stream_high;
+        be_ports(stream, ports);
+        if (!ports.exists(port)) continue;
+        be_flush_range(stream, now_word, stream_low, stream_high);
+        high += stream_high - (be_flushed_stream.exists(stream) ? be_flushed_stream[stream] : 0);
       end
     endfunction
 

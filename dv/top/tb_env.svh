@@ -241,6 +241,7 @@
   task automatic finish_test();
     int total;
     check_received();
+    check_background_flushed_at_end();
     sb.close_pcaps();
     report_ports();
     total = failures + sb.errors + rx_errors() + host.errors + gm.errors + model.errors;

@@ -51,7 +51,6 @@
   bit          mix_slot_on[PORTS][3];
   longint      mix_cycle_max;
   longint      mix_drop_allowance[PORTS];
-  longint      mix_flushed[PORTS];
   int          mix_strm_commits;
   bit          mix_strm_stuck;
   fixed_t      mix_drained_at;
@@ -523,17 +522,12 @@
     gm.adjust(ppb);
   endtask
 
-  task automatic mix_read_flushed();
-    for (int p = 0; p < PORTS; p++) port_counter(p, S_FLUSHED, mix_flushed[p]);
-  endtask
-
   task automatic mix_step(int index, longint offset_ns);
     mix_drain();
     mix_time_events++;
     mix_note_drops();
     $display("random_mix: action %0d step of %0d ns at %s", index, offset_ns, time_str(now()));
     step_checked($sformatf("random_mix_%0d", index), offset_ns);
-    mix_read_flushed();
   endtask
 
   // more than the longest cycle committed so far, and short of the last whole second, which
@@ -614,7 +608,6 @@
                 $sformatf("%s: the first sequence had ended at word %0d, before the second event at %0d", name,
                           step_irq_word, event_last));
     step_finish(name, event_first, event_last, 2);
-    mix_read_flushed();
   endtask
 
   // a set forward to a time past 100 ms into a second, so its event word is where pps_out falls
@@ -642,7 +635,6 @@
       return;
     end
     step_finish(name, event_at, event_at, 1);
-    mix_read_flushed();
   endtask
 
   // mandatory actions once each, the rest drawn; time events keep an order that leaves pps_out
@@ -737,7 +729,6 @@
         $display("random_mix:   %s", mix_stream_text(s));
       end
       mix_drop_allowance[p] = 0;
-      mix_flushed[p] = 0;
       for (int k = 0; k < 3; k++) mix_slot_on[p][k] = 0;
     end
     for (int r = 0; r < MIX_ROAMERS; r++) begin
@@ -810,11 +801,10 @@
       expect_counter(base + S_BE_FRAMES, sb.be_frames[p], $sformatf("random_mix port %0d S_BE_FRAMES", p));
       expect_counter(base + S_SKIPPED, 0, $sformatf("random_mix port %0d S_SKIPPED", p));
       expect_counter(base + S_TS_OVERFLOW, 0, $sformatf("random_mix port %0d S_TS_OVERFLOW", p));
-      expect_counter(base + S_FLUSHED, mix_flushed[p], $sformatf("random_mix port %0d S_FLUSHED since the last step", p));
-      flushed_ports += mix_flushed[p];
+      flushed_ports += sb.step_flushed[p];
       read_counter(base + S_DROPPED, value);
       $display("FIGURE random_mix port %0d tt %0d be %0d late %0d flushed %0d dropped %0d model %0d allowance %0d", p,
-               sb.tt_frames[p], sb.be_frames[p], sb.late[p], mix_flushed[p], value, model.dropped[p],
+               sb.tt_frames[p], sb.be_frames[p], sb.late[p], sb.step_flushed[p], value, model.dropped[p],
                mix_drop_allowance[p]);
       expect_true(value >= model.dropped[p] && value <= model.dropped[p] + mix_drop_allowance[p],
                   $sformatf("random_mix port %0d S_DROPPED %0d, %0d to %0d expected", p, value, model.dropped[p],
@@ -823,25 +813,24 @@
                                                     sb.tt_frames[p]));
     end
 
-    // stream counters through a snapshot at rest
+    // stream counters through a snapshot at rest, and the flushed counters of ports and streams
     flushed_streams = 0;
     host.write_ok(22'(WIN_STAT_PORT_BASE + S_SNAPSHOT), 32'd1);
     foreach (model.desc_hist[stream]) begin
       int unsigned base;
-      longint flushed;
       base = WIN_STAT_STRM_BASE + stream * STAT_STRM_STRIDE;
-      flushed = model.flushed_count.exists(stream) ? model.flushed_count[stream] : 0;
-      flushed_streams += flushed;
+      flushed_streams += model.flushed_count.exists(stream) ? model.flushed_count[stream] : 0;
       expect_counter(base + SS_FRAMES, sb.stream_frames.exists(stream) ? sb.stream_frames[stream] : 0,
                      $sformatf("random_mix stream %0d SS_FRAMES", stream));
       expect_counter(base + SS_BYTES, sb.stream_bytes.exists(stream) ? sb.stream_bytes[stream] : 0,
                      $sformatf("random_mix stream %0d SS_BYTES", stream));
       expect_counter(base + SS_LATE, sb.stream_late.exists(stream) ? sb.stream_late[stream] : 0,
                      $sformatf("random_mix stream %0d SS_LATE", stream));
-      expect_counter(base + SS_FLUSHED, flushed, $sformatf("random_mix stream %0d SS_FLUSHED", stream));
     end
+    check_flushed_at_rest("random_mix");
     expect_true(flushed_ports == flushed_streams,
-                $sformatf("random_mix: ports counted %0d frames flushed, streams %0d", flushed_ports, flushed_streams));
+                $sformatf("random_mix: the steps flushed %0d frames by the port counters, %0d by the streams",
+                          flushed_ports, flushed_streams));
 
     // the mix did what it drew
     seen_skip = 0;

@@ -33,6 +33,8 @@
   longint rp_base_count[PORTS][RP_COUNTERS];
   longint rp_base_be_frames[PORTS];
   longint rp_base_be_bytes[PORTS];
+  longint rp_base_be_flushed_low[PORTS];
+  longint rp_base_be_flushed_high[PORTS];
 
   // wire state of each port, for the word in which a late frame may leave
   longint rp_wire_start[PORTS];
@@ -87,6 +89,9 @@
     bit be;
     be = 0;
     if (rp_divert[p] && r.data.size() >= 60) be = sb.find_be_signature(p, r.data, r.data.size() - 4, offset, stream);
+
+    // the scoreboard sees no replay frame, so the windows it would measure between frames are not the port's
+    if (rp_divert[p]) sb.window_blind[p] = 1;
 
     // gap rule of the wire timing, from the frame before on the same port
     free_word = r.start_word;
@@ -199,6 +204,7 @@
     for (int c = 0; c < RP_COUNTERS; c++) port_counter(port, RP_COUNTER_OFFSET[c], rp_base_count[port][c]);
     rp_base_be_frames[port] = rp_be_frames[port];
     rp_base_be_bytes[port] = rp_be_bytes[port];
+    sb.be_port_flush_range(port, word, rp_base_be_flushed_low[port], rp_base_be_flushed_high[port]);
     host.write_ok(22'(WIN_GLOBAL_BASE + G_IRQ_STATUS), 32'((1 << (IRQ_RP_DONE + port)) | (1 << (IRQ_RP_STOPPED + port)) |
                                                            (1 << (IRQ_RP_ERROR + port))));
   endtask
@@ -351,9 +357,18 @@
       port_counter(p, S_LATE, value);
       expect_true(value - rp_base_count[p][6] == late, $sformatf("port %0d S_LATE rose by %0d, S_RP_LATE by %0d", p,
                                                                  value - rp_base_count[p][6], late));
-      port_counter(p, S_FLUSHED, value);
-      expect_true(value - rp_base_count[p][7] == flushed, $sformatf("port %0d S_FLUSHED rose by %0d, S_RP_FLUSHED by %0d",
-                                                                    p, value - rp_base_count[p][7], flushed));
+      // background frames flushed at the head of their buffer count in S_FLUSHED too
+      begin
+        longint least;
+        longint most;
+        sb.be_port_flush_range(p, word, least, most);
+        least -= rp_base_be_flushed_high[p];
+        most -= rp_base_be_flushed_low[p];
+        port_counter(p, S_FLUSHED, value);
+        expect_true(value - rp_base_count[p][7] - flushed >= least && value - rp_base_count[p][7] - flushed <= most,
+                    $sformatf("port %0d S_FLUSHED rose by %0d, S_RP_FLUSHED by %0d, background frames by %0d to %0d",
+                              p, value - rp_base_count[p][7], flushed, least, most));
+      end
       port_counter(p, S_FRAMES, value);
       expect_true(value - rp_base_count[p][4] == frames + be_frames,
                   $sformatf("port %0d S_FRAMES rose by %0d, %0d replay and %0d background frames", p,

@@ -202,8 +202,15 @@
     port_counter(background, S_FRAMES, value);
     expect_true(value == frame_start[background].size(),
                 $sformatf("port %0d S_FRAMES %0d, %0d frames seen", background, value, frame_start[background].size()));
-    port_counter(background, S_FLUSHED, value);
-    expect_true(value == 0, $sformatf("port %0d S_FLUSHED %0d", background, value));
+    begin
+      longint least;
+      longint most;
+      sb.be_port_flush_range(background, word, least, most);
+      port_counter(background, S_FLUSHED, value);
+      expect_true(value >= least && value <= most,
+                  $sformatf("port %0d S_FLUSHED %0d, its background frames flushed %0d to %0d", background, value,
+                            least, most));
+    end
     port_counter(background, S_LATE, value);
     expect_true(value == 0, $sformatf("port %0d S_LATE %0d", background, value));
     port_counter(background, S_RP_FRAMES, value);

@@ -4,6 +4,131 @@
     expect_true(value == expected, $sformatf("%s is %0d, expected %0d", what, value, expected));
   endtask
 
+  // a stream whose every committed copy is background, and one with copies of both classes
+  function automatic bit only_background(int stream);
+    bit ports[int];
+    sb.be_ports(stream, ports);
+    if (ports.size() == 0) return 0;
+    for (int i = 0; i < model.desc_hist[stream].size(); i++) if (!model.desc_hist[stream][i].desc.be()) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit both_classes(int stream);
+    bit ports[int];
+    sb.be_ports(stream, ports);
+    return ports.size() != 0 && !only_background(stream);
+  endfunction
+
+  // Flushed counters at rest, after a snapshot. A stream counts the frames that time steps flushed,
+  // as the model took them, and its background frames flushed at the head of their buffer: at least
+  // those its numbers skipped, and at most as many more as can have left its pool after its last
+  // frame sent. A port counts the frames its steps flushed and the background frames of its
+  // streams, and a stream with background copies on several ports can have counted on any of them.
+  task automatic check_flushed_at_rest(string what);
+    longint low[PORTS];
+    longint high[PORTS];
+    longint port_total;
+    longint stream_total;
+    port_total = 0;
+    stream_total = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      low[p] = 0;
+      high[p] = 0;
+    end
+    host.write_ok(22'(WIN_STAT_PORT_BASE + S_SNAPSHOT), 32'd1);
+    foreach (model.desc_hist[stream]) begin
+      longint value;
+      longint steps;
+      longint least;
+      longint most;
+      bit ports[int];
+      read_counter(WIN_STAT_STRM_BASE + stream * STAT_STRM_STRIDE + SS_FLUSHED, value);
+      steps = model.flushed_count.exists(stream) ? model.flushed_count[stream] : 0;
+      sb.be_ports(stream, ports);
+      if (ports.size() == 0) begin
+        expect_true(value == steps, $sformatf("%s stream %0d SS_FLUSHED is %0d, the steps flushed %0d", what, stream,
+                                              value, steps));
+        continue;
+      end
+      sb.be_flush_range(stream, word, least, most);
+      expect_true(value - steps >= least && value - steps <= most,
+                  $sformatf("%s stream %0d SS_FLUSHED is %0d, the steps flushed %0d and the head %0d to %0d", what,
+                            stream, value, steps, least, most));
+      stream_total += value - steps;
+      foreach (ports[p]) begin
+        if (ports.size() == 1) low[p] += value - steps;
+        high[p] += value - steps;
+      end
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      longint value;
+      port_counter(p, S_FLUSHED, value);
+      $display("FIGURE %s port %0d flushed %0d by steps %0d background %0d to %0d", what, p, value,
+               sb.step_flushed[p], low[p], high[p]);
+      expect_true(value - sb.step_flushed[p] >= low[p] && value - sb.step_flushed[p] <= high[p],
+                  $sformatf("%s port %0d S_FLUSHED is %0d, the steps flushed %0d and its background streams %0d to %0d",
+                            what, p, value, sb.step_flushed[p], low[p], high[p]));
+      port_total += value - sb.step_flushed[p];
+    end
+    expect_true(port_total == stream_total,
+                $sformatf("%s: ports counted %0d background frames flushed, streams %0d", what, port_total,
+                          stream_total));
+  endtask
+
+  // At the end of a test with background streams, their flushed counters against the frames their
+  // numbers skipped, whether or not the traffic rests. Time steps never flush background frames,
+  // so a stream that only ever ran in the background counts these alone. A stream that changed
+  // class adds the frames steps flushed, which the model knows when it took every step, as the
+  // time-triggered streams show.
+  task automatic check_background_flushed_at_end();
+    int background[$];
+    int mixed[$];
+    longint value[int];
+    bit steps_known;
+    if (loopback || sb.expect_faults || rst_core_n !== 1'b1 || rst_host_n !== 1'b1) return;
+    foreach (model.desc_hist[stream]) begin
+      if (only_background(stream)) background.push_back(stream);
+      else if (both_classes(stream)) mixed.push_back(stream);
+    end
+    if (background.size() == 0 && mixed.size() == 0) return;
+    repeat (2 * STAT_DELAY_WORDS) @(posedge clk_core);
+    check_received();
+    host.write_ok(22'(WIN_STAT_PORT_BASE + S_SNAPSHOT), 32'd1);
+    steps_known = 1;
+    foreach (model.desc_hist[stream]) begin
+      bit ports[int];
+      sb.be_ports(stream, ports);
+      if (ports.size() != 0 || mixed.size() != 0) begin
+        read_counter(WIN_STAT_STRM_BASE + stream * STAT_STRM_STRIDE + SS_FLUSHED, value[stream]);
+      end
+      if (ports.size() == 0 && mixed.size() != 0) begin
+        if (value[stream] != (model.flushed_count.exists(stream) ? model.flushed_count[stream] : 0)) steps_known = 0;
+      end
+    end
+    if (!steps_known) begin
+      $display("tb: flushed counters of %0d streams in both classes not checked, %s", mixed.size(),
+               "steps flushed frames that the model did not take");
+      mixed.delete();
+    end
+    foreach (mixed[i]) background.push_back(mixed[i]);
+    foreach (background[i]) begin
+      longint steps;
+      longint least;
+      longint most;
+      int stream;
+      stream = background[i];
+      steps = model.flushed_count.exists(stream) ? model.flushed_count[stream] : 0;
+      sb.be_flush_range(stream, word, least, most);
+      if (least != 0 || value[stream] != steps) begin
+        $display("FIGURE background_flushed stream %0d counted %0d steps %0d numbers skipped %0d bound %0d", stream,
+                 value[stream], steps, least, most);
+      end
+      expect_true(value[stream] - steps >= least && value[stream] - steps <= most,
+                  $sformatf("stream %0d SS_FLUSHED is %0d at the end, the steps flushed %0d and the head %0d to %0d",
+                            stream, value[stream], steps, least, most));
+    end
+  endtask
+
   // stop a port's calendar with an idle one, so the counters come to rest
   task automatic stop_calendar(int port, output fixed_t swap);
     longint none_offset[$];
@@ -133,7 +258,6 @@
       expect_counter(base + S_FRAMES, sb.tt_frames[p] + sb.be_frames[p], $sformatf("port %0d S_FRAMES", p));
       expect_counter(base + S_BYTES, sb.bytes_sent[p], $sformatf("port %0d S_BYTES", p));
       expect_counter(base + S_LATE, sb.late[p], $sformatf("port %0d S_LATE", p));
-      expect_counter(base + S_FLUSHED, 0, $sformatf("port %0d S_FLUSHED", p));
       expect_counter(base + S_BE_FRAMES, sb.be_frames[p], $sformatf("port %0d S_BE_FRAMES", p));
       expect_counter(base + S_SKIPPED, model.engine[p].skipped, $sformatf("port %0d S_SKIPPED", p));
       expect_counter(base + S_DROPPED, model.dropped[p], $sformatf("port %0d S_DROPPED", p));
@@ -150,8 +274,8 @@
       expect_counter(base + SS_FRAMES, sb.stream_frames[stream_id], $sformatf("stream %0d SS_FRAMES", stream_id));
       expect_counter(base + SS_BYTES, sb.stream_bytes[stream_id], $sformatf("stream %0d SS_BYTES", stream_id));
       expect_counter(base + SS_LATE, sb.stream_late[stream_id], $sformatf("stream %0d SS_LATE", stream_id));
-      expect_counter(base + SS_FLUSHED, 0, $sformatf("stream %0d SS_FLUSHED", stream_id));
     end
+    check_flushed_at_rest("stats");
 
     // the fifo keeps the first 512 entries and counts the rest as overflow of port 0
     ts_total = sb.ts_log[0].size();

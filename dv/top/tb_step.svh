@@ -43,16 +43,63 @@
     return flags[3:0] == SIG_MAGIC && int'(get_be(r.data, offset + SIG_STREAM_OFF, 2)) == stream;
   endfunction
 
-  // per-stream flushed counters of every stream the model knows, through one snapshot
-  task automatic read_stream_flushed(ref longint values[int]);
-    values.delete();
-    host.write_ok(22'(WIN_STAT_PORT_BASE + S_SNAPSHOT), 32'd1);
+  // Flushed counters of every port and of every stream the model knows, at the instant of one
+  // snapshot. A background frame flushed at the head of its buffer counts at any time, so the port
+  // counters are read on both sides of the snapshot until the two reads agree.
+  task automatic read_flushed_together(ref longint ports[PORTS], ref longint streams[int]);
+    bit same;
+    same = 0;
+    for (int attempt = 0; attempt < 8 && !same; attempt++) begin
+      for (int p = 0; p < PORTS; p++) port_counter(p, S_FLUSHED, ports[p]);
+      host.write_ok(22'(WIN_STAT_PORT_BASE + S_SNAPSHOT), 32'd1);
+      same = 1;
+      for (int p = 0; p < PORTS; p++) begin
+        longint again;
+        port_counter(p, S_FLUSHED, again);
+        if (again != ports[p]) same = 0;
+      end
+    end
+    expect_true(same, "flushed counters of the ports moved around each of 8 snapshots");
+    streams.delete();
     foreach (model.desc_hist[stream]) begin
       longint value;
       read_counter(WIN_STAT_STRM_BASE + stream * STAT_STRM_STRIDE + SS_FLUSHED, value);
-      values[stream] = value;
+      streams[stream] = value;
     end
   endtask
+
+  // Background frames flushed at the head of their buffers between the reads before and after a
+  // step, per port, and the frames the step flushed. A stream that only ever ran in the background
+  // counts these alone, on the port of its latest copy. A stream that changed class counts on its
+  // port what its rise exceeds among the frames the model flushes for the step.
+  function automatic void step_split_flushed(const ref longint ports[PORTS], const ref longint streams[int],
+                                             output longint steps[PORTS], output longint background[PORTS]);
+    for (int p = 0; p < PORTS; p++) background[p] = 0;
+    foreach (streams[stream]) begin
+      longint rise;
+      rise = streams[stream] - (step_stream_flushed_before.exists(stream) ? step_stream_flushed_before[stream] : 0);
+      if (only_background(stream)) background[model.desc_hist[stream][$].desc.port()] += rise;
+    end
+    for (int p = 0; p < PORTS; p++) steps[p] = ports[p] - step_flushed_before[p] - background[p];
+    foreach (streams[stream]) begin
+      bit be_ports[int];
+      int port;
+      int ahead[int];
+      longint rise;
+      longint excess;
+      if (!both_classes(stream)) continue;
+      sb.be_ports(stream, be_ports);
+      port = model.desc_hist[stream][$].desc.port();
+      if (be_ports.size() != 1 || !be_ports.exists(port) || steps[port] <= 0) continue;
+      rise = streams[stream] - (step_stream_flushed_before.exists(stream) ? step_stream_flushed_before[stream] : 0);
+      model.tt_streams_ahead(port, sb.held[port], int'(steps[port]), ahead);
+      excess = rise - (ahead.exists(stream) ? ahead[stream] : 0);
+      if (excess > 0) begin
+        background[port] += excess;
+        steps[port] -= excess;
+      end
+    end
+  endfunction
 
   task automatic read_epoch(output logic [3:0] epoch, output bit busy);
     logic [31:0] data;
@@ -68,8 +115,7 @@
     bit busy;
     longint started;
     started = word;
-    for (int p = 0; p < PORTS; p++) port_counter(p, S_FLUSHED, step_flushed_before[p]);
-    read_stream_flushed(step_stream_flushed_before);
+    read_flushed_together(step_flushed_before, step_stream_flushed_before);
     read_epoch(step_epoch_before, busy);
     host.read(22'(WIN_GLOBAL_BASE + G_IRQ_ENABLE), step_irq_enable, resp);
     host.write_ok(22'(WIN_GLOBAL_BASE + G_IRQ_ENABLE), 32'(1 << IRQ_STEP_DONE));
@@ -773,6 +819,8 @@
       longint latest_word;
       longint length;
       longint flushed[PORTS];
+      longint background[PORTS];
+      longint port_after[PORTS];
       int lower[PORTS];
       int upper[PORTS];
       longint model_before[int];
@@ -817,32 +865,41 @@
       latest = word_time(gm.timeline.time_of(latest_word)) + ns_fixed(CFG.lookahead_ns);
       $display("tb: %s restart allowed from %s to %s", name, time_str(earliest), time_str(latest));
 
-      // counters are final 1 us after the last rewind
+      // counters are final 1 us after the last rewind; background frames flushed at the head of
+      // their buffers meanwhile are taken out by their streams' counters
       while (word < latest_word + STAT_DELAY_WORDS + 16) @(posedge clk_core);
       model_before = model.flushed_count;
+      read_flushed_together(port_after, stream_after);
+      step_split_flushed(port_after, stream_after, flushed, background);
       for (int p = 0; p < PORTS; p++) begin
-        longint after_count;
-        port_counter(p, S_FLUSHED, after_count);
-        flushed[p] = after_count - step_flushed_before[p];
-        $display("FIGURE step_flushed %s port %0d flushed %0d range %0d to %0d", name, p, flushed[p], lower[p], upper[p]);
+        $display("FIGURE step_flushed %s port %0d flushed %0d range %0d to %0d background %0d", name, p, flushed[p],
+                 lower[p], upper[p], background[p]);
         expect_true(flushed[p] >= lower[p] && flushed[p] <= upper[p],
-                    $sformatf("%s: port %0d counted %0d frames flushed, %0d to %0d allowed", name, p, flushed[p], lower[p],
-                              upper[p]));
+                    $sformatf("%s: port %0d counted %0d frames flushed by the step, %0d to %0d allowed", name, p,
+                              flushed[p], lower[p], upper[p]));
         sb.flushed(p, int'(flushed[p] < 0 ? 0 : flushed[p] > upper[p] ? upper[p] : flushed[p]));
       end
       model.settle(old_time, word_time(gm.timeline.time_of(event_last)));
 
-      // per-stream counters follow the frames the model flushed
-      read_stream_flushed(stream_after);
+      // per-stream counters follow the frames the model flushed, and a background stream may add
+      // frames flushed at the head of its buffer
       foreach (stream_after[stream]) begin
         longint expected;
         longint earlier;
+        bit ports[int];
         expected = (model.flushed_count.exists(stream) ? model.flushed_count[stream] : 0) -
                    (model_before.exists(stream) ? model_before[stream] : 0);
         earlier = step_stream_flushed_before.exists(stream) ? step_stream_flushed_before[stream] : 0;
-        expect_true(stream_after[stream] - earlier == expected,
-                    $sformatf("%s: stream %0d counted %0d frames flushed, the model flushed %0d", name, stream,
-                              stream_after[stream] - earlier, expected));
+        sb.be_ports(stream, ports);
+        if (ports.size() == 0) begin
+          expect_true(stream_after[stream] - earlier == expected,
+                      $sformatf("%s: stream %0d counted %0d frames flushed, the model flushed %0d", name, stream,
+                                stream_after[stream] - earlier, expected));
+        end else begin
+          expect_true(stream_after[stream] - earlier >= expected,
+                      $sformatf("%s: stream %0d counted %0d frames flushed, the model flushed %0d by the step", name,
+                                stream, stream_after[stream] - earlier, expected));
+        end
       end
 
       // interrupt status, then the previous enables
