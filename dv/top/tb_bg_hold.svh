@@ -232,6 +232,8 @@
     longint port_flushed;
     longint stream_flushed;
     logic [31:0] tmpl_word;
+    bit dense;
+    longint cycle_ns;
     logic [1:0] resp;
     bit busy_at_done;
     bit busy;
@@ -255,9 +257,21 @@
     write_stream_desc(be_stream_cfg(AGAIN_JUMBO_STREAM, 0, AGAIN_JUMBO_TMPL, LEN_MAX, LEN_MAX));
     // a 64-byte frame holds the whole signature only behind the plain Ethernet header
     write_stream_desc(be_stream_cfg(AGAIN_NEW_STREAM, 0, 0, 64, 64));
+    // +dense_calendar: eight frames 250 ns apart in a cycle of 2,000 ns, whose windows of about
+    // 220 ns are shorter than the guard band of a 1,518-byte frame
+    dense = $test$plusargs("dense_calendar");
+    cycle_ns = dense ? 2_000 : AGAIN_CYCLE_NS;
     offset = '{100};
     stream = '{AGAIN_TT_STREAM};
-    write_calendar(0, to_fixed('{sec: 11, ns: 0}), AGAIN_CYCLE_NS, offset, stream);
+    if (dense) begin
+      offset.delete();
+      stream.delete();
+      for (int i = 0; i < 8; i++) begin
+        offset.push_back(100 + 250 * i);
+        stream.push_back(AGAIN_TT_STREAM);
+      end
+    end
+    write_calendar(0, to_fixed('{sec: 11, ns: 0}), cycle_ns, offset, stream);
     start_traffic(1, swap);
 
     run_until(swap);
@@ -326,7 +340,7 @@
     again = starts.size();
     stream_starts(0, AGAIN_JUMBO_STREAM, 0, word, starts);
     jumbo = starts.size();
-    tt_wanted = int'((horizon - swap - ns_fixed(offset[0]) - 1) / ns_fixed(AGAIN_CYCLE_NS)) + 1;
+    tt_wanted = int'((horizon - swap - ns_fixed(offset[0]) - 1) / ns_fixed(cycle_ns)) * offset.size() + 1;
     hold_flushed(AGAIN_JUMBO_STREAM, port_flushed, stream_flushed);
 
     $display("FIGURE bg_reenable_other_stream slot 2 frames %0d of %0d credit before the disable, %0d of %0d from it",

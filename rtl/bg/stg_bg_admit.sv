@@ -32,7 +32,7 @@ module stg_bg_admit #(
     input  logic                  [         CFG.be_slots-1:0][REST_W-1:0] gap_rest,
     output logic                  [         CFG.be_slots-1:0]             be_admit,
     output logic                  [             WINDOW_W-1:0]             window_max,
-    output logic                                                          learning
+    output logic                                                          learning_held
 );
 
   import stg_pkg::*;
@@ -50,12 +50,15 @@ module stg_bg_admit #(
   localparam int unsigned BUILD_WORDS = 19;
   // the window is three words old when the pool acts on it, and the head grant keeps 6 ns
   localparam logic [WINDOW_W-1:0] ALLOW_NS = 14;
+  localparam logic [ROOM_W-1:0] LOOKAHEAD_LIMIT_NS = ROOM_W'(CFG.lookahead_ns) - ROOM_W'(ALLOW_NS);
   // A window sample is exact, and the guard band needs less than 1 ns beyond the duration.
   localparam logic [WINDOW_W-1:0] FIT_NS = 2;
   // A period of the window maximum lasts 13/32 core cycles per ns of the calendar cycle, 4 %
   // more than the word rate, so it spans a whole calendar cycle at any frequency adjustment.
   // With no calendar running the lookahead stands for the cycle.
   localparam int unsigned PERIOD_W = NS_W - 1;
+  localparam int unsigned SETTLE_CYCLES = (13 * CFG.lookahead_ns + 31) / 32;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
   localparam int unsigned SCALED_W = NS_W + 4;
   localparam logic [PERIOD_W-1:0] IDLE_PERIOD_LAST =
       PERIOD_W'((13 * CFG.lookahead_ns + 31) / 32 - 1);
@@ -130,8 +133,11 @@ module stg_bg_admit #(
   logic        [PERIOD_W-1:0]                 period_last_q;
   logic                                       roll;
   logic        [WINDOW_W-1:0]                 max_cur_q;
+  logic        [SETTLE_W-1:0]                 settle_q;
+  logic        [         1:0]                 learning_q;
   logic        [WINDOW_W-1:0]                 max_prev_q;
   logic        [WINDOW_W-1:0]                 fit_limit_q;
+  logic                                       learning;
   logic        [WINDOW_W-1:0]                 window_q;
   logic        [WINDOW_W-1:0]                 ahead_limit_q;
 
@@ -139,6 +145,7 @@ module stg_bg_admit #(
   logic        [  ROOM_W-1:0]                 ahead_ns;
   logic signed [  ROOM_W-1:0]                 window_room;
   logic signed [  ROOM_W-1:0]                 queue_room;
+  logic signed [  ROOM_W-1:0]                 lookahead_room;
   logic        [   SLOTS-1:0]                 admit_next;
   logic        [   SLOTS-1:0]                 admit_q;
 
@@ -329,7 +336,7 @@ module stg_bg_admit #(
     end else begin
       armed_q <= !step_valid && ((started_q && !started_be_q) || (armed_q && !mac_start_ok));
       free_q <= armed_q && mac_start_ok && !step_valid;
-      sample_valid_q <= free_q;
+      sample_valid_q <= free_q && !step_valid;
       if (free_q) begin
         sample_q <= window;
       end
@@ -366,6 +373,25 @@ module stg_bg_admit #(
   // a period that shrinks below the count already reached ends at once
   assign roll = counting_q && period_count_q >= period_last_q;
 
+  // The walk takes a new cycle time a lookahead before the wire does, so the windows of that
+  // lookahead still belong to the old calendar and are not sampled. The learning flag is held two
+  // more cycles, while the last samples of the first period reach the flush compare.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q   <= '0;
+      learning_q <= 2'b11;
+    end else begin
+      if (cycle_changed) begin
+        settle_q <= SETTLE_W'(SETTLE_CYCLES);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+      learning_q <= {learning_q[0], learning};
+    end
+  end
+
+  assign learning_held = learning || learning_q != '0;
+
   // Window maximum over the current and the previous period. After the calendar cycle changes it
   // starts again from nothing, and its first period starts with the first sample, so it is still
   // learning until that period ends. A step keeps the maximum but stops the period until the
@@ -386,6 +412,12 @@ module stg_bg_admit #(
       held = (max_cur_q > max_prev_q) ? max_cur_q : max_prev_q;
       effective = first_valid_q ? held : WINDOW_MAX;
       if (cycle_changed) begin
+        learning <= 1'b1;
+        counting_q <= 1'b0;
+        period_count_q <= '0;
+        max_cur_q <= '0;
+        max_prev_q <= '0;
+      end else if (settle_q != '0) begin
         learning <= 1'b1;
         counting_q <= 1'b0;
         period_count_q <= '0;
@@ -438,20 +470,23 @@ module stg_bg_admit #(
   assign ahead_ns    = ROOM_W'(queue_ns) + ROOM_W'(wire_ns_q);
   assign window_room = $signed(ROOM_W'(queue_limit_q)) - $signed(ahead_ns);
   assign queue_room  = $signed(ROOM_W'(ahead_limit_q)) - $signed(ahead_ns);
+  assign lookahead_room = $signed(LOOKAHEAD_LIMIT_NS) - $signed(ahead_ns);
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       logic in_sight;
       logic in_period;
+      logic stale_out;
       logic gap_fits;
       in_sight = (job_head[s].need <= DUR_W'(build_limit_q)) &&
           ($signed(ROOM_W'(job_head[s].dur)) <= window_room);
-      in_period = (head_stale[s] || job_head[s].dur <= DUR_W'(fit_limit_q)) &&
+      in_period = job_head[s].dur <= DUR_W'(fit_limit_q) &&
           ($signed(ROOM_W'(job_head[s].dur)) <= queue_room);
+      stale_out = head_stale[s] && ($signed(ROOM_W'(job_head[s].dur)) <= lookahead_room);
       gap_fits = !gap_active[s] ||
           (gap_ready[s] && inflight[s] == '0 && $signed(gap_rest[s]) <=
            $signed({(REST_W - WORDS_W - 3)'(0), job_head[s].build, 3'b000}));
-      admit_next[s] = (jobs[s] != '0) && (in_sight || in_period) && gap_fits;
+      admit_next[s] = (jobs[s] != '0) && (in_sight || in_period || stale_out) && gap_fits;
     end
   end
 
@@ -530,7 +565,7 @@ module stg_bg_admit #(
 
   sample_within_maximum :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sample_valid_q && !cycle_changed |=> max_cur_q >= sample_last_q)
+    sample_valid_q && !cycle_changed && settle_q == '0 && !step_valid |=> max_cur_q >= sample_last_q)
   else $error("stg_bg_admit: window sample %0d above the maximum %0d", sample_last_q, max_cur_q);
 
   // no step window and no window of a background frame ever raises the maximum

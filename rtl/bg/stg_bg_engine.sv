@@ -441,7 +441,7 @@ module stg_bg_engine #(
       .gap_rest     (gap_rest),
       .be_admit     (be_admit),
       .window_max   (window_max),
-      .learning     (learning)
+      .learning_held(learning)
   );
 
   // Guard band. The frame end and the latest allowed tl are formed from tl two words back, and
@@ -630,7 +630,7 @@ module stg_bg_engine #(
   else $error("stg_bg_engine: flush asked for a granted head");
 
   flush_when_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) be_dropped |-> be_drop && !be_start)
+  assert property (@(posedge clk) disable iff (!rst_n) be_dropped |-> $past(be_drop) && !be_start)
   else $error("stg_bg_engine: head of slot %0d flushed without a request", be_head_slot);
 
   // a slot's outstanding requests hold its own places in the pool

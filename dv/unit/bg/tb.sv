@@ -462,16 +462,28 @@ module tb;
   int tt_head = 0;
   bit tt_due_q = 0;
 
+  // The stage registers the flush request. A request holds back the start in its cycle, and is
+  // ignored in the cycle after a start or flush, when the head it stood for has gone.
+  logic drop_asked_0 = 1'b0;
+  logic popped_0 = 1'b0;
+
   // the start the sequencer decides in this cycle
-  assign be_start[0] = be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !tt_due_q;
+  assign be_start[0] = be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !tt_due_q &&
+      !drop_asked_0;
   assign be_start[1] = start_1;
 
   // The stage flushes the head on request when its event queue has room, which it has in most
   // cycles, and not while its step sequence runs. Port 1 shows no head, so it never flushes.
   logic flush_ready_0 = 1'b1;
   bit rewinding = 0;
-  assign be_dropped[0] = be_drop[0] && flush_ready_0 && !be_start[0] && !rewinding;
+  assign be_dropped[0] = drop_asked_0 && !popped_0 && be_head_valid[0] && flush_ready_0 &&
+      !rewinding;
   assign be_dropped[1] = 1'b0;
+
+  always @(posedge clk) begin
+    drop_asked_0 <= rst_n && be_drop[0];
+    popped_0 <= be_start[0] || be_dropped[0];
+  end
 
   // every start with its length, time-triggered ones included
   logic tt_due_now = 1'b0;
@@ -1381,9 +1393,10 @@ module tb;
 
   // Time-triggered frames of 64 bytes every period words, each offset ns into its word, from a
   // calendar of that cycle. The period is a multiple of 25 words (64 ns) and the first word a
-  // multiple of 25, so every window between two frames has the same length.
+  // multiple of 25, so every window between two frames has the same length. As in the calendar,
+  // the cycle time changes a lookahead and more before the first frame reaches the wire.
   task automatic tt_periodic(int period, int offset, int frames, output int first_index);
-    int first = ((cycle + 400) / 25) * 25;
+    int first = ((cycle + 1700) / 25) * 25;
     first_index = tt_list.size();
     cal_cycle_0 = NS_W'(period * 64 / 25);
     for (int i = 0; i < frames; i++) begin
