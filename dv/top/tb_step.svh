@@ -48,11 +48,19 @@
   // counters are read on both sides of the snapshot until the two reads agree.
   task automatic read_flushed_together(ref longint ports[PORTS], ref longint streams[int]);
     bit same;
+    bit background;
     same = 0;
+    background = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int k = 0; k < 8; k++) background |= sb.slot[p][k].en;
+    end
     for (int attempt = 0; attempt < 8 && !same; attempt++) begin
       for (int p = 0; p < PORTS; p++) port_counter(p, S_FLUSHED, ports[p]);
       host.write_ok(22'(WIN_STAT_PORT_BASE + S_SNAPSHOT), 32'd1);
       same = 1;
+      // with no slot enabled nothing is flushed outside a step, and the second read would only
+      // delay a step that a test times against a change time
+      if (!background) break;
       for (int p = 0; p < PORTS; p++) begin
         longint again;
         port_counter(p, S_FLUSHED, again);
