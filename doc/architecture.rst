@@ -517,19 +517,48 @@ Admission
 
 ``stg_bg_admit``, one per engine, forms the registered ``be_admit``. Per slot it keeps the guard
 band duration D, the build time and their sum for the slot's jobs in the pool, at most two, added
-by ``be_done`` and removed by ``be_take``, and the count of its frames taken and not started. Per
-port it keeps Q, the sum of D over the frames taken and not started, and the words left of the
-frame last started on the wire, which ``mac_start_ok`` clears. ``stg_stage`` reports every start,
-time-triggered or background, on ``frame_start`` with its length on ``frame_len``. The start is
-registered once before it enters these accounts, which keeps the launch decision off the duration
-adders, and a background frame leaves Q in that same cycle, so Q never drops in between. A
-time-triggered frame therefore counts from the second word after its start, while the window
-still ends at that frame, so nothing is admitted in the word it is missing. The window takes the first present of
-the four guard band sources, and TL, into one register stage, forms t - TL saturated to 13 bits in
-the next, and registers two limits, the window less 14 ns and the window capped at the lookahead
-less 14 ns. Each slot compares its build time plus D with the first and Q plus D with the second,
-in 13 to 15 bits, and the vector is registered. A take clears it for the next cycle, which gives
-the accounts that cycle to take the frame in, and ``step_valid`` closes it in the event word.
+by ``be_done`` and removed by ``be_take``, each with a stale mark, and the count of its frames
+taken and neither started nor flushed. Per port it keeps Q, the sum of D over those frames, and the
+words left of the frame last started on the wire, which ``mac_start_ok`` clears. ``stg_stage``
+reports every start, time-triggered or background, on ``frame_start`` with its length on
+``frame_len``, and every flush of the background head on ``be_dropped``. Starts and flushes are
+registered once before they enter these accounts, which keeps the launch decision off the duration
+adders, and a background frame leaves Q in that same cycle, so Q never drops in between. The
+window takes the first present of the four guard band sources, and TL, into one register stage,
+and forms t - TL saturated to 13 bits in the next.
+
+Three paths admit a job. The window in sight: the build time plus D, and Q plus D, against the
+window less 14 ns and the window capped at the lookahead less 14 ns, as registered limits. A
+sampled window: D plus 2 ns against the window maximum. A stale job: no fit at all. The last two
+also need Q plus D within the window in sight plus the window maximum, capped at the lookahead,
+less 14 ns, which keeps the queue for a later window short. The vector is registered, a take
+clears it for the next cycle, which gives the accounts that cycle to take the frame in, and
+``step_valid`` closes it in the event word.
+
+The window maximum is sampled in the cycle after the first word with ``mac_start_ok`` that follows
+a start that is not background, when the window register shows the window from that word. Two
+13-bit maxima, of the current and the previous period, and a 31-bit period count make it, and the
+period length, ceil(13 C / 32) core cycles, is registered from ``cal_cycle``, which ``stg_cal``
+registers per port from the cycle time its walk uses (0 with no calendar, all ones while the port
+replays). A change of ``cal_cycle`` clears both maxima, and a step keeps them. Either stops the
+count, which starts again with the next sample, and the unit is learning until the period that
+starts there has ended. The maximum, or 8,191 ns while no time-triggered frame is in sight, is
+registered with its fit limit.
+
+A write to ``B_CTRL`` that the decode accepts and that clears ``EN`` or names another stream marks
+the slot's pooled jobs stale, and sets a count of the slot's requests still to be answered, from
+the engine's outstanding count after that cycle. Requests are answered in order, so every job made
+while the count is not zero is stale too, and each answer, made or dropped, lowers it.
+
+The engine registers whether the head's D plus 2 ns exceeds the window maximum, and asks for a
+flush on ``be_drop`` when that holds, the head is steady, the guard band does not fit it, the unit
+is not learning, and neither this word nor the one before is a step's event word. ``stg_stage``
+registers the request, which keeps the guard band compare off the record memory enable that a
+flush drives. The registered request holds back the start in its cycle, and is ignored in the
+cycle after any background pop, when the head it stood for has gone. The stage then flushes the
+head through the buffer's head flush when it is primed, the flush event FIFO takes an event, no
+lane discard or time-triggered flush is taken, and no step sequence runs. The event carries
+``be`` set, so the statistics count it and the rewind queue does not take it.
 
 The build time is 19 cycles plus one per 16 bytes of the frame, from admission to a head that the
 guard band can grant with the lane free. It was measured in simulation of the top level, with

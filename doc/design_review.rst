@@ -533,3 +533,108 @@ what those two reviews showed.
      - low
      - Any such access may.
      - ``reset_core_mid``
+
+Background admission and head flush
+-----------------------------------
+
+Three faults of the background pool's admission were each shown by a directed case and fixed,
+with a test that failed before the fix (G1 to G3). The fix adds the window maximum, stale jobs and
+the flush of the head background frame, which changes the architecture, so its plan was reviewed
+by working concrete cases through it before the RTL was changed. Rows P1 to P9 are what that
+review showed, with the plan's answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 32 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - G1
+     - A 9,216-byte frame admitted with no time-triggered frame in sight, then a calendar of one
+       64-byte frame every 2,500 ns committed 2,700 to 2,900 ns before its end. The frame waited
+       at the head of the in-order buffer for ever, and a 64-byte slot beside it sent nothing.
+     - high
+     - A head whose duration exceeds every window sampled in the last one or two periods of the
+       calendar is flushed, once the new calendar's windows have been sampled for a period.
+     - ``bg_calendar_after_jumbo``, ``bg_late_calendar``
+   * - G2
+     - A slot holding two 9,216-byte jobs that fit no window was disabled and enabled again 3 us
+       later with a 64-byte stream. It sent nothing, and the old jobs kept their template busy.
+     - high
+     - Jobs of a slot disabled or given another stream are stale, leave the pool without a fit,
+       and are sent or flushed.
+     - ``bg_reenable_other_stream``, ``bg_reenable_hold``
+   * - G3
+     - Admission asked that a frame be built and sent within the window in sight, so 400-byte
+       frames beside 64-byte time-triggered frames every 250 ns were never sent, and the
+       tt_exact configuration filled 55 % of the wire.
+     - medium
+     - A frame is also admitted when it fits a sampled window, and queues for it.
+     - ``bg_fill_windows``, ``bg_fill_tt_exact``, ``bg`` unit test
+   * - P1
+     - A flushed background frame loses its sequence number. Also, during a step's hold the
+       calendar bound reads as a window of about 4,000 ns, which a maximum sampled at every word
+       would take, admitting frames that then miss and are flushed.
+     - high
+     - Windows are sampled only at the first free word after a time-triggered frame, never
+       during a step's hold, and a step keeps the maximum and stops its period. The lost numbers
+       of the flushes that remain are listed in the known issues, because a rewind of a
+       background stream would need every later frame of the stream flushed too.
+     - ``bg`` unit test (step hold), known issues
+   * - P2
+     - A count of old requests, lowered by takes and by dropped requests of the slot's new
+       stream, reached zero while an old job was still pooled, which then never left.
+     - high
+     - A stale mark per pooled job, and a count of old requests still to be answered, lowered
+       only by their answers.
+     - ``bg_reenable_hold`` (dropped request case)
+   * - P3
+     - Two slots naming one stream: a pooled job of the stream that never fits holds the other
+       slot's jobs of that stream through the pool's stream order, also after that slot is given
+       another stream.
+     - medium
+     - None. The stream order of the pool is kept. Listed in the known issues.
+     - none
+   * - P4
+     - A slot of variable lengths stops at its first frame that fits no window, and its template
+       stays busy while the calendar runs.
+     - medium
+     - None beyond disabling the slot, which passes the job on. A frame that never fits may
+       wait. Listed in the known issues.
+     - ``bg_never_fits``
+   * - P5
+     - An admission margin of 14 ns over the sampled window kept out frames within about 10 ns of
+       the window that the guard band lets start.
+     - medium
+     - The sample is exact at the first free word, so admission and flush take 2 ns.
+     - ``bg`` unit test (fit boundary)
+   * - P6
+     - Under capture replay the period of the maximum bore no relation to the capture's gaps, so
+       frames would be flushed every loop.
+     - high
+     - While the port replays the period is that of a 2^32 - 1 ns cycle, so frames wait instead.
+     - ``cal`` unit test (cycle output), known issues
+   * - P7
+     - A frame that fits only a rare window is admitted for it and holds the port's other frames
+       at the head for up to a calendar cycle. After a commit to a much longer cycle, samples of
+       the old calendar stayed for two new periods.
+     - medium
+     - A change of the cycle clears the maximum, which learns for one period. The hold for a rare
+       window is kept and listed in the known issues. The queue for a later window is bounded by
+       the window in sight plus the maximum.
+     - ``bg_late_calendar``, ``bg_fill_tt_exact``
+   * - P8
+     - A flush during a step sequence would add to ``S_FLUSHED`` beyond the step's own count, and
+       the register table and Statistics timing did not cover background flushes.
+     - medium
+     - No flush while a step sequence runs, and the specification covers the count and its time.
+     - ``stage`` unit test, formal ``drop_integrity``
+   * - P9
+     - Flushing on a head that is not granted flushes a random-gap head whose gap has not passed
+       although the guard band fits it.
+     - low
+     - The flush needs the guard band not to fit the head.
+     - ``bg`` unit test

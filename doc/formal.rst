@@ -61,11 +61,26 @@ about twenty edges of each clock.
      - pass
      - ``afifo``
    * - Guard band: every word of a granted BE frame and its gap comes before the word of any
-       pending TT frame
+       pending TT frame, and no flush of the BE head is asked for in a granted word or around a
+       step's event word
      - ``stg_bg_engine`` (1 slot)
      - prove (k-induction)
      - pass
      - ``guard``
+   * - Background flush: a flushed BE head never reaches the wire, gives exactly one flush event
+       with its length and sequence row and never a rewind, is flushed only on a request of the
+       word before, never with a start or another flush, and every flush of the three kinds gives
+       one event
+     - ``stg_stage`` (8 lines a buffer, rewind queue of 4)
+     - bmc, depth 24
+     - pass
+     - ``drop_integrity``
+   * - Background flush reach: a watched head flushed and its event sent, a start after a flush,
+       a flush request waiting behind a time-triggered flush and behind a lane discard
+     - ``stg_stage`` (8 lines a buffer)
+     - cover, depth 32
+     - pass
+     - ``drop_reach``
    * - Staging integrity: every line read once in place and order, records in push order,
        pushed = launched + flushed + held, no line of a flushed frame on the wire, head primed
        within 12 cycles

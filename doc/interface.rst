@@ -1011,7 +1011,8 @@ Counters of port p are at 0x00_4000 + 0x100 x p. Each is 64 bits and read-only.
      - Time-triggered frames sent late
    * - 0x18
      - ``S_FLUSHED``
-     - Time-triggered frames flushed by a time step
+     - Time-triggered frames flushed by a time step, and background frames flushed at the head of
+       their buffer
    * - 0x20
      - ``S_BE_FRAMES``
      - Background frames sent
@@ -1366,7 +1367,7 @@ Counters of stream s are at 0x0C_0000 + 0x40 x s. Each is 64 bits and read-only.
      - Frames sent late
    * - 0x18
      - ``SS_FLUSHED``
-     - Frames flushed by a time step
+     - Frames flushed by a time step, or at the head of the background buffer
 
 Receive control and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1705,8 +1706,9 @@ templates.
 A frame job keeps the template copy that it was made from, so the flip does not change it, but a
 rewrite of that copy would. Writes to a template's retired copy (template bytes, layout, modifier
 definitions and lists) therefore answer ``SLVERR`` while a frame job made from that copy has not
-yet been read by its lane. A background job can wait in its lane for as long as the guard band
-holds its port's background buffer full. Software that must rewrite a template can wait for its
+yet been read by its lane. A background job can wait in the pool for as long as it fits no
+window of its port (`Background traffic`_), and in its lane for as long as the guard band holds
+its port's background buffer full. Software that must rewrite a template can wait for its
 busy bit instead of retrying.
 
 The busy bit of template t (bit t mod 32 of ``M_TMPL_BUSY[t / 32]``) is set while one of these
@@ -1739,7 +1741,8 @@ Sequence number
 ~~~~~~~~~~~~~~~
 
 Each stream has a 32-bit sequence counter, zero after a core reset. A frame carries the counter
-value and the counter advances by one. The counter wraps at 2^32.
+value and the counter advances by one. The counter wraps at 2^32. The number of a frame that is
+flushed and not built again is missing at the receiver (`Time step`_, `Background frames`_).
 
 Length
 ~~~~~~
@@ -1996,12 +1999,12 @@ Background frames
 ~~~~~~~~~~~~~~~~~
 
 Background jobs of a port wait in a pool of sixteen, two places for each slot, until their slot
-admits them under `Background traffic`_, and their frames are built and leave in the order the jobs left the pool.
-Frames of one stream leave in the order their jobs were made, and so in sequence-number order, and
-so do the frames of one slot. Frames of different slots or streams may leave in another order. The
-head background frame starts in word w only when no time-triggered frame is due in w, the wire
-allows it, the guard band allows it, and the random gap of its slot has passed if the slot is
-enabled in random gap mode at that time. Background frames are not flagged late.
+admits them under `Background traffic`_, and their frames are built in the order the jobs left the
+pool. Frames of one stream are built in the order their jobs were made, and so in sequence-number
+order, and so are the frames of one slot. Frames of different slots or streams may be built in
+another order. The head background frame starts in word w only when no time-triggered frame is due
+in w, the wire allows it, the guard band allows it, and the random gap of its slot has passed if
+the slot is enabled in random gap mode at that time. Background frames are not flagged late.
 
 The guard band lets a background frame of length L start in word w only when the next
 time-triggered frame of the port has a scheduled time t with::
@@ -2018,6 +2021,16 @@ cycles. The frame's end is evaluated two words ahead of w with an allowance of 6
 words, so a frame that meets it with less than 1 ns to spare can be held back. A model therefore
 checks the start words of background frames against these rules and does not predict them.
 
+The head background frame is flushed instead of started when its guard band duration
+D = ceil(41 x N / 16) plus 2 ns exceeds the port's window maximum M (`Background traffic`_), the
+guard band does not let it start, it has been at the head for three core cycles, M is not
+learning, and no step sequence of the port runs. The flush is decided on the guard band and M of
+the word before. A flushed frame is not sent. It counts in
+``S_FLUSHED`` of its port and ``SS_FLUSHED`` of its stream, pushes no timestamp entry, and its
+sequence number is not sent again, so its stream shows a gap at the receiver. The frames behind it
+move up. A frame with D + 2 <= M fits the window that set M, so a frame waits at the head only
+while a window it fits has come within the last one or two periods.
+
 Background traffic
 ------------------
 
@@ -2030,37 +2043,64 @@ than two requests outstanding and, in token bucket mode, its bucket is not negat
 of a port are served round robin. The pool never overflows, and jobs that wait in it take no place
 of another slot, whether their slot is enabled or not.
 
+Window maximum
+   The port samples the windows between its time-triggered frames. After each start of a frame
+   that is not background, in the first word f in which the wire allows a start, it takes the
+   window t - W(f), in ns, where t is the next time-triggered frame as the guard band takes it in
+   word f. The sample is 8,191 ns when no time-triggered frame is in sight, and larger windows
+   count as 8,191. No sample is taken in the event word of a step or while a step holds the
+   calendar. The window maximum M is the largest sample of the current period and of the period
+   before it, or 8,191 ns while no time-triggered frame is in sight. A period lasts
+   ceil(13 x C / 32) core cycles, where C is the cycle time in ns of the calendar the port runs, or
+   1,625 core cycles while it runs none, and 2^32 - 1 ns counts as C while the port replays. A
+   period is longer than one calendar cycle over the whole adjustment range, so M holds every
+   window of a calendar that has run for a period. The next period starts when the current one has
+   lasted the length in force.
+
+   After a core reset, and when C changes, M starts again from zero. After a step M keeps its
+   samples. In both cases the period stops, the next one starts with the first sample that
+   follows, and M is learning until that period has ended. No head background frame is flushed
+   while M is learning.
+
 Admission
    A job leaves the pool only when its slot admits it. Slot s admits its oldest job in the pool, of
-   length L, in word w when all of these hold:
+   length L, in word w when one of these holds:
 
-   * B + D + 14 <= t - W and Q + D + 14 <= min(t - W, 4,000), in ns.
+   * It fits the window in sight: B + D + 14 <= t - W and Q + D + 14 <= min(t - W, 4,000), with
+     t and W of word w - 3.
+   * It fits a sampled window: D + 2 <= M, with M of word w - 1, which holds the samples taken up
+     to word w - 5, and Q + D + 14 <= min(4,000, t - W + M), with t and W of word w - 4 and M of
+     word w - 2.
+   * It is stale, and Q + D + 14 <= min(4,000, t - W + M) as above.
+
+   and all of these hold:
+
    * If s is enabled in random gap mode, its gap is drawn, no frame of s has left the pool without
-     starting, and the rest of its gap, L + 20 + g less 8 bytes for each word counted under
-     Random gap below, is at most 8 x (19 + ceil(L / 16)) bytes.
+     starting or being flushed, and the rest of its gap, L + 20 + g less 8 bytes for each word
+     counted under Random gap below, is at most 8 x (19 + ceil(L / 16)) bytes.
    * No job left the pool in word w - 1, and neither w nor w - 1 is the event word of a step.
 
    D is the guard band's duration of the frame, ceil(41 x floor((L + 34) / 8) / 16). B is its
    build time, ceil(41 x (19 + ceil(L / 16)) / 16), the time from admission to a frame ready at the
    head of its buffer when the lane is free. Q is the sum of D over the background frames that
-   have left the pool and not started, plus ceil(41 x R / 16) for the R words of the frame last
-   started on the port, time-triggered or background, and its gap that are still to come on the
-   wire, zero once the wire allows another start. The next time-triggered frame t is taken as the
-   guard band takes it, and with no such frame the first condition holds and the second reads
-   Q + D + 14 <= 4,000. t and W are those of word w - 3, and the 14 ns allow for these three words
-   and for the guard band's own allowance. Q and the rest of the gap are those of word w - 1, in
-   which a frame that started in word s counts in R from word s + 2 on and a background frame
-   counts in the sum of D until then.
+   have left the pool and have neither started nor been flushed, plus ceil(41 x R / 16) for the R
+   words of the frame last started on the port, time-triggered or background, and its gap that
+   are still to come on the wire, zero once the wire allows another start. Q and the rest of the
+   gap are those of word w - 1, in which a frame that started in word s counts in R from word
+   s + 2 on and a background frame counts in the sum of D until then. With no time-triggered frame
+   in sight, t - W counts as 8,191 ns. The 14 ns allow for the age of t and W and for the guard
+   band's own allowance, and the 2 ns for the guard band's allowance beyond D.
 
-   A frame admitted under these rules can start at the head without waiting for a later window,
-   except in two cases. The lane can take longer than B because it builds time-triggered frames
-   first. And B + D can exceed 4,000 ns, so that a time-triggered frame that was not yet visible at
-   admission falls before the frame's end. The head then waits for the next window it fits.
+   A job is stale when its request was made before the latest accepted write to ``B_CTRL`` of its
+   slot that cleared ``EN`` or named another stream. A slot that is disabled, or given another
+   stream, therefore passes its old jobs on. Those that fit are sent and those that do not are
+   flushed at the head, after which their template is free and the slot's new jobs follow.
 
-   A frame whose D never fits between two time-triggered frames is never admitted while they run.
-   It waits in the pool and holds back no other slot, and its template stays busy meanwhile. The
-   later jobs of its slot wait behind it, so the slot sends nothing until it has left, also after
-   the slot is disabled and enabled again.
+   A frame admitted for a sampled window waits at the head of its buffer for a window it fits, and
+   the frames behind it wait with it. A job of an enabled slot that fits neither the window in
+   sight nor a sampled window waits in the pool. It holds back the later jobs of its slot, and of
+   its stream in another slot, and its template stays busy, until it fits or its slot is disabled
+   or given another stream. Other slots are not held back.
 
 Token bucket
    The bucket is a signed byte count, zero after a core reset. Slot k gains ``B_RATE`` bytes in
@@ -2134,7 +2174,7 @@ twice. The length, modifier, random and PRBS state are not rewound, and the next
 from the last frame built. The restart of the injection counters at a new descriptor copy is kept
 across a step, as described in `Error injection`_.
 
-Background frames are not flushed and keep leaving under the guard band. While the step sequence of
+A time step flushes no background frame, and they keep leaving under the guard band. While the step sequence of
 any port runs, and while the rewinds of any port are being applied, which can go on after the
 sequences have ended, no background request and no time-triggered request of the new time line
 enters the request stage. Background building pauses, and the requests wait in their calendars and
@@ -2152,8 +2192,9 @@ Statistics
 ----------
 
 The block counts a launched frame in the counters of its port and stream from its launch, and at the
-latest 1 us after its last word leaves the pins. A flushed frame updates them within 1 us after the
-end of its port's rewind. Counters wrap at 2^64.
+latest 1 us after its last word leaves the pins. A frame flushed by a time step updates them
+within 1 us after the end of its port's rewind, and a background frame flushed at the head of its
+buffer within 1 us of its flush. Counters wrap at 2^64.
 
 Per-stream counter reads return the values at the latest snapshot. A write to ``S_SNAPSHOT`` takes
 a snapshot of all per-stream counters at one instant, and a core reset counts as a snapshot of

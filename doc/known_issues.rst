@@ -2,23 +2,26 @@ Seim-TG known issues
 ====================
 
 Release 1.2 has every feature of the requirements, the receive analyzer and capture replay, the
-first two items of their later work. No data corruption is known. Two cases are known in which the
-background traffic of a port stops while time-triggered traffic goes on: a frame longer than about
-8 KB admitted before a calendar starts (``bg_late_calendar``), and a slot enabled again behind its
-own frames that never fit (``bg_reenable_hold``). Both tests are listed as known failing. The
-issues below are limitations of the design and checks whose reach is limited, each with its
-reason.
+first two items of their later work. No data corruption or hang is known. The issues below are
+limitations of the design and checks whose reach is limited, each with its reason.
 
 Limitations
 -----------
 
 * The guard band uses the worst-case gap after a background frame rather than the actual deficit
   idle count, and it compares bounds registered one word earlier, so background fill is up to one
-  word per frame below the best possible. Admission adds to this. A frame is admitted only when it
-  ends before the next time-triggered frame, so a frame for the window after a time-triggered frame
-  is admitted once that frame has started and then needs its build time (19 cycles plus one per 16
-  bytes) before it can start. Admission also takes the window three words early with an allowance
-  of 14 ns.
+  word per frame below the best possible.
+* The background buffer of a port is in order. A frame admitted for a sampled window waits at its
+  head for a window it fits, and the port's other background frames wait with it. A frame that
+  fits only a window that comes once in a calendar cycle can therefore hold the port's background
+  traffic for up to a cycle. The window in sight admits such a frame only when it fits there after
+  its build, but the sampled window admits it at any time.
+* A flushed background frame is not built again, so its number is missing from its stream at the
+  receiver, against the invariant that sequence numbers rise by one. No rewind of a background
+  stream is built, because the later frames of the stream may already be built or pooled. A flush
+  happens only to a stale job that fits no sampled window, and to a frame admitted for a window
+  that a new calendar, a step or a window that stopped coming has taken away (``bg_calendar_after_jumbo``,
+  ``bg_reenable_other_stream``). Each flush counts in ``S_FLUSHED`` and ``SS_FLUSHED``.
 * Background building pauses while a step sequence runs and while the rewinds of any port are
   applied, because a commit may have moved a stream to another port or class. With four full TT
   buffers of 64-byte frames the rewinds take about 2,100 core cycles, so the first frames after
@@ -34,27 +37,17 @@ Limitations
   (``move_late_step``). For a move from time-triggered to background, the new copy's requests are
   dropped until the old copy's frames below T have started or been flushed.
 * Writes to a retired template copy answer ``SLVERR`` for as long as a background job made from it
-  waits in the pool or its lane. A frame that never fits between the time-triggered frames of its
-  port waits in the pool for as long as they run. Software waits for the template's bit in
-  ``M_TMPL_BUSY`` to clear.
-* Admission checks the build time plus the guard band duration of a frame against the uncapped
-  window, so a frame for which the two exceed the 4,000 ns lookahead is admitted while no
-  time-triggered frame is in sight. A time-triggered frame that appears later can fall before the
-  frame's end, and the frame then waits at the head of the staging buffer, holding back every
-  background frame of its port, until a window fits it. When none comes, the port sends no more
-  background frames. ``bg_late_calendar`` shows this with a 9,216-byte frame taken with no
-  time-triggered frame in sight and a calendar whose first frame appears 4,100 ns after the take,
-  followed by one every 2,500 ns, and fails.
-* A frame that never fits between the time-triggered frames of its port waits in the pool, and the
-  later jobs of its slot wait behind it. A slot that is disabled while it holds such a frame and
-  then enabled again, with another stream or length, therefore sends nothing for as long as the
-  time-triggered frames run. ``bg_reenable_hold`` shows this and fails. Other slots keep their own
-  places in the pool and are not held back (``bg_pool_hold``).
-* Two cases still make an admitted frame wait at the head of the staging buffer, and the port's
-  other background frames with it. A frame whose build takes longer than its estimate, because the
-  lane builds time-triggered frames first, waits for the next window it fits, which a periodic
-  calendar gives within one cycle. A write to the registers of a random-gap slot whose frame is
-  already admitted restarts the slot's gap, and the frame waits for the restarted gap.
+  waits in the pool or its lane. A job of an enabled slot that fits neither the window in sight
+  nor a sampled window waits in the pool, and with it the later jobs of its slot and stream, for
+  as long as the time-triggered frames run, until its slot is disabled or given another stream.
+  A stream with variable lengths stops at its first such frame. Software waits for the template's
+  bit in ``M_TMPL_BUSY`` to clear, or disables the slot.
+* Two slots that name one stream share its order in the pool, so a job of the stream that waits in
+  one slot holds back the stream's jobs of the other, also after the other is given another
+  stream, until the first slot's job leaves.
+* While a port replays, the period of its window maximum is about 4.5 s, so a frame admitted for a
+  gap of the capture waits at the head for a gap it fits and is flushed only after the capture's
+  gaps have stopped fitting it for that long.
 * The generator's counters clear only at core reset, because no clear register is defined for
   them. Software works with differences between snapshots. ``R_CLEAR`` clears the receive side
   only.

@@ -223,7 +223,11 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        frames beside them keeps its rate; a 16,000-byte random gap beside a token bucket of
        2 bytes a cycle, which keeps its rate; a random gap slot disabled with ``GAP_MODE`` kept,
        whose frames leave at once and which draws nothing, followed by a gap slot whose starts
-       follow the reference draws exactly and a token bucket slot at its rate
+       follow the reference draws exactly and a token bucket slot at its rate. The window
+       maximum: every sample against the window from the first free word to the bound, admission
+       and flush of frames at D + 2 = M and M + 1 ns, a frame that fits no window flushed within
+       two periods but not while the maximum learns, the maximum held through a step's hold with
+       no fitting frame flushed around it
      - passes
    * - ``stg_bg``
      - ``bg_pool_hold``
@@ -237,14 +241,18 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
    * - ``stg_bg``
      - ``bg_late_calendar``
      - A 9,216-byte frame taken with no time-triggered frame in sight, then a calendar whose first
-       frame appears 4,100 ns after the take and one every 2,500 ns after it. A slot of 64-byte
-       frames beside it must keep 90 % of its rate
-     - fails, listed in the known issues
+       frame appears 4,100 ns after the take and one every 2,500 ns after it. The frame must be
+       flushed within two periods of the first time-triggered frame and not before the window
+       maximum has learnt the calendar, the later 9,216-byte jobs must stay in the pool, and a
+       slot of 64-byte frames beside it must keep its rate
+     - passes
    * - ``stg_bg``
      - ``bg_reenable_hold``
      - A slot whose 9,216-byte frames never fit between time-triggered frames every 2,500 ns is
-       disabled and enabled again with 64-byte frames, and must send 90 % of its rate
-     - fails, listed in the known issues
+       disabled and enabled again with 64-byte frames. Both old jobs must be flushed and none
+       started, and the new stream and another slot must keep their rates. Then the same with a
+       dropped request of the new stream answered before the second old job leaves
+     - passes
    * - lane
      - ``lane``
      - ``stg_hdr``, ``stg_pay`` and ``stg_csum`` together: frame bytes for every payload mode,
@@ -554,6 +562,36 @@ Every test runs on seed 1 unless the table names other seeds.
        then slot 5 asks for 9,216-byte frames, whose guard band fits no gap. Over 30 us slot 3 must
        send its credit of one frame every 64 cycles less 10 frames, and no fewer than 10 below its
        count over the 30 us before, while slot 5 sends nothing and every TT frame leaves exactly.
+     - passes
+   * - ``bg_calendar_after_jumbo``
+     - One port with no calendar, slot 3 of 64-byte frames at one every 64 cycles and slot 5 of
+       9,216-byte frames on a period of 1,668 words. A calendar of one 64-byte frame every
+       2,500 ns is committed with its change time 2,700, 2,800 or 2,900 ns (seeds 1 to 3) after
+       the predicted start of a 9,216-byte frame, 4,400 ns after its change-time writes. Over
+       25 us from 3 us after the change, slot 3 must send its credit less 6 frames, no 9,216-byte
+       frame may start, exactly one must count in ``S_FLUSHED`` and ``SS_FLUSHED``, and every
+       time-triggered frame must leave exactly.
+     - passes
+   * - ``bg_reenable_other_stream``
+     - One 64-byte time-triggered frame every 2,500 ns, slot 2 of 64-byte frames and slot 5 of
+       9,216-byte frames, none of which may start. A stream commit retires the jumbo template
+       while its jobs are pooled. Slot 5 is disabled, and enabled again 3 us later with another
+       64-byte stream. The new stream must send its credit less 6 frames over 30 us, slot 2 its
+       credit before and after the write, the template's busy bit must clear within 4,050 ns of
+       the write and a write to its retired copy must answer OKAY, and exactly two frames must be
+       flushed.
+     - passes
+   * - ``bg_fill_windows``
+     - Eight 64-byte time-triggered frames in a cycle of 2,000 ns, one every 250 ns, and a slot
+       of 400-byte frames (139 ns by the guard band) at 8 bytes a cycle. Of 160 windows measured
+       after 10 us, at least 158 must hold one 400-byte start, none two, and every start must end
+       by the guard band before the next time-triggered frame.
+     - passes
+   * - ``bg_fill_tt_exact``
+     - Port 0 of the ``tt_exact`` configuration over eight cycles of 12,800 ns, two cycles after
+       its slots start. The wire must be busy at least 64.0 % of the words, against the 65 % of
+       the in-order background buffer, and the slot of 64- to 400-byte frames must send at least
+       250 frames. Every time-triggered frame must leave exactly.
      - passes
    * - ``bg_long_tt_hold``
      - One 9,216-byte TT frame every 5,800 ns, which leaves gaps of about 2,840 ns. Slot 3 sends

@@ -11,9 +11,9 @@ jitter figures from their signatures. Each port can also replay a capture of fra
 memory over an AXI4 read master, in place of its calendar, with every frame sent in the word of its
 scheduled time. This is release 1.2, which adds capture replay. The reduced build with its replay
 port is laid out with no negative slack and proved equal to its RTL, and the full build meets the
-clock by both figures of synthesis. CI takes longer than its half-hour aim, and in two cases the
-background traffic of a port stops while its time-triggered traffic goes on. These are described
-in the Seim-TG known issues with the other limitations.
+clock by both figures of synthesis. CI takes longer than its half-hour aim, and a background frame
+flushed at the head of its buffer leaves a gap in its stream's sequence numbers. These are
+described in the Seim-TG known issues with the other limitations.
 
 ```
  AXI4-Lite ──► stg_host ──► register bus, commits, IRQ_STEP_DONE ──────────┐
@@ -58,8 +58,10 @@ in the Seim-TG known issues with the other limitations.
   signature carries.
 - Eight background slots per port, paced by token bucket or by a random gap counted from the
   slot's own previous start. Their jobs wait in a pool, two places per slot, until the slot admits
-  them for a window they are expected to fit, and start only where they end before the next
-  time-triggered launch, so a frame that cannot start yet holds back no other slot.
+  them for the window in sight or for a window of the calendar sampled in its last cycle, and
+  start only where they end before the next time-triggered launch. A job that fits no window
+  holds back no other slot, and a staged frame that a new calendar leaves without a window is
+  flushed and counted.
 - Error injection per stream (bad FCS, runt, oversize, skipped sequence) every Nth frame up to a
   set count.
 - Per-stream and per-port 64-bit counters (frames, bytes, late, flushed) with an atomic snapshot,
