@@ -813,6 +813,49 @@ module tb;
     end
   end
 
+  // The first period of the window maximum starts in the word after its first sample and lasts
+  // ceil(13 C / 32) words, or 1,625 with no calendar, and learning ends with it. The count starts
+  // again at a reset or a change of the calendar cycle. After a step the period is not checked.
+  int learn_first = -1;
+  int learn_period = 0;
+  bit learn_armed = 1;
+  bit learning_seen_q = 1;
+  logic [NS_W-1:0] cycle_seen_q = '0;
+  int learn_checked = 0;
+  int learn_checked_idle = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      learn_first = -1;
+      learn_armed = 1;
+      learning_seen_q = 1;
+      cycle_seen_q = '0;
+    end else begin
+      if (learning_seen_q && !dut.g_port[0].u_engine.learning && learn_armed) begin
+        if (learn_first < 0 || cycle != learn_first + 1 + learn_period) begin
+          $error("learning ended in word %0d, first sample in word %0d, period %0d words", cycle,
+                 learn_first, learn_period);
+          errors++;
+        end
+        learn_checked++;
+        if (cycle_seen_q == '0) learn_checked_idle++;
+        learn_armed = 0;
+      end
+      if (cal_cycle[0] != cycle_seen_q) begin
+        learn_armed = 1;
+        learn_first = -1;
+      end else if (bg_step.valid) begin
+        learn_armed = 0;
+      end else if (dut.g_port[0].u_engine.u_admit.sample_valid_q && learn_armed &&
+                   learn_first < 0) begin
+        learn_first = cycle;
+        learn_period = period_cycles(int'(cal_cycle[0]));
+      end
+      learning_seen_q = dut.g_port[0].u_engine.learning;
+      cycle_seen_q = cal_cycle[0];
+    end
+  end
+
   // head frame of be_slot on demand: job made, then taken, then at the head
   task automatic direct_head();
     case (direct_state)
@@ -1022,6 +1065,18 @@ module tb;
     f.target = target;
     f.len = len;
     f.sched_ns = anywhere ? lo + $urandom_range(0, int'(hi - lo)) : lo;
+    return f;
+  endfunction
+
+  // a frame at a given time, in the word that contains it
+  function automatic tt_frame_t tt_at_time(longint sched_ns, int len);
+    tt_frame_t f;
+    int target = int'((sched_ns - START_NS - step_offset) * 1000 / PS_PER_CYCLE);
+    while (word_ns(target + 1) <= sched_ns) target++;
+    while (word_ns(target) > sched_ns) target--;
+    f.target = target;
+    f.len = len;
+    f.sched_ns = sched_ns;
     return f;
   endfunction
 
@@ -1365,6 +1420,184 @@ module tb;
     pool_slot_off(slot, 0);
     drain(slot, 20_000);
     wait_wire_idle();
+  endtask
+
+  // Admission with a time-triggered frame in sight, at the word the rule gives. The rule admits by
+  // the window in sight, B + D + 14 <= t - W and Q + D + 14 <= min(t - W, 4,000), or by the
+  // window maximum, D + 2 <= M and Q + D + 14 <= 4,000, with t and W of word w - 3 and Q of word
+  // w - 1. Each trial sets M either far above D or to nothing, so the second rule is known.
+  bit record_windows = 0;
+  int window_seen[int];
+
+  always @(posedge clk) begin
+    if (rst_n && record_windows) window_seen[cycle] = presented_window(tl);
+  end
+
+  // rest of a frame of the given words and gap started in word s, as counted in word w
+  function automatic int rest_ns(int s, int words, int w);
+    if (w < s + 2 || w - s >= words) return 0;
+    return ceil_ns(words - (w - s));
+  endfunction
+
+  function automatic int need_of(int len);
+    return dur_of(len) + ceil_ns(19 + (len + 15) / 16);
+  endfunction
+
+  // first word in [from, to] in which the rule admits a job of len, with the last start in word s
+  // and no other background frame queued
+  function automatic int rule_first(int from, int to, int len, int s, int words, bit max_fits);
+    int dur = dur_of(len);
+    int need = need_of(len);
+    for (int w = from; w <= to; w++) begin
+      automatic int sight;
+      automatic int queue;
+      if (!window_seen.exists(w - 3)) return -2;
+      sight = window_seen[w - 3];
+      queue = rest_ns(s, words, w - 1) + dur + 14;
+      if ((need + 14 <= sight && queue <= (sight < 4000 ? sight : 4000)) ||
+          (max_fits && queue <= 4000)) begin
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  // The calendar cycle changes, which clears the window maximum, and no frame starts until the
+  // trial's own frames.
+  task automatic clear_window_max();
+    wait_wire_idle();
+    cal_cycle_0 = (cal_cycle_0 == 7000) ? 7100 : 7000;
+    repeat (10) @(posedge clk);
+  endtask
+
+  // A slot of 9,216-byte jobs is enabled while a 9,216-byte time-triggered frame is on the wire,
+  // and a second frame is in sight. Its window in the word where Q + D + 14 reaches 4,000 is
+  // either 200 ns short of B + D + 14, with the maximum held at 8,191 ns, or 300 ns past it, with
+  // the maximum cleared. So exactly one of the two rules admits the job, and it must do so in
+  // that word, where the lookahead bound is met with no margin.
+  task automatic lookahead_trial(bit max_held);
+    int slot = 1;
+    int len = 9216;
+    int words = (len + 34) / 8;
+    int need = need_of(len);
+    int rest_max = -1;
+    int index;
+    int first;
+    int estimate;
+    int want;
+    int sight;
+    bit waited;
+    if (max_held) begin
+      // a frame with nothing after it gives a sample of 8,191 ns, held for at least a period
+      wait_wire_idle();
+      index = tt_list.size();
+      tt_list.push_back(tt_at(cycle + 50, 64, 0));
+      while (!tt_free_word.exists(index)) @(posedge clk);
+      repeat (SAMPLE_DELAY + 4) @(posedge clk);
+    end else begin
+      clear_window_max();
+    end
+    record_windows = 1;
+    while (ceil_ns(rest_max + 1) + dur_of(len) + 14 <= 4000) rest_max++;
+    first = cycle + 50;
+    estimate = first + 1 + words - rest_max;
+    index = tt_list.size();
+    tt_list.push_back(tt_at(first, len, 0));
+    tt_list.push_back(tt_at_time(word_ns(estimate - 3) + need + 14 + (max_held ? -200 : 300), 64));
+    while (tt_head <= index) @(posedge clk);
+    @(posedge clk);
+    admit_word_0[slot] = -1;
+    pool_slot(slot, 0, 4000, 20_000, 0, 0, len, len);
+    while (jobs_of(slot) == 0 && cycle + 20 < estimate) @(posedge clk);
+    waited = jobs_of(slot) != 0 && cycle + 20 < estimate;
+    while (admit_word_0[slot] < 0 && cycle < estimate + 2000) @(posedge clk);
+    want = rule_first(start_word_0 + 3, estimate + 2000, len, start_word_0, words, max_held);
+    sight = want >= 0 ? window_seen[want - 3] : -1;
+    $display("lookahead bound, maximum %0s: frame started in word %0d, admitted in word %0d, rule gives %0d, window in sight %0d ns, B + D + 14 = %0d ns",
+             max_held ? "held" : "cleared", start_word_0, admit_word_0[slot], want, sight,
+             need + 14);
+    if (start_len_0 != len || want < 0 || !waited ||
+        rest_ns(start_word_0, words, want - 1) + dur_of(len) + 14 != 4000 ||
+        (max_held ? need + 14 <= sight : need + 14 > sight || sight < 4000)) begin
+      $error("lookahead bound: the trial did not set up as planned");
+      errors++;
+    end
+    if (admit_word_0[slot] != want) begin
+      $error("slot %0d admitted in word %0d, the rule allows it from word %0d", slot,
+             admit_word_0[slot], want);
+      errors++;
+    end
+    pool_slot_off(slot, 0);
+    drain(slot, 20_000);
+    wait_tt_done();
+    record_windows = 0;
+    window_seen.delete();
+  endtask
+
+  // With the maximum cleared, a 64-byte time-triggered frame close ahead holds back a slot of
+  // 1,500-byte jobs. When it starts, the next frame comes into sight with a window of about
+  // B + D + 14 + offset ns. The job must leave in the third word after that when the window
+  // reaches B + D + 14, and not by the window in sight when it falls short. The maximum can
+  // admit it only after the sample that follows the first frame.
+  task automatic build_trial(int offset, output int outcome);
+    int slot = 1;
+    int len = 1500;
+    int need = need_of(len);
+    int index;
+    int y;
+    int want;
+    int limit;
+    bit waited;
+    clear_window_max();
+    record_windows = 1;
+    y = cycle + 280;
+    index = tt_list.size();
+    tt_list.push_back(tt_at(y, 64, 0));
+    tt_list.push_back(tt_at_time(word_ns(y + 1) + need + 14 + offset, 64));
+    admit_word_0[slot] = -1;
+    pool_slot(slot, 0, 4000, 20_000, 0, 0, len, len);
+    while (tt_head <= index) @(posedge clk);
+    waited = jobs_of(slot) != 0 && admit_word_0[slot] < 0;
+    while (!tt_free_word.exists(index)) @(posedge clk);
+    repeat (SAMPLE_DELAY + 4) @(posedge clk);
+    limit = tt_free_word[index] + 1 + SAMPLE_DELAY;
+    want = rule_first(start_word_0 + 1, limit, len, start_word_0, (64 + 34) / 8, 0);
+    $display("build bound, offset %0d ns: frame started in word %0d, admitted in word %0d, rule gives %0d (to word %0d), window %0d ns, B + D + 14 = %0d ns",
+             offset, start_word_0, admit_word_0[slot], want, limit,
+             want >= 0 ? window_seen[want - 3] : -1, need + 14);
+    if (!waited || start_len_0 != 64 || want == -2) begin
+      $error("build bound: the trial did not set up as planned");
+      errors++;
+    end
+    if (want >= 0 ? admit_word_0[slot] != want :
+        admit_word_0[slot] >= 0 && admit_word_0[slot] <= limit) begin
+      $error("slot %0d admitted in word %0d, the window in sight allows it from word %0d", slot,
+             admit_word_0[slot], want);
+      errors++;
+    end
+    outcome = want < 0 ? 0 : window_seen[want - 3] == need + 14 ? 1 : 2;
+    pool_slot_off(slot, 0);
+    drain(slot, 20_000);
+    wait_tt_done();
+    record_windows = 0;
+    window_seen.delete();
+  endtask
+
+  task automatic in_sight_case();
+    bit exact = 0;
+    bit fell_short = 0;
+    lookahead_trial(1);
+    lookahead_trial(0);
+    for (int offset = -3; offset <= 3; offset++) begin
+      automatic int outcome;
+      build_trial(offset, outcome);
+      if (outcome == 0) fell_short = 1;
+      if (outcome == 1) exact = 1;
+    end
+    if (!exact || !fell_short) begin
+      $error("build bound: the trials did not reach B + D + 14 exactly and short of it");
+      errors++;
+    end
   endtask
 
   // frame length whose guard band duration is d ns, or 0 when no length has it
@@ -2071,6 +2304,7 @@ module tb;
     pool_mode = 1;
     source_0 = 32'h2545_F491;
     admit_bound_case();
+    in_sight_case();
     window_max_case();
     step_hold_case();
 
@@ -2204,6 +2438,12 @@ module tb;
       errors++;
     end
     samples_end();
+    $display("window maximum periods: %0d first periods checked, %0d of them with no calendar",
+             learn_checked, learn_checked_idle);
+    if (learn_checked_idle == 0 || learn_checked == learn_checked_idle) begin
+      $error("first periods of the window maximum not checked with and without a calendar");
+      errors++;
+    end
     $display("guard band picks checked %0d, calendar alone %0d", pick_checks, pick_later_only);
     if (pick_checks == 0 || pick_later_only == 0) begin
       $error("guard band pick checks not reached");
