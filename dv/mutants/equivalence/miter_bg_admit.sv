@@ -32,7 +32,7 @@ module miter_bg_admit (
   typedef struct packed {
     logic [SLOTS-1:0]    be_admit;
     logic [WINDOW_W-1:0] window_max;
-    logic                learning;
+    logic                learning_held;
   } outputs_t;
 
   outputs_t ref_out;
@@ -69,7 +69,7 @@ module miter_bg_admit (
       .gap_rest     (gap_rest),
       .be_admit     (ref_out.be_admit),
       .window_max   (ref_out.window_max),
-      .learning     (ref_out.learning)
+      .learning_held(ref_out.learning_held)
   );
 
   stg_bg_admit_mutant #(
@@ -102,7 +102,7 @@ module miter_bg_admit (
       .gap_rest     (gap_rest),
       .be_admit     (mut_out.be_admit),
       .window_max   (mut_out.window_max),
-      .learning     (mut_out.learning)
+      .learning_held(mut_out.learning_held)
   );
 
   // start from reset
@@ -164,6 +164,8 @@ module miter_bg_admit (
                && u_ref.max_cur_q == u_mut.max_cur_q
                && u_ref.max_prev_q == u_mut.max_prev_q
                && u_ref.learning == u_mut.learning
+               && u_ref.learning_q == u_mut.learning_q
+               && u_ref.settle_q == u_mut.settle_q
                && u_ref.window_max == u_mut.window_max
                && u_ref.fit_limit_q == u_mut.fit_limit_q
                && u_ref.window_q == u_mut.window_q

@@ -570,6 +570,8 @@ module tb;
   int samples_cancelled = 0;
   // the window of the free word is registered twice before it shows as a sample
   localparam int unsigned SAMPLE_DELAY = 2;
+  // samples of a lookahead after a change of the cycle time do not count, ceil(13 x 4,000 / 32)
+  localparam int SETTLE_WORDS = (13 * CFG.lookahead_ns + 31) / 32;
   // requests of these streams are dropped by the request stage of port 0
   bit stream_dropped[int];
   int drop_words[int][$];
@@ -700,7 +702,7 @@ module tb;
         idle_run = 0;
         // a direct head already made goes on, so that its take lasts one cycle
         if (direct_state != 0) direct_head();
-      end else if (!tt_due && be_head_valid[0] && mac_start_ok[0] && be_grant[0]) begin
+      end else if (!tt_due && be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !drop_asked_0) begin
         launch_valid <= 1'b1;
         launch <= '0;
         launch.rec.be <= 1'b1;
@@ -826,10 +828,12 @@ module tb;
   end
 
   // The first period of the window maximum starts in the word after its first sample and lasts
-  // ceil(13 C / 32) words, or 1,625 with no calendar, and learning ends with it. The count starts
-  // again at a reset or a change of the calendar cycle. After a step the period is not checked.
+  // ceil(13 C / 32) words, or 1,625 with no calendar, and learning ends with it and is shown two
+  // words longer. The count starts again at a reset or a change of the calendar cycle, after which
+  // the samples of a lookahead (1,625 words) do not count. After a step the period is not checked.
   int learn_first = -1;
   int learn_period = 0;
+  int learn_changed = -1_000_000;
   bit learn_armed = 1;
   bit learning_seen_q = 1;
   logic [NS_W-1:0] cycle_seen_q = '0;
@@ -844,7 +848,7 @@ module tb;
       cycle_seen_q = '0;
     end else begin
       if (learning_seen_q && !dut.g_port[0].u_engine.learning && learn_armed) begin
-        if (learn_first < 0 || cycle != learn_first + 1 + learn_period) begin
+        if (learn_first < 0 || cycle != learn_first + 3 + learn_period) begin
           $error("learning ended in word %0d, first sample in word %0d, period %0d words", cycle,
                  learn_first, learn_period);
           errors++;
@@ -856,10 +860,11 @@ module tb;
       if (cal_cycle[0] != cycle_seen_q) begin
         learn_armed = 1;
         learn_first = -1;
+        learn_changed = cycle;
       end else if (bg_step.valid) begin
         learn_armed = 0;
       end else if (dut.g_port[0].u_engine.u_admit.sample_valid_q && learn_armed &&
-                   learn_first < 0) begin
+                   learn_first < 0 && cycle > learn_changed + SETTLE_WORDS) begin
         learn_first = cycle;
         learn_period = period_cycles(int'(cal_cycle[0]));
       end
