@@ -529,9 +529,9 @@ and forms t - TL saturated to 13 bits in the next.
 
 Three paths admit a job. The window in sight: the build time plus D, and Q plus D, against the
 window less 14 ns and the window capped at the lookahead less 14 ns, as registered limits. A
-sampled window: D plus 2 ns against the window maximum. A stale job: no fit at all. The last two
-also need Q plus D within the window in sight plus the window maximum, capped at the lookahead,
-less 14 ns, which keeps the queue for a later window short. The vector is registered, a take
+sampled window: D plus 2 ns against the window maximum, with Q plus D within the window in sight
+plus the window maximum, capped at the lookahead, less 14 ns, which keeps the queue for a later
+window short. A stale job: no fit at all, and Q plus D within the lookahead less 14 ns. The vector is registered, a take
 clears it for the next cycle, which gives the accounts that cycle to take the frame in, and
 ``step_valid`` closes it in the event word.
 
@@ -540,9 +540,10 @@ a start that is not background, when the window register shows the window from t
 13-bit maxima, of the current and the previous period, and a 31-bit period count make it, and the
 period length, ceil(13 C / 32) core cycles, is registered from ``cal_cycle``, which ``stg_cal``
 registers per port from the cycle time its walk uses (0 with no calendar, all ones while the port
-replays). A change of ``cal_cycle`` clears both maxima, and a step keeps them. Either stops the
-count, which starts again with the next sample, and the unit is learning until the period that
-starts there has ended. The maximum, or 8,191 ns while no time-triggered frame is in sight, is
+replays). A change of ``cal_cycle`` clears both maxima and takes no sample for 1,625 cycles, a
+lookahead, because the walk takes the new cycle time that long before the wire, and a step keeps
+them. Either stops the count, which starts again with the next sample, and the unit is learning
+until the period that starts there has ended, which the flush request sees two cycles later. The maximum, or 8,191 ns while no time-triggered frame is in sight, is
 registered with its fit limit.
 
 A write to ``B_CTRL`` that the decode accepts and that clears ``EN`` or names another stream marks

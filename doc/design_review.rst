@@ -541,7 +541,7 @@ Three faults of the background pool's admission were each shown by a directed ca
 with a test that failed before the fix (G1 to G3). The fix adds the window maximum, stale jobs and
 the flush of the head background frame, which changes the architecture, so its plan was reviewed
 by working concrete cases through it before the RTL was changed. Rows P1 to P9 are what that
-review showed, with the plan's answer.
+review showed, with the plan's answer, and rows R1 to R6 what a review of the RTL then showed.
 
 .. list-table::
    :header-rows: 1
@@ -638,3 +638,41 @@ review showed, with the plan's answer.
      - low
      - The flush needs the guard band not to fit the head.
      - ``bg`` unit test
+   * - R1
+     - A stale job was held to the queue bound of the window in sight plus the window maximum, so
+       beside 64-byte time-triggered frames every 250 ns a disabled slot's 9,216-byte jobs never
+       left the pool and its new stream waited behind them.
+     - high
+     - A stale job needs only Q + D + 14 <= 4,000.
+     - ``bg_reenable_other_stream`` (``+dense_calendar``)
+   * - R2
+     - The walk takes a new cycle time a lookahead before the wire, so the first period after a
+       change to a short cycle learnt only windows of the old calendar, and frames admitted for a
+       large old window that fit the new calendar were flushed.
+     - high
+     - No sample is taken for 1,625 core cycles after a change of the cycle time.
+     - ``bg`` unit test (learning monitor)
+   * - R3
+     - A sample in the pipeline at a step's event word was counted, and the assertion on samples
+       fired on one dropped there.
+     - low
+     - No sample is taken in the event word, and the assertion leaves it out.
+     - ``bg`` unit test (step hold)
+   * - R4
+     - The assertion on flush requests checked the request of the flush's own cycle, where the
+       stage acts on the one of the cycle before.
+     - low
+     - The assertion checks the request of the cycle before.
+     - ``bg`` and ``stage`` unit tests
+   * - R5
+     - The learning flag fell before the last samples of the first period reached the flush
+       compare.
+     - low
+     - The flush sees the flag two cycles longer.
+     - ``bg`` unit test (learning monitor)
+   * - R6
+     - The head's primed flag, three compare stages deep, now reaches the record memory enable
+       through the flush.
+     - low
+     - None. Synthesis of the full build and the layout of the reduced build meet the clock.
+     - ``make synth``, ``make pnr``

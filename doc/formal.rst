@@ -571,6 +571,17 @@ A mutant of the mutant table that no test can kill is recorded as equivalent onl
        except ``anchor_move`` before the register's first load, so ``anchor_move`` is compared
        only while ``anchor_valid`` is high, the only cycle in which the parser reads it. The proof
        checks first that the design still reads ``anchor_move`` at that one place.
+   * - 76
+     - SymbiYosys k-induction on a miter of ``stg_strm_regs`` and its mutant at the reduced build
+       size, from reset (``miter_strm_regs.sv``)
+     - The commit age is read only as equal to 2, which the count 0, 3, 2 of the mutant reaches
+       in the same cycle as 0, 1, 2.
+   * - 84
+     - SymbiYosys k-induction on a miter of ``stg_bg_admit`` and its mutant, from reset, with a
+       reset allowed at any later step (``miter_bg_admit.sv``)
+     - The mutant leaves the queue bound of the sampled window without a reset. The bound is
+       loaded at every edge out of reset from registers that are reset, and in the cycle after a
+       reset the pool is empty, so admission never reads the value it held.
 
 Limits
 ------

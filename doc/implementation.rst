@@ -8,7 +8,7 @@ reference flow with the regular threshold cells. Memories over 4,096 bits are bu
 PDK's fakeram macros behind the RAM wrapper (``STG_ASAP7_MACROS``). Which program runs each step,
 and its version, is listed in the Tools document of the tools folder.
 
-The release figures below were measured on commit c0fb8ac, whose RTL is the release RTL.
+The release figures below were measured on commit 7a3fb25, whose RTL is the release RTL.
 Older figures name their commits. Each figure names the make target that produced it.
 
 Constraints
@@ -101,10 +101,10 @@ Synthesis runs the constraint file as commands of its script, so a line that it 
 ``make synth`` instead of being passed over with a warning. ``make synth`` lists the worst crossing
 paths of each direction in ``host_to_core.rpt`` and ``core_to_host.rpt``.
 
-``make pnr`` on commit c0fb8ac laid out the reduced build with these constraints, and its
+``make pnr`` on commit 7a3fb25 laid out the reduced build with these constraints, and its
 synthesis step, which fails on a constraint line it passes over, passed. In the full build of
-``make synth`` the worst crossing paths of commit c0fb8ac have +1,227 ps from ``clk_host`` to
-``clk_core`` and +2,244 ps the other way. The crossing paths of the routed reduced build were not
+``make synth`` the worst crossing paths of commit 7a3fb25 have +1,280 ps from ``clk_host`` to
+``clk_core`` and +2,243 ps the other way. The crossing paths of the routed reduced build were not
 listed on that commit.
 
 Full build
@@ -114,8 +114,9 @@ Full build
 threshold) and writes its reports to ``build/synth/``. Synthesis gives two setup figures. The
 estimate of the layout counts the buffers, wires and clock tree that layout will add. The static
 timing report takes ideal clocks and wires by fan-out alone, before any buffer is placed, so it is
-the pessimistic one. The table gives both for commit c0fb8ac, the RTL of release 1.2 with the
-background job pool, the reset handshake of the register crossing and the stream commit check by
+the pessimistic one. The table gives both for commit 7a3fb25, the release RTL with the
+background admission by sampled windows and the flush of the head background frame, for commit
+c0fb8ac, the RTL of release 1.2 with the background job pool, the reset handshake of the register crossing and the stream commit check by
 the calendar's bound, for commit 07a2c6d, the first RTL of release 1.2, for commit
 a503da9, with capture replay before the fixes of this release, for the RTL of
 release 1.1 (commit 501af8c, with the receive analyzer), for the release 1.0 RTL of commit
@@ -126,6 +127,7 @@ before the calendar and stream paths were pipelined.
    :header-rows: 1
 
    * - Figure
+     - 7a3fb25
      - c0fb8ac
      - 07a2c6d
      - a503da9
@@ -135,6 +137,7 @@ before the calendar and stream paths were pipelined.
      - ccc9e0b
      - Target
    * - Cells
+     - 1,383,362
      - 1,372,693
      - 1,241,886
      - 1,242,238
@@ -144,6 +147,7 @@ before the calendar and stream paths were pipelined.
      - 643,834
      - ``synth``
    * - Registers
+     - 338,780
      - 337,063
      - 303,778
      - 303,614
@@ -153,6 +157,7 @@ before the calendar and stream paths were pipelined.
      - 149,791
      - ``synth``
    * - Area, all cells (um\ :sup:`2`)
+     - 1,495,811
      - 1,494,317
      - 1,474,231
      - 1,474,158
@@ -162,6 +167,7 @@ before the calendar and stream paths were pipelined.
      - 946,639
      - ``synth``
    * - Worst setup slack at the slow corner, layout estimate (ps)
+     - +114
      - +102
      - +71
      - +97
@@ -171,6 +177,7 @@ before the calendar and stream paths were pipelined.
      - +85
      - ``synth``
    * - Worst setup slack at the slow corner, ideal clocks and no buffers (ps)
+     - +26.14
      - +32.46
      - -49.43
      - +62.42
@@ -181,6 +188,7 @@ before the calendar and stream paths were pipelined.
      - ``synth``
    * - Total negative setup slack, ideal clocks and no buffers (ps)
      - 0
+     - 0
      - -78.58 (5 endpoints)
      - 0
      - 0
@@ -189,6 +197,7 @@ before the calendar and stream paths were pipelined.
      - -2,381
      - ``synth``
    * - Worst crossing path, ``clk_host`` to ``clk_core`` and back (ps, against 2,560)
+     - +1,280, +2,243
      - +1,227, +2,244
      - +1,275, +2,160
      - +1,110, +2,160
@@ -197,6 +206,11 @@ before the calendar and stream paths were pipelined.
      - not bounded
      - not bounded
      - ``synth``
+
+Commit 7a3fb25 meets the clock by both figures. Its worst endpoint with ideal clocks is the
+accumulator of the time base in ``stg_ptc`` (+26.14 ps), and the latest path of the layout estimate
+runs into the flushed-count sum of ``stg_stat``. The window maximum forms its period length, 13 C, over
+two register stages, one carry chain in each.
 
 Commit c0fb8ac meets the clock by both figures. Its worst endpoint with ideal clocks is the free
 line count of a background staging buffer (+32.46 ps), and the latest path of the layout estimate
@@ -406,7 +420,8 @@ Results
 ~~~~~~~
 
 ``make pnr`` runs the steps below in order, and fails if any of them fails. The figures are those
-of commit c0fb8ac, the release RTL, of commit 07a2c6d, the first RTL of release 1.2, whose reduced
+of commit 7a3fb25, the release RTL, of commit c0fb8ac, the RTL before the background admission by
+sampled windows, of commit 07a2c6d, the first RTL of release 1.2, whose reduced
 build has the replay port and the AXI4 read master beside the transmit and receive ports, and of
 release 1.1 (commit 501af8c).
 
@@ -414,11 +429,13 @@ release 1.1 (commit 501af8c).
    :header-rows: 1
 
    * - Figure
+     - 7a3fb25
      - c0fb8ac
      - 07a2c6d
      - 501af8c
      - Target
    * - Cells after synthesis
+     - 424,742, of them 104,264 registers
      - 422,339, of them 103,802 registers
      - 386,986, of them 94,837 registers
      - 351,275, of them 85,148 registers
@@ -426,19 +443,23 @@ release 1.1 (commit 501af8c).
    * - Memory macros
      - 272 (80 fakeram7_2048x39, 40 fakeram7_256x256, 152 fakeram7_256x32)
      - 272 (80 fakeram7_2048x39, 40 fakeram7_256x256, 152 fakeram7_256x32)
+     - 272 (80 fakeram7_2048x39, 40 fakeram7_256x256, 152 fakeram7_256x32)
      - 268 (80 fakeram7_2048x39, 36 fakeram7_256x256, 152 fakeram7_256x32)
      - ``pnr-synth``
    * - Setup slack by the synthesis estimate (ps)
+     - +73
      - +105
      - +31
      - +5
      - ``pnr-synth``
    * - Design area after layout, utilization
+     - 512,366 um\ :sup:`2`, 56 %
      - 511,981 um\ :sup:`2`, 56 %
      - 505,088 um\ :sup:`2`, 56 %
      - 487,452 um\ :sup:`2`, 56 %
      - ``pnr-layout``
    * - Signal nets, unrouted nets
+     - 535,120, 0
      - 537,032, 0
      - 494,549, 0
      - 448,231, 0
@@ -447,13 +468,16 @@ release 1.1 (commit 501af8c).
      - 0
      - 0
      - 0
+     - 0
      - ``pnr-layout``
    * - Worst setup slack, WC and BC (ps)
+     - +357.45, +945.44
      - +302.42, +984.81
      - +181.25, +715.38
      - +233.37, +1,222.04
      - ``pnr-layout``
    * - Worst hold slack, WC and BC (ps)
+     - +28.34, +11.59
      - +38.02, +13.68
      - +30.72, +14.02
      - +35.68, +12.48
@@ -462,8 +486,10 @@ release 1.1 (commit 501af8c).
      - 0
      - 0
      - 0
+     - 0
      - ``pnr-layout``
    * - Ports without both a minimum and a maximum delay
+     - 0
      - 0
      - 0
      - 0
@@ -472,13 +498,16 @@ release 1.1 (commit 501af8c).
      - equivalent, register by register
      - equivalent, register by register
      - equivalent, register by register
+     - equivalent, register by register
      - ``pnr-equivalence``
    * - Routed netlist against RTL
      - equivalent
      - equivalent
      - equivalent
+     - equivalent
      - ``pnr-equivalence``
    * - Synthesized netlist from X through both resets
+     - passed
      - passed
      - passed
      - passed, without the AXI4 read master
@@ -487,8 +516,10 @@ release 1.1 (commit 501af8c).
      - passed
      - passed
      - passed
+     - passed
      - ``pnr-top-test``
    * - Top-level test ``rx_one_port`` on the synthesized netlist
+     - passed
      - passed
      - passed
      - passed
@@ -496,8 +527,13 @@ release 1.1 (commit 501af8c).
    * - Top-level test ``rp_short_period`` on the synthesized netlist
      - passed
      - passed
+     - passed
      - not built then
      - ``pnr-top-test``
+
+On commit 7a3fb25 the hold repair after the clock tree found 3,858 endpoints short of hold and
+inserted 11,088 buffers, and the repair after global routing found 896 and inserted 5,618 more.
+``make pnr`` took 27 minutes with eight threads, on a machine whose cores also ran simulations.
 
 On commit c0fb8ac, with the background job pool and the reset handshake of the register crossing,
 the hold repair after the clock tree found 3,545 endpoints short of hold and inserted 10,858

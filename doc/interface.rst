@@ -2057,10 +2057,12 @@ Window maximum
    window of a calendar that has run for a period. The next period starts when the current one has
    lasted the length in force.
 
-   After a core reset, and when C changes, M starts again from zero. After a step M keeps its
-   samples. In both cases the period stops, the next one starts with the first sample that
-   follows, and M is learning until that period has ended. No head background frame is flushed
-   while M is learning.
+   After a core reset, and when C changes, M starts again from zero. A calendar takes a new
+   cycle time a lookahead before its frames reach the wire, so after a change of C no sample is
+   taken for 1,625 core cycles. After a step M keeps its samples. In each case the period stops,
+   the next one starts with the first sample that follows, and M is learning until that period
+   has ended. No head background frame is flushed while M is learning, nor in the two words
+   after.
 
 Admission
    A job leaves the pool only when its slot admits it. Slot s admits its oldest job in the pool, of
@@ -2071,7 +2073,7 @@ Admission
    * It fits a sampled window: D + 2 <= M, with M of word w - 1, which holds the samples taken up
      to word w - 5, and Q + D + 14 <= min(4,000, t - W + M), with t and W of word w - 4 and M of
      word w - 2.
-   * It is stale, and Q + D + 14 <= min(4,000, t - W + M) as above.
+   * It is stale, and Q + D + 14 <= 4,000.
 
    and all of these hold:
 

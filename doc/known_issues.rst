@@ -126,7 +126,7 @@ Checks with limits
 * The edge of the change-time window is tested with a margin of the host-to-core latency (about
   22 to 26 words in ``change_in_lookahead``), because the specification does not fix the word in
   which a register write reaches the core.
-* Six mutants are recorded as equivalent rather than killed. ``make mutants`` proves them again
+* Eight mutants are recorded as equivalent rather than killed. ``make mutants`` proves them again
   from the files in ``dv/mutants/equivalence/``. The proof of row 53 compares the output
   ``anchor_move`` of ``stg_replay_emit`` only while ``anchor_valid`` is high, because its only
   reader takes it under that condition, and a guard file checks that the reader is unchanged. Rows 31 to 40, drawn over the step logic, were

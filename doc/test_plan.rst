@@ -125,7 +125,9 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
        rewind ends and a re-anchor at TL plus the lookahead, with the rewind ending after one word
        and 1,900 words late, a second step during the wait, ``rewind_done`` in a step word
        ignored, commits and S passing during the wait, and a switch back. ``E_STREAM`` writes
-       carry random bits above the stream field
+       carry random bits above the stream field. ``cal_cycle`` shows the cycle time of the
+       calendar in force outside a commit, 0 for none or an empty one, and all ones while the
+       port replays
      - passes
    * - ``stg_cal``
      - ``cal_anchor``
@@ -265,7 +267,11 @@ Unit tests live in ``dv/unit/<name>/``. Expected values come from models in the 
      - ``stage``
      - Line reservation and free, record order, launch word and late flag, TT before BE, full
        buffers that wrap, reset with frames staged, ``be_start`` for every background start and
-       ``frame_start`` with ``frame_len`` for every start of either class
+       ``frame_start`` with ``frame_len`` for every start of either class. Background flushes on
+       random registered requests: the flushed frame never reaches the wire, the next one starts
+       normally, one flush event with ``be`` set and none in the rewind queue, no start in the
+       cycle after a request, and a request that waits behind a time-triggered flush, a lane
+       discard or a step sequence
      - passes
    * - ``stg_stage``
      - ``stage``

@@ -142,8 +142,8 @@ c0fb8ac, whose RTL and constraints the CI commit keeps.
 | Line and branch coverage | 90 % | 97.5 % of lines (1,091/1,119), 98.9 % of branches (1,541/1,558), 85 of 85 cover points, every unit testbench but the known-failing `bg_late_calendar` and `bg_reenable_hold` and the seven top-level runs of `dv/coverage/top_runs` passing | `make coverage` |
 | Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity, swap boundary and replay buffer bounded (depths 40, 20, 15, 24 for a swap between two running calendars under one fixed stimulus, and 20), covers reached | `make formal` |
 | Mutants | all killed, at most two waived | 71 rows (12 over `stg_replay`, 12 over the background admission, the job pool and the stream commit check), 63 killed, 8 proved equivalent, none waived | `make mutants` |
-| Full build, cells and registers | | 1,372,693 cells, 337,063 registers, 1,494,317 um2 | `make synth` |
-| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns by both figures | +32.46 ps with ideal clocks before repair (the free line count of a background staging buffer), total 0, +102 ps by the layout estimate | `make synth` |
-| Reduced build with its replay port, layout | every net routed, no DRC, no negative slack at WC and BC, min and max delay on every port | 537,032 nets, 0 unrouted, 0 DRC violations, setup +302.42 and +984.81 ps, hold +38.02 and +13.68 ps at WC and BC, no port without both delays, port delays against virtual clocks that follow the tree | `make pnr` (`pnr-layout`) |
+| Full build, cells and registers | | 1,383,362 cells, 338,780 registers, 1,495,811 um2 | `make synth` |
+| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns by both figures | +26.14 ps with ideal clocks before repair (the accumulator of the time base), total 0, +114 ps by the layout estimate | `make synth` |
+| Reduced build with its replay port, layout | every net routed, no DRC, no negative slack at WC and BC, min and max delay on every port | 535,120 nets, 0 unrouted, 0 DRC violations, setup +357.45 and +945.44 ps, hold +28.34 and +11.59 ps at WC and BC, no port without both delays, port delays against virtual clocks that follow the tree | `make pnr` (`pnr-layout`) |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one replay test passes | routed netlist equivalent to the synthesized netlist and to the RTL; every control output known after reset from X on the synthesized netlist; `one_port_one_stream`, `rx_one_port` and `rp_short_period` pass on it | `make pnr` (`pnr-equivalence`, `pnr-reset-check`, `pnr-top-test`) |
 | CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | 2,077 s (35 minutes) on four pinned cores with four jobs: `make test` 2,073 s, `make coverage` 1,193 s, `make mutants` 718 s, `make formal` 676 s, `make lint` 87 s, `make elab` 2 s, side by side; over the aim. The same commit on two pinned cores with two jobs passed in 3,909 s (65 minutes: `make test` 3,130 s, `make coverage` 1,864 s), over the limit (known issues) | `.ci/run`, `make ci` |
