@@ -472,7 +472,7 @@ module fv_stage_flush #(
 
   drop_rules_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-    be_dropped |-> be_drop && !be_start && !u_stage.head_flush && !lane_taken);
+    be_dropped |-> drop_asked && !be_start && !u_stage.head_flush && !lane_taken);
 
   background_never_rewound_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
