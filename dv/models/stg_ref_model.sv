@@ -626,6 +626,30 @@ package stg_ref_pkg;
       held_count = kept_held_count;
     endfunction
 
+    // Numbers set aside for an older copy. The inner array is read and changed through a copy,
+    // because the C++ of the coverage build calls its methods on a const element of the outer one.
+    function bit held_has(int stream, logic [31:0] number);
+      bit numbers[logic [31:0]];
+      if (!held_numbers.exists(stream)) return 0;
+      numbers = held_numbers[stream];
+      return numbers.exists(number);
+    endfunction
+
+    function void held_drop(int stream, logic [31:0] number);
+      bit numbers[logic [31:0]];
+      if (!held_numbers.exists(stream)) return;
+      numbers = held_numbers[stream];
+      numbers.delete(number);
+      held_numbers[stream] = numbers;
+    endfunction
+
+    function int held_numbers_left(int stream);
+      bit numbers[logic [31:0]];
+      if (!held_numbers.exists(stream)) return 0;
+      numbers = held_numbers[stream];
+      return numbers.size();
+    endfunction
+
     // an older copy whose frames were all flushed: no number of it is left to come
     function void release_held(int stream);
       held_state.delete(stream);

@@ -573,8 +573,8 @@ package stg_sb_pkg;
         if (has_sig && model.held_numbers.exists(exp.stream)) begin
           logic [31:0] number;
           number = 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4));
-          model.held_numbers[exp.stream].delete(number);
-          if (exp.seq != exp.seq_before) model.held_numbers[exp.stream].delete(number - 1);
+          model.held_drop(exp.stream, number);
+          if (exp.seq != exp.seq_before) model.held_drop(exp.stream, number - 1);
         end
         begin
           logic [31:0] number;
@@ -744,18 +744,18 @@ package stg_sb_pkg;
     function void flushed_number(int stream, logic [31:0] number);
       if (wire_missing.exists(stream) && wire_missing[stream].exists(number)) wire_missing[stream].delete(number);
       else wire_gap[stream][number] = 1;
-      if (model.held_numbers.exists(stream)) model.held_numbers[stream].delete(number);
+      if (model.held_numbers.exists(stream)) model.held_drop(stream, number);
     endfunction
 
     // A number set aside for a background frame of an older copy that was never sent belongs to a
     // frame flushed at the head of its buffer. The older copy is let go once none of its numbers is
     // left to come.
     function bit held_flushed(int stream, logic [31:0] number);
-      if (!model.held_numbers.exists(stream) || !model.held_numbers[stream].exists(number)) return 0;
-      model.held_numbers[stream].delete(number);
+      if (!model.held_has(stream, number)) return 0;
+      model.held_drop(stream, number);
       be_held_lost[stream] = (be_held_lost.exists(stream) ? be_held_lost[stream] : 0) + 1;
       if (trace) $display("trace: stream %0d sequence %0d of an older background copy taken as flushed", stream, number);
-      if (model.held_numbers[stream].size() == 0) model.release_held(stream);
+      if (model.held_numbers_left(stream) == 0) model.release_held(stream);
       return 1;
     endfunction
 
@@ -982,7 +982,7 @@ package stg_sb_pkg;
       longint waiting;
       exact = be_flushed_stream.exists(stream) ? be_flushed_stream[stream] : 0;
       lost = be_held_lost.exists(stream) ? be_held_lost[stream] : 0;
-      waiting = model.held_numbers.exists(stream) ? model.held_numbers[stream].size() : 0;
+      waiting = model.held_numbers_left(stream);
       low = exact + (model.held_skips.exists(stream) ? (lost + 1) / 2 : lost);
       high = exact + lost + waiting + be_tail_max(stream, now_word);
     endfunction
