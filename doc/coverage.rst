@@ -217,11 +217,12 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` as a step of one ``.ci/run`` of commit
-0f8e8e0, with four jobs on four pinned cores, over every unit testbench but ``replay_models`` and
-the seven top-level runs of the list. Every build and every run passed, except the unit tests
-``bg_late_calendar`` and ``bg_reenable_hold``, which are listed as known failing and whose data is
-not merged. The builds and runs were not timed one by one in that run, and the figures per file
-and the times below come from the runs of commits 07a2c6d and e46c7e9.
+0bc95f9, with four jobs on four pinned cores, over every unit testbench but ``replay_models`` and
+the seven top-level runs of the list. Every build and every run passed. In that run
+``stg_bg_admit.sv`` reached 40 of 40 lines and 73 of 74 branches, and ``stg_bg_engine.sv``,
+``stg_stage.sv``, ``stg_cal.sv`` and ``stg_cal_engine.sv`` every line and branch. The builds and
+runs were not timed one by one in that run, and the other figures per file and the times below
+come from the runs of commits 07a2c6d and e46c7e9.
 
 .. list-table::
    :header-rows: 1
@@ -232,10 +233,10 @@ and the times below come from the runs of commits 07a2c6d and e46c7e9.
      - Result
    * - RTL lines
      - 90 %
-     - 97.5 % (1,091 of 1,119)
+     - 97.6 % (1,111 of 1,138)
    * - RTL branches
      - 90 %
-     - 98.9 % (1,541 of 1,558)
+     - 98.9 % (1,585 of 1,602)
    * - Test plan cover points
      - all hit
      - 85 of 85 hit

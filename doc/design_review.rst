@@ -500,15 +500,15 @@ what those two reviews showed.
        with no time-triggered frame in sight, and a calendar whose first frame becomes visible
        later can fall before its end and hold the port's buffer.
      - medium
-     - None. Capping the build time at the lookahead would keep frames above about 8 KB from
-       ever being sent. Listed in the known issues.
-     - ``bg_late_calendar`` (known failing)
+     - Mended by the head flush of row G1 below. Capping the build time at the lookahead would
+       keep frames above about 8 KB from ever being sent.
+     - ``bg_late_calendar``, ``bg_calendar_after_jumbo``
    * - B4
      - A frame that the lane builds later than its estimate, because time-triggered frames went
        first, misses its window and waits at the head for the next one it fits.
      - medium
-     - None. A periodic calendar gives the window again within one cycle. Listed in the known
-       issues.
+     - None. A periodic calendar gives the window again within one cycle, and the in-order
+       buffer is listed in the known issues.
      - none
    * - H1
      - The crossing's wait of a fixed number of write-clock cycles covers the handshake only while

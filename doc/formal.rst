@@ -34,7 +34,9 @@ Results
 -------
 
 Every task and simulation twin below passed in ``make formal`` as a step of the ``.ci/run`` of
-commit 0f8e8e0 on four pinned cores (676 s of wall time beside the other steps). The times of the
+commit 0bc95f9 on four pinned cores (1,607 s of wall time beside the other steps, with a second
+run on two other cores of the machine). ``drop_integrity`` took 261 s and ``drop_reach`` 12 s
+there. The times of the
 table were taken in the run of commit 07a2c6d, except where a row says otherwise. A depth counts
 solver steps from reset. The asynchronous FIFO runs with both clocks free, so its 40 steps hold
 about twenty edges of each clock.

@@ -153,13 +153,17 @@ Checks with limits
   expects bad frames and does not tell which frames they are. The scoreboard still checks every
   byte of every frame.
 * CI misses the requirements' aim of half an hour, and on two cores its limit of 60 minutes. One
-  ``.ci/run`` of commit 0f8e8e0 in a fresh clone with an empty HOME, on four pinned cores with four
-  jobs, passed in 2,077 s: ``make test`` 2,073 s, ``make coverage`` 1,193 s, ``make mutants``
-  718 s, ``make formal`` 676 s, ``make lint`` 87 s and ``make elab`` 2 s, side by side.
-  The same commit on two pinned cores with two jobs
-  passed in 3,909 s (65 minutes): ``make test`` 3,130 s, ``make coverage`` 1,864 s, ``make
-  formal`` 774 s, ``make mutants`` 729 s, ``make lint`` 95 s and ``make elab`` 3 s, five minutes
-  over the limit.
+  ``.ci/run`` of commit 0bc95f9 in a fresh clone with an empty HOME, on four pinned cores with four
+  jobs, passed in 3,995 s: ``make test`` 3,990 s, ``make coverage`` 2,741 s, ``make formal``
+  1,607 s, ``make mutants`` 1,573 s, ``make lint`` 197 s and ``make elab`` 6 s, side by side,
+  while another run of the same commit used two other cores of the machine. The same commit on
+  two pinned cores with two jobs, alone on the machine, passed ``make formal`` in 1,869 s,
+  ``make coverage`` in 3,528 s, ``make mutants`` in 1,343 s, ``make lint`` in 142 s and ``make
+  elab`` in 6 s, and after 89 minutes ``make test`` had finished 20 of its 173 runs, so that run
+  takes well over the limit of 60 minutes and likely over 120. ``make lint`` of commit 0f8e8e0,
+  which took 87 s in the four-core run of that commit, took 92 s on two pinned cores of this
+  machine, so the machine is not slower than then. The change of the background admission added
+  six top-level runs, twelve mutant rows, two proofs and a longer background unit test.
   The simulator's time per top-level run is most of ``make test``, and a split of one run
   found the design and the host accesses, not the testbench models, to be most of it.
   ``swap_all``, ``guard`` and ``replay_buffer`` take most of ``make formal``.

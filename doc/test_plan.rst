@@ -18,15 +18,15 @@ where the test says so.
 first. One run of each testbench fills the simulator's compile cache before its other runs start,
 and runs of other testbenches use the free jobs meanwhile. Each run is held to one core of its
 own, except the three ``+long`` lines, which are marked ``+all_cores``. The status columns below
-give the outcome of ``make test``, and ``dv/known_failing.txt`` lists ``bg_late_calendar`` and
-``bg_reenable_hold``, whose failures the known issues describe. ``make ci`` runs
+give the outcome of ``make test``, and ``dv/known_failing.txt`` lists no test. ``make ci`` runs
 ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants``, and each step runs even
 when an earlier one fails.
 
 The steps run side by side on one budget of jobs, the one with the longest chain first and the
-mutant rows last. One ``.ci/run`` of commit 0f8e8e0 on four pinned cores with four jobs, in a fresh
-clone with an empty HOME, passed in 2,077 s, against the requirements' aim of half an hour, as the
-known issues describe. The wall time of each step in that run is given below.
+mutant rows last. One ``.ci/run`` of commit 0bc95f9 on four pinned cores with four jobs, in a fresh
+clone with an empty HOME, passed in 3,995 s, against the requirements' aim of half an hour, while a
+run of the same commit on two other cores of the machine went on beside it, as the known issues
+describe. The wall time of each step in that run is given below.
 
 .. list-table::
    :header-rows: 1
@@ -35,18 +35,17 @@ known issues describe. The wall time of each step in that run is given below.
    * - Make target
      - Wall time (s)
    * - ``test``
-     - 2,073, 164 runs and checks passed, ``bg_late_calendar`` and ``bg_reenable_hold`` failing as
-       listed
+     - 3,990, 173 runs and checks passed
    * - ``coverage``
-     - 1,193
+     - 2,741
    * - ``formal``
-     - 676
+     - 1,607
    * - ``mutants``
-     - 718
+     - 1,573
    * - ``lint``
-     - 87
+     - 197
    * - ``elab``
-     - 2
+     - 6
 
 Testbench
 ---------
@@ -1212,7 +1211,7 @@ Coverage and mutants
 
 Line and branch coverage of the RTL must reach 90 %, with every exclusion given a reason.
 ``make coverage`` measures it with Verilator over every unit testbench and the top-level runs of
-``dv/coverage/top_runs``, and gave the figures below in one ``.ci/run`` of commit 0f8e8e0. The
+``dv/coverage/top_runs``, and gave the figures below in one ``.ci/run`` of commit 0bc95f9. The
 Seim-TG coverage document gives them per file and lists the runs.
 
 .. list-table::
@@ -1224,10 +1223,10 @@ Seim-TG coverage document gives them per file and lists the runs.
      - Result
    * - RTL lines
      - 90 %
-     - 97.5 % (1,091 of 1,119)
+     - 97.6 % (1,111 of 1,138)
    * - RTL branches
      - 90 %
-     - 98.9 % (1,541 of 1,558)
+     - 98.9 % (1,585 of 1,602)
    * - Plan cover points
      - all hit
      - 85 hit
@@ -1236,17 +1235,17 @@ Seim-TG coverage document gives them per file and lists the runs.
      - 7 of 7 pass
    * - Unit runs in Verilator
      - all pass
-     - all pass but ``bg_late_calendar`` and ``bg_reenable_hold``, which are listed as known
-       failing and not merged
+     - all pass
 
 Each mutant is a one-line RTL fault from ``dv/mutants/table.csv``, applied to a copy of the RTL
 and run against the test named in its row. The first 30 rows were drawn once across the units,
 half in control logic. Rows 31 to 40 were drawn later over the lines changed for the step
 sequence, rows 41 to 52 over the receive analyzer, rows 53 to 64 over ``stg_replay`` and rows 65
-to 76 over the background admission, the job pool and the stream commit check. Rows 3, 4, 15, 27
-and 29 left the table because their lines are gone. A survivor gets a new test or is proved equivalent,
+to 76 over the background admission, the job pool and the stream commit check, and rows 77 to 88
+over the window maximum, the stale marks and the head flush. Rows 3, 4, 15, 27, 29 and 67 left
+the table because their lines are gone. A survivor gets a new test or is proved equivalent,
 and at most two may be waived. ``make mutants``, a step of ``make ci``, gave these results in
-one ``.ci/run`` of commit 0f8e8e0.
+one ``.ci/run`` of commit 0bc95f9.
 
 .. list-table::
    :header-rows: 1
@@ -1255,9 +1254,9 @@ one ``.ci/run`` of commit 0f8e8e0.
    * - Result (``make mutants``)
      - Rows
    * - Killed
-     - 57 of 63
+     - 74 of 82
    * - Proved equivalent
-     - 6 (rows 7, 8, 13, 26, 49 and 53)
+     - 8 (rows 7, 8, 13, 26, 49, 53, 76 and 84)
    * - Waived
      - none
 

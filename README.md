@@ -122,9 +122,9 @@ simulation.
 ## Measured results
 
 Each figure was measured by the make target named beside it. The test, coverage, formal, mutant
-and CI figures come from one `.ci/run` of commit 0f8e8e0 in a fresh clone with an empty HOME, on
+and CI figures come from one `.ci/run` of commit 0bc95f9 in a fresh clone with an empty HOME, on
 four pinned cores with four jobs. Synthesis of the full build and the layout steps ran on commit
-c0fb8ac, whose RTL and constraints the CI commit keeps.
+7a3fb25, whose RTL and constraints the CI commit keeps.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
@@ -137,13 +137,13 @@ c0fb8ac, whose RTL and constraints the CI commit keeps.
 | Receive, every impairment, two steps, snapshots and a clear | 20,000 frames a port, every figure equal to the model | 23,072 to 23,137 frames a port on the wire, each impairment 83 to 155 times a port, 2 steps, 11 snapshots, 1 clear, every per-port counter and every figure of 64 streams equal | `make test` (`rx_impaired`, `+long` line) |
 | Replay, four ports of 64-byte frames at line rate, 1 us read latency, stalls and interleaved read data | every frame in its word, stamped with that word's time, byte-exact, none late | 2,000 frames a port, 0 late, 2,000 exact, average gap 11.998 bytes; 4,980 of 10,000 beats interleaved, 297 bursts completed out of order | `make test` (`rp_line_rate`) |
 | Replay, lengths 60 to 9,600 bytes at line rate, 4 us read latency | none late | 100 frames a port from 60 to 9,600 bytes, 0 late, 100 exact | `make test` (`rp_mixed_lengths`) |
-| Replay with loops, background load, two time steps and a stop | 20,000 frames a port, every frame, counter and timestamp entry equal to the model | 20,104 to 20,218 frames a port, 0 late, every frame exact, 32 to 35 flushed a port, every counter and timestamp entry equal | `make test` (`rp_exact`, `+long` line) |
-| Unit and top-level tests | all pass | 164 test runs and checks passed; `bg_late_calendar` and `bg_reenable_hold`, listed as known failing, fail as expected (known issues) | `make test` |
-| Line and branch coverage | 90 % | 97.5 % of lines (1,091/1,119), 98.9 % of branches (1,541/1,558), 85 of 85 cover points, every unit testbench but the known-failing `bg_late_calendar` and `bg_reenable_hold` and the seven top-level runs of `dv/coverage/top_runs` passing | `make coverage` |
-| Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity, swap boundary and replay buffer bounded (depths 40, 20, 15, 24 for a swap between two running calendars under one fixed stimulus, and 20), covers reached | `make formal` |
-| Mutants | all killed, at most two waived | 71 rows (12 over `stg_replay`, 12 over the background admission, the job pool and the stream commit check), 63 killed, 8 proved equivalent, none waived | `make mutants` |
+| Replay with loops, background load, two time steps and a stop | 20,000 frames a port, every frame, counter and timestamp entry equal to the model | 20,105 to 20,217 frames a port, 0 late, every frame exact, 33 to 35 flushed a port, every counter and timestamp entry equal | `make test` (`rp_exact`, `+long` line) |
+| Unit and top-level tests | all pass | 173 test runs and checks passed, none listed as known failing | `make test` |
+| Line and branch coverage | 90 % | 97.6 % of lines (1,111/1,138), 98.9 % of branches (1,585/1,602), 85 of 85 cover points, every unit testbench and the seven top-level runs of `dv/coverage/top_runs` passing | `make coverage` |
+| Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity, background flush, swap boundary and replay buffer bounded (depths 40, 20, 24, 15, 24 for a swap between two running calendars under one fixed stimulus, and 20), covers reached | `make formal` |
+| Mutants | all killed, at most two waived | 82 rows (12 over `stg_replay`, 23 over the background admission, the job pool, the head flush and the stream commit check), 74 killed, 8 proved equivalent, none waived | `make mutants` |
 | Full build, cells and registers | | 1,383,362 cells, 338,780 registers, 1,495,811 um2 | `make synth` |
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns by both figures | +26.14 ps with ideal clocks before repair (the accumulator of the time base), total 0, +114 ps by the layout estimate | `make synth` |
 | Reduced build with its replay port, layout | every net routed, no DRC, no negative slack at WC and BC, min and max delay on every port | 535,120 nets, 0 unrouted, 0 DRC violations, setup +357.45 and +945.44 ps, hold +28.34 and +11.59 ps at WC and BC, no port without both delays, port delays against virtual clocks that follow the tree | `make pnr` (`pnr-layout`) |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one replay test passes | routed netlist equivalent to the synthesized netlist and to the RTL; every control output known after reset from X on the synthesized netlist; `one_port_one_stream`, `rx_one_port` and `rp_short_period` pass on it | `make pnr` (`pnr-equivalence`, `pnr-reset-check`, `pnr-top-test`) |
-| CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | 2,077 s (35 minutes) on four pinned cores with four jobs: `make test` 2,073 s, `make coverage` 1,193 s, `make mutants` 718 s, `make formal` 676 s, `make lint` 87 s, `make elab` 2 s, side by side; over the aim. The same commit on two pinned cores with two jobs passed in 3,909 s (65 minutes: `make test` 3,130 s, `make coverage` 1,864 s), over the limit (known issues) | `.ci/run`, `make ci` |
+| CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | 3,995 s (67 minutes) on four pinned cores with four jobs: `make test` 3,990 s, `make coverage` 2,741 s, `make formal` 1,607 s, `make mutants` 1,573 s, `make lint` 197 s, `make elab` 6 s, side by side, with a two-core run of the same commit beside it; over the aim. On two pinned cores alone every step but `make test` passed (coverage 3,528 s, formal 1,869 s, mutants 1,343 s), and `make test` had finished 20 of 173 runs after 89 minutes, over the limit (known issues) | `.ci/run`, `make ci` |
