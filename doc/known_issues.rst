@@ -126,6 +126,11 @@ Checks with limits
 * The edge of the change-time window is tested with a margin of the host-to-core latency (about
   22 to 26 words in ``change_in_lookahead``), because the specification does not fix the word in
   which a register write reaches the core.
+* The staging buffer's checks ``flushed_line_not_streamed`` and ``only_flushed_lines_dropped``
+  mark flushed lines with one bit a line place, so a place flushed again before its earlier mark
+  is cleared can make them fire on correct behaviour. The staging proof's simulation twin fails this
+  way on seed 2, and ``make formal`` runs seed 1. With background flushes the same can happen in a
+  background buffer that is nearly full, which no test has shown.
 * Eight mutants are recorded as equivalent rather than killed. ``make mutants`` proves them again
   from the files in ``dv/mutants/equivalence/``. The proof of row 53 compares the output
   ``anchor_move`` of ``stg_replay_emit`` only while ``anchor_valid`` is high, because its only
