@@ -168,7 +168,7 @@ Checks with limits
   under CI's own limit of 120 minutes. ``make lint`` of commit 0f8e8e0,
   which took 87 s in the four-core run of that commit, took 92 s on two pinned cores of this
   machine, so the machine is not slower than then. The change of the background admission added
-  six top-level runs, twelve mutant rows, two proofs and a longer background unit test.
+  seven top-level runs, twelve mutant rows, two formal tasks and a longer background unit test.
   The simulator's time per top-level run is most of ``make test``, and a split of one run
   found the design and the host accesses, not the testbench models, to be most of it.
   ``swap_all``, ``guard`` and ``replay_buffer`` take most of ``make formal``.
