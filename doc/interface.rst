@@ -1741,8 +1741,9 @@ Sequence number
 ~~~~~~~~~~~~~~~
 
 Each stream has a 32-bit sequence counter, zero after a core reset. A frame carries the counter
-value and the counter advances by one. The counter wraps at 2^32. The number of a frame that is
-flushed and not built again is missing at the receiver (`Time step`_, `Background frames`_).
+value and the counter advances by one. The counter wraps at 2^32. A flushed frame gives its number
+back (`Time step`_, `Background flush`_), so a number is missing at the receiver only where a time
+step leaves a gap.
 
 Length
 ~~~~~~
@@ -2021,15 +2022,37 @@ cycles. The frame's end is evaluated two words ahead of w with an allowance of 6
 words, so a frame that meets it with less than 1 ns to spare can be held back. A model therefore
 checks the start words of background frames against these rules and does not predict them.
 
-The head background frame is flushed instead of started when its guard band duration
-D = ceil(41 x N / 16) plus 2 ns exceeds the port's window maximum M (`Background traffic`_), the
-guard band does not let it start, it has been at the head for three core cycles, M is not
-learning, and no step sequence of the port runs. The flush is decided on the guard band and M of
-the word before. A flushed frame is not sent. It counts in
-``S_FLUSHED`` of its port and ``SS_FLUSHED`` of its stream, pushes no timestamp entry, and its
-sequence number is not sent again, so its stream shows a gap at the receiver. The frames behind it
-move up. A frame with D + 2 <= M fits the window that set M, so a frame waits at the head only
-while a window it fits has come within the last one or two periods.
+A frame that cannot start waits at the head of its buffer. When the head fits no window of the
+port, the port's background frames are flushed (`Background flush`_).
+
+Background flush
+~~~~~~~~~~~~~~~~
+
+A background flush of a port starts in either of these cases:
+
+* The head background frame has been at the head for three core cycles, the guard band does not let
+  it start, its guard band duration D = ceil(41 x N / 16) plus 2 ns exceeds the port's window
+  maximum M (`Background traffic`_), M is not learning, and no step sequence of the port runs. The
+  decision is taken on the guard band and M of the word before.
+* A write to ``B_CTRL`` clears ``EN`` of a slot of the port, or names another stream, while the slot
+  has requests outstanding.
+
+While the flush runs, the port starts no background frame and its slots make no request. Every
+background frame of the port that has been built or is being built and has not started is flushed,
+and every job in the port's pool, and every job of a request still outstanding, is discarded
+without being built. A flushed frame or discarded job is not sent. It counts once in ``S_FLUSHED``
+of its port and ``SS_FLUSHED`` of its stream and pushes no timestamp entry. The frames at the head
+are flushed only while no step sequence of the port runs.
+
+The sequence number and injection counters of each stream with a flushed frame or discarded job are
+rewound to the values the oldest of them started from, as after a time step, so the next frame of
+the stream carries that number and no number is missing at the receiver. The length, modifier,
+random and PRBS state are not rewound, and the next frame continues from the last frame built. The
+tokens that the discarded jobs took from their buckets are not returned.
+
+The flush ends when the port has no background frame or job left, no request outstanding, and its
+rewinds have been applied. The slots then make requests again. Starting a flush again while it runs
+changes nothing.
 
 Background traffic
 ------------------
@@ -2055,13 +2078,22 @@ Window maximum
    1,625 core cycles while it runs none, and 2^32 - 1 ns counts as C while the port replays. A
    period is longer than one calendar cycle over the whole adjustment range, so M holds every
    window of a calendar that has run for a period. The next period starts when the current one has
-   lasted the length in force.
+   lasted the length in force and holds a sample. A period with no sample goes on until its first
+   sample, which it takes, and ends in the next cycle.
 
-   After a core reset, and when C changes, M starts again from zero. A calendar takes a new
+Window floor
+   The samples are also taken in groups of four, in the order they are taken. The window floor m is
+   the smallest group maximum among the groups completed in the current period and in the period
+   before it, zero while no group has completed in either, or 8,191 ns while no time-triggered
+   frame is in sight. Every four windows in a row therefore hold one of at least m, and a frame
+   with D + 2 <= m starts within seven windows of reaching the head. A group that a step or a
+   change of C interrupts is started again.
+
+   After a core reset, and when C changes, M and m start again from zero. A calendar takes a new
    cycle time a lookahead before its frames reach the wire, so after a change of C no sample is
    taken for 1,625 core cycles. After a step M keeps its samples. In each case the period stops,
    the next one starts with the first sample that follows, and M is learning until that period
-   has ended. No head background frame is flushed while M is learning, nor in the two words
+   has ended. No background flush starts from the head while M is learning, nor in the two words
    after.
 
 Admission
@@ -2070,22 +2102,21 @@ Admission
 
    * It fits the window in sight: B + D + 14 <= t - W and Q + D + 14 <= min(t - W, 4,000), with
      t and W of word w - 3.
-   * It fits a sampled window: D + 2 <= M, with M of word w - 1, which holds the samples taken up
-     to word w - 5, and Q + D + 14 <= min(4,000, t - W + M), with t and W of word w - 4 and M of
+   * It fits the window floor: D + 2 <= m, with m of word w - 1, which holds the samples taken up
+     to word w - 5, and Q + D + 14 <= min(4,000, t - W + m), with t and W of word w - 4 and m of
      word w - 2.
-   * It is stale, and Q + D + 14 <= 4,000.
 
    and all of these hold:
 
    * If s is enabled in random gap mode, its gap is drawn, no frame of s has left the pool without
-     starting or being flushed, and the rest of its gap, L + 20 + g less 8 bytes for each word
+     starting or being flushed or discarded, and the rest of its gap, L + 20 + g less 8 bytes for each word
      counted under Random gap below, is at most 8 x (19 + ceil(L / 16)) bytes.
    * No job left the pool in word w - 1, and neither w nor w - 1 is the event word of a step.
 
    D is the guard band's duration of the frame, ceil(41 x floor((L + 34) / 8) / 16). B is its
    build time, ceil(41 x (19 + ceil(L / 16)) / 16), the time from admission to a frame ready at the
    head of its buffer when the lane is free. Q is the sum of D over the background frames that
-   have left the pool and have neither started nor been flushed, plus ceil(41 x R / 16) for the R
+   have left the pool and have neither started nor been flushed or discarded, plus ceil(41 x R / 16) for the R
    words of the frame last started on the port, time-triggered or background, and its gap that
    are still to come on the wire, zero once the wire allows another start. Q and the rest of the
    gap are those of word w - 1, in which a frame that started in word s counts in R from word
@@ -2093,16 +2124,14 @@ Admission
    in sight, t - W counts as 8,191 ns. The 14 ns allow for the age of t and W and for the guard
    band's own allowance, and the 2 ns for the guard band's allowance beyond D.
 
-   A job is stale when its request was made before the latest accepted write to ``B_CTRL`` of its
-   slot that cleared ``EN`` or named another stream. A slot that is disabled, or given another
-   stream, therefore passes its old jobs on. Those that fit are sent and those that do not are
-   flushed at the head, after which their template is free and the slot's new jobs follow.
+   While a background flush of the port runs, the jobs in the pool leave it without admission,
+   in the order of the pool, to be discarded.
 
-   A frame admitted for a sampled window waits at the head of its buffer for a window it fits, and
-   the frames behind it wait with it. A job of an enabled slot that fits neither the window in
-   sight nor a sampled window waits in the pool. It holds back the later jobs of its slot, and of
-   its stream in another slot, and its template stays busy, until it fits or its slot is disabled
-   or given another stream. Other slots are not held back.
+   A frame admitted by the window floor waits at the head for at most seven windows, and the frames
+   behind it wait with it. A job of an enabled slot that fits neither the window in sight nor the
+   window floor waits in the pool. It holds back the later jobs of its slot, and of its stream in
+   another slot, and its template stays busy, until it fits or a background flush discards it.
+   Other slots are not held back.
 
 Token bucket
    The bucket is a signed byte count, zero after a core reset. Slot k gains ``B_RATE`` bytes in
@@ -2195,8 +2224,8 @@ Statistics
 
 The block counts a launched frame in the counters of its port and stream from its launch, and at the
 latest 1 us after its last word leaves the pins. A frame flushed by a time step updates them
-within 1 us after the end of its port's rewind, and a background frame flushed at the head of its
-buffer within 1 us of its flush. Counters wrap at 2^64.
+within 1 us after the end of its port's rewind, and a frame flushed or a job discarded by a
+background flush within 1 us of its flush or discard. Counters wrap at 2^64.
 
 Per-stream counter reads return the values at the latest snapshot. A write to ``S_SNAPSHOT`` takes
 a snapshot of all per-stream counters at one instant, and a core reset counts as a snapshot of
