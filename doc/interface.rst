@@ -1676,7 +1676,8 @@ enabled and time-triggered on port p is dropped and counted in the same way whil
 frame scheduled below T waits to start on port p. A request taken up to four words after that
 frame starts can still be dropped. The stream's last frames of the old copy are then
 built before the first frame of the new copy. Sequence numbers follow that build order. Background
-frames of the old copy that are already built are neither flushed nor renumbered, and can leave
+frames of the old copy that are already built are not renumbered, are flushed only by a
+background flush of their port (`Background flush`_), and can leave
 after frames of the new copy for as long as the port's background buffer holds them. A
 time-triggered frame of the old copy on one port can likewise leave after frames of the new copy
 on another port when it is late.
@@ -1742,8 +1743,8 @@ Sequence number
 
 Each stream has a 32-bit sequence counter, zero after a core reset. A frame carries the counter
 value and the counter advances by one. The counter wraps at 2^32. A flushed frame gives its number
-back (`Time step`_, `Background flush`_), so a number is missing at the receiver only where a time
-step leaves a gap.
+back (`Time step`_, `Background flush`_), so a number is missing at the receiver only where a
+commit has moved the stream and a flush then leaves a gap.
 
 Length
 ~~~~~~
@@ -2047,7 +2048,11 @@ are flushed only while no step sequence of the port runs.
 The sequence number and injection counters of each stream with a flushed frame or discarded job are
 rewound to the values the oldest of them started from, as after a time step, so the next frame of
 the stream carries that number and no number is missing at the receiver. The length, modifier,
-random and PRBS state are not rewound, and the next frame continues from the last frame built. The
+random and PRBS state are not rewound, and the next frame continues from the last frame built.
+A stream whose latest job was not a background job of this port, because a commit has moved it
+to another port or to the time-triggered class, keeps its counters instead. Its flushed numbers
+are gaps, never sent, and count like any flushed frame. A background flush holds no request of
+another port and no time-triggered request. The
 tokens that the discarded jobs took from their buckets are not returned.
 
 The flush ends when the port has no background frame or job left, no request outstanding, and its
@@ -2082,16 +2087,19 @@ Window maximum
    sample, which it takes, and ends in the next cycle.
 
 Window floor
-   The samples are also taken in groups of four, in the order they are taken. The window floor m is
-   the smallest group maximum among the groups completed in the current period and in the period
-   before it, zero while no group has completed in either, or 8,191 ns while no time-triggered
-   frame is in sight. Every four windows in a row therefore hold one of at least m, and a frame
-   with D + 2 <= m starts within seven windows of reaching the head. A group that a step or a
-   change of C interrupts is started again.
+   The samples are also taken in groups of four, in the order they are taken, and a group that
+   completes in the cycle in which a period ends belongs to the next period. The window floor m
+   is the smaller of M and the smallest group maximum among the groups completed in the current
+   period and in the period before it. It is zero while no group has completed in either and
+   while the port replays, and 8,191 ns while no time-triggered frame is in sight. Every seven
+   windows in a row therefore hold one of at least m, and a frame with D + 2 <= m starts within
+   seven windows of reaching the head. A group that a step, a change of C or a switch of
+   calendar interrupts is started again.
 
-   After a core reset, and when C changes, M and m start again from zero. A calendar takes a new
-   cycle time a lookahead before its frames reach the wire, so after a change of C no sample is
-   taken for 1,625 core cycles. After a step M keeps its samples. In each case the period stops,
+   After a core reset, when C changes, and when the port switches to another calendar (a swap, a
+   start, a stop, or the restart after a step's rewinds), M and m start again from zero. A
+   calendar switch reaches the walk a lookahead before its frames reach the wire, so after a
+   switch no sample is taken for 1,625 core cycles. After a step M keeps its samples. In each case the period stops,
    the next one starts with the first sample that follows, and M is learning until that period
    has ended. No background flush starts from the head while M is learning, nor in the two words
    after.
@@ -2206,7 +2214,7 @@ from the last frame built. The restart of the injection counters at a new descri
 across a step, as described in `Error injection`_.
 
 A time step flushes no background frame, and they keep leaving under the guard band. While the step sequence of
-any port runs, and while the rewinds of any port are being applied, which can go on after the
+any port runs, and while the time-triggered rewinds of any port are being applied, which can go on after the
 sequences have ended, no background request and no time-triggered request of the new time line
 enters the request stage. Background building pauses, and the requests wait in their calendars and
 slots.
