@@ -15,9 +15,9 @@ module stg_bg_admit #(
     input  stg_pkg::stg_be_done_t                                         be_done,
     input  logic                                                          be_take_valid,
     input  stg_pkg::stg_be_take_t                                         be_take,
-    // slots disabled or given another stream, and their requests outstanding after this cycle
-    input  logic                  [         CFG.be_slots-1:0]             retired,
-    input  logic                  [         CFG.be_slots-1:0][JOBS_W-1:0] outstanding,
+    // background flush, and its last cycle
+    input  logic                                                          be_purge,
+    input  logic                                                          purge_clear,
     // frame starts, flushes and the wire
     input  logic                                                          be_start,
     input  logic                                                          be_dropped,
@@ -50,7 +50,6 @@ module stg_bg_admit #(
   localparam int unsigned BUILD_WORDS = 19;
   // the window is three words old when the pool acts on it, and the head grant keeps 6 ns
   localparam logic [WINDOW_W-1:0] ALLOW_NS = 14;
-  localparam logic [ROOM_W-1:0] LOOKAHEAD_LIMIT_NS = ROOM_W'(CFG.lookahead_ns) - ROOM_W'(ALLOW_NS);
   // A window sample is exact, and the guard band needs less than 1 ns beyond the duration.
   localparam logic [WINDOW_W-1:0] FIT_NS = 2;
   // A period of the window maximum lasts 13/32 core cycles per ns of the calendar cycle, 4 %
@@ -94,9 +93,6 @@ module stg_bg_admit #(
   job_t        [   SLOTS-1:0]                 job_head;
   job_t        [   SLOTS-1:0]                 job_next;
   job_t                                       job_made;
-  logic        [   SLOTS-1:0]                 head_stale;
-  logic        [   SLOTS-1:0]                 next_stale;
-  logic        [   SLOTS-1:0][    JOBS_W-1:0] old_left;
 
   // frames that left the pool and have not started or been flushed, and the frame on the wire
   logic        [     DUR_W:0]                 queue_ns;
@@ -109,6 +105,7 @@ module stg_bg_admit #(
   logic        [ WORDS_W-1:0]                 wire_words;
   logic        [ WORDS_W-1:0]                 wire_words_next;
   logic        [   DUR_W-1:0]                 wire_ns_q;
+  logic                                       counted;
 
   // window to the next time-triggered frame
   logic                                       first_valid_q;
@@ -132,78 +129,64 @@ module stg_bg_admit #(
   logic        [PERIOD_W-1:0]                 period_count_q;
   logic        [PERIOD_W-1:0]                 period_last_q;
   logic                                       roll;
+  logic                                       cur_sampled_q;
   logic        [WINDOW_W-1:0]                 max_cur_q;
   logic        [SETTLE_W-1:0]                 settle_q;
   logic        [         1:0]                 learning_q;
   logic        [WINDOW_W-1:0]                 max_prev_q;
-  logic        [WINDOW_W-1:0]                 fit_limit_q;
   logic                                       learning;
   logic        [WINDOW_W-1:0]                 window_q;
   logic        [WINDOW_W-1:0]                 ahead_limit_q;
+
+  // window floor
+  logic        [         1:0]                 group_count_q;
+  logic        [WINDOW_W-1:0]                 group_max_q;
+  logic                                       group_done;
+  logic        [WINDOW_W-1:0]                 group_top;
+  logic                                       floor_cur_valid_q;
+  logic        [WINDOW_W-1:0]                 floor_cur_q;
+  logic                                       floor_prev_valid_q;
+  logic        [WINDOW_W-1:0]                 floor_prev_q;
+  logic        [WINDOW_W-1:0]                 window_floor;
+  logic        [WINDOW_W-1:0]                 fit_limit_q;
 
   // admission
   logic        [  ROOM_W-1:0]                 ahead_ns;
   logic signed [  ROOM_W-1:0]                 window_room;
   logic signed [  ROOM_W-1:0]                 queue_room;
-  logic signed [  ROOM_W-1:0]                 lookahead_room;
   logic        [   SLOTS-1:0]                 admit_next;
   logic        [   SLOTS-1:0]                 admit_q;
 
   assign job_made = job_of(be_done.len);
 
-  // Jobs in the pool, oldest first, each with its stale mark. A write that disables a slot or
-  // gives it another stream marks the slot's jobs in the pool, and the jobs of its requests still
-  // to be made, which come first as requests are answered in order.
+  // jobs in the pool, oldest first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       jobs <= '0;
       job_head <= '0;
       job_next <= '0;
-      head_stale <= '0;
-      next_stale <= '0;
-      old_left <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        logic              done;
-        logic              made;
-        logic              taken;
-        logic              made_stale;
-        logic [JOBS_W-1:0] jobs_new;
-        done = be_done_valid && (be_done.slot == SLOT_W'(s));
-        made = done && !be_done.dropped;
+        logic made;
+        logic taken;
+        made  = be_done_valid && !be_done.dropped && (be_done.slot == SLOT_W'(s));
         taken = be_take_valid && (be_take.slot == SLOT_W'(s));
-        made_stale = retired[s] || old_left[s] != '0;
-        jobs_new = jobs[s] + JOBS_W'(made) - JOBS_W'(taken);
-        jobs[s] <= jobs_new;
+        jobs[s] <= jobs[s] + JOBS_W'(made) - JOBS_W'(taken);
         if (taken) begin
           if (made && jobs[s] == JOBS_W'(1)) begin
-            job_head[s]   <= job_made;
-            head_stale[s] <= made_stale;
+            job_head[s] <= job_made;
           end else begin
-            job_head[s]   <= job_next[s];
-            head_stale[s] <= next_stale[s] || retired[s];
+            job_head[s] <= job_next[s];
           end
           if (made && jobs[s] != JOBS_W'(1)) begin
-            job_next[s]   <= job_made;
-            next_stale[s] <= made_stale;
+            job_next[s] <= job_made;
           end
         end else if (made) begin
           if (jobs[s] == '0) begin
-            job_head[s]   <= job_made;
-            head_stale[s] <= made_stale;
+            job_head[s] <= job_made;
           end else begin
-            job_next[s]   <= job_made;
-            next_stale[s] <= made_stale;
-            head_stale[s] <= head_stale[s] || retired[s];
+            job_next[s] <= job_made;
           end
-        end else if (retired[s]) begin
-          head_stale[s] <= 1'b1;
-          next_stale[s] <= 1'b1;
-        end
-        if (retired[s]) begin
-          old_left[s] <= outstanding[s] - jobs_new;
-        end else if (done && old_left[s] != '0) begin
-          old_left[s] <= old_left[s] - 1'b1;
         end
       end
     end
@@ -213,6 +196,8 @@ module stg_bg_admit #(
   // before it enters the accounts, which keeps the launch decision off the duration adders. A
   // background frame leaves the queue sum in that same cycle, so the sum never drops in between.
   // A flushed background frame leaves the sum in the same way and never enters the wire count.
+  // A job taken during a background flush is discarded by the lane and never counted, and the
+  // accounts are cleared at the end of the flush, since discarded jobs never leave them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
@@ -228,6 +213,8 @@ module stg_bg_admit #(
       left_len_q <= be_head_len;
     end
   end
+
+  assign counted = be_take_valid && !be_purge;
 
   always_comb begin
     if (started_q) begin
@@ -246,14 +233,19 @@ module stg_bg_admit #(
       wire_words <= '0;
       wire_ns_q  <= '0;
     end else begin
-      queue_ns <= queue_ns + (be_take_valid ? (DUR_W + 1)'(job_of(
-          be_take.len
-      ).dur) : '0) - (left_q ? (DUR_W + 1)'(job_of(
-          left_len_q
-      ).dur) : '0);
-      for (int s = 0; s < SLOTS; s++) begin
-        inflight[s] <= inflight[s] + INFLIGHT_W'(be_take_valid && be_take.slot == SLOT_W'(s)) -
-            INFLIGHT_W'((be_start || be_dropped) && be_head_slot == SLOT_W'(s));
+      if (purge_clear) begin
+        queue_ns <= '0;
+        inflight <= '0;
+      end else begin
+        queue_ns <= queue_ns + (counted ? (DUR_W + 1)'(job_of(
+            be_take.len
+        ).dur) : '0) - (left_q ? (DUR_W + 1)'(job_of(
+            left_len_q
+        ).dur) : '0);
+        for (int s = 0; s < SLOTS; s++) begin
+          inflight[s] <= inflight[s] + INFLIGHT_W'(counted && be_take.slot == SLOT_W'(s)) -
+              INFLIGHT_W'((be_start || be_dropped) && be_head_slot == SLOT_W'(s));
+        end
       end
       wire_words <= wire_words_next;
       wire_ns_q  <= words_ns(wire_words_next);
@@ -370,8 +362,10 @@ module stg_bg_admit #(
 
   assign cycle_changed = cal_cycle != cal_cycle_q;
 
-  // a period that shrinks below the count already reached ends at once
-  assign roll = counting_q && period_count_q >= period_last_q;
+  // A period ends once it has lasted its length and holds a sample. One that shrinks below the
+  // count already reached ends at once, and one past its length with no sample ends in the cycle
+  // after its first sample.
+  assign roll = counting_q && period_count_q >= period_last_q && cur_sampled_q;
 
   // The walk takes a new cycle time a lookahead before the wire does, so the windows of that
   // lookahead still belong to the old calendar and are not sampled. The learning flag is held two
@@ -402,25 +396,18 @@ module stg_bg_admit #(
       learning <= 1'b1;
       counting_q <= 1'b0;
       period_count_q <= '0;
+      cur_sampled_q <= 1'b0;
       max_cur_q <= '0;
       max_prev_q <= '0;
       window_max <= '0;
-      fit_limit_q <= '0;
     end else begin
       logic [WINDOW_W-1:0] held;
-      logic [WINDOW_W-1:0] effective;
       held = (max_cur_q > max_prev_q) ? max_cur_q : max_prev_q;
-      effective = first_valid_q ? held : WINDOW_MAX;
-      if (cycle_changed) begin
+      if (cycle_changed || settle_q != '0) begin
         learning <= 1'b1;
         counting_q <= 1'b0;
         period_count_q <= '0;
-        max_cur_q <= '0;
-        max_prev_q <= '0;
-      end else if (settle_q != '0) begin
-        learning <= 1'b1;
-        counting_q <= 1'b0;
-        period_count_q <= '0;
+        cur_sampled_q <= 1'b0;
         max_cur_q <= '0;
         max_prev_q <= '0;
       end else if (step_valid) begin
@@ -430,26 +417,86 @@ module stg_bg_admit #(
       end else if (roll) begin
         learning <= 1'b0;
         period_count_q <= '0;
+        cur_sampled_q <= sample_valid_q;
         max_prev_q <= max_cur_q;
         max_cur_q <= sample_valid_q ? sample_q : '0;
       end else begin
-        if (counting_q) begin
+        if (counting_q && period_count_q < period_last_q) begin
           period_count_q <= period_count_q + 1'b1;
         end
         if (sample_valid_q) begin
           counting_q <= 1'b1;
+          cur_sampled_q <= 1'b1;
           if (sample_q > max_cur_q) begin
             max_cur_q <= sample_q;
           end
         end
       end
-      window_max  <= effective;
-      fit_limit_q <= (effective > FIT_NS) ? effective - FIT_NS : '0;
+      window_max <= first_valid_q ? held : WINDOW_MAX;
+    end
+  end
+
+  // Window floor, the smallest maximum of groups of four samples over the current and the previous
+  // period. A floor with no group holds all ones, so the minimum of both needs no valid select.
+  // The group maximum and the minimum are compared side by side, which keeps the two compares of
+  // the fourth sample out of series.
+  assign group_done = sample_valid_q && group_count_q == 2'd3;
+  assign group_top  = (sample_q > group_max_q) ? sample_q : group_max_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_count_q <= '0;
+      group_max_q <= '0;
+      floor_cur_valid_q <= 1'b0;
+      floor_cur_q <= '1;
+      floor_prev_valid_q <= 1'b0;
+      floor_prev_q <= '1;
+      window_floor <= '0;
+      fit_limit_q <= '0;
+    end else begin
+      logic [WINDOW_W-1:0] lowest;
+      logic [WINDOW_W-1:0] floor_new;
+      logic [WINDOW_W-1:0] effective;
+      lowest = (floor_cur_q < floor_prev_q) ? floor_cur_q : floor_prev_q;
+      if (sample_q > group_max_q) begin
+        floor_new = (sample_q < floor_cur_q) ? sample_q : floor_cur_q;
+      end else begin
+        floor_new = (group_max_q < floor_cur_q) ? group_max_q : floor_cur_q;
+      end
+      if (cycle_changed || settle_q != '0) begin
+        group_count_q <= '0;
+        group_max_q <= '0;
+        floor_cur_valid_q <= 1'b0;
+        floor_cur_q <= '1;
+        floor_prev_valid_q <= 1'b0;
+        floor_prev_q <= '1;
+      end else if (step_valid) begin
+        group_count_q <= '0;
+        group_max_q   <= '0;
+      end else begin
+        if (sample_valid_q) begin
+          group_count_q <= group_count_q + 1'b1;
+          group_max_q   <= group_done ? '0 : group_top;
+        end
+        if (roll) begin
+          floor_prev_valid_q <= floor_cur_valid_q;
+          floor_prev_q <= floor_cur_q;
+          floor_cur_valid_q <= group_done;
+          floor_cur_q <= group_done ? group_top : '1;
+        end else if (group_done) begin
+          floor_cur_valid_q <= 1'b1;
+          floor_cur_q <= floor_new;
+        end
+      end
+      effective = !first_valid_q ? WINDOW_MAX :
+          (floor_cur_valid_q || floor_prev_valid_q) ? lowest : '0;
+      window_floor <= effective;
+      fit_limit_q  <= (effective > FIT_NS) ? effective - FIT_NS : '0;
     end
   end
 
   // Frames admitted for a later window queue for the rest of the window in sight and one window
-  // of the maximum, which keeps a random-gap slot's frame from waiting behind a long queue.
+  // of the floor, which keeps a random-gap slot's frame from waiting behind a long queue.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q <= '0;
@@ -457,7 +504,7 @@ module stg_bg_admit #(
     end else begin
       logic [WINDOW_W:0] reach;
       window_q <= window;
-      reach = (WINDOW_W + 1)'(window_q) + (WINDOW_W + 1)'(window_max);
+      reach = (WINDOW_W + 1)'(window_q) + (WINDOW_W + 1)'(window_floor);
       if (reach > (WINDOW_W + 1)'(CAP_NS)) begin
         reach = (WINDOW_W + 1)'(CAP_NS);
       end
@@ -465,28 +512,24 @@ module stg_bg_admit #(
     end
   end
 
-  // Admission, by the window in sight after the build, by a window of the last periods, or for a
-  // stale job by the lookahead alone. A stale job that fits no window is flushed at the head.
+  // admission by the window in sight after the build, or by the window floor
   assign ahead_ns    = ROOM_W'(queue_ns) + ROOM_W'(wire_ns_q);
   assign window_room = $signed(ROOM_W'(queue_limit_q)) - $signed(ahead_ns);
   assign queue_room  = $signed(ROOM_W'(ahead_limit_q)) - $signed(ahead_ns);
-  assign lookahead_room = $signed(LOOKAHEAD_LIMIT_NS) - $signed(ahead_ns);
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       logic in_sight;
-      logic in_period;
-      logic stale_out;
+      logic in_floor;
       logic gap_fits;
       in_sight = (job_head[s].need <= DUR_W'(build_limit_q)) &&
           ($signed(ROOM_W'(job_head[s].dur)) <= window_room);
-      in_period = job_head[s].dur <= DUR_W'(fit_limit_q) &&
+      in_floor = job_head[s].dur <= DUR_W'(fit_limit_q) &&
           ($signed(ROOM_W'(job_head[s].dur)) <= queue_room);
-      stale_out = head_stale[s] && ($signed(ROOM_W'(job_head[s].dur)) <= lookahead_room);
       gap_fits = !gap_active[s] ||
           (gap_ready[s] && inflight[s] == '0 && $signed(gap_rest[s]) <=
            $signed({(REST_W - WORDS_W - 3)'(0), job_head[s].build, 3'b000}));
-      admit_next[s] = (jobs[s] != '0) && (in_sight || in_period || stale_out) && gap_fits;
+      admit_next[s] = (jobs[s] != '0) && (in_sight || in_floor) && gap_fits;
     end
   end
 
@@ -499,8 +542,9 @@ module stg_bg_admit #(
     end
   end
 
-  // the step arrives in its event word, so it closes the registered vector directly
-  assign be_admit = step_valid ? '0 : admit_q;
+  // The step arrives in its event word, so it closes the registered vector directly. During a
+  // flush every slot admits, and the pool passes its jobs on oldest first to be discarded.
+  assign be_admit = be_purge ? '1 : step_valid ? '0 : admit_q;
 
 `ifndef SYNTHESIS
   // disable iff reads the reset as data, which the linter reports as a mixed use
@@ -547,21 +591,60 @@ module stg_bg_admit #(
   else $error("stg_bg_admit: period counted before the first window sample");
 
   // values of the cycle before
-  logic [WINDOW_W-1:0]             sample_last_q;
-  logic [WINDOW_W-1:0]             max_cur_last_q;
-  logic [   SLOTS-1:0][JOBS_W-1:0] outstanding_q;
+  logic [WINDOW_W-1:0] sample_last_q;
+  logic [WINDOW_W-1:0] max_cur_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sample_last_q  <= '0;
       max_cur_last_q <= '0;
-      outstanding_q  <= '0;
     end else begin
       sample_last_q  <= sample_q;
       max_cur_last_q <= max_cur_q;
-      outstanding_q  <= outstanding;
     end
   end
+
+  logic window_kept;
+
+  assign window_kept = !cycle_changed && settle_q == '0 && !step_valid;
+
+  // a period with no sample keeps the maximum of the period before
+  maximum_kept_between_rolls :
+  assert property (@(posedge clk) disable iff (!rst_n) window_kept && !roll |=> max_prev_q == $past(
+      max_prev_q
+  ) && max_cur_q >= $past(
+      max_cur_q
+  ))
+  else $error("stg_bg_admit: window maximum fell outside the end of a period");
+
+  period_ends_sampled :
+  assert property (@(posedge clk) disable iff (!rst_n) window_kept && roll |=> max_prev_q == $past(
+      max_cur_q
+  ) && $past(
+      cur_sampled_q
+  ))
+  else $error("stg_bg_admit: a period ended with no sample");
+
+  group_enters_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_kept && group_done |=> floor_cur_valid_q && floor_cur_q <= $past(
+      group_top
+  ))
+  else $error("stg_bg_admit: group maximum %0d missing from the window floor", $past(group_top));
+
+  empty_floor_all_ones :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (floor_cur_valid_q || floor_cur_q == '1) && (floor_prev_valid_q || floor_prev_q == '1))
+  else $error("stg_bg_admit: window floor with no group holds %0d", floor_cur_q);
+
+  // the queue does not grow during a flush, and is clear after it
+  queue_still_in_purge :
+  assert property (@(posedge clk) disable iff (!rst_n) be_purge |=> queue_ns <= $past(queue_ns))
+  else $error("stg_bg_admit: %0d ns admitted during a flush", queue_ns);
+
+  all_admit_in_purge :
+  assert property (@(posedge clk) disable iff (!rst_n) be_purge |-> be_admit == '1)
+  else $error("stg_bg_admit: a slot held its jobs during a flush");
 
   sample_within_maximum :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -579,18 +662,16 @@ module stg_bg_admit #(
     assert property (@(posedge clk) disable iff (!rst_n) inflight[s] != '1)
     else $error("stg_bg_admit: slot %0d has too many frames in flight", s);
 
-    // the requests still to be made and the jobs in the pool are all outstanding
-    old_within_outstanding :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      32'(old_left[s]) + 32'(jobs[s]) <= 32'(outstanding_q[s]))
-    else $error("stg_bg_admit: slot %0d marks %0d requests still to be made", s, old_left[s]);
+    inflight_still_in_purge :
+    assert property (@(posedge clk) disable iff (!rst_n) be_purge |=> inflight[s] <= $past(
+        inflight[s]
+    ))
+    else $error("stg_bg_admit: slot %0d frame counted in flight during a flush", s);
 
     // the window in sight is two words older than the admission's limits
     admitted_by_rule :
-    assert property (@(posedge clk) disable iff (!rst_n) be_admit[s] |-> $past(
-        head_stale[s]
-    ) || $past(
-        32'(job_head[s].dur) + 32'(FIT_NS) <= 32'(window_max)
+    assert property (@(posedge clk) disable iff (!rst_n) be_admit[s] && !be_purge |-> $past(
+        32'(job_head[s].dur) + 32'(FIT_NS) <= 32'(window_floor)
     ) || 32'($past(
         job_head[s].need
     )) + 32'(ALLOW_NS) <= 32'($past(
@@ -599,7 +680,7 @@ module stg_bg_admit #(
     else $error("stg_bg_admit: slot %0d admitted a job that fits no window", s);
 
     admitted_within_lookahead :
-    assert property (@(posedge clk) disable iff (!rst_n) be_admit[s] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) be_admit[s] && !be_purge |-> $past(
         32'(queue_ns) + 32'(wire_ns_q) + 32'(job_head[s].dur) + 32'(ALLOW_NS) <= CFG.lookahead_ns
     ))
     else $error("stg_bg_admit: slot %0d admitted a job past the lookahead", s);

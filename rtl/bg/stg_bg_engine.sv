@@ -29,7 +29,9 @@ module stg_bg_engine #(
     input  logic                                        step_valid,
     input  logic                  [  stg_pkg::NS_W-1:0] cal_cycle,
     output logic                                        be_grant,
-    output logic                                        be_drop,
+    output logic                                        be_purge,
+    input  logic                                        lane_be_idle,
+    input  logic                                        stage_be_quiet,
     // pool and frame starts
     input  logic                                        be_start,
     input  logic                                        be_dropped,
@@ -110,6 +112,7 @@ module stg_bg_engine #(
   logic        [   SLOTS-1:0][PENDING_W-1:0] pending_next;
   logic        [   SLOTS-1:0]                req_dropped;
   logic        [   SLOTS-1:0]                retired;
+  logic        [   SLOTS-1:0]                retired_busy;
   logic        [   SLOTS-1:0]                pending_gap_mode;
   logic        [   SLOTS-1:0]                eligible;
   logic        [   SLOTS-1:0]                charge;
@@ -161,6 +164,11 @@ module stg_bg_engine #(
   logic        [WINDOW_W-1:0]                window_max;
   logic                                      learning;
   logic                                      too_long_q;
+
+  // background flush
+  logic                                      purge_head;
+  logic                                      purge_retire;
+  logic                                      purge_clear;
 
   // register reads
   always_comb begin
@@ -261,7 +269,7 @@ module stg_bg_engine #(
   end
 
   assign req_take = be_req_valid && be_req_ready;
-  assign req_make = (!be_req_valid || req_take) && pick_valid;
+  assign req_make = (!be_req_valid || req_take) && pick_valid && !be_purge;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -277,6 +285,7 @@ module stg_bg_engine #(
           PENDING_W'(req_dropped[s]);
       retired[s] = cfg_write && (cfg_slot == SLOT_W'(s)) && (cfg_word == 2'(B_CTRL >> 2)) &&
           (!cfg_wdata[B_CTRL_EN] || cfg_wdata[B_CTRL_STREAM_LSB+:STREAM_W] != slot_stream[s]);
+      retired_busy[s] = retired[s] && pending_next[s] != '0;
     end
   end
 
@@ -293,8 +302,8 @@ module stg_bg_engine #(
         pending_gap_mode[pick] <= slot_gap_mode[pick];
       end
       if (!be_req_valid || req_take) begin
-        be_req_valid <= pick_valid;
-        if (pick_valid) begin
+        be_req_valid <= req_make;
+        if (req_make) begin
           be_req.slot <= pick;
           be_req.stream <= slot_stream[pick];
           last_slot <= pick;
@@ -427,8 +436,8 @@ module stg_bg_engine #(
       .be_done      (be_done),
       .be_take_valid(be_take_valid),
       .be_take      (be_take),
-      .retired      (retired),
-      .outstanding  (pending_next),
+      .be_purge     (be_purge),
+      .purge_clear  (purge_clear),
       .be_start     (be_start),
       .be_dropped   (be_dropped),
       .be_head_slot (be_head_slot),
@@ -525,11 +534,24 @@ module stg_bg_engine #(
     end
   end
 
-  assign be_grant = head_steady && fits && in_time && gap_ok && !step_valid && !step_q;
+  assign be_grant = head_steady && fits && in_time && gap_ok && !step_valid && !step_q && !be_purge;
 
-  // Flush of a head that no window of the last periods fits, and that does not fit now. It waits
-  // while the window maximum is still learning, and like the grant it waits out a step.
-  assign be_drop  = head_steady && too_long_q && !fits && !learning && !step_valid && !step_q;
+  // Background flush. A head that no window of the last periods fits, and that does not fit now,
+  // starts it, as does a retire write while the slot has requests outstanding. The head start
+  // waits while the window maximum is still learning, and like the grant it waits out a step.
+  assign purge_head = head_steady && too_long_q && !fits && !learning && !step_valid && !step_q;
+  assign purge_retire = retired_busy != '0;
+
+  // nothing of the port left anywhere on the way to the wire
+  assign purge_clear = be_purge && pending == '0 && lane_be_idle && stage_be_quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_purge <= 1'b0;
+    end else begin
+      be_purge <= purge_head || purge_retire || (be_purge && !purge_clear);
+    end
+  end
 
 `ifndef SYNTHESIS
   // a bucket at zero can still owe the two frames in flight
@@ -625,13 +647,37 @@ module stg_bg_engine #(
     req_make && pending[pick] != '0 |-> pending_gap_mode[pick] == slot_gap_mode[pick])
   else $error("stg_bg_engine: slot %0d has requests of both pacing modes", pick);
 
-  drop_not_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) be_drop |-> !be_grant)
-  else $error("stg_bg_engine: flush asked for a granted head");
+  purge_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) purge_head |-> !be_grant)
+  else $error("stg_bg_engine: flush started from a granted head");
 
-  flush_when_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) be_dropped |-> $past(be_drop) && !be_start)
-  else $error("stg_bg_engine: head of slot %0d flushed without a request", be_head_slot);
+  purge_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) purge_head || purge_retire |=> be_purge)
+  else $error("stg_bg_engine: flush start not taken");
+
+  purge_held :
+  assert property (@(posedge clk) disable iff (!rst_n) be_purge && !purge_clear |=> be_purge)
+  else $error("stg_bg_engine: flush ended early");
+
+  purge_ends_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      be_purge
+  ) |-> $past(
+      pending == '0 && lane_be_idle && stage_be_quiet
+  ))
+  else $error("stg_bg_engine: flush ended with background work left");
+
+  no_start_in_purge :
+  assert property (@(posedge clk) disable iff (!rst_n) be_purge |-> !be_grant && !be_start)
+  else $error("stg_bg_engine: background frame started during a flush");
+
+  no_request_in_purge :
+  assert property (@(posedge clk) disable iff (!rst_n) be_purge |-> !req_make)
+  else $error("stg_bg_engine: request made during a flush");
+
+  flush_in_purge :
+  assert property (@(posedge clk) disable iff (!rst_n) be_dropped |-> be_purge && !be_start)
+  else $error("stg_bg_engine: head of slot %0d flushed outside a flush", be_head_slot);
 
   // a slot's outstanding requests hold its own places in the pool
   for (genvar s = 0; s < SLOTS; s++) begin : g_place_check
