@@ -29,7 +29,10 @@ module fv_guard #(
   // a start that is not background, as the window maximum sees it
   input logic                         other_start,
   // calendar cycle, which sets the period of the window maximum
-  input logic [stg_pkg::NS_W-1:0]     cal_cycle
+  input logic [stg_pkg::NS_W-1:0]     cal_cycle,
+  // lane and stage with no background work, which ends a background flush
+  input logic                         lane_be_idle,
+  input logic                         stage_be_quiet
 );
 
   import stg_pkg::*;
@@ -156,7 +159,7 @@ module fv_guard #(
   logic [31:0]          cfg_rdata;
   logic                 mac_start_ok;
   logic                 be_grant;
-  logic                 be_drop;
+  logic                 be_purge;
   logic [SLOTS-1:0]     be_admit;
   logic                 other_started;
 
@@ -188,7 +191,9 @@ module fv_guard #(
     .step_valid(stepped),
     .cal_cycle(cal_cycle),
     .be_grant(be_grant),
-    .be_drop(be_drop),
+    .be_purge(be_purge),
+    .lane_be_idle(lane_be_idle),
+    .stage_be_quiet(stage_be_quiet),
     // No job leaves a pool here, so background starts and flushes stay off the accounts. Other
     // starts give the window maximum its samples.
     .be_start(1'b0),
@@ -254,16 +259,43 @@ module fv_guard #(
   assign grant_in_rule = !be_grant || (!stepped && (!first_valid_q ||
       32'(first_ns_q) >= 32'(tl_ns) + rule_ns));
 
-  // a flush waits out the event word of a step and the word after it, as a grant does
+  // A flush started from the head waits out the event word of a step and the word after it, as a
+  // grant does. A flush that starts with no control write in the cycle before comes from the head.
   logic stepped_q;
+  logic stepped_qq;
+  logic grant_q;
+  logic ctrl_write_q;
+  logic purge_q;
+  logic purge_start;
+  logic idle_q;
+  logic req_valid_q;
+  logic req_taken_q;
+  logic req_made;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stepped_q <= 1'b0;
+      stepped_qq <= 1'b0;
+      grant_q <= 1'b0;
+      ctrl_write_q <= 1'b0;
+      purge_q <= 1'b0;
+      idle_q <= 1'b0;
+      req_valid_q <= 1'b0;
+      req_taken_q <= 1'b0;
     end else begin
       stepped_q <= stepped;
+      stepped_qq <= stepped_q;
+      grant_q <= be_grant;
+      ctrl_write_q <= cfg_write && cfg_word == 2'(stg_regmap_pkg::B_CTRL >> 2);
+      purge_q <= be_purge;
+      idle_q <= lane_be_idle && stage_be_quiet;
+      req_valid_q <= be_req_valid;
+      req_taken_q <= be_req_valid && be_req_ready;
     end
   end
+
+  assign purge_start = be_purge && !purge_q && !ctrl_write_q;
+  assign req_made = be_req_valid && (!req_valid_q || req_taken_q);
 
   // proof properties
   always_comb begin
@@ -274,8 +306,11 @@ module fv_guard #(
       tt_word_free : assert (busy_words == '0 || tt_pending);
       busy_bounded : assert (32'(busy_words) < MAX_FRAME_WORDS);
       grant_before_next_tt : assert (grant_in_rule);
-      drop_not_granted : assert (!(be_drop && be_grant));
-      drop_outside_step : assert (!(be_drop && (stepped || stepped_q)));
+      drop_not_granted : assert (!(purge_start && grant_q));
+      drop_outside_step : assert (!(purge_start && (stepped_q || stepped_qq)));
+      purge_not_granted : assert (!(be_purge && be_grant));
+      purge_no_request : assert (!(purge_q && req_made));
+      purge_ends_idle : assert (!(purge_q && !be_purge) || idle_q);
     end
   end
 
@@ -295,10 +330,19 @@ module fv_guard #(
   assert property (@(posedge clk) disable iff (!rst_n) be_grant |-> grant_in_rule);
 
   drop_not_granted_sva :
-  assert property (@(posedge clk) disable iff (!rst_n) be_drop |-> !be_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) purge_start |-> !grant_q);
 
   drop_outside_step_sva :
-  assert property (@(posedge clk) disable iff (!rst_n) be_drop |-> !stepped && !stepped_q);
+  assert property (@(posedge clk) disable iff (!rst_n) purge_start |-> !stepped_q && !stepped_qq);
+
+  purge_not_granted_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) be_purge |-> !be_grant);
+
+  purge_no_request_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) purge_q |-> !req_made);
+
+  purge_ends_idle_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) purge_q && !be_purge |-> idle_q);
 `endif
 
 endmodule

@@ -28,6 +28,9 @@ module tb;
   logic                start_choice;
   logic                other_start;
   logic [NS_W-1:0]     cal_cycle;
+  logic                lane_be_idle;
+  logic                stage_be_quiet;
+  int                  purge_cycles;
   int                  drops;
   int                  starts;
   int                  close_starts;
@@ -58,7 +61,9 @@ module tb;
     .wire_free(wire_free),
     .start_choice(start_choice),
     .other_start(other_start),
-    .cal_cycle(cal_cycle)
+    .cal_cycle(cal_cycle),
+    .lane_be_idle(lane_be_idle),
+    .stage_be_quiet(stage_be_quiet)
   );
 
   initial begin
@@ -86,7 +91,8 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && u_harness.be_grant && fell) grants_after_fall <= grants_after_fall + 1;
-    if (rst_n && u_harness.be_drop) drops <= drops + 1;
+    if (rst_n && u_harness.purge_start) drops <= drops + 1;
+    if (rst_n && u_harness.be_purge) purge_cycles <= purge_cycles + 1;
   end
 
   // Inputs change at the falling edge, so in the word of a step the bounds driven before it still
@@ -152,6 +158,9 @@ module tb;
     other_start = 1'b0;
     cal_cycle = '0;
     drops = 0;
+    purge_cycles = 0;
+    lane_be_idle = 1'b0;
+    stage_be_quiet = 1'b0;
     starts = 0;
     close_starts = 0;
     steps = 0;
@@ -193,17 +202,19 @@ module tb;
         start_choice = ($urandom_range(1) == 0);
         other_start = ($urandom_range(39) == 0);
         be_req_ready = ($urandom_range(1) == 0);
+        lane_be_idle = ($urandom_range(7) != 0);
+        stage_be_quiet = ($urandom_range(7) != 0);
         @(negedge clk);
       end
     end
 
     if (starts < 100 || close_starts < 5 || steps < 20 || falls < 1000 || grants_after_fall < 100 ||
-        drops < 100) begin
-      $error("%0d background starts, %0d of them close to the tracked frame, %0d steps, %0d falls, %0d flush requests",
-             starts, close_starts, steps, falls, drops);
+        drops < 50 || purge_cycles < 2 * drops) begin
+      $error("%0d background starts, %0d of them close to the tracked frame, %0d steps, %0d falls, %0d flush starts, %0d flush cycles",
+             starts, close_starts, steps, falls, drops, purge_cycles);
     end
-    $display("%0d background starts, %0d close to the tracked frame, %0d steps, %0d bound falls, %0d flush requests",
-             starts, close_starts, steps, falls, drops);
+    $display("%0d background starts, %0d close to the tracked frame, %0d steps, %0d bound falls, %0d flush starts, %0d flush cycles",
+             starts, close_starts, steps, falls, drops, purge_cycles);
     $display("TEST PASSED");
     $finish;
   end
