@@ -43,7 +43,9 @@ module tb;
   logic [P-1:0][SLOT_W-1:0] be_head_slot = '0;
   logic [P-1:0] mac_start_ok;
   logic [P-1:0] be_grant;
-  logic [P-1:0] be_drop;
+  logic [P-1:0] be_purge;
+  logic [P-1:0] lane_be_idle;
+  logic [P-1:0] stage_be_quiet;
   logic [P-1:0] be_dropped;
   logic [P-1:0][NS_W-1:0] cal_cycle;
   logic [NS_W-1:0] cal_cycle_0 = '0;
@@ -87,7 +89,9 @@ module tb;
     .step_valid(bg_step.valid),
     .cal_cycle(cal_cycle),
     .be_grant(be_grant),
-    .be_drop(be_drop),
+    .be_purge(be_purge),
+    .lane_be_idle(lane_be_idle),
+    .stage_be_quiet(stage_be_quiet),
     .be_start(be_start),
     .be_dropped(be_dropped),
     .frame_start(frame_start),
@@ -170,8 +174,10 @@ module tb;
                       dut.g_port[0].u_engine.u_admit.learning,
                       dut.g_port[0].u_engine.u_admit.armed_q,
                       dut.g_port[0].u_engine.u_admit.sample_valid_q,
-                      dut.g_port[0].u_engine.u_admit.head_stale,
-                      dut.g_port[0].u_engine.u_admit.old_left,
+                      dut.g_port[0].u_engine.u_admit.floor_cur_q,
+                      dut.g_port[0].u_engine.u_admit.group_count_q,
+                      dut.g_port[0].u_engine.u_admit.window_floor,
+                      dut.g_port[0].u_engine.be_purge,
                       dut.g_port[0].u_engine.too_long_q});
       default: return 256'({dut.g_port[1].u_engine.u_admit.jobs,
                             dut.g_port[1].u_engine.u_admit.queue_ns,
@@ -187,8 +193,10 @@ module tb;
                             dut.g_port[1].u_engine.u_admit.learning,
                             dut.g_port[1].u_engine.u_admit.armed_q,
                             dut.g_port[1].u_engine.u_admit.sample_valid_q,
-                            dut.g_port[1].u_engine.u_admit.head_stale,
-                            dut.g_port[1].u_engine.u_admit.old_left,
+                            dut.g_port[1].u_engine.u_admit.floor_cur_q,
+                            dut.g_port[1].u_engine.u_admit.group_count_q,
+                            dut.g_port[1].u_engine.u_admit.window_floor,
+                            dut.g_port[1].u_engine.be_purge,
                             dut.g_port[1].u_engine.too_long_q});
     endcase
   endfunction
@@ -319,7 +327,8 @@ module tb;
       errors++;
     end
     for (int s = 0; s < CFG.be_slots; s++) begin
-      if (be_admit[port][s]) admit_seen[port][s]++;
+      // the admissions of a flush pass jobs on to be discarded
+      if (be_admit[port][s] && !be_purge[port]) admit_seen[port][s]++;
     end
     if (offer_valid[port] && lane_ready[port]) begin
       for (int i = 0; i < pool[port].size(); i++) begin
@@ -341,6 +350,12 @@ module tb;
   endtask
   int done_delay[$];
   stg_be_done_t done_queue[$];
+  // stream each slot of port 1 names, and the holds of its lane and stage
+  int stream_1[CFG.be_slots] = '{100, 101, 102, 103, 104, 105, 106, 107};
+  bit lane_hold_1 = 0;
+  bit stage_hold_1 = 0;
+  logic lane_idle_1 = 1'b1;
+  int discarded_1 = 0;
   longint bytes_made[CFG.be_slots];
   int requests_seen[CFG.be_slots];
   int jobs_made[CFG.be_slots];
@@ -371,6 +386,7 @@ module tb;
       pool[1].delete();
       staged_1.delete();
       staged_1_at.delete();
+      lane_idle_1 <= 1'b1;
     end else begin
       be_done_valid[1] <= 1'b0;
       if (be_req_valid[1] && be_req_ready[1]) begin
@@ -381,7 +397,7 @@ module tb;
         if (d.slot >= DIRECTED_SLOT) begin
           d.len = LEN_W'(directed_len != 0 ? directed_len : long_len());
         end
-        if (be_req[1].stream != STREAM_W'(100 + be_req[1].slot)) begin
+        if (be_req[1].stream != STREAM_W'(stream_1[be_req[1].slot])) begin
           $error("request for slot %0d names stream %0d", be_req[1].slot, be_req[1].stream);
           errors++;
         end
@@ -394,6 +410,17 @@ module tb;
                                                     : $urandom_range(2, 20)));
         end
         requests_seen[d.slot]++;
+      end
+      // a job made now reaches the pool at the end of the cycle, so it is offered a cycle later
+      begin
+        automatic pool_job_t job;
+        automatic bit took;
+        pool_step(1, job, took);
+        lane_ready[1] <= ($urandom_range(0, 9) < 7);
+        if (took) begin
+          staged_1.push_back(job);
+          staged_1_at.push_back(cycle + $urandom_range(2, 20));
+        end
       end
       // jobs finish in any order, one a cycle
       foreach (done_queue[i]) begin
@@ -412,26 +439,25 @@ module tb;
         end
       end
       be_req_ready[1] <= ($urandom_range(0, 9) < 7);
-      begin
-        automatic pool_job_t job;
-        automatic bit took;
-        pool_step(1, job, took);
-        lane_ready[1] <= ($urandom_range(0, 9) < 7);
-        if (took) begin
-          staged_1.push_back(job);
-          staged_1_at.push_back(cycle + $urandom_range(2, 20));
-        end
-      end
       start_1 <= 1'b0;
-      if (staged_1.size() != 0 && staged_1_at[0] <= cycle) begin
+      // the lane discards every frame of a flush, and the port has no stage to flush
+      if (be_purge[1]) begin
+        discarded_1 += staged_1.size();
+        staged_1.delete();
+        staged_1_at.delete();
+      end else if (staged_1.size() != 0 && staged_1_at[0] <= cycle) begin
         start_1 <= 1'b1;
         be_head_len[1] <= LEN_W'(staged_1[0].len);
         be_head_slot[1] <= SLOT_W'(staged_1[0].slot);
         void'(staged_1.pop_front());
         void'(staged_1_at.pop_front());
       end
+      lane_idle_1 <= staged_1.size() == 0;
     end
   end
+
+  assign lane_be_idle[1] = lane_idle_1 && !lane_hold_1;
+  assign stage_be_quiet[1] = !stage_hold_1;
 
   // job made (or dropped) for the oldest request waiting on a directed slot
   task automatic answer_directed(int len, bit dropped);
@@ -441,6 +467,21 @@ module tb;
     d.dropped = dropped;
     done_queue.push_back(d);
     done_delay.push_back(cycle);
+  endtask
+
+  // After a disable the flush lasts until every request outstanding is answered, those still
+  // waiting for the request stage to take them included.
+  task automatic answer_flush(int len);
+    int waited = 0;
+    while ((be_purge[1] || directed_waiting.size() != 0) && waited < 1000) begin
+      if (directed_waiting.size() != 0) answer_directed(len, 0);
+      @(posedge clk);
+      waited++;
+    end
+    if (be_purge[1]) begin
+      $error("flush of port 1 still running %0d cycles after a disable", waited);
+      errors++;
+    end
   endtask
 
   task automatic wait_directed(int count, int limit, output int waited);
@@ -462,35 +503,28 @@ module tb;
   int tt_head = 0;
   bit tt_due_q = 0;
 
-  // The stage registers the flush request. A request holds back the start in its cycle, and is
-  // ignored in the cycle after a start or flush, when the head it stood for has gone.
-  logic drop_asked_0 = 1'b0;
-  logic popped_0 = 1'b0;
+  // the start the sequencer decides in this cycle; port 1 starts nothing during a flush
+  assign be_start[0] = be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !tt_due_q;
+  assign be_start[1] = start_1 && !be_purge[1];
 
-  // the start the sequencer decides in this cycle
-  assign be_start[0] = be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !tt_due_q &&
-      !drop_asked_0;
-  assign be_start[1] = start_1;
-
-  // The stage flushes the head on request when its event queue has room, which it has in most
-  // cycles, and not while its step sequence runs. Port 1 shows no head, so it never flushes.
+  // The stage flushes the head during a background flush when its event queue has room, which it
+  // has in most cycles, and not while its step sequence runs. A flush leaves the stage busy for a
+  // few cycles while its rewind is applied. Port 1 shows no head, so it never flushes.
   logic flush_ready_0 = 1'b1;
   bit rewinding = 0;
-  assign be_dropped[0] = drop_asked_0 && !popped_0 && be_head_valid[0] && flush_ready_0 &&
-      !rewinding;
+  logic [2:0] rewind_busy_0 = '0;
+  logic lane_idle_0 = 1'b1;
+  assign be_dropped[0] = be_purge[0] && be_head_valid[0] && flush_ready_0 && !rewinding;
   assign be_dropped[1] = 1'b0;
-
-  always @(posedge clk) begin
-    drop_asked_0 <= rst_n && be_drop[0];
-    popped_0 <= be_start[0] || be_dropped[0];
-  end
+  assign stage_be_quiet[0] = !be_head_valid[0] && rewind_busy_0 == '0;
+  assign lane_be_idle[0] = lane_idle_0;
 
   // every start with its length, time-triggered ones included
   logic tt_due_now = 1'b0;
   logic [LEN_W-1:0] tt_len_now = '0;
   assign frame_start[0] = be_start[0] || (tt_due_now && mac_start_ok[0]);
   assign frame_len[0] = tt_due_now ? tt_len_now : be_head_len[0];
-  assign frame_start[1] = start_1;
+  assign frame_start[1] = be_start[1];
   assign frame_len[1] = be_head_len[1];
   bit lower_bounds = 0;
   int bounds_lowered = 0;
@@ -542,8 +576,11 @@ module tb;
   pool_job_t direct_job;
   pool_job_t staged_0[$];
   int staged_0_at[$];
+  bit staged_0_late[$];
   int lane_free_at = 0;
   int started_frames[CFG.be_slots];
+  // frames flushed at the head, and those with the jobs discarded by the lane
+  int head_flushed[CFG.be_slots];
   int flushed_frames[CFG.be_slots];
   int head_stream_0 = 0;
   int started_stream[int];
@@ -624,6 +661,8 @@ module tb;
       launch_valid <= 1'b0;
       word_valid <= 1'b0;
       be_head_valid[0] <= 1'b0;
+      rewind_busy_0 <= '0;
+      lane_idle_0 <= 1'b1;
       be_done_valid[0] <= 1'b0;
       be_req_ready[0] <= 1'b0;
       offer_valid[0] <= 1'b0;
@@ -635,6 +674,7 @@ module tb;
       pool[0].delete();
       staged_0.delete();
       staged_0_at.delete();
+      staged_0_late.delete();
       lane_free_at = 0;
       window_pending = -1;
       samples_due.delete();
@@ -664,7 +704,10 @@ module tb;
         samples_due.push_back('{word: decided, window: presented_window(tl)});
         window_pending = -1;
       end
+      rewind_busy_0 <= (rewind_busy_0 != '0) ? rewind_busy_0 - 1'b1 : '0;
       if (be_dropped[0]) begin
+        rewind_busy_0 <= 3'($urandom_range(0, 4));
+        head_flushed[be_head_slot[0]]++;
         flushed_frames[be_head_slot[0]]++;
         if (!flushed_stream.exists(head_stream_0)) flushed_stream[head_stream_0] = 0;
         flushed_stream[head_stream_0]++;
@@ -702,7 +745,7 @@ module tb;
         idle_run = 0;
         // a direct head already made goes on, so that its take lasts one cycle
         if (direct_state != 0) direct_head();
-      end else if (!tt_due && be_head_valid[0] && mac_start_ok[0] && be_grant[0] && !drop_asked_0) begin
+      end else if (!tt_due && be_head_valid[0] && mac_start_ok[0] && be_grant[0]) begin
         launch_valid <= 1'b1;
         launch <= '0;
         launch.rec.be <= 1'b1;
@@ -778,6 +821,7 @@ module tb;
           head_word_0 = cycle;
           void'(staged_0.pop_front());
           void'(staged_0_at.pop_front());
+          void'(staged_0_late.pop_front());
         end
       end else if (!be_head_valid[0] && (be_offer || direct_state != 0)) begin
         if (be_pause != 0) begin
@@ -787,12 +831,42 @@ module tb;
         end
       end
       port_0_requests();
+      lane_idle_0 <= staged_0.size() == 0 && direct_state != 2;
       if (!mac_start_ok[0] && !launch_valid) idle_run = 0;
       tt_due_q = (tt_head < tt_list.size()) && (tt_list[tt_head].sched_ns < word_ns(cycle + 1));
       tt_due_now <= tt_due_q;
       tt_len_now <= tt_due_q ? LEN_W'(tt_list[tt_head].len) : '0;
       present_next();
     end
+  end
+
+  // During a flush a port grants no start, admits every slot and makes no request.
+  logic [P-1:0] purge_q = '0;
+  logic [P-1:0] req_valid_q = '0;
+  logic [P-1:0] req_taken_q = '0;
+  int purge_cycles[P];
+  int purge_starts[P];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < P; p++) begin
+        if (be_purge[p]) begin
+          purge_cycles[p]++;
+          if (be_grant[p] || be_admit[p] != '1) begin
+            $error("port %0d flush with grant %0d and admission %b", p, be_grant[p], be_admit[p]);
+            errors++;
+          end
+        end
+        if (be_purge[p] && !purge_q[p]) purge_starts[p]++;
+        if (purge_q[p] && be_req_valid[p] && (!req_valid_q[p] || req_taken_q[p])) begin
+          $error("port %0d request for slot %0d made during a flush", p, be_req[p].slot);
+          errors++;
+        end
+      end
+    end
+    purge_q <= rst_n ? be_purge : '0;
+    req_valid_q <= be_req_valid;
+    req_taken_q <= be_req_valid & be_req_ready;
   end
 
   // Every window sample of port 0 must be one that is due, with the window due, and a fixed
@@ -873,6 +947,16 @@ module tb;
     end
   end
 
+  // a job the lane discards during a flush counts as flushed
+  int discarded_0 = 0;
+
+  function automatic void discard_0(pool_job_t job);
+    flushed_frames[job.slot]++;
+    if (!flushed_stream.exists(job.stream)) flushed_stream[job.stream] = 0;
+    flushed_stream[job.stream]++;
+    discarded_0++;
+  endfunction
+
   // head frame of be_slot on demand: job made, then taken, then at the head
   task automatic direct_head();
     case (direct_state)
@@ -899,11 +983,15 @@ module tb;
       default: begin
         offer_valid[0] <= 1'b0;
         lane_ready[0] <= 1'b0;
-        be_head_valid[0] <= 1'b1;
-        be_head_len[0] <= LEN_W'(direct_job.len);
-        be_head_slot[0] <= SLOT_W'(direct_job.slot);
-        head_stream_0 = direct_job.stream;
-        head_word_0 = cycle;
+        if (be_purge[0]) begin
+          discard_0(direct_job);
+        end else begin
+          be_head_valid[0] <= 1'b1;
+          be_head_len[0] <= LEN_W'(direct_job.len);
+          be_head_slot[0] <= SLOT_W'(direct_job.slot);
+          head_stream_0 = direct_job.stream;
+          head_word_0 = cycle;
+        end
         direct_state = 0;
       end
     endcase
@@ -919,6 +1007,8 @@ module tb;
     end
     be_req_ready[0] <= 1'b1;
     if (pool_mode) begin
+      // a job made now reaches the pool at the end of the cycle, so it is offered a cycle later
+      pool_step(0, taken, took);
       if (waiting_0.size() != 0) begin
         job.slot = waiting_0.pop_front();
         job.len = $urandom_range(slot_len_min[job.slot], slot_len_max[job.slot]);
@@ -932,7 +1022,6 @@ module tb;
           pool[0].push_back(job);
         end
       end
-      pool_step(0, taken, took);
       if (took && slot_gap_active[taken.slot]) begin
         automatic int own = 0;
         foreach (staged_0[i]) if (staged_0[i].slot == taken.slot) own++;
@@ -948,7 +1037,21 @@ module tb;
         take_words[taken.stream].push_back(cycle);
         staged_0.push_back(taken);
         staged_0_at.push_back(cycle + LANE_CYCLES + (taken.len + 15) / 16);
-        lane_free_at = cycle + (taken.len + 15) / 16;
+        staged_0_late.push_back(be_purge[0]);
+        // a job taken during a flush is discarded at once, and the lane stays free
+        if (!be_purge[0]) lane_free_at = cycle + (taken.len + 15) / 16;
+      end
+      // During a flush the lane discards every job taken during it, and of the others all but the
+      // oldest, which it builds as if it had already asked for its lines.
+      if (be_purge[0]) begin
+        for (int i = staged_0.size() - 1; i >= 0; i--) begin
+          if (staged_0_late[i] || i != 0) begin
+            discard_0(staged_0[i]);
+            staged_0.delete(i);
+            staged_0_at.delete(i);
+            staged_0_late.delete(i);
+          end
+        end
       end
       lane_ready[0] <= (lane_free_at <= cycle + 1);
     end
@@ -1149,7 +1252,7 @@ module tb;
   task automatic wait_tt_done();
     while (tt_head < tt_list.size()) @(posedge clk);
     repeat (60) @(posedge clk);
-    cal_cycle_0 = '0;
+    cal_cycle_0 <= '0;
   endtask
 
   task automatic wait_take(int slot);
@@ -1158,7 +1261,7 @@ module tb;
 
   // time-triggered frames of 64 bytes every 2,500 ns from a word on, from a calendar of that cycle
   task automatic tt_every_2500(int first, int frames);
-    cal_cycle_0 = 2500;
+    cal_cycle_0 <= 2500;
     for (int i = 0; i < frames; i++) begin
       tt_list.push_back(tt_at(first + int'(longint'(i) * 2_500_000 / PS_PER_CYCLE), 64, 0));
     end
@@ -1176,7 +1279,7 @@ module tb;
     for (int i = 0; i < 30; i++) begin
       tt_list.push_back(tt_at(first + int'(longint'(i) * 5_800_000 / PS_PER_CYCLE), 9216, 0));
     end
-    cal_cycle_0 = 5800;
+    cal_cycle_0 <= 5800;
     pool_slot(3, 0, 64, 2000, 0, 0, 64, 64);
     repeat (4000) @(posedge clk);
     frames_before = started_frames[3];
@@ -1212,8 +1315,9 @@ module tb;
   // then shows its first frame 4,100 ns after the take, with one every 2,500 ns after it. The
   // frame cannot end before that first frame, and no later window fits it. The window maximum
   // learns the new calendar for one period from the first window after that frame, so the frame
-  // waits at the head until then and is flushed within two periods. The slot of 64-byte frames
-  // beside it keeps its rate, and the later 9,216-byte jobs stay in the pool.
+  // waits at the head until then, and its flush starts within two periods. The flush also
+  // discards the jobs in the pool. The slot of 64-byte frames beside it keeps its rate, and the
+  // later 9,216-byte jobs wait in the pool.
   task automatic late_calendar_case();
     int measured = 12_000;
     int want = measured / 64;
@@ -1231,17 +1335,17 @@ module tb;
     while (!tt_start_word.exists(tt_first_index)) @(posedge clk);
     first_tt = tt_start_word[tt_first_index];
     flush_limit = first_tt + 2 * period_cycles(2500) + 20;
-    while (flushed_frames[5] == 0 && cycle < flush_limit + 100) @(posedge clk);
+    while (head_flushed[5] == 0 && cycle < flush_limit + 100) @(posedge clk);
     learned = tt_free_word.exists(tt_first_index) ?
         tt_free_word[tt_first_index] + period_cycles(2500) : flush_limit;
     $display("calendar after the take: first time-triggered frame in word %0d, window maximum learnt in word %0d, slot 5 frame at the head from word %0d, flushed in word %0d (limit %0d), %0d started",
              first_tt, learned, last_flush_head_word, last_flush_word, flush_limit,
              started_frames[5]);
-    if (flushed_frames[5] != 0 && last_flush_head_word >= first_tt) begin
+    if (head_flushed[5] != 0 && last_flush_head_word >= first_tt) begin
       $error("the 9,216-byte frame was not at the head when the calendar's first frame started");
       errors++;
     end
-    if (flushed_frames[5] != 1 || last_flush_word > flush_limit || started_frames[5] != 0) begin
+    if (head_flushed[5] != 1 || last_flush_word > flush_limit || started_frames[5] != 0) begin
       $error("the 9,216-byte frame taken before the calendar was not flushed within two periods");
       errors++;
     end
@@ -1252,14 +1356,14 @@ module tb;
     repeat (500) @(posedge clk);
     frames_before = started_frames[3];
     repeat (measured) @(posedge clk);
-    $display("calendar after the take: slot 3 started %0d frames in %0d cycles (rate %0d), slot 5 %0d admitted cycles, %0d started, %0d flushed, %0d jobs waiting",
-             started_frames[3] - frames_before, measured, want, admit_seen[0][5], started_frames[5],
-             flushed_frames[5], jobs_of(5));
+    $display("calendar after the take: slot 3 started %0d frames in %0d cycles (rate %0d), slot 5 %0d admitted cycles, %0d started, %0d flushed at the head, %0d discarded, %0d jobs waiting",
+             started_frames[3] - frames_before, measured, want, admit_seen[0][5],
+             started_frames[5], head_flushed[5], flushed_frames[5] - head_flushed[5], jobs_of(5));
     if (started_frames[3] - frames_before < want * 9 / 10) begin
       $error("a frame taken before the calendar appeared held back the slot beside it");
       errors++;
     end
-    if (flushed_frames[5] != 1 || started_frames[5] != 0 || jobs_of(5) == 0) begin
+    if (head_flushed[5] != 1 || started_frames[5] != 0 || jobs_of(5) == 0) begin
       $error("slot 5 sent or flushed frames that fit no window, or none waited");
       errors++;
     end
@@ -1271,8 +1375,8 @@ module tb;
   endtask
 
   // A slot whose frames never fit waits 15 us, is disabled, and is enabled again 3 us later with
-  // another stream of 64-byte frames. Its old jobs are stale, leave the pool and are flushed at
-  // the head, and the new stream is sent at its rate.
+  // another stream of 64-byte frames. The disable starts a flush, in which its old jobs leave the
+  // pool and are discarded, and the new stream is sent at its rate.
   task automatic reenable_case();
     int measured = 12_000;
     int want = measured / 64;
@@ -1282,6 +1386,7 @@ module tb;
     int other_before;
     int off_cycle;
     int cleared_cycle;
+    int purges_before;
     int tt_first_index = tt_list.size();
     tt_every_2500(cycle + int'(4_100_000 / PS_PER_CYCLE), 80);
     pool_slot(2, 0, 64, 2000, 0, 0, 64, 64);
@@ -1295,12 +1400,17 @@ module tb;
       $error("frames that never fit were admitted, or fewer than two waited");
       errors++;
     end
+    purges_before = purge_starts[0];
     pool_slot_off(5, 0);
     off_cycle = cycle;
-    repeat (1170) @(posedge clk);
-    pool_slot_stream(5, new_stream, 0, 64, 2000, 0, 0, 64, 64);
-    while (jobs_of_stream(old_stream) != 0 && cycle < off_cycle + 4000) @(posedge clk);
+    while (jobs_of_stream(old_stream) != 0 && cycle < off_cycle + 1170) @(posedge clk);
     cleared_cycle = cycle;
+    while (cycle < off_cycle + 1170) @(posedge clk);
+    pool_slot_stream(5, new_stream, 0, 64, 2000, 0, 0, 64, 64);
+    if (purge_starts[0] == purges_before) begin
+      $error("the disable of a slot with requests outstanding started no flush");
+      errors++;
+    end
     repeat (2000) @(posedge clk);
     frames_before = stream_started(new_stream);
     other_before = started_frames[2];
@@ -1328,7 +1438,7 @@ module tb;
   endtask
 
   // Four slots leave frames that never fit in the pool and are then disabled. Their jobs are
-  // passed on and flushed, and a slot enabled after that keeps its rate.
+  // discarded by the flush that the disable starts, and a slot enabled after that keeps its rate.
   task automatic full_pool_case();
     int measured = 12_000;
     int want = measured / 64;
@@ -1383,7 +1493,7 @@ module tb;
       start_len_0 = int'(frame_len[0]);
     end
     for (int s = 0; s < CFG.be_slots; s++) begin
-      if (rst_n && be_admit[0][s] && admit_word_0[s] < 0) admit_word_0[s] = cycle;
+      if (rst_n && be_admit[0][s] && !be_purge[0] && admit_word_0[s] < 0) admit_word_0[s] = cycle;
     end
   end
 
@@ -1441,8 +1551,8 @@ module tb;
 
   // Admission with a time-triggered frame in sight, at the word the rule gives. The rule admits by
   // the window in sight, B + D + 14 <= t - W and Q + D + 14 <= min(t - W, 4,000), or by the
-  // window maximum, D + 2 <= M and Q + D + 14 <= 4,000, with t and W of word w - 3 and Q of word
-  // w - 1. Each trial sets M either far above D or to nothing, so the second rule is known.
+  // window floor, D + 2 <= m and Q + D + 14 <= 4,000, with t and W of word w - 3 and Q of word
+  // w - 1. Each trial sets m either far above D or to nothing, so the second rule is known.
   bit record_windows = 0;
   int window_seen[int];
 
@@ -1483,14 +1593,14 @@ module tb;
   // trial's own frames.
   task automatic clear_window_max();
     wait_wire_idle();
-    cal_cycle_0 = (cal_cycle_0 == 7000) ? 7100 : 7000;
+    cal_cycle_0 <= (cal_cycle_0 == 7000) ? 7100 : 7000;
     repeat (10) @(posedge clk);
   endtask
 
   // A slot of 9,216-byte jobs is enabled while a 9,216-byte time-triggered frame is on the wire,
   // and a second frame is in sight. Its window in the word where Q + D + 14 reaches 4,000 is
-  // either 200 ns short of B + D + 14, with the maximum held at 8,191 ns, or 300 ns past it, with
-  // the maximum cleared. So exactly one of the two rules admits the job, and it must do so in
+  // either 200 ns short of B + D + 14, with the window floor held at 8,191 ns, or 300 ns past it,
+  // with the floor cleared. So exactly one of the two rules admits the job, and it must do so in
   // that word, where the lookahead bound is met with no margin.
   task automatic lookahead_trial(bit max_held);
     int slot = 1;
@@ -1505,12 +1615,15 @@ module tb;
     int sight;
     bit waited;
     if (max_held) begin
-      // a frame with nothing after it gives a sample of 8,191 ns, held for at least a period
+      // Four frames, each with nothing after it, give a group of samples of 8,191 ns, so the
+      // window floor holds 8,191 ns for at least a period.
       wait_wire_idle();
-      index = tt_list.size();
-      tt_list.push_back(tt_at(cycle + 50, 64, 0));
-      while (!tt_free_word.exists(index)) @(posedge clk);
-      repeat (SAMPLE_DELAY + 4) @(posedge clk);
+      for (int k = 0; k < 4; k++) begin
+        index = tt_list.size();
+        tt_list.push_back(tt_at(cycle + 50, 64, 0));
+        while (!tt_free_word.exists(index)) @(posedge clk);
+        repeat (SAMPLE_DELAY + 4) @(posedge clk);
+      end
     end else begin
       clear_window_max();
     end
@@ -1636,7 +1749,7 @@ module tb;
   task automatic tt_periodic(int period, int offset, int frames, output int first_index);
     int first = ((cycle + 1700) / 25) * 25;
     first_index = tt_list.size();
-    cal_cycle_0 = NS_W'(period * 64 / 25);
+    cal_cycle_0 <= NS_W'(period * 64 / 25);
     for (int i = 0; i < frames; i++) begin
       automatic tt_frame_t f = tt_at(first + i * period, 64, 0);
       f.sched_ns += offset;
@@ -1675,78 +1788,203 @@ module tb;
     repeat (words) @(posedge clk);
   endtask
 
-  // Jobs whose D + 2 is one above the window maximum wait in the pool, and once their slot is
-  // disabled they are stale, leave it and are flushed at the head. Jobs whose D + 2 equals the
-  // window maximum are admitted and start, and none is flushed, also once they are stale. The
-  // slot is disabled 200 words after a time-triggered start, so that its stale heads come up
-  // outside the few words after such a start in which a frame of D + 2 = M + 1 still fits.
-  task automatic fit_boundary(int period, int len);
-    int largest;
-    int admits_before;
-    int started_before;
-    int flushed_before;
-    int enabled;
+  // Time-triggered frames of 64 bytes after the given gaps in words, repeated, each offset ns
+  // into its word, from a calendar of their cycle. Every gap is a multiple of 25 words (64 ns), so
+  // the windows of equal gaps are equal. The frames start 12 words past a multiple of 25, whose
+  // time lies 0.72 ns past a whole ns, so that an offset of up to 2 ns stays in the word.
+  localparam int PATTERN_PHASE = 12;
+
+  task automatic tt_pattern(int gaps[8], int offset, int rounds, output int first_index);
+    int at = ((cycle + 1700) / 25) * 25 + PATTERN_PHASE;
+    int total = 0;
+    foreach (gaps[i]) total += gaps[i];
+    first_index = tt_list.size();
+    cal_cycle_0 <= NS_W'(total * 64 / 25);
+    for (int r = 0; r < rounds; r++) begin
+      foreach (gaps[i]) begin
+        automatic tt_frame_t f = tt_at(at, 64, 0);
+        f.sched_ns += offset;
+        tt_list.push_back(f);
+        at += gaps[i];
+      end
+    end
+  endtask
+
+  // Windows of one long gap, three short, one middle and three short, in turn. Every group of
+  // four samples holds one long or one middle window, so the window floor m is the middle window
+  // and the window maximum M the long one. Jobs with D + 2 = m + 1 fit M but not m and wait in
+  // the pool, and jobs with D + 2 = m are admitted and start. Their build time keeps the window in
+  // sight from admitting either. No flush starts from the head while the slot is enabled, and
+  // the disable discards its jobs. The window of a 1,000-word gap, measured before, gives the
+  // windows of the other gaps.
+  task automatic floor_boundary(int window_1000);
+    int lost = 2560 - window_1000;
+    int free_words = 0;
+    int long_gap = 250;
+    int short_gap = 100;
+    int middle_gap = 0;
+    int long_window = 64 * long_gap / 25 - lost;
+    int middle_window = 0;
+    int len = 0;
+    int base = 0;
     int slot = 1;
-    for (int offset = 0; offset < 2; offset++) begin
-      settle_periodic(period, offset, 16, dur_of(len) + 1 + offset, largest);
+
+    // the words from a start to the first free word, and the window lost to them at the phase
+    while (int'(longint'(free_words) * PS_PER_CYCLE / 1000) != lost && free_words < 100) free_words++;
+    lost = int'(longint'(PATTERN_PHASE + free_words) * PS_PER_CYCLE / 1000) -
+        int'(longint'(PATTERN_PHASE) * PS_PER_CYCLE / 1000);
+    long_window = 64 * long_gap / 25 - lost;
+
+    // Not every D exists, so the frames are moved up to 1 ns into their words until one does. The
+    // first offset gives D + 2 = m + 1 and the next D + 2 = m.
+    for (int gap = 175; gap <= 225 && len == 0; gap += 25) begin
+      for (int shift = 0; shift < 2 && len == 0; shift++) begin
+        automatic int window = 64 * gap / 25 - lost;
+        automatic int candidate = len_for_dur(window + shift - 1);
+        if (candidate != 0 && window + shift + 2 < long_window &&
+            need_of(candidate) + 14 > 64 * long_gap / 25 + shift + 1) begin
+          middle_gap = gap;
+          middle_window = window;
+          base = shift;
+          len = candidate;
+        end
+      end
+    end
+    $display("window floor: long window %0d ns, middle window %0d ns, frames %0d ns into their word, %0d-byte frames with D = %0d",
+             long_window, middle_window, base, len, len != 0 ? dur_of(len) : 0);
+    if (len == 0) begin
+      $error("window floor: no length meets the boundary");
+      errors++;
+      return;
+    end
+    for (int offset = base; offset < base + 2; offset++) begin
+      automatic int gaps[8] = '{long_gap, short_gap, short_gap, short_gap, middle_gap, short_gap,
+                                short_gap, short_gap};
+      automatic int period = period_cycles((long_gap + middle_gap + 6 * short_gap) * 64 / 25);
+      automatic int first_index;
+      automatic int windows[int];
+      automatic int admits_before;
+      automatic int started_before;
+      automatic int heads_before;
+      automatic int enabled;
+      tt_pattern(gaps, offset, 10, first_index);
+      while (!tt_start_word.exists(first_index)) @(posedge clk);
+      repeat (2 * period + 20) @(posedge clk);
+      for (int i = first_index; i < tt_head; i++) begin
+        if (tt_window.exists(i)) windows[tt_window[i]] = 1;
+      end
+      $display("window floor, offset %0d ns: %0d distinct windows, m %0d ns, M %0d ns", offset,
+               windows.num(), dut.g_port[0].u_engine.u_admit.window_floor,
+               dut.g_port[0].u_engine.window_max);
+      if (windows.num() != 3 || !windows.exists(long_window + offset) ||
+          !windows.exists(middle_window + offset)) begin
+        $error("window floor: the schedule did not set up as planned");
+        errors++;
+      end
+      if (int'(dut.g_port[0].u_engine.u_admit.window_floor) != middle_window + offset ||
+          int'(dut.g_port[0].u_engine.window_max) != long_window + offset) begin
+        $error("window floor %0d ns and maximum %0d ns, %0d and %0d expected",
+               dut.g_port[0].u_engine.u_admit.window_floor, dut.g_port[0].u_engine.window_max,
+               middle_window + offset, long_window + offset);
+        errors++;
+      end
       admits_before = admit_seen[0][slot];
       started_before = started_frames[slot];
-      flushed_before = flushed_frames[slot];
+      heads_before = head_flushed[slot];
       admit_word_0[slot] = -1;
       pool_slot(slot, 0, 4000, 20_000, 0, 0, len, len);
       enabled = cycle;
-      if (offset == 0) begin
-        repeat (3 * period_cycles(period * 64 / 25)) @(posedge clk);
-        $display("window maximum %0d ns, %0d-byte frames with D + 2 = %0d: %0d admitted cycles, %0d jobs waiting",
-                 largest, len, dur_of(len) + 2, admit_seen[0][slot] - admits_before,
-                 jobs_of(slot));
-        if (admit_seen[0][slot] != admits_before || jobs_of(slot) != 2) begin
-          $error("a job with D + 2 above the window maximum was admitted");
-          errors++;
-        end
-      end else begin
-        while (admit_word_0[slot] < 0 && cycle < enabled + 100) @(posedge clk);
-        $display("window maximum %0d ns, %0d-byte frames with D + 2 = %0d: admitted %0d cycles after the enable",
-                 largest, len, dur_of(len) + 2, admit_word_0[slot] - enabled);
-        if (admit_word_0[slot] < 0) begin
-          $error("a job with D + 2 equal to the window maximum was not admitted");
-          errors++;
-        end
-        repeat (2 * period) @(posedge clk);
+      repeat (3 * period) @(posedge clk);
+      $display("window floor %0d ns, %0d-byte frames with D + 2 = %0d: %0d admitted cycles, first %0d cycles after the enable, %0d started, %0d jobs waiting",
+               middle_window + offset, len, dur_of(len) + 2, admit_seen[0][slot] - admits_before,
+               admit_word_0[slot] < 0 ? -1 : admit_word_0[slot] - enabled,
+               started_frames[slot] - started_before, jobs_of(slot));
+      if (offset == base && (admit_seen[0][slot] != admits_before || jobs_of(slot) != 2)) begin
+        $error("a job with D + 2 one above the window floor was admitted");
+        errors++;
       end
-      wait_tt_phase(200);
+      if (offset != base && (admit_word_0[slot] < 0 || started_frames[slot] - started_before < 2)) begin
+        $error("jobs with D + 2 equal to the window floor were not admitted or did not start");
+        errors++;
+      end
+      if (head_flushed[slot] != heads_before) begin
+        $error("a flush started from a head that fits the window maximum");
+        errors++;
+      end
       pool_slot_off(slot, 0);
-      drain(slot, 6 * period);
-      $display("window maximum %0d ns, %0d-byte frames with D + 2 = %0d: %0d started, %0d flushed",
-               largest, len, dur_of(len) + 2, started_frames[slot] - started_before,
-               flushed_frames[slot] - flushed_before);
-      if (offset == 0 && (started_frames[slot] != started_before ||
-                          flushed_frames[slot] - flushed_before != 2)) begin
-        $error("stale heads with D + 2 above the window maximum were not flushed");
-        errors++;
-      end
-      if (offset == 1 && (started_frames[slot] - started_before < 2 ||
-                          flushed_frames[slot] != flushed_before)) begin
-        $error("frames with D + 2 equal to the window maximum were flushed or did not start");
-        errors++;
-      end
+      drain(slot, 2 * period);
       wait_tt_done();
     end
   endtask
 
+  // A schedule of 64-byte frames every 1,000 words has a gap of three periods before its ninth
+  // frame, and the calendar cycle stays. No sample comes in the gap, so M and m must keep their
+  // values, and the period that runs past its length must take the first sample after the gap and
+  // end in the next cycle.
+  task automatic sample_gap_case();
+    int period = period_cycles(2560);
+    int first = ((cycle + 1700) / 25) * 25;
+    int index = tt_list.size();
+    int held;
+    int floor_held;
+    int changed = 0;
+    int sample;
+    bit waited;
+    bit taken;
+    bit rolled;
+    cal_cycle_0 <= 2560;
+    for (int i = 0; i < 8; i++) tt_list.push_back(tt_at(first + i * 1000, 64, 0));
+    for (int i = 0; i < 4; i++) tt_list.push_back(tt_at(first + 7000 + 3 * period + i * 1000, 64, 0));
+    while (!tt_free_word.exists(index + 7)) @(posedge clk);
+    repeat (SAMPLE_DELAY + 4) @(posedge clk);
+    held = int'(dut.g_port[0].u_engine.window_max);
+    floor_held = int'(dut.g_port[0].u_engine.u_admit.window_floor);
+    while (!tt_free_word.exists(index + 8)) begin
+      @(posedge clk);
+      if (int'(dut.g_port[0].u_engine.window_max) != held ||
+          int'(dut.g_port[0].u_engine.u_admit.window_floor) != floor_held) begin
+        changed++;
+      end
+    end
+    do @(posedge clk); while (!dut.g_port[0].u_engine.u_admit.sample_valid_q);
+    sample = int'(dut.g_port[0].u_engine.u_admit.sample_q);
+    waited = dut.g_port[0].u_engine.u_admit.period_count_q >=
+        dut.g_port[0].u_engine.u_admit.period_last_q && !dut.g_port[0].u_engine.u_admit.cur_sampled_q;
+    @(posedge clk);
+    taken = int'(dut.g_port[0].u_engine.u_admit.max_cur_q) == sample &&
+        dut.g_port[0].u_engine.u_admit.period_count_q != '0;
+    @(posedge clk);
+    rolled = int'(dut.g_port[0].u_engine.u_admit.max_prev_q) == sample &&
+        dut.g_port[0].u_engine.u_admit.period_count_q == '0;
+    $display("gap of three periods: M %0d ns and m %0d ns held, %0d changes, sample of %0d ns after it, period %0s past its length, %0s taken, %0s rolled in the next cycle",
+             held, floor_held, changed, sample, waited ? "waited" : "not", taken ? "" : "not",
+             rolled ? "" : "not");
+    if (held != tt_window[index + 7] || floor_held == 0 || sample != tt_window[index + 8]) begin
+      $error("sample gap: the case did not set up as planned");
+      errors++;
+    end
+    if (changed != 0) begin
+      $error("the window maximum or floor changed in a period with no sample");
+      errors++;
+    end
+    if (!waited || !taken || !rolled) begin
+      $error("a period past its length did not end in the cycle after its first sample");
+      errors++;
+    end
+    wait_tt_done();
+  endtask
+
   // A 9,216-byte frame leaves the pool with nothing in sight, and a schedule of 64-byte frames
-  // every 1,000 words (2,560 ns) then starts. No window of it fits the frame, which must be
-  // flushed once the window maximum has learnt the schedule, one period after its first window,
-  // and within two periods after its first frame. The largest window then gives the period and
-  // length at which admission and flush are checked at their boundary, D + 2 against the window
-  // maximum, from both sides.
+  // every 1,000 words (2,560 ns) then starts. No window of it fits the frame, whose flush must
+  // start once the window maximum has learnt the schedule, one period after its first window,
+  // and within two periods after its first frame. The window of the schedule then sets up the
+  // admission boundary of the window floor.
   task automatic window_max_case();
     int largest;
     int first_index;
     int flush_limit;
     int learned;
-    int boundary_period = 0;
-    int boundary_len = 0;
+    int flushed_before;
     int waiting;
     wait_wire_idle();
     pool_slot(5, 0, 4000, 20_000, 0, 0, 9216, 9216);
@@ -1754,11 +1992,11 @@ module tb;
     first_index = tt_list.size();
     settle_periodic(1000, 0, 12, -1, largest);
     flush_limit = tt_start_word[first_index] + 2 * period_cycles(2560) + 20;
-    while (flushed_frames[5] == 0 && cycle < flush_limit + 100) @(posedge clk);
+    while (head_flushed[5] == 0 && cycle < flush_limit + 100) @(posedge clk);
     learned = tt_free_word[first_index] + period_cycles(2560);
     $display("window maximum: 9,216-byte frame flushed in word %0d, learnt in word %0d, limit %0d (two periods after the first frame)",
              last_flush_word, learned, flush_limit);
-    if (flushed_frames[5] != 1 || last_flush_word > flush_limit || started_frames[5] != 0 ||
+    if (head_flushed[5] != 1 || last_flush_word > flush_limit || started_frames[5] != 0 ||
         dur_of(9216) + 2 <= largest) begin
       $error("a frame that fits no window of the schedule was not flushed within two periods");
       errors++;
@@ -1768,31 +2006,18 @@ module tb;
       errors++;
     end
     waiting = jobs_of(5);
+    flushed_before = flushed_frames[5];
     pool_slot_off(5, 0);
     drain(5, 4000);
     wait_tt_done();
-    $display("window maximum: %0d waiting 9,216-byte jobs, %0d flushed after the disable",
-             waiting, flushed_frames[5] - 1);
-    if (waiting == 0 || flushed_frames[5] != 1 + waiting || started_frames[5] != 0) begin
-      $error("the waiting 9,216-byte jobs were not flushed after their slot was disabled");
+    $display("window maximum: %0d waiting 9,216-byte jobs, %0d discarded after the disable",
+             waiting, flushed_frames[5] - flushed_before);
+    if (waiting == 0 || flushed_frames[5] - flushed_before != waiting || started_frames[5] != 0 ||
+        head_flushed[5] != 1) begin
+      $error("the waiting 9,216-byte jobs were not discarded after their slot was disabled");
       errors++;
     end
-
-    // windows shorter by 64 ns for each 25 words taken off the period
-    for (int step = 0; step < 30 && boundary_len == 0; step++) begin
-      if (len_for_dur(largest - 64 * step - 1) != 0) begin
-        boundary_period = 1000 - 25 * step;
-        boundary_len = len_for_dur(largest - 64 * step - 1);
-      end
-    end
-    $display("window maximum: boundary checked with %0d-byte frames every %0d words",
-             boundary_len, boundary_period);
-    if (boundary_len == 0) begin
-      $error("window maximum: no length meets the boundary");
-      errors++;
-    end else begin
-      fit_boundary(boundary_period, boundary_len);
-    end
+    floor_boundary(largest);
   endtask
 
   // A time step under a schedule of 64-byte frames every 1,000 words, two words after one of them
@@ -1883,49 +2108,153 @@ module tb;
     wait_tt_done();
   endtask
 
-  // A slot of frames that never fit is disabled and at once enabled again with a stream whose
-  // requests the request stage drops. A dropped request of the new stream comes before the second
-  // old job leaves the pool, and both old jobs must still leave and be flushed.
-  task automatic reenable_dropped_case();
-    int old_stream = 206;
-    int new_stream = 233;
-    int flushed_before = stream_flushed(old_stream);
-    int off_cycle;
+  // A control write to slot 7 of port 1, whose requests are answered by hand. The flush must
+  // start in the cycle after the write exactly when one is expected, and not within 20 cycles
+  // otherwise.
+  task automatic ctrl_write_1(logic [31:0] value, bit want_purge, string what);
     int waited = 0;
-    bit ordered;
-    stream_dropped[new_stream] = 1;
-    pool_slot_stream(5, old_stream, 0, 4000, 20_000, 0, 0, 9216, 9216);
-    while (jobs_of_stream(old_stream) != 2 && waited < 2000) begin
+    bit rose = 0;
+    @(posedge clk);
+    if (be_purge[1]) begin
+      $error("%s: flush already running", what);
+      errors++;
+    end
+    reg_req <= '{valid: 1'b1, write: 1'b1, addr: REG_ADDR_W'(slot_addr(1, 7, B_CTRL)), wdata: value};
+    @(posedge clk);
+    reg_req <= '0;
+    #1;
+    rose = be_purge[1];
+    if (!want_purge) begin
+      repeat (20) begin
+        @(negedge clk);
+        rose |= be_purge[1];
+      end
+    end
+    $display("%s: flush %0s", what, rose ? "started" : "not started");
+    if (rose != want_purge) begin
+      $error("%s: flush %0s", what, rose ? "started" : "did not start in the next cycle");
+      errors++;
+    end
+  endtask
+
+  // the flush of port 1 must still run after 50 cycles, with the given conditions of its end
+  task automatic purge_held_1(bit want_pending, bit want_idle, bit want_quiet, string what);
+    bit pending = dut.g_port[1].u_engine.pending != '0;
+    bit ended = 0;
+    if (pending != want_pending || lane_be_idle[1] != want_idle || stage_be_quiet[1] != want_quiet) begin
+      $error("%s: end conditions %0d %0d %0d, %0d %0d %0d planned", what, pending, lane_be_idle[1],
+             stage_be_quiet[1], want_pending, want_idle, want_quiet);
+      errors++;
+    end
+    repeat (50) begin
+      @(negedge clk);
+      ended |= !be_purge[1];
+    end
+    $display("flush held by %s: %0s", what, ended ? "ended" : "held");
+    if (ended) begin
+      $error("the flush ended while %s", what);
+      errors++;
+    end
+  endtask
+
+  // Retire writes to slot 7 of port 1. A write that disables the slot or names another stream
+  // starts a flush only while the slot has requests outstanding, and a write that keeps both
+  // starts none. The flush then lasts while requests are outstanding, the lane is busy or the
+  // stage is not quiet, each held alone, and ends in the cycle after the last of them clears.
+  task automatic retire_case();
+    int slot = 7;
+    int waited;
+    directed_auto = 0;
+    lane_hold_1 = 0;
+    stage_hold_1 = 0;
+
+    // two 64-byte jobs empty a bucket with no refill, and leave nothing outstanding
+    slot_write(1, slot, B_RATE, 0);
+    slot_write(1, slot, B_DEPTH, 0);
+    slot_write(1, slot, B_CTRL, ctrl_word(1, 0, 107));
+    wait_directed(2, 200, waited);
+    while (directed_waiting.size() != 0) begin
+      answer_directed(64, 0);
+      @(posedge clk);
+    end
+    waited = 0;
+    while (dut.g_port[1].u_engine.pending[slot] != '0 && waited < 500) begin
       @(posedge clk);
       waited++;
     end
-    // the bucket refills from the two long jobs, so that the new stream can ask at once
-    repeat (1000) @(posedge clk);
-    if (jobs_of_stream(old_stream) != 2 || take_words.exists(old_stream)) begin
-      $error("the slot of frames that never fit did not wait with two jobs");
+    repeat (20) @(posedge clk);
+    if (dut.g_port[1].u_engine.pending[slot] != '0 || directed_waiting.size() != 0) begin
+      $error("retire: slot %0d did not settle with nothing outstanding", slot);
       errors++;
     end
-    off_cycle = cycle;
-    slot_write(0, 5, B_CTRL, ctrl_word(0, 0, new_stream));
-    pool_slot_stream(5, new_stream, 0, 64, 2000, 0, 0, 64, 64);
-    while (jobs_of_stream(old_stream) != 0 && cycle < off_cycle + 6000) @(posedge clk);
-    ordered = take_words.exists(old_stream) && take_words[old_stream].size() == 2 &&
-        drop_words.exists(new_stream) && drop_words[new_stream][0] < take_words[old_stream][1];
-    $display("slot enabled again with a dropped stream: %0d old jobs left the pool, %0d flushed, %0d started, %0d requests dropped, first drop %0s the second old job left",
-             take_words.exists(old_stream) ? take_words[old_stream].size() : 0,
-             stream_flushed(old_stream) - flushed_before, stream_started(old_stream),
-             drop_words.exists(new_stream) ? drop_words[new_stream].size() : 0,
-             ordered ? "before" : "not before");
-    if (!ordered) begin
-      $error("no request of the new stream was dropped before the second old job left");
+    ctrl_write_1(ctrl_word(0, 0, 107), 0, "disable with nothing outstanding");
+    ctrl_write_1(ctrl_word(0, 0, 108), 0, "another stream with nothing outstanding");
+
+    // refills up to the depth of zero, then two requests outstanding
+    slot_write(1, slot, B_RATE, 600);
+    repeat (2 * BG_RATE_CYCLES) @(posedge clk);
+    stream_1[slot] = 108;
+    slot_write(1, slot, B_CTRL, ctrl_word(1, 0, 108));
+    wait_directed(2, 200, waited);
+    if (directed_waiting.size() != 2) begin
+      $error("retire: %0d requests outstanding, two planned", directed_waiting.size());
       errors++;
     end
-    if (jobs_of_stream(old_stream) != 0 || stream_flushed(old_stream) - flushed_before != 2 ||
-        stream_started(old_stream) != 0) begin
-      $error("old jobs of a slot enabled again were held back by dropped requests of its new stream");
+    slot_write(1, slot, B_RATE, 600);
+    ctrl_write_1(ctrl_word(1, 0, 108), 0, "enable and stream kept with requests outstanding");
+    stream_1[slot] = 109;
+    ctrl_write_1(ctrl_word(1, 0, 109), 1, "another stream with requests outstanding");
+
+    // each end condition held alone
+    purge_held_1(1, 1, 1, "requests outstanding");
+    lane_hold_1 = 1;
+    while (directed_waiting.size() != 0) begin
+      answer_directed(64, 0);
+      @(posedge clk);
+    end
+    waited = 0;
+    while (dut.g_port[1].u_engine.pending != '0 && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    purge_held_1(0, 0, 1, "the lane busy");
+    stage_hold_1 = 1;
+    lane_hold_1 = 0;
+    @(negedge clk);
+    purge_held_1(0, 1, 0, "the stage not quiet");
+    @(negedge clk);
+    stage_hold_1 = 0;
+    @(posedge clk);
+    #1;
+    $display("flush ended %0s the cycle after the stage became quiet", be_purge[1] ? "not in" : "in");
+    if (be_purge[1]) begin
+      $error("the flush did not end in the cycle after its last condition cleared");
       errors++;
     end
-    pool_slot_off(5, 0);
+
+    // the new stream asks again, and a disable with a request outstanding starts a flush
+    wait_directed(1, 200, waited);
+    if (directed_waiting.size() == 0) begin
+      $error("retire: no request of the new stream after the flush");
+      errors++;
+    end
+    ctrl_write_1(ctrl_word(0, 0, 109), 1, "disable with requests outstanding");
+    while (directed_waiting.size() != 0) begin
+      answer_directed(64, 0);
+      @(posedge clk);
+    end
+    waited = 0;
+    while (be_purge[1] && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (be_purge[1]) begin
+      $error("retire: the flush after the disable did not end");
+      errors++;
+    end
+    stream_1[slot] = 107;
+    directed_auto = 1;
   endtask
 
   task automatic samples_end();
@@ -1937,8 +2266,19 @@ module tb;
     end
   endtask
 
+  task automatic purges_end();
+    $display("flushes: port 0 %0d started, %0d cycles; port 1 %0d started, %0d cycles; %0d jobs discarded by the lane of port 0, %0d of port 1",
+             purge_starts[0], purge_cycles[0], purge_starts[1], purge_cycles[1], discarded_0,
+             discarded_1);
+    if (purge_starts[0] == 0) begin
+      $error("no flush on port 0");
+      errors++;
+    end
+  endtask
+
   task automatic pool_hold_end();
     samples_end();
+    purges_end();
     if (tt_late != 0) begin
       $error("%0d time-triggered frames left after their word", tt_late);
       errors++;
@@ -1979,7 +2319,7 @@ module tb;
 `ifdef BG_REENABLE_HOLD_ALONE
     pool_mode = 1;
     reenable_case();
-    reenable_dropped_case();
+    retire_case();
     pool_hold_end();
 `endif
 
@@ -2121,10 +2461,7 @@ module tb;
       // requests made in random gap mode stay uncharged when the slot returns to token bucket
       // mode before their jobs are made
       slot_write(1, 7, B_CTRL, ctrl_word(0, 0, 107));
-      while (directed_waiting.size() != 0) begin
-        answer_directed(64, 0);
-        @(posedge clk);
-      end
+      answer_flush(64);
       // refilled to its depth of zero
       repeat (40 * BG_RATE_CYCLES) @(posedge clk);
       slot_write(1, 7, B_CTRL, ctrl_word(1, 1, 107));
@@ -2146,10 +2483,7 @@ module tb;
         errors++;
       end
       slot_write(1, 7, B_CTRL, ctrl_word(0, 0, 107));
-      while (directed_waiting.size() != 0) begin
-        answer_directed(64, 0);
-        @(posedge clk);
-      end
+      answer_flush(64);
       directed_auto = 1;
       repeat (100) @(posedge clk);
     end
@@ -2324,6 +2658,7 @@ module tb;
     admit_bound_case();
     in_sight_case();
     window_max_case();
+    sample_gap_case();
     step_hold_case();
 
     // A slot whose 9,216-byte frames never fit between time-triggered frames 2,500 ns apart
@@ -2335,7 +2670,7 @@ module tb;
       automatic int measured = 12_000;
       automatic int want = measured / 64;
       automatic int admit_before;
-      cal_cycle_0 = 2500;
+      cal_cycle_0 <= 2500;
       for (int i = 0; i < 60; i++) begin
         tt_list.push_back(tt_at(first + int'(longint'(i) * 2_500_000 / PS_PER_CYCLE), 64, 0));
       end
@@ -2456,6 +2791,11 @@ module tb;
       errors++;
     end
     samples_end();
+    purges_end();
+    if (purge_starts[1] == 0) begin
+      $error("no flush on port 1");
+      errors++;
+    end
     $display("window maximum periods: %0d first periods checked, %0d of them with no calendar",
              learn_checked, learn_checked_idle);
     if (learn_checked_idle == 0 || learn_checked == learn_checked_idle) begin
