@@ -40,6 +40,7 @@ module stg_hdr
     output logic [CFG.ports-1:0]                  rp_line_ready,
 
     input logic [CFG.ports-1:0] tt_done,
+    input logic [CFG.ports-1:0] be_done,
 
     output logic          [CFG.ports-1:0]                  lane_valid,
     output logic          [CFG.ports-1:0]                  lane_first,
@@ -64,7 +65,11 @@ module stg_hdr
     output logic           [CFG.ports-1:0] lane_old_tt,
     output logic           [CFG.ports-1:0] lane_flush_valid,
     output stg_flush_evt_t [CFG.ports-1:0] lane_flush,
-    input  logic           [CFG.ports-1:0] lane_flush_ready
+    input  logic           [CFG.ports-1:0] lane_flush_ready,
+
+    // background flush
+    input  logic [CFG.ports-1:0] be_purge,
+    output logic [CFG.ports-1:0] be_idle
 );
 
   import stg_regmap_pkg::*;
@@ -198,12 +203,15 @@ module stg_hdr
         .rp_line_last      (rp_line_last[p]),
         .rp_line_ready     (rp_line_ready[p]),
         .tt_done           (tt_done[p]),
+        .be_done           (be_done[p]),
         .line_valid        (lane_valid[p]),
         .line              (line[p]),
         .frame             (frame[p]),
         .epoch_cur         (epoch_cur),
         .step_valid        (step.valid),
         .old_tt            (lane_old_tt[p]),
+        .be_purge          (be_purge[p]),
+        .be_idle           (be_idle[p]),
         .flush_valid       (lane_flush_valid[p]),
         .flush             (lane_flush[p]),
         .flush_ready       (lane_flush_ready[p])

@@ -46,6 +46,7 @@ module stg_hdr_lane
     output logic                   rp_line_ready,
 
     input  logic           tt_done,
+    input  logic           be_done,
     output logic           line_valid,
     output stg_hdr_line_t  line,
     output stg_hdr_frame_t frame,
@@ -54,6 +55,9 @@ module stg_hdr_lane
     input  logic           [EPOCH_W-1:0] epoch_cur,
     input  logic                         step_valid,
     output logic                         old_tt,
+    // background flush
+    input  logic                         be_purge,
+    output logic                         be_idle,
     output logic                         flush_valid,
     output stg_flush_evt_t               flush,
     input  logic                         flush_ready
@@ -69,6 +73,7 @@ module stg_hdr_lane
   localparam int unsigned POS_W = LINE_W + 4;
   localparam int unsigned TT_QUEUE_DEPTH = 4;
   localparam int unsigned TT_COUNT_W = $clog2(TT_QUEUE_DEPTH + 1);
+  localparam int unsigned BE_FRAMES_W = 4;
   localparam int unsigned TMPL_LINES = HDR_BYTES_MAX / LINE_BYTES;
   localparam int unsigned FIELD_LINES = 256 / LINE_BYTES;
   localparam int unsigned ROW_BYTES = ROW_W / 8;
@@ -110,6 +115,7 @@ module stg_hdr_lane
   logic                                        be_cand_valid;
   stg_job_t                                    be_cand;
   logic           [       LINE_W:0]            be_cand_lines;
+  logic                                        be_offer;
   logic                                        tt_queue_ready;
   logic                                        tt_queue_valid;
   stg_time_t                                   tt_queue_sched;
@@ -127,6 +133,13 @@ module stg_hdr_lane
   logic                                        release_wait;
   logic           [     TMPL_W-1:0]            release_wait_index;
   logic                                        release_wait_copy;
+
+  // background discard
+  logic                                        be_asked;
+  logic                                        be_discard;
+  logic                                        be_discard_fire;
+  logic                                        be_flush_wait;
+  logic           [BE_FRAMES_W-1:0]            be_frames;
 
   // prep slot
   logic                                        p_valid;
@@ -194,7 +207,7 @@ module stg_hdr_lane
       end
       if (be_job_valid && be_job_ready) begin
         be_cand_valid <= 1'b1;
-      end else if (grant && alloc.be) begin
+      end else if ((grant && alloc.be) || be_discard_fire) begin
         be_cand_valid <= 1'b0;
       end
     end
@@ -217,23 +230,45 @@ module stg_hdr_lane
   // because its record was never taken from the replay buffer.
   assign cand_old = (tt_cand.epoch != epoch_cur) || step_valid;
   assign tt_offer = tt_cand_valid && (!cand_old || tt_asked);
-  assign discard = tt_cand_valid && cand_old && !tt_asked && !release_wait;
+  assign discard = tt_cand_valid && cand_old && !tt_asked && !release_wait && !be_flush_wait;
   assign discard_fire = discard && (flush_ready || tt_cand.replay);
 
-  assign flush_valid = discard && !tt_cand.replay;
-  assign flush.stream = tt_cand.stream;
-  assign flush.len = tt_cand.len;
-  assign flush.seq_state = tt_cand.seq_state;
+  // A background candidate that has not asked for lines is discarded while the port purges, after
+  // any tt discard. One that has asked is built, and the stage flushes it. A discard offered and
+  // not yet taken keeps the flush output until it is taken.
+  assign be_discard = be_cand_valid && be_purge && !be_asked && !release_wait &&
+      (be_flush_wait || !discard);
+  assign be_discard_fire = be_discard && flush_ready;
+
+  assign flush_valid = (discard && !tt_cand.replay) || be_discard;
+  assign flush.stream = be_discard ? be_cand.stream : tt_cand.stream;
+  assign flush.len = be_discard ? be_cand.len : tt_cand.len;
+  assign flush.seq_state = be_discard ? be_cand.seq_state : tt_cand.seq_state;
   assign flush.replay = 1'b0;
-  assign flush.be = 1'b0;
+  assign flush.be = be_discard;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tt_asked <= 1'b0;
+      be_asked <= 1'b0;
+      be_flush_wait <= 1'b0;
     end else begin
       tt_asked <= alloc_valid && !alloc.be && !alloc_ready;
+      be_asked <= alloc_valid && alloc.be && !alloc_ready;
+      be_flush_wait <= be_discard && !flush_ready;
     end
   end
+
+  // background frames given lines, until their records are pushed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_frames <= '0;
+    end else begin
+      be_frames <= be_frames + BE_FRAMES_W'(grant && alloc.be) - BE_FRAMES_W'(be_done);
+    end
+  end
+
+  assign be_idle = !be_cand_valid && (be_frames == '0);
 
   // tt frames with lines, oldest first, until their records are pushed
   stg_fifo #(
@@ -278,7 +313,8 @@ module stg_hdr_lane
 
   // reservation, tt first. A be request still waiting is replaced by a tt job that arrives, so
   // the stage grants from the request of the same cycle.
-  assign alloc_valid = !p_valid && (tt_offer || be_cand_valid);
+  assign be_offer = be_cand_valid && (!be_purge || be_asked);
+  assign alloc_valid = !p_valid && (tt_offer || be_offer);
   assign alloc.be = !tt_offer;
   assign alloc.lines = tt_offer ? tt_cand_lines : be_cand_lines;
   assign grant = alloc_valid && alloc_ready;
@@ -315,7 +351,7 @@ module stg_hdr_lane
       release_wait <= 1'b0;
     end else begin
       tmpl_release_valid <= release_now || release_wait;
-      if (discard_fire && !tt_cand.replay) begin
+      if ((discard_fire && !tt_cand.replay) || be_discard_fire) begin
         release_wait <= 1'b1;
       end else if (!release_now) begin
         release_wait <= 1'b0;
@@ -348,7 +384,10 @@ module stg_hdr_lane
   always_ff @(posedge clk) begin
     tmpl_release_index <= release_now ? p_job.tmpl : release_wait_index;
     tmpl_release_copy  <= release_now ? p_job.tmpl_copy : release_wait_copy;
-    if (discard_fire) begin
+    if (be_discard_fire) begin
+      release_wait_index <= be_cand.tmpl;
+      release_wait_copy  <= be_cand.tmpl_copy;
+    end else if (discard_fire) begin
       release_wait_index <= tt_cand.tmpl;
       release_wait_copy  <= tt_cand.tmpl_copy;
     end
@@ -750,6 +789,42 @@ module stg_hdr_lane
   assert property (@(posedge clk) disable iff (!rst_n)
     tt_done |-> tt_queue_valid)
   else $error("stg_hdr_lane: tt record without a tt job");
+
+  // background flush
+  be_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_done |-> be_frames != '0)
+  else $error("stg_hdr_lane: background record without a background frame");
+
+  be_frames_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_frames != '1)
+  else $error("stg_hdr_lane: background frame count at its limit");
+
+  be_idle_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_idle |-> !(p_valid && p_job.be) && !(b_valid && b_frame.rec.be))
+  else $error("stg_hdr_lane: background frame in build while the lane reports none");
+
+  be_discard_after_tt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(be_discard_fire && discard_fire))
+  else $error("stg_hdr_lane: tt and background jobs discarded in one cycle");
+
+  be_purge_no_new_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_purge && be_cand_valid && !be_asked |-> !(grant && alloc.be))
+  else $error("stg_hdr_lane: background job given lines while the port purges");
+
+  be_asked_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_asked && be_cand_valid && !tt_offer && !p_valid |-> alloc_valid && alloc.be)
+  else $error("stg_hdr_lane: background reservation withdrawn while the port purges");
+
+  be_discard_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_discard && !flush_ready |=> be_discard)
+  else $error("stg_hdr_lane: background discard withdrawn before it was taken");
 `endif
 // verilog_format: on
 

@@ -96,6 +96,9 @@ module tb;
   logic           [    PORTS-1:0][LINE_DATA_W-1:0] rp_line_data;
   logic           [    PORTS-1:0]                 rp_line_last;
   logic           [    PORTS-1:0]                 rp_line_ready;
+  logic           [    PORTS-1:0]                 be_done;
+  logic           [    PORTS-1:0]                 be_purge;
+  logic           [    PORTS-1:0]                 be_idle;
 
   stg_hdr #(
     .CFG(CFG)
@@ -127,6 +130,7 @@ module tb;
     .rp_line_last(rp_line_last),
     .rp_line_ready(rp_line_ready),
     .tt_done(tt_done),
+    .be_done(be_done),
     .lane_valid(hdr_valid),
     .lane_first(hdr_first),
     .lane_last(hdr_last),
@@ -148,7 +152,9 @@ module tb;
     .lane_old_tt(lane_old_tt),
     .lane_flush_valid(lane_flush_valid),
     .lane_flush(lane_flush),
-    .lane_flush_ready(lane_flush_ready)
+    .lane_flush_ready(lane_flush_ready),
+    .be_purge(be_purge),
+    .be_idle(be_idle)
   );
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
@@ -216,6 +222,8 @@ module tb;
       .rec(rec[p]),
       .tt_done(tt_done[p])
     );
+
+    assign be_done[p] = rec_valid[p] && rec[p].be;
   end
 
   initial begin
@@ -298,6 +306,10 @@ module tb;
   int                                           rp_percent;
   bit                                           rp_strict;
   int                                           rp_granted        [PORTS];
+  int                                           be_discarded      [PORTS];
+  int                                           be_purge_grants;
+  bit                                           be_asked_last     [PORTS];
+  longint                                       be_idle_cycles;
   int                                           rp_discarded      [PORTS];
   int                                           rp_pulled         [PORTS];
   int                                           rp_lines_taken    [PORTS];
@@ -481,6 +493,20 @@ module tb;
         end
       end
 
+      // be_idle: no background job taken and not yet pushed as a record
+      for (int p = 0; p < PORTS; p++) begin
+        bit held;
+        held = (taken[p][1].size() != 0);
+        foreach (flight[p][i]) begin
+          held |= (flight[p][i].job.be == 1'b1);
+        end
+        if (be_idle[p] !== !held) begin
+          fail($sformatf("port %0d: be_idle %0b with %0d background jobs taken and %0s in build",
+                         p, be_idle[p], taken[p][1].size(), held ? "some" : "none"));
+        end
+        if (be_idle[p] === 1'b1) be_idle_cycles++;
+      end
+
       for (int p = 0; p < PORTS; p++) begin
         // reservations, tt first and no be while a tt job waits
         if (alloc_valid[p] && alloc_ready[p]) begin
@@ -494,6 +520,13 @@ module tb;
             fail($sformatf("port %0d: be job started while a tt job was ready", p));
           end
           if (c == 1 && step_running) be_during_step++;
+          // while purging, only a background job that asked before is given lines
+          if (c == 1 && be_purge[p]) begin
+            if (!be_asked_last[p]) begin
+              fail($sformatf("port %0d: background job given lines while purging", p));
+            end
+            be_purge_grants++;
+          end
           if (c == 0 && taken[p][0].size() > 0 && taken[p][0][0].epoch != m_epoch) begin
             old_built++;
           end
@@ -580,6 +613,7 @@ module tb;
           end
         end
         asked_last[p] = alloc_valid[p] && !alloc[p].be && !alloc_ready[p];
+        be_asked_last[p] = alloc_valid[p] && alloc[p].be && !alloc_ready[p];
 
         // job intake
         for (int c = 0; c < 2; c++) begin
@@ -600,8 +634,26 @@ module tb;
         end
         tt_valid_last[p] = tt_job_valid[p];
 
-        // discarded tt jobs, old and without lines, newest in the lane
-        if (lane_flush_valid[p] && lane_flush_ready[p]) begin
+        // discarded background jobs, while purging and without lines
+        if (lane_flush_valid[p] && lane_flush_ready[p] && lane_flush[p].be === 1'b1) begin
+          if (!be_purge[p]) begin
+            fail($sformatf("port %0d: background job discarded outside a purge", p));
+          end
+          if (taken[p][1].size() == 0) begin
+            fail($sformatf("port %0d: background discard with no background job waiting", p));
+          end else begin
+            stg_job_t job;
+            job = taken[p][1].pop_front();
+            if (lane_flush[p].replay !== 1'b0 || lane_flush[p].stream !== job.stream
+                || lane_flush[p].len !== job.len || lane_flush[p].seq_state !== job.seq_state) begin
+              fail($sformatf("port %0d: background discard of stream %0h reports stream %0h len %0d",
+                             p, job.stream, lane_flush[p].stream, lane_flush[p].len));
+            end
+            release_due[p][{job.tmpl, job.tmpl_copy}]++;
+            be_discarded[p]++;
+            discard_cycle[p] = cycle;
+          end
+        end else if (lane_flush_valid[p] && lane_flush_ready[p]) begin
           if (taken[p][0].size() == 0) begin
             fail($sformatf("port %0d: discard with no tt job waiting", p));
           end else begin
@@ -679,8 +731,8 @@ module tb;
             f = flight[p].pop_front();
             // a discard's release may still wait behind a build's release for a cycle or two
             if (!f.job.replay) built_done[p]++;
-            if (released_count[p] - discarded_count[p] + int'(cycle - discard_cycle[p] <= 3) <
-                built_done[p]) begin
+            if (released_count[p] - discarded_count[p] - be_discarded[p] +
+                int'(cycle - discard_cycle[p] <= 3) < built_done[p]) begin
               fail($sformatf("port %0d: record before its template release", p));
             end
             if (f.job.replay) check_replay_record(p, f);
@@ -1505,6 +1557,74 @@ module tb;
     flush_percent = 100;
   endtask
 
+  // A background flush while background jobs wait for space: the jobs that asked for lines are
+  // built, the others are discarded and reported, and tt jobs go on. The purge ends on a port
+  // once its lane holds no background job and none is offered. With a step inside the purge the
+  // old tt discards come first.
+  task automatic background_purge(int delay, bit with_step);
+    int discards;
+    int grants;
+    int waited;
+    bit busy;
+    discards = 0;
+    for (int p = 0; p < PORTS; p++) discards -= be_discarded[p];
+    grants = be_purge_grants;
+    grant_percent = '{60, 15};
+    release_delay_max = 30;
+    flush_percent = 40;
+    source_percent = 70;
+    // tt jobs join once the purge runs, so that background requests are still waiting then
+    for (int i = 0; i < 120; i++) begin
+      push_job(i % PORTS, make_job(i % PORTS, 1'b1, $urandom_range(TEMPLATES - 2), 1'($urandom),
+                                   $urandom_range(LEN_RUNT, 300), random_mode()));
+    end
+    repeat (delay) @(posedge clk);
+    @(negedge clk);
+    be_purge = '1;
+    for (int i = 0; i < 40; i++) begin
+      push_job(i % PORTS, make_job(i % PORTS, 1'b0, $urandom_range(TEMPLATES - 2), 1'($urandom),
+                                   $urandom_range(LEN_RUNT, 300), random_mode()));
+    end
+    if (with_step) begin
+      repeat (3) @(negedge clk);
+      step.valid = 1'b1;
+      step.epoch = m_epoch + 1'b1;
+      step_running = 1'b1;
+      @(negedge clk);
+      step = '0;
+    end
+
+    // each port ends its purge once nothing of its background class is left in the lane
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      busy = 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (be_purge[p] && be_idle[p] && src[p][1].size() == 0 && !be_job_valid[p]) begin
+          be_purge[p] = 1'b0;
+        end
+        busy |= be_purge[p];
+      end
+    end while (busy && waited < 100_000);
+    if (busy) fail("background purge did not end");
+    grant_percent = '{100, 100};
+    for (int p = 0; p < PORTS; p++) begin
+      push_job(p, make_job(p, 1'b1, $urandom_range(TEMPLATES - 2), 1'($urandom),
+                           $urandom_range(LEN_RUNT, 300), random_mode()));
+    end
+    wait_idle();
+    step_running = 1'b0;
+    for (int p = 0; p < PORTS; p++) discards += be_discarded[p];
+    $display("purge: %0d background jobs discarded, %0d that had asked built while purging",
+             discards, be_purge_grants - grants);
+    if (discards == 0) fail("purge: no background job discarded");
+    grant_percent = '{100, 100};
+    release_delay_max = 0;
+    flush_percent = 100;
+    source_percent = 100;
+  endtask
+
   // reset in mid-traffic, with jobs waiting at the first cycle after it
   function automatic void clear_model();
     for (int p = 0; p < PORTS; p++) begin
@@ -1535,6 +1655,8 @@ module tb;
       discarded_count[p] = 0;
       discard_cycle[p] = -100;
       tt_valid_last[p]  = 1'b0;
+      be_discarded[p] = 0;
+      be_asked_last[p] = 1'b0;
     end
     releases.delete();
   endfunction
@@ -1708,6 +1830,9 @@ module tb;
     be_job = '0;
     step = '0;
     m_epoch = '0;
+    be_purge = '0;
+    be_purge_grants = 0;
+    be_idle_cycles = 0;
     lane_flush_ready = '1;
     flush_percent = 100;
     rp_line_valid = '0;
@@ -1736,6 +1861,8 @@ module tb;
       released_count[p] = 0;
       discarded_count[p] = 0;
       discard_cycle[p] = -100;
+      be_discarded[p] = 0;
+      be_asked_last[p] = 1'b0;
       release_due[p].delete();
       tt_valid_last[p] = 1'b0;
       rp_granted[p] = 0;
@@ -1792,6 +1919,12 @@ module tb;
                rp_old_built);
       if (dropped == 0) fail("no replay job discarded at a step");
     end
+
+    background_purge(40, 1'b0);
+    background_purge(200, 1'b1);
+    background_purge(3, 1'b0);
+    if (be_idle_cycles == 0) fail("be_idle never seen");
+    if (be_purge_grants == 0) fail("purge: no background job that had asked was built");
 
     reset_in_traffic(150);
     reset_in_traffic(7);
