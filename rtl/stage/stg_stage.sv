@@ -34,8 +34,9 @@ module stg_stage #(
     output logic                    [stg_pkg::SLOT_W-1:0] be_head_slot,
     input  logic                                          be_grant,
     output logic                                          be_start,
-    input  logic                                          be_drop,
+    input  logic                                          be_purge,
     output logic                                          be_dropped,
+    output logic                                          be_quiet,
     output logic                                          frame_start,
     output logic                    [ stg_pkg::LEN_W-1:0] frame_len,
     // step sequence
@@ -78,8 +79,7 @@ module stg_stage #(
   stg_rec_t                                   be_head;
   logic                                       be_primed;
   logic                                       be_flush;
-  logic                                       be_drop_q;
-  logic                                       be_popped_q;
+  logic                                       be_empty;
   logic                                       be_word_valid;
   logic           [               WIRE_W-1:0] be_word;
 
@@ -113,8 +113,10 @@ module stg_stage #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                       rewind_full;
   logic                                       rewind_push;
+  logic                                       rewind_empty;
 
   // tt buffer
+  /* verilator lint_off PINCONNECTEMPTY */
   stg_stage_buf #(
       .LINES(LINES)
   ) u_tt (
@@ -136,9 +138,11 @@ module stg_stage #(
       .queue_sched(tt_queue_sched),
       .start      (tt_start),
       .head_flush (head_flush),
+      .empty      (),
       .word_valid (tt_word_valid),
       .word       (tt_word)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // be buffer
   /* verilator lint_off PINCONNECTEMPTY */
@@ -163,6 +167,7 @@ module stg_stage #(
       .queue_sched(),
       .start      (be_start),
       .head_flush (be_flush),
+      .empty      (be_empty),
       .word_valid (be_word_valid),
       .word       (be_word)
   );
@@ -188,7 +193,7 @@ module stg_stage #(
   assign tt_due   = tt_head_valid && !head_old && time_lt(tt_head.sched, tl_next);
   assign tt_late  = time_lt(tt_head.sched, tl);
   assign tt_start = tt_due && tt_primed && mac_start_ok;
-  assign be_start = !tt_due && be_valid && be_primed && mac_start_ok && be_grant && !be_drop_q;
+  assign be_start = !tt_due && be_valid && be_primed && mac_start_ok && be_grant && !be_purge;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,26 +259,20 @@ module stg_stage #(
 
   // flush merge
   // A lane discard goes first because the lane stalls until it is taken. A background flush goes
-  // last. The drop request is registered, which keeps the guard band compare off the record
-  // memory enable that a flush drives. The request then stands for the head of the cycle before,
-  // so it is ignored after a background pop, and it holds back the start in its cycle.
+  // last. The purge level comes from a register in the engine, so the guard band compare that
+  // starts it stays off the record memory enable that a flush drives.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_of_reset <= 1'b0;
-      be_drop_q <= 1'b0;
-      be_popped_q <= 1'b0;
     end else begin
       out_of_reset <= 1'b1;
-      be_drop_q <= be_drop;
-      be_popped_q <= be_start || be_flush;
     end
   end
 
   assign lane_flush_ready = out_of_reset && event_in_ready;
   assign head_flush = tt_head_valid && head_old && event_in_ready && !lane_flush_valid;
-  assign be_flush = be_drop_q && !be_popped_q && be_valid && be_primed && event_in_ready &&
-      out_of_reset && !lane_flush_valid && !(tt_head_valid && head_old) && !step_busy &&
-      !step.valid;
+  assign be_flush = be_purge && be_valid && be_primed && event_in_ready && out_of_reset &&
+      !lane_flush_valid && !(tt_head_valid && head_old) && !step_busy && !step.valid;
   assign be_dropped = be_flush;
   assign event_in_valid = (lane_flush_valid && out_of_reset) || head_flush || be_flush;
 
@@ -312,12 +311,11 @@ module stg_stage #(
   );
 
   // Each event goes to the statistics and the rewind queue in the same cycle. A replay frame has
-  // no stream state to rewind, so it is kept out of the queue. A background frame is kept out
-  // too, because its stream goes on from the next number and the receiver sees a gap.
+  // no stream state to rewind, so it is kept out of the queue.
   assign flush_evt_valid = event_valid && !rewind_full;
   assign flush_evt = event_out;
   assign event_pop = flush_evt_valid && flush_evt_ready;
-  assign rewind_push = event_pop && !event_out.replay && !event_out.be;
+  assign rewind_push = event_pop && !event_out.replay;
 
   stg_stage_rewind #(
       .DEPTH(REWIND_DEPTH)
@@ -329,8 +327,22 @@ module stg_stage #(
       .full      (rewind_full),
       .out_valid (rewind_valid),
       .out       (rewind),
-      .out_ready (rewind_ready)
+      .out_ready (rewind_ready),
+      .empty     (rewind_empty)
   );
+
+  // background quiet
+  // The flag is registered from the state of the cycle before, so whatever enters the buffer or
+  // the event queue in that cycle clears it too. Its upstream holder, the lane, lets go in the
+  // same edge.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_quiet <= 1'b0;
+    end else begin
+      be_quiet <= be_empty && !(rec_valid && rec.be) && !event_valid && !event_in_valid &&
+          rewind_empty;
+    end
+  end
 
   // sequence state
   // The end is decided from this cycle's inputs and shown one cycle later, and a step in that
@@ -475,9 +487,19 @@ module stg_stage #(
   else $error("stg_stage: rewind sent for a replay frame");
 
   // background flush
-  be_drop_not_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) be_drop |-> !be_grant)
-  else $error("stg_stage: background head dropped and granted in one cycle");
+  no_grant_while_purging :
+  assert property (@(posedge clk) disable iff (!rst_n) be_purge |-> !be_grant)
+  else $error("stg_stage: background start granted while the port purges");
+
+  be_events_while_purging :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    event_in_valid && event_in_ready && event_in.be |-> be_purge)
+  else $error("stg_stage: background flush event outside a purge");
+
+  be_quiet_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_quiet |-> be_empty && !event_valid && rewind_empty)
+  else $error("stg_stage: background quiet while a record, event or rewind is held");
 
   be_flush_outside_step :
   assert property (@(posedge clk) disable iff (!rst_n) be_flush |-> !step_busy && !step.valid)
@@ -497,19 +519,19 @@ module stg_stage #(
   ))
   else $error("stg_stage: two flushes taken in one cycle");
 
-  no_background_rewind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(rewind_push && event_out.be) && !(rewind_valid && rewind.be))
-  else $error("stg_stage: rewind queued for a background frame");
+  background_rewound :
+  assert property (@(posedge clk) disable iff (!rst_n) event_pop && event_out.be |-> rewind_push)
+  else $error("stg_stage: background flush event left out of the rewind queue");
 
   background_event_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
     flush_evt_valid && flush_evt.be |-> !flush_evt.replay)
   else $error("stg_stage: background flush event with the replay bit");
 
-  lane_discard_not_be :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_flush_valid |-> !lane_flush.be)
-  else $error("stg_stage: lane discard marked as a background frame");
+  lane_be_discard_while_purging :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane_flush_valid && lane_flush.be |-> be_purge)
+  else $error("stg_stage: lane discarded a background job outside a purge");
 
   lane_discard_not_replay :
   assert property (@(posedge clk) disable iff (!rst_n) lane_flush_valid |-> !lane_flush.replay)

@@ -23,6 +23,7 @@ module stg_stage_buf #(
     output stg_pkg::stg_time_t                            queue_sched,
     input  logic                                          start,
     input  logic                                          head_flush,
+    output logic                                          empty,
     // frame words, one cycle after start
     output logic                                          word_valid,
     output logic               [     stg_pkg::WIRE_W-1:0] word
@@ -326,6 +327,8 @@ module stg_stage_buf #(
       end
     end
   end
+
+  assign empty = !head_valid && !ram_read_q && (ram_count == '0) && !pq_valid;
 
   // records wait behind the head in build order, so the last head time is a safe lower bound
   always_comb begin

@@ -10,7 +10,8 @@ module stg_stage_rewind #(
     // rewinds out
     output logic                    out_valid,
     output stg_pkg::stg_flush_evt_t out,
-    input  logic                    out_ready
+    input  logic                    out_ready,
+    output logic                    empty
 );
 
   import stg_pkg::*;
@@ -40,6 +41,7 @@ module stg_stage_rewind #(
   stg_flush_evt_t                   bank_rdata   [BANKS];
 
   assign full = (32'(stored) >= DEPTH);
+  assign empty = (stored == '0) && !read_q && !out_valid;
 
   // a push always wins its bank, and the read tries again next cycle, after which the two
   // pointers sit on opposite banks and both run at full rate

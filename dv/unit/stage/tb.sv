@@ -48,10 +48,12 @@ module tb;
   logic be_head_valid;
   logic [LEN_W-1:0] be_head_len;
   logic [SLOT_W-1:0] be_head_slot;
-  logic be_grant = 1'b0;
+  logic be_grant;
+  logic be_grant_raw = 1'b0;
   logic be_start;
-  logic be_drop;
+  logic be_purge = 1'b0;
   logic be_dropped;
+  logic be_quiet;
   logic frame_start;
   logic [LEN_W-1:0] frame_len;
   logic strm_old_tt;
@@ -96,8 +98,9 @@ module tb;
     .be_head_slot(be_head_slot),
     .be_grant(be_grant),
     .be_start(be_start),
-    .be_drop(be_drop),
+    .be_purge(be_purge),
     .be_dropped(be_dropped),
+    .be_quiet(be_quiet),
     .frame_start(frame_start),
     .frame_len(frame_len),
     .strm_old_tt(strm_old_tt),
@@ -187,18 +190,24 @@ module tb;
   int launched_replay = 0;
   int replay_flushed = 0;
   int replay_dropped = 0;
-  // background heads dropped: up to a target count or at random, never with a grant
-  int drop_target = 0;
-  int drops_seen = 0;
-  int drop_pct = 0;
-  bit drop_random = 0;
-  bit drop_on_discard = 0;
-  frame_t be_flushed[$];
+  // background flush: the purge level, the background jobs it may still discard in the lane, and
+  // the background records, events and rewinds the stage holds as seen from its ports
+  int purge_pct = 0;
+  int purge_quota = 0;
+  bit purge_on_discard = 0;
+  bit lane_be_busy = 0;
+  frame_t be_flushed[int];
   bit be_flushed_id[int];
   int be_drops = 0;
+  int be_discards = 0;
   int be_events = 0;
+  int be_rewinds = 0;
+  int purges = 0;
   int drop_waits_tt = 0;
   int drop_waits_lane = 0;
+  int be_records_held = 0;
+  int be_events_held = 0;
+  int quiet_cycles = 0;
 
   function automatic frame_t make_frame(bit be, int len, longint sched_ns);
     frame_t f;
@@ -301,10 +310,12 @@ module tb;
 
   // a job that is old when the lane takes it is reported and not built
   task automatic discard(frame_t f);
-    discards_pending++;
+    if (!f.be) discards_pending++;
     @(negedge clk);
     lane_flush_valid = 1'b1;
-    if (drop_on_discard && drops_seen >= drop_target) drop_target = drops_seen + 1;
+    if (purge_on_discard && !f.be) be_purge = 1'b1;
+    lane_flush.be = f.be;
+    lane_flush.replay = 1'b0;
     lane_flush.stream = STREAM_W'(f.id);
     lane_flush.len = LEN_W'(f.len);
     lane_flush.seq_state = seq_state_of(f);
@@ -312,7 +323,8 @@ module tb;
     while (!lane_flush_ready) @(posedge clk);
     @(negedge clk);
     lane_flush_valid = 1'b0;
-    discards_pending--;
+    lane_flush.be = 1'b0;
+    if (!f.be) discards_pending--;
     repeat ($urandom_range(0, 4)) @(negedge clk);
   endtask
 
@@ -342,9 +354,23 @@ module tb;
           building_epoch = f.epoch;
           build(f);
         end
-      end else if (be_jobs.size() != 0) begin
+      end else if (be_jobs.size() != 0 && !be_purge) begin
         f = be_jobs.pop_front();
         build(f);
+      end else if (be_jobs.size() != 0 && purge_quota > 0) begin
+        // a job that had asked for lines is built, the others are discarded
+        purge_quota--;
+        f = be_jobs.pop_front();
+        lane_be_busy = 1;
+        if ($urandom_range(0, 1) == 0) begin
+          build(f);
+        end else begin
+          be_flushed[f.id] = f;
+          be_flushed_id[f.id] = 1'b1;
+          be_discards++;
+          discard(f);
+        end
+        lane_be_busy = 0;
       end else begin
         lane_busy = 0;
         @(posedge clk);
@@ -359,20 +385,23 @@ module tb;
       busy_until = cycle - 2 + 2 + (launch.rec.len + 12 + 7) / 8;
     end
     wire_free <= (cycle >= busy_until) && ($urandom_range(0, 99) >= mac_extra);
-    be_grant <= ($urandom_range(0, 99) < grant_pct);
-    drops_seen <= drops_seen + int'(be_dropped);
+    be_grant_raw <= ($urandom_range(0, 99) < grant_pct);
   end
 
-  // the background unit never drops a head in a cycle in which it grants one, and the stage acts
-  // on the request a cycle later
-  always @(negedge clk) drop_random = ($urandom_range(0, 99) < drop_pct);
-  assign be_drop = (drops_seen < drop_target || drop_random) && !be_grant;
+  // the background unit grants no start while it purges
+  assign be_grant = be_grant_raw && !be_purge;
 
-  logic drop_asked = 1'b0;
-  logic popped_before = 1'b0;
-  always @(posedge clk) begin
-    drop_asked <= be_drop;
-    popped_before <= be_start || be_dropped;
+  // A purge starts at random or from a scenario and ends as the engine ends it, once no job is
+  // left to discard, the lane holds no background job and the stage reports quiet.
+  always @(negedge clk) begin
+    if (rst_n && !be_purge && purge_pct != 0 && $urandom_range(0, 999) < purge_pct) begin
+      be_purge = 1'b1;
+      purge_quota = $urandom_range(0, 2);
+    end else if (be_purge && (purge_quota == 0 || be_jobs.size() == 0) && !lane_be_busy &&
+                 be_quiet) begin
+      be_purge = 1'b0;
+      purges++;
+    end
   end
 
   // launch and word checks
@@ -533,30 +562,42 @@ module tb;
         end
       end
 
-      // a dropped head leaves the buffer, and waits for the other flushes of its cycle
+      // be_quiet: nothing background held by the stage in this cycle, counted from the ports
+      if (be_quiet && (be_records_held != 0 || be_events_held != 0)) begin
+        $error("be_quiet with %0d background records and %0d events or rewinds held",
+               be_records_held, be_events_held);
+        errors++;
+      end
+      if (be_quiet) quiet_cycles++;
+      be_records_held += int'(rec_valid && rec.be) - int'(be_start) - int'(be_dropped);
+      be_events_held += int'(be_dropped) + int'(lane_flush_valid && lane_flush_ready &&
+                                                lane_flush.be) - int'(rewind_valid && rewind_ready &&
+                                                                      rewind.be);
+
+      // a flushed head leaves the buffer, only while purging and after the other flushes
       if (be_dropped) begin
         if (!be_head_valid || be_staged.size() == 0) begin
-          $error("background drop with no head");
+          $error("background flush with no head");
           errors++;
         end else begin
           automatic frame_t f = be_staged.pop_front();
-          be_flushed.push_back(f);
+          be_flushed[f.id] = f;
           be_flushed_id[f.id] = 1'b1;
           be_drops++;
         end
-        if (!drop_asked || popped_before || be_start || dut.head_flush || step_busy ||
+        if (!be_purge || be_start || dut.head_flush || step_busy ||
             (lane_flush_valid && lane_flush_ready)) begin
-          $error("background drop with be_drop %0d a cycle before, a pop %0d a cycle before, be_start %0d, tt flush %0d, lane discard %0d, step %0d",
-                 drop_asked, popped_before, be_start, dut.head_flush,
-                 lane_flush_valid && lane_flush_ready, step_busy);
+          $error("background flush with purge %0d, be_start %0d, tt flush %0d, lane discard %0d, step %0d",
+                 be_purge, be_start, dut.head_flush, lane_flush_valid && lane_flush_ready,
+                 step_busy);
           errors++;
         end
       end
-      if (be_start && drop_asked) begin
-        $error("background start in a cycle after a drop request");
+      if (be_start && be_purge) begin
+        $error("background start while purging");
         errors++;
       end
-      if (drop_asked && !popped_before && be_head_valid && dut.be_primed) begin
+      if (be_purge && be_head_valid && dut.be_primed) begin
         if (dut.head_flush) drop_waits_tt++;
         if (lane_flush_valid && lane_flush_ready) drop_waits_lane++;
       end
@@ -645,21 +686,24 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // A background flush is matched to the oldest dropped head. A replay flush carries no stream
-      // or sequence, so it is matched to the oldest staged replay frame of an old epoch. Neither
-      // owes a rewind.
+      // A background flush is matched to its flushed head or discarded job, and owes a rewind. A
+      // replay flush carries no stream or sequence, so it is matched to the oldest staged replay
+      // frame of an old epoch, and owes none.
       if (flush_evt_valid && flush_evt_ready && flush_evt.be) begin
-        if (be_flushed.size() == 0) begin
-          $error("background flush event of stream %0h with no background frame dropped",
+        automatic int id = int'(flush_evt.seq_state.seq);
+        if (!be_flushed.exists(id)) begin
+          $error("background flush event of stream %0h with no background frame flushed",
                  flush_evt.stream);
           errors++;
         end else begin
-          automatic frame_t f = be_flushed.pop_front();
-          if (!same_row(flush_evt, f) || flush_evt.replay) begin
+          if (!same_row(flush_evt, be_flushed[id]) || flush_evt.replay) begin
             $error("background flush event of frame %0d carries stream %0h len %0d seq %0d",
-                   f.id, flush_evt.stream, flush_evt.len, flush_evt.seq_state.seq);
+                   id, flush_evt.stream, flush_evt.len, flush_evt.seq_state.seq);
             errors++;
           end
+          rewind_owed[id] = be_flushed[id];
+          be_flushed.delete(id);
+          queued_rewinds++;
         end
         be_events++;
       end else if (flush_evt_valid && flush_evt_ready && flush_evt.replay) begin
@@ -726,10 +770,7 @@ module tb;
         $error("rewind with the replay bit");
         errors++;
       end
-      if (rewind_valid && rewind.be) begin
-        $error("rewind of background frame %0d", rewind.seq_state.seq);
-        errors++;
-      end
+      if (rewind_valid && rewind_ready && rewind.be) be_rewinds++;
       if (rewind_valid && rewind_ready) begin
         automatic int id = int'(rewind.seq_state.seq);
         if (!rewind_owed.exists(id)) begin
@@ -1035,6 +1076,8 @@ module tb;
     be_flushed.delete();
     rewind_owed.delete();
     queued_rewinds = 0;
+    be_records_held = 0;
+    be_events_held = 0;
     cur_word = -1;
     tb_epoch = 0;
     epoch_cycles.push_back(cycle);
@@ -1102,23 +1145,32 @@ module tb;
              sequences_ended, flushed_total, rewound_total, longest_sequence);
   endtask
 
-  task automatic wait_drops(string name, int count);
+  task automatic wait_purge_end(string name);
     int waited = 0;
-    while (be_drops < count) begin
+    while (be_purge) begin
       @(posedge clk);
       waited++;
       if (waited > 20_000) begin
-        $error("%s: %0d background heads dropped, %0d asked for", name, be_drops, count);
+        $error("%s: purge still running, be_quiet %0d, %0d records and %0d events held", name,
+               be_quiet, be_records_held, be_events_held);
         errors++;
         break;
       end
     end
   endtask
 
-  // background heads dropped by the background unit
-  task automatic drop_scenarios();
+  task automatic start_purge(int quota);
+    @(negedge clk);
+    purge_quota = quota;
+    be_purge = 1'b1;
+  endtask
+
+  // background flushes: every background record, event and rewind of the port goes before the
+  // purge ends
+  task automatic purge_scenarios();
     int launched_before;
     int drops_before;
+    int discards_before;
     int events_before;
     int expected;
     frame_t first;
@@ -1130,51 +1182,62 @@ module tb;
     stat_stall_max = 0;
     rewind_stall_max = 0;
 
-    // a primed head dropped never starts, and the frames behind it start as usual
+    // every staged background frame is flushed, and frames made later start as usual
     for (int i = 0; i < 3; i++) be_jobs.push_back(make_frame(1, $urandom_range(64, 1518), 0));
     while (be_staged.size() < 3) @(posedge clk);
     while (!(be_head_valid && dut.be_primed)) @(posedge clk);
     repeat (10) @(posedge clk);
     first = be_staged[0];
-    second = be_staged[1];
+    second = be_staged[2];
     launched_before = launched_be;
     drops_before = be_drops;
     events_before = be_events;
-    @(negedge clk);
-    drop_target = drops_seen + 1;
-    repeat (200) @(posedge clk);
-    if (be_drops != drops_before + 1 || be_events != events_before + 1 ||
-        !be_flushed_id.exists(first.id) || launched_be != launched_before) begin
-      $error("primed head: %0d dropped, %0d events, head %0d dropped %0d, %0d launched",
-             be_drops - drops_before, be_events - events_before, first.id,
-             be_flushed_id.exists(first.id), launched_be - launched_before);
+    start_purge(0);
+    wait_purge_end("staged frames");
+    repeat (5) @(posedge clk);
+    if (be_drops != drops_before + 3 || be_events != events_before + 3 ||
+        !be_flushed_id.exists(first.id) || !be_flushed_id.exists(second.id) ||
+        launched_be != launched_before || rewind_owed.size() != 0) begin
+      $error("staged frames: %0d flushed, %0d events, %0d launched, %0d rewinds owed",
+             be_drops - drops_before, be_events - events_before, launched_be - launched_before,
+             rewind_owed.size());
       errors++;
     end
     grant_pct = 100;
+    for (int i = 0; i < 2; i++) be_jobs.push_back(make_frame(1, $urandom_range(64, 1518), 0));
     wait_drained();
-    if (launched_be != launched_before + 2 || be_flushed_id.exists(second.id)) begin
-      $error("primed head: %0d frames started after the drop, 2 expected", launched_be -
-             launched_before);
+    if (launched_be != launched_before + 2) begin
+      $error("staged frames: %0d frames started after the purge, 2 expected",
+             launched_be - launched_before);
       errors++;
     end
 
-    // a drop asked for before the head is primed takes that head once it is primed
+    // lane jobs discarded and built during the purge, under stalled event and rewind ends
     grant_pct = 0;
+    stat_stall_max = 12;
+    rewind_stall_max = 20;
     drops_before = be_drops;
-    @(negedge clk);
-    drop_target = drops_seen + 1;
-    be_jobs.push_back(make_frame(1, 1500, 0));
-    be_jobs.push_back(make_frame(1, 64, 0));
-    first = be_jobs[0];
-    wait_drops("early drop", drops_before + 1);
-    if (!be_flushed_id.exists(first.id)) begin
-      $error("early drop: frame %0d not the one dropped", first.id);
+    discards_before = be_discards;
+    events_before = be_events;
+    for (int i = 0; i < 4; i++) be_jobs.push_back(make_frame(1, $urandom_range(64, 600), 0));
+    while (be_staged.size() < 4) @(posedge clk);
+    for (int i = 0; i < 12; i++) be_jobs.push_back(make_frame(1, $urandom_range(64, 600), 0));
+    start_purge(12);
+    wait_purge_end("lane jobs");
+    if (be_jobs.size() != 0 || be_staged.size() != 0 || rewind_owed.size() != 0 ||
+        be_discards == discards_before ||
+        be_events - events_before != be_drops - drops_before + be_discards - discards_before) begin
+      $error("lane jobs: %0d left, %0d staged, %0d rewinds owed, %0d flushed, %0d discarded, %0d events",
+             be_jobs.size(), be_staged.size(), rewind_owed.size(), be_drops - drops_before,
+             be_discards - discards_before, be_events - events_before);
       errors++;
     end
+    stat_stall_max = 0;
+    rewind_stall_max = 0;
     grant_pct = 100;
     wait_drained();
 
-    // drops wait for the time-triggered flushes of a step
+    // head flushes wait for the time-triggered flushes of a step
     grant_pct = 0;
     for (int i = 0; i < 8; i++) be_jobs.push_back(make_frame(1, 64, 0));
     while (be_jobs.size() != 0 || lane_busy) @(posedge clk);
@@ -1182,14 +1245,18 @@ module tb;
     expected = alive.size();
     drops_before = be_drops;
     time_step();
-    drop_target = drops_seen + 8;
+    start_purge(0);
     wait_sequence_end();
-    expect_flushes("drops during a step", expected);
-    wait_drops("drops during a step", drops_before + 8);
+    expect_flushes("purge during a step", expected);
+    wait_purge_end("purge during a step");
+    if (be_drops != drops_before + 8) begin
+      $error("purge during a step: %0d heads flushed, 8 expected", be_drops - drops_before);
+      errors++;
+    end
     wait_drained();
 
-    // drops wait for lane discards
-    drop_on_discard = 1;
+    // head flushes wait for lane discards
+    purge_on_discard = 1;
     lane_gaps = 3;
     for (int i = 0; i < 30; i++) be_jobs.push_back(make_frame(1, 64, 0));
     while (be_jobs.size() != 0 || lane_busy) @(posedge clk);
@@ -1197,18 +1264,17 @@ module tb;
     expected = alive.size();
     time_step(200);
     wait_sequence_end();
-    expect_flushes("drops beside lane discards", expected);
-    drop_on_discard = 0;
+    expect_flushes("purge beside lane discards", expected);
+    purge_on_discard = 0;
     lane_gaps = 0;
-    @(negedge clk);
-    drop_target = drops_seen;
+    wait_purge_end("purge beside lane discards");
     grant_pct = 100;
     wait_drained();
 
-    // random drops among mixed traffic, the wire the bottleneck
+    // random purges among mixed traffic, the wire the bottleneck
     grant_pct = 60;
     mac_extra = 50;
-    drop_pct = 3;
+    purge_pct = 3;
     begin
       longint sched = ns_at(cycle) + 1_000;
       for (int i = 0; i < 800; i++) begin
@@ -1221,14 +1287,19 @@ module tb;
       end
     end
     wait_drained();
-    drop_pct = 0;
+    purge_pct = 0;
+    wait_purge_end("random purges");
     mac_extra = 0;
+    repeat (600) @(posedge clk);
 
-    $display("drops: %0d heads dropped, %0d events, %0d waits for a step flush, %0d for a discard",
-             be_drops, be_events, drop_waits_tt, drop_waits_lane);
-    if (be_events != be_drops || drop_waits_tt == 0 || drop_waits_lane == 0 || be_drops < 50) begin
-      $error("drops: %0d events for %0d drops, %0d and %0d waits", be_events, be_drops,
-             drop_waits_tt, drop_waits_lane);
+    $display("purges: %0d ended, %0d heads flushed, %0d jobs discarded, %0d events, %0d rewinds",
+             purges, be_drops, be_discards, be_events, be_rewinds);
+    $display("purges: %0d waits for a step flush, %0d for a discard, quiet %0d cycles",
+             drop_waits_tt, drop_waits_lane, quiet_cycles);
+    if (be_events != be_drops + be_discards || be_rewinds != be_events || drop_waits_tt == 0 ||
+        drop_waits_lane == 0 || be_drops < 50 || be_discards == 0 || quiet_cycles == 0) begin
+      $error("purges: %0d events for %0d flushes and %0d discards, %0d rewinds, %0d and %0d waits",
+             be_events, be_drops, be_discards, be_rewinds, drop_waits_tt, drop_waits_lane);
       errors++;
     end
   endtask
@@ -1312,6 +1383,8 @@ module tb;
     tt_staged.delete();
     be_staged.delete();
     be_flushed.delete();
+    be_records_held = 0;
+    be_events_held = 0;
     cur_word = -1;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -1328,7 +1401,7 @@ module tb;
 
     replay_pct = 0;
     step_scenarios();
-    drop_scenarios();
+    purge_scenarios();
 
     $display("tt %0d (late %0d), be %0d, allocation stalls %0d, wrapped frames %0d/%0d",
              launched_tt, launched_late, launched_be, alloc_stalls, wrap_tt, wrap_be);
@@ -1336,11 +1409,11 @@ module tb;
       $error("full buffers or ring wrap not exercised");
       errors++;
     end
-    if (launched_tt + launched_be + flushed_total + be_drops + dropped_by_reset + replay_dropped !=
-        next_id) begin
-      $error({"%0d frames launched, %0d flushed, %0d dropped, %0d lost to resets, ",
-              "%0d replay dropped, %0d made"}, launched_tt + launched_be, flushed_total, be_drops,
-             dropped_by_reset, replay_dropped, next_id);
+    if (launched_tt + launched_be + flushed_total + be_drops + be_discards + dropped_by_reset +
+        replay_dropped != next_id) begin
+      $error("%0d launched, %0d flushed, %0d background flushed or discarded, %0d lost to resets, %0d replay dropped, %0d made",
+             launched_tt + launched_be, flushed_total, be_drops + be_discards, dropped_by_reset,
+             replay_dropped, next_id);
       errors++;
     end
     if (be_starts != launched_be) begin
