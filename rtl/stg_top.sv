@@ -169,8 +169,10 @@ module stg_top
   logic            [        PORTS-1:0][     SLOT_W-1:0] be_head_slot;
   logic            [        PORTS-1:0]                  be_grant;
   logic            [        PORTS-1:0]                  be_start;
-  logic            [        PORTS-1:0]                  be_drop;
+  logic            [        PORTS-1:0]                  be_purge;
   logic            [        PORTS-1:0]                  be_dropped;
+  logic            [        PORTS-1:0]                  lane_be_idle;
+  logic            [        PORTS-1:0]                  stage_be_quiet;
   logic            [        PORTS-1:0][       NS_W-1:0] cal_cycle;
   logic            [        PORTS-1:0]                  frame_start;
   logic            [        PORTS-1:0][      LEN_W-1:0] frame_len;
@@ -233,6 +235,7 @@ module stg_top
   logic            [        PORTS-1:0][            3:0] pay_ipv4_pos;
   logic            [        PORTS-1:0][            3:0] pay_udp_pos;
   logic            [        PORTS-1:0]                  tt_done;
+  logic            [        PORTS-1:0]                  be_rec_done;
 
   // staging to mac
   logic            [        PORTS-1:0]                  launch_valid;
@@ -388,35 +391,37 @@ module stg_top
   stg_bg #(
       .CFG(CFG)
   ) u_bg (
-      .clk          (clk_core),
-      .rst_n        (core_rst_n),
-      .reg_req      (reg_req),
-      .reg_rsp      (reg_rsp[TGT_BG]),
-      .tl           (tl),
-      .be_req_valid (be_req_valid),
-      .be_req       (be_req),
-      .be_req_ready (be_req_ready),
-      .be_done_valid(be_done_valid),
-      .be_done      (be_done),
-      .stage_next   (stage_next),
-      .lane_next    (lane_next),
-      .strm_next    (strm_next),
-      .cal_next     (cal_next),
-      .cal_cycle    (cal_cycle),
-      .be_head_valid(be_head_valid),
-      .be_head_len  (be_head_len),
-      .be_head_slot (be_head_slot),
-      .mac_start_ok (mac_start_ok),
-      .step_valid   (step.valid),
-      .be_grant     (be_grant),
-      .be_start     (be_start),
-      .be_drop      (be_drop),
-      .be_dropped   (be_dropped),
-      .frame_start  (frame_start),
-      .frame_len    (frame_len),
-      .be_admit     (be_admit),
-      .be_take_valid(be_take_valid),
-      .be_take      (be_take)
+      .clk           (clk_core),
+      .rst_n         (core_rst_n),
+      .reg_req       (reg_req),
+      .reg_rsp       (reg_rsp[TGT_BG]),
+      .tl            (tl),
+      .be_req_valid  (be_req_valid),
+      .be_req        (be_req),
+      .be_req_ready  (be_req_ready),
+      .be_done_valid (be_done_valid),
+      .be_done       (be_done),
+      .stage_next    (stage_next),
+      .lane_next     (lane_next),
+      .strm_next     (strm_next),
+      .cal_next      (cal_next),
+      .cal_cycle     (cal_cycle),
+      .be_head_valid (be_head_valid),
+      .be_head_len   (be_head_len),
+      .be_head_slot  (be_head_slot),
+      .mac_start_ok  (mac_start_ok),
+      .step_valid    (step.valid),
+      .be_grant      (be_grant),
+      .be_start      (be_start),
+      .be_purge      (be_purge),
+      .be_dropped    (be_dropped),
+      .lane_be_idle  (lane_be_idle),
+      .stage_be_quiet(stage_be_quiet),
+      .frame_start   (frame_start),
+      .frame_len     (frame_len),
+      .be_admit      (be_admit),
+      .be_take_valid (be_take_valid),
+      .be_take       (be_take)
   );
 
   // request and job stages
@@ -499,6 +504,7 @@ module stg_top
       .rp_line_last      (rp_line_last),
       .rp_line_ready     (rp_line_ready),
       .tt_done           (tt_done),
+      .be_done           (be_rec_done),
       .lane_valid        (hdr_valid),
       .lane_first        (hdr_first),
       .lane_last         (hdr_last),
@@ -520,7 +526,9 @@ module stg_top
       .lane_old_tt       (lane_old_tt),
       .lane_flush_valid  (lane_flush_valid),
       .lane_flush        (lane_flush),
-      .lane_flush_ready  (lane_flush_ready)
+      .lane_flush_ready  (lane_flush_ready),
+      .be_purge          (be_purge),
+      .be_idle           (lane_be_idle)
   );
 
   // per-port lanes, staging and mac
@@ -590,6 +598,8 @@ module stg_top
         .tt_done        (tt_done[port])
     );
 
+    assign be_rec_done[port] = rec_valid[port] && rec[port].be;
+
     stg_stage #(
         .CFG (CFG),
         .PORT(port)
@@ -618,8 +628,9 @@ module stg_top
         .be_head_slot    (be_head_slot[port]),
         .be_grant        (be_grant[port]),
         .be_start        (be_start[port]),
-        .be_drop         (be_drop[port]),
+        .be_purge        (be_purge[port]),
         .be_dropped      (be_dropped[port]),
+        .be_quiet        (stage_be_quiet[port]),
         .frame_start     (frame_start[port]),
         .frame_len       (frame_len[port]),
         .strm_old_tt     (strm_old_tt[port]),
