@@ -10,6 +10,7 @@ module stg_bg_admit #(
     input  stg_pkg::stg_next_t    [stg_pkg::NEXT_SOURCES-1:0]             sources,
     input  logic                                                          step_valid,
     input  logic                  [        stg_pkg::NS_W-1:0]             cal_cycle,
+    input  logic                                                          cal_switch,
     // jobs made and jobs that leave the pool
     input  logic                                                          be_done_valid,
     input  stg_pkg::stg_be_done_t                                         be_done,
@@ -122,6 +123,7 @@ module stg_bg_admit #(
   logic        [WINDOW_W-1:0]                 sample_q;
   logic        [    NS_W-1:0]                 cal_cycle_q;
   logic                                       cycle_idle_q;
+  logic                                       replaying_q;
   logic        [SCALED_W-1:0]                 twelve_less_one_q;
   logic        [    NS_W-1:0]                 cycle_once_q;
   logic                                       cycle_changed;
@@ -341,12 +343,14 @@ module stg_bg_admit #(
     if (!rst_n) begin
       cal_cycle_q <= '0;
       cycle_idle_q <= 1'b1;
+      replaying_q <= 1'b0;
       twelve_less_one_q <= '0;
       cycle_once_q <= '0;
       period_last_q <= IDLE_PERIOD_LAST;
     end else begin
       cal_cycle_q <= cal_cycle;
       cycle_idle_q <= cal_cycle_q == '0;
+      replaying_q <= cal_cycle_q == '1;
       twelve_less_one_q <= (SCALED_W'(cal_cycle_q) << 3) + (SCALED_W'(cal_cycle_q) << 2) -
           SCALED_W'(1);
       cycle_once_q <= cal_cycle_q;
@@ -360,7 +364,8 @@ module stg_bg_admit #(
     end
   end
 
-  assign cycle_changed = cal_cycle != cal_cycle_q;
+  // a switch to another calendar of the same cycle time restarts the windows too
+  assign cycle_changed = cal_cycle != cal_cycle_q || cal_switch;
 
   // A period ends once it has lasted its length and holds a sample. One that shrinks below the
   // count already reached ends at once, and one past its length with no sample ends in the cycle
@@ -458,6 +463,9 @@ module stg_bg_admit #(
       logic [WINDOW_W-1:0] floor_new;
       logic [WINDOW_W-1:0] effective;
       lowest = (floor_cur_q < floor_prev_q) ? floor_cur_q : floor_prev_q;
+      if (window_max < lowest) begin
+        lowest = window_max;
+      end
       if (sample_q > group_max_q) begin
         floor_new = (sample_q < floor_cur_q) ? sample_q : floor_cur_q;
       end else begin
@@ -488,8 +496,9 @@ module stg_bg_admit #(
           floor_cur_q <= floor_new;
         end
       end
+      // a capture does not repeat, so a replaying port admits by the window in sight alone
       effective = !first_valid_q ? WINDOW_MAX :
-          (floor_cur_valid_q || floor_prev_valid_q) ? lowest : '0;
+          (replaying_q || !(floor_cur_valid_q || floor_prev_valid_q)) ? '0 : lowest;
       window_floor <= effective;
       fit_limit_q  <= (effective > FIT_NS) ? effective - FIT_NS : '0;
     end
