@@ -586,6 +586,39 @@ Every test runs on seed 1 unless the table names other seeds.
        the write and a write to its retired copy must answer OKAY, and exactly two frames must be
        flushed.
      - passes
+   * - ``bg_flush_disable``
+     - One 64-byte time-triggered frame every 2,500 ns, slot 3 of 64-byte frames at B_RATE 64 and
+       slot 5 of 9,216-byte frames, which fit no window. 40 us after slot 5 is enabled both slots
+       are written off and an empty calendar is committed, and slot 5 is then enabled again. No
+       frame of slot 5 may start before the empty calendar takes over, ``SS_FLUSHED`` of its
+       stream must be at least 1 and ``S_FLUSHED`` at least the sum over the port's streams, the
+       first frame of slot 5 after its return must carry the number after the last one received
+       (0 if none), and every stream's numbers, read from the signature, must rise by one from 0.
+     - fails
+   * - ``bg_flush_renumber``
+     - As ``bg_calendar_after_jumbo`` (change time 2,800 ns after a predicted jumbo start), so a
+       9,216-byte frame admitted with no time-triggered frame in sight is flushed at the head. An
+       empty calendar then replaces the running one and the jumbo frames leave again. At least
+       one flush must be counted in ``S_FLUSHED`` and ``SS_FLUSHED``, and every stream's numbers
+       must rise by one across the run.
+     - fails
+   * - ``bg_flush_steady``
+     - Four ports, each with three time-triggered entries of 64 to 263 bytes in a cycle of 1,000
+       to 1,500 ns and three token-bucket slots of B_RATE 512 and B_DEPTH 20,000 with frames of
+       64 to 1,518 bytes. After 60 us (``+steady_ns`` sets another time) the slots are written off
+       one at a time, 3 us apart, so frames of the other slots follow each flush. Every stream's
+       numbers must rise by one on every port, ``S_FLUSHED`` of each port must be at least 1 and
+       equal the sum of ``SS_FLUSHED`` of its streams, and some background frame must start after
+       the first write.
+     - fails
+   * - ``bg_retire_shared_stream``
+     - One 64-byte time-triggered frame every 2,500 ns, slot 2 of 64-byte frames at B_RATE 64, and
+       slots 4 and 5 sharing one stream of 9,216-byte frames. After 15 us slot 5 is written to
+       B_RATE 64, B_DEPTH 2,000 and B_GAP 0 with another 64-byte stream. Over the next 30 us the
+       new stream must send its credit less 6 frames and slot 2 at least 95 % of its credit, no
+       jumbo frame may start, the jumbo stream must count a flush, ``S_FLUSHED`` must equal the
+       sum of ``SS_FLUSHED`` and every stream's numbers must rise by one.
+     - fails
    * - ``bg_fill_windows``
      - Eight 64-byte time-triggered frames in a cycle of 2,000 ns, one every 250 ns, and a slot
        of 400-byte frames (139 ns by the guard band) at 8 bytes a cycle. Of 160 windows measured
