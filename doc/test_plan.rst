@@ -598,6 +598,30 @@ Every test runs on seed 1 unless the table names other seeds.
        the in-order background buffer, and the slot of 64- to 400-byte frames must send at least
        250 frames. Every time-triggered frame must leave exactly.
      - passes
+   * - ``bg_oversize_windows``
+     - A cycle of 5,000 ns with two time-triggered 64-byte streams, A at offset 0 and B at 500 ns,
+       where every second frame of A is injected oversize (9,600 bytes), so the window maximum takes
+       two samples a cycle. Slot 2 sends fixed 64-byte frames from a token bucket of B_RATE 64 and
+       B_DEPTH 2,000. Over 150 us ``S_FLUSHED`` and the stream's ``SS_FLUSHED`` must stay 0, the
+       numbers carried in the signatures of the background stream, A and B must rise by exactly
+       one from 0, and from 5 us on the slot must send its credit less 36 frames (a full bucket
+       and five frames made and not started).
+     - fails
+   * - ``bg_random_tt_windows``
+     - As ``bg_oversize_windows``, with A of uniform random lengths from 64 to 9,216 bytes and no
+       injection. No background frame may be flushed, and the numbers and the slot's credit are
+       checked as there.
+     - fails
+   * - ``bg_rare_window``
+     - A cycle of 40,000 ns with 148 time-triggered 64-byte frames 250 ns apart, which leaves 148
+       windows of about 220 ns and one of about 3,220 ns. Slot 2 sends 64-byte frames from a token
+       bucket of B_RATE 64 and B_DEPTH 2,000, and must send at least 0.95 of its credit of one
+       frame every 64 cycles over one cycle alone, from 4 us after its enable. Slot 5 then asks for
+       9,216-byte frames at B_RATE 4,000 and B_DEPTH 20,000. Over the two cycles that follow, slot 2
+       must again send at least 0.95 of its credit, with no stretch of more than 5 us without one
+       of its frames, and the numbers of all three streams must rise by exactly one. Slot 5 need
+       send nothing, and every time-triggered frame must leave exactly.
+     - fails
    * - ``bg_long_tt_hold``
      - One 9,216-byte TT frame every 5,800 ns, which leaves gaps of about 2,840 ns. Slot 3 sends
        64-byte frames from a token bucket of B_RATE 64, then slot 5 asks for 9,216-byte frames,

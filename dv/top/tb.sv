@@ -287,6 +287,7 @@ module tb;
   `include "tb_background.svh"
   `include "tb_bg_hold.svh"
   `include "tb_bg_fill.svh"
+  `include "tb_bg_windows.svh"
   `include "tb_rx.svh"
   `include "tb_rx_net.svh"
   `include "tb_replay.svh"

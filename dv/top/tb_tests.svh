@@ -922,6 +922,7 @@
     if (!test_found) run_background_test(name);
     if (!test_found) run_bg_hold_test(name);
     if (!test_found) run_bg_fill_test(name);
+    if (!test_found) run_bg_windows_test(name);
     if (!test_found) run_rx_test(name);
     if (!test_found) run_replay_test(name);
     if (!test_found) begin
