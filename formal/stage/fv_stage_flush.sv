@@ -12,9 +12,10 @@ module fv_stage_flush #(
   input logic [3:0]                  sched_choice,
   input logic                        start_ok_choice,
   input logic                        grant_choice,
-  input logic                        drop_choice,
+  input logic                        purge_choice,
   input logic                        step_choice,
   input logic                        discard_choice,
+  input logic                        discard_be_choice,
   input logic                        old_tt_choice,
   input logic                        stat_ready,
   input logic                        rewind_ready_choice,
@@ -76,8 +77,9 @@ module fv_stage_flush #(
   logic [SLOT_W-1:0]   be_head_slot;
   logic                be_grant;
   logic                be_start;
-  logic                be_drop;
+  logic                be_purge;
   logic                be_dropped;
+  logic                be_quiet;
   logic                frame_start;
   logic [LEN_W-1:0]    frame_len;
   logic                lane_flush_valid;
@@ -122,8 +124,9 @@ module fv_stage_flush #(
     .be_head_slot(be_head_slot),
     .be_grant(be_grant),
     .be_start(be_start),
-    .be_drop(be_drop),
+    .be_purge(be_purge),
     .be_dropped(be_dropped),
+    .be_quiet(be_quiet),
     .frame_start(frame_start),
     .frame_len(frame_len),
     .strm_old_tt(old_tt_choice),
@@ -177,10 +180,22 @@ module fv_stage_flush #(
   assign flush_evt_ready = stat_ready;
   assign rewind_ready = rewind_ready_choice;
 
-  // The background unit never drops a head in a cycle in which it grants one, and may drop any
-  // head at any other time.
-  assign be_drop = drop_choice;
-  assign be_grant = grant_choice && !drop_choice;
+  // The background unit starts a purge at any time, grants no start while it runs, and ends it
+  // in the first cycle in which the lane holds no background work and the stage is quiet.
+  logic lane_be_idle;
+  logic purge_next;
+
+  assign purge_next = be_purge ? !(lane_be_idle && be_quiet) : purge_choice;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_purge <= 1'b0;
+    end else begin
+      be_purge <= purge_next;
+    end
+  end
+
+  assign be_grant = grant_choice && !be_purge;
 
   // lane: one frame of either class at a time, lines in order, record last. Every line of a frame
   // holds the frame's tag in both halves, so every word on the wire names its frame. A
@@ -250,7 +265,8 @@ module fv_stage_flush #(
     end else begin
       case (lane_state)
         LANE_IDLE: begin
-          if (new_frame) begin
+          // a background job that had not asked for lines before the purge is discarded instead
+          if (new_frame && !(be_choice && be_purge)) begin
             lane_be <= be_choice;
             frame_epoch <= epoch_now;
             len <= len_choice;
@@ -283,21 +299,29 @@ module fv_stage_flush #(
     end
   end
 
-  // lane discards, of stream 0, which no built frame carries
+  // lane discards, of stream 0, which no built frame carries, background ones only while purging
+  logic lane_flush_be;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_flush_valid <= 1'b0;
+      lane_flush_be <= 1'b0;
     end else if (lane_flush_valid) begin
       lane_flush_valid <= !lane_flush_ready;
     end else begin
       lane_flush_valid <= discard_choice;
+      lane_flush_be <= discard_be_choice && be_purge && purge_next;
     end
   end
 
   always_comb begin
     lane_flush = '0;
     lane_flush.len = LEN_W'(LEN_MIN);
+    lane_flush.be = lane_flush_be;
   end
+
+  assign lane_be_idle = !((lane_state != LANE_IDLE) && lane_be) &&
+      !(lane_flush_valid && lane_flush_be);
 
   // mac: a frame starts once the previous one has streamed its words
   logic [WORDS_W-1:0] words_left;
@@ -407,15 +431,11 @@ module fv_stage_flush #(
 
   assign lane_taken = lane_flush_valid && lane_flush_ready;
 
-  logic               drop_asked;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flushes <= '0;
       events <= '0;
-      drop_asked <= 1'b0;
     end else begin
-      drop_asked <= be_drop;
       flushes <= flushes + COUNT_W'(u_stage.head_flush) + COUNT_W'(lane_taken)
                + COUNT_W'(be_dropped);
       events <= events + COUNT_W'(flush_evt_valid && flush_evt_ready);
@@ -433,11 +453,12 @@ module fv_stage_flush #(
         || (watch == WATCH_FLUSHED && flush_evt.len == watch_len && !flush_evt.replay
             && flush_evt.seq_state == watch_row));
       one_event_per_flush : assert (flushes == events + COUNT_W'(u_stage.u_events.count));
-      drop_only_when_asked : assert (!be_dropped || drop_asked);
-      drop_not_with_start : assert (!(be_dropped && be_start));
+      drop_only_when_purging : assert (!be_dropped || be_purge);
+      no_start_while_purging : assert (!(be_start && be_purge));
       drop_waits_for_flushes : assert (!(be_dropped && (u_stage.head_flush || lane_taken)));
-      background_never_rewound : assert (!(u_stage.rewind_push && u_stage.event_out.be)
-                                         && !(rewind_valid && rewind.be));
+      dropped_event_rewound : assert (!watch_event_out || u_stage.rewind_push);
+      quiet_means_empty : assert (!be_quiet || (u_stage.u_be.empty && u_stage.u_events.count == '0
+                                                && u_stage.u_rewind.empty && watch != WATCH_HELD));
     end
   end
 
@@ -447,8 +468,9 @@ module fv_stage_flush #(
       watched_dropped : cover (watch == WATCH_FLUSHED);
       watched_event_sent : cover (watch_event_out);
       start_after_drop : cover (be_start && be_flush_seen);
-      drop_waits_for_tt : cover (be_drop && be_head_valid && u_stage.be_primed && u_stage.head_flush);
-      drop_waits_for_lane : cover (be_drop && be_head_valid && u_stage.be_primed && lane_taken);
+      drop_waits_for_tt : cover (be_purge && be_head_valid && u_stage.be_primed && u_stage.head_flush);
+      drop_waits_for_lane : cover (be_purge && be_head_valid && u_stage.be_primed && lane_taken);
+      purge_ended : cover (be_purge && lane_be_idle && be_quiet && be_flush_seen);
     end
   end
 
@@ -472,11 +494,18 @@ module fv_stage_flush #(
 
   drop_rules_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-    be_dropped |-> drop_asked && !be_start && !u_stage.head_flush && !lane_taken);
+    be_dropped |-> be_purge && !be_start && !u_stage.head_flush && !lane_taken);
 
-  background_never_rewound_sva :
+  no_start_while_purging_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) !(be_start && be_purge));
+
+  dropped_event_rewound_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_event_out |-> u_stage.rewind_push);
+
+  quiet_means_empty_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(u_stage.rewind_push && u_stage.event_out.be) && !(rewind_valid && rewind.be));
+    be_quiet |-> u_stage.u_be.empty && u_stage.u_events.count == '0 && u_stage.u_rewind.empty
+                 && watch != WATCH_HELD);
 `endif
 
 endmodule

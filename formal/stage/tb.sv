@@ -73,9 +73,10 @@ module tb;
     .sched_choice(drop_sched),
     .start_ok_choice(drop_start_ok),
     .grant_choice(drop_grant),
-    .drop_choice(drop_choice),
+    .purge_choice(drop_choice),
     .step_choice(drop_step),
     .discard_choice(drop_discard),
+    .discard_be_choice(drop_be),
     .old_tt_choice(drop_old_tt),
     .stat_ready(drop_stat_ready),
     .rewind_ready_choice(drop_rewind_ready),
@@ -147,7 +148,7 @@ module tb;
     if (rst_n && u_drop.be_start && u_drop.be_flush_seen) begin
       starts_after_drop <= starts_after_drop + 1;
     end
-    if (rst_n && u_drop.be_drop && u_drop.be_head_valid && u_drop.u_stage.be_primed) begin
+    if (rst_n && u_drop.be_purge && u_drop.be_head_valid && u_drop.u_stage.be_primed) begin
       waits_for_tt <= waits_for_tt + int'(u_drop.u_stage.head_flush);
       waits_for_lane <= waits_for_lane + int'(u_drop.lane_taken);
     end
