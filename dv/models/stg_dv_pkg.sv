@@ -217,10 +217,9 @@ package stg_dv_pkg;
     int              version;
     bit              old_copy;
 
-    // frames of the stream built just before this one and flushed at the head of their background
-    // buffer, and for a time-triggered frame the first calendar entry walked to reach it, dropped
-    // or not
-    stg_frame        flushed_ahead[$];
+    // ports of the builds of the stream that background flushes took just before this one, and for
+    // a time-triggered frame the first calendar entry walked to reach it, dropped or not
+    int              lost_ports[$];
     fixed_t          entry_sched;
 
     // captured frames: the word they started in, and whether their fcs came inverted

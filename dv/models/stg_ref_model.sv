@@ -27,8 +27,18 @@ package stg_ref_pkg;
     bit       before_step;
   } be_choice_t;
 
-  // frames built at most while background frames flushed ahead of a received one are searched for
+  // frames built at most while the builds a background flush took from a stream are searched for
   localparam int FLUSH_BUILDS = 2_000;
+
+  // builds of a stream that background flushes took before one of its frames, as searched
+  class stg_lost_path;
+    stg_stream_state state;
+    stg_stream_state rewound;
+    int              choice;
+    int              bytes;
+    bit              renumbered;
+    int              ports[$];
+  endclass
 
   class stg_ref_model;
     int              ports;
@@ -44,6 +54,10 @@ package stg_ref_pkg;
     // background frames that can wait built on one port: a staging buffer full of runts, and two
     // jobs of every slot
     int              staged_frames_max;
+
+    // bytes of a stream that background flushes can take before one of its frames: a staging
+    // buffer and the pool, each job of the longest length
+    int              lost_bytes_max;
 
     // administrative copies, as written
     stg_desc         desc_admin[int];
@@ -75,10 +89,6 @@ package stg_ref_pkg;
     be_copy_t        held_copies[int][$];
     int              held_count;
 
-    // numbers set aside for those frames, and the streams whose older copies skip numbers
-    bit              held_numbers[int][logic [31:0]];
-    bit              held_skips[int];
-
     // what an attempt to explain a frame can change, kept so that a failed attempt is taken back
     stg_stream_state kept_state;
     stg_frame        kept_prebuilt[string];
@@ -86,8 +96,6 @@ package stg_ref_pkg;
     stg_stream_state kept_held_state;
     logic [31:0]     kept_held_end;
     be_copy_t        kept_held_copies[$];
-    bit              kept_held_numbers[logic [31:0]];
-    bit              kept_held_skips;
     int              kept_held_count;
 
     stg_stream_state state[int];
@@ -103,6 +111,7 @@ package stg_ref_pkg;
       entries = cfg.entries;
       be_before_step_bytes = longint'(cfg.stage_bytes) + longint'(BE_POOL_JOBS + 2) * longint'(LEN_OVERSIZE);
       staged_frames_max = int'(cfg.stage_bytes) / (LEN_RUNT - 4) + 2 * int'(cfg.be_slots);
+      lost_bytes_max = int'(cfg.stage_bytes) + BE_POOL_JOBS * LEN_OVERSIZE;
       for (int p = 0; p < MAX_PORTS; p++) begin
         cal_admin[p] = new();
         engine[p] = new();
@@ -128,8 +137,6 @@ package stg_ref_pkg;
       held_end.delete();
       held_copies.delete();
       held_count = 0;
-      held_numbers.delete();
-      held_skips.delete();
       gaps.delete();
       be_bytes_since_step.delete();
       for (int p = 0; p < MAX_PORTS; p++) begin
@@ -589,8 +596,6 @@ package stg_ref_pkg;
       held_end[stream] = st.seq + 32'(count);
       held_copies[stream] = copies;
       held_count++;
-      for (int k = 0; k < count; k++) held_numbers[stream][st.seq + 32'(k)] = 1;
-      foreach (copies[i]) if (copies[i].desc.inj_kind() == INJ_SKIP_SEQ) held_skips[stream] = 1;
       st.seq += 32'(count);
       return count;
     endfunction
@@ -604,9 +609,6 @@ package stg_ref_pkg;
         kept_held_end = held_end[stream];
         kept_held_copies = held_copies[stream];
       end
-      kept_held_numbers.delete();
-      if (held_numbers.exists(stream)) kept_held_numbers = held_numbers[stream];
-      kept_held_skips = held_skips.exists(stream);
       kept_held_count = held_count;
     endfunction
 
@@ -614,48 +616,15 @@ package stg_ref_pkg;
       if (kept_state == null) state.delete(stream);
       else state[stream] = kept_state.copy();
       prebuilt = kept_prebuilt;
-      release_held(stream);
+      held_state.delete(stream);
+      held_end.delete(stream);
+      held_copies.delete(stream);
       if (kept_held) begin
         held_state[stream] = kept_held_state.copy();
         held_end[stream] = kept_held_end;
         held_copies[stream] = kept_held_copies;
       end
-      if (kept_held_numbers.size() != 0) held_numbers[stream] = kept_held_numbers;
-      held_skips.delete(stream);
-      if (kept_held_skips) held_skips[stream] = 1;
       held_count = kept_held_count;
-    endfunction
-
-    // Numbers set aside for an older copy. The inner array is read and changed through a copy,
-    // because the C++ of the coverage build calls its methods on a const element of the outer one.
-    function bit held_has(int stream, logic [31:0] number);
-      bit numbers[logic [31:0]];
-      if (!held_numbers.exists(stream)) return 0;
-      numbers = held_numbers[stream];
-      return numbers.exists(number);
-    endfunction
-
-    function void held_drop(int stream, logic [31:0] number);
-      bit numbers[logic [31:0]];
-      if (!held_numbers.exists(stream)) return;
-      numbers = held_numbers[stream];
-      numbers.delete(number);
-      held_numbers[stream] = numbers;
-    endfunction
-
-    function int held_numbers_left(int stream);
-      bit numbers[logic [31:0]];
-      if (!held_numbers.exists(stream)) return 0;
-      numbers = held_numbers[stream];
-      return numbers.size();
-    endfunction
-
-    // an older copy whose frames were all flushed: no number of it is left to come
-    function void release_held(int stream);
-      held_state.delete(stream);
-      held_end.delete(stream);
-      held_copies.delete(stream);
-      held_numbers.delete(stream);
     endfunction
 
     // take back a time-triggered frame just built, and build it again later from the state then
@@ -826,70 +795,132 @@ package stg_ref_pkg;
       foreach (later[i]) choices.push_back(later[i]);
     endfunction
 
-    // Options for a background frame that carries a number ahead of the stream's state, because
-    // frames built before it were flushed at the head of the buffer. The flushed frames advance the
-    // build state as sent ones do, and each comes from the same copy as the frame before it or a
-    // later one. Later copies are tried first, as be_options lists them.
-    function void be_flush_options(int stream, fixed_t latest, logic [31:0] carried, int limit,
-                                   ref stg_frame options[$]);
+    // A background frame that follows builds of its stream taken by background flushes. Each taken
+    // build advanced the length, modifier, random and PRBS state as a sent frame does, and came from
+    // the copy of the build before it or a later one. The rewind gave back the numbers and injection
+    // counters, so the frame starts from those of the oldest taken build. Fewer taken builds are
+    // tried first, up to the frames that a staging buffer and the pool hold. Returns the frame that
+    // matches the bytes received, or null.
+    function stg_frame be_after_flush(int stream, fixed_t latest, const ref byte unsigned plain[$], input int size);
       be_choice_t choices[$];
+      stg_lost_path frontier[$];
       stg_stream_state saved;
-      stg_frame none[$];
       int budget;
-      options.delete();
       be_choices(stream, latest, choices);
       saved = stream_state(stream).copy();
       budget = FLUSH_BUILDS;
       for (int numbering = 0; numbering < (before_rewind.exists(stream) ? 2 : 1); numbering++) begin
-        stg_stream_state start;
-        start = saved.copy();
+        stg_lost_path start;
+        start = new();
+        start.state = saved.copy();
         if (numbering == 1) begin
-          start.seq = before_rewind[stream].seq;
-          start.inj_phase = before_rewind[stream].inj_phase;
-          start.inj_done = before_rewind[stream].inj_done;
+          start.state.seq = before_rewind[stream].seq;
+          start.state.inj_phase = before_rewind[stream].inj_phase;
+          start.state.inj_done = before_rewind[stream].inj_done;
         end
-        flush_chains(stream, choices, 0, start, none, carried, limit, numbering == 1, 0, budget, options);
+        start.rewound = start.state.copy();
+        start.choice = 0;
+        start.bytes = 0;
+        start.renumbered = (numbering == 1);
+        frontier.push_back(start);
       end
 
-      // frames of an older copy built ahead of a newer one, from the state they run on
-      if (held_state.exists(stream)) begin
-        be_choice_t older[$];
-        for (int i = 0; i < held_copies[stream].size(); i++) begin
-          older.push_back('{copy: held_copies[stream][i], chosen: '0, before_step: 0});
+      for (int taken = 1; taken <= staged_frames_max && frontier.size() != 0 && budget > 0; taken++) begin
+        stg_lost_path next[$];
+
+        // one more build taken on every path
+        foreach (frontier[n]) begin
+          for (int i = choices.size() - 1; i >= frontier[n].choice && budget > 0; i--) begin
+            stg_lost_path path;
+            stg_frame lost;
+            be_copy_t c;
+            c = choices[i].copy;
+            state[stream] = frontier[n].state.copy();
+            lost = build(c.desc.port(), stream, c.desc, c.version, choices[i].chosen, 1, c.tmpl);
+            budget--;
+            if (frontier[n].bytes + lost.len > lost_bytes_max) continue;
+            path = new();
+            path.state = state[stream].copy();
+            path.rewound = frontier[n].rewound;
+            path.choice = i;
+            path.bytes = frontier[n].bytes + lost.len;
+            path.renumbered = frontier[n].renumbered;
+            path.ports = frontier[n].ports;
+            path.ports.push_back(lost.port);
+            next.push_back(path);
+          end
         end
-        flush_chains(stream, older, 0, held_state[stream].copy(), none, carried, limit, 0, 1, budget, options);
+
+        // the received frame after each path
+        foreach (next[n]) begin
+          for (int i = choices.size() - 1; i >= next[n].choice && budget > 0; i--) begin
+            stg_frame f;
+            be_copy_t c;
+            c = choices[i].copy;
+            state[stream] = next[n].state.copy();
+            state[stream].seq = next[n].rewound.seq;
+            state[stream].inj_phase = next[n].rewound.inj_phase;
+            state[stream].inj_done = next[n].rewound.inj_done;
+            f = build(c.desc.port(), stream, c.desc, c.version, choices[i].chosen, 1, c.tmpl);
+            budget--;
+            if (f.len != size || !same_bytes(f.data, plain)) continue;
+            f.chosen = choices[i].chosen;
+            f.copy_key = c.key;
+            f.before_step = choices[i].before_step;
+            f.after = state[stream];
+            f.numbered_before_rewind = next[n].renumbered;
+            f.lost_ports = next[n].ports;
+            state[stream] = saved;
+            return f;
+          end
+        end
+        frontier = next;
       end
       state[stream] = saved;
+      return null;
     endfunction
 
-    function void flush_chains(int stream, const ref be_choice_t choices[$], input int first,
-                               input stg_stream_state from, input stg_frame flushed[$], input logic [31:0] carried,
-                               input int limit, input bit renumbered, input bit old, ref int budget,
-                               ref stg_frame options[$]);
-      for (int i = choices.size() - 1; i >= first && budget > 0; i--) begin
-        stg_frame f;
-        be_copy_t c;
-        c = choices[i].copy;
-        state[stream] = from.copy();
-        f = build(c.desc.port(), stream, c.desc, c.version, choices[i].chosen, 1, c.tmpl);
-        budget--;
-        f.chosen = choices[i].chosen;
-        f.copy_key = c.key;
-        f.before_step = choices[i].before_step;
-        f.after = state[stream];
-        f.numbered_before_rewind = renumbered;
-        f.old_copy = old;
-        if (flushed.size() != 0 && f.seq == carried) begin
-          f.flushed_ahead = flushed;
-          options.push_back(f);
-        end
-        if (flushed.size() < limit && !seq_above(f.after.seq, carried)) begin
-          stg_frame more[$];
-          more = flushed;
-          more.push_back(f);
-          flush_chains(stream, choices, i, f.after.copy(), more, carried, limit, renumbered, old, budget, options);
-        end
+    // Whether a background copy builds every frame alike, so that its frames show no build that a
+    // flush took: one length, no PRBS payload and every modifier at one value.
+    function bit copy_fixed(int stream, string key);
+      int version;
+      int tmpl;
+      int index;
+      stg_desc d;
+      stg_tmpl t;
+      if ($sscanf(key, "%d/%d/%d", version, tmpl, index) != 3 || !desc_hist.exists(stream)) return 0;
+      d = null;
+      for (int i = 0; i < desc_hist[stream].size(); i++) if (desc_hist[stream][i].version == version) d = desc_hist[stream][i].desc;
+      if (d == null || !tmpl_hist.exists(tmpl) || index < 0 || index >= tmpl_hist[tmpl].size()) return 0;
+      t = tmpl_hist[tmpl][index].tmpl;
+      if (d.len_mode() != LEN_FIXED && d.len_max() > d.len_min()) return 0;
+      if (prbs_order(d.pay_mode()) != 0) return 0;
+      for (int k = 0; k < MODS; k++) begin
+        logic [31:0] pos;
+        logic [31:0] op_word;
+        logic [31:0] step;
+        logic [31:0] min;
+        logic [31:0] max;
+        pos = t.layout[(L_MOD_POS >> 2) + k];
+        if (!pos[L_MOD_POS_EN]) continue;
+        op_word = t.moddef[4*k];
+        step = t.moddef[4*k+1];
+        min = t.moddef[4*k+2];
+        max = t.moddef[4*k+3];
+        case (stg_mod_op_e'(op_word[2:0]))
+          MOD_INC, MOD_DEC: if (step != 0 && min < max) return 0;
+          MOD_RAND: if (min < max) return 0;
+          MOD_LIST: if (op_word[F_OP_LIST_LSB+:4] != 0) return 0;
+          default: ;
+        endcase
       end
+      return 1;
+    endfunction
+
+    static function bit same_bytes(const ref byte unsigned a[$], const ref byte unsigned b[$]);
+      if (a.size() != b.size()) return 0;
+      foreach (a[i]) if (a[i] != b[i]) return 0;
+      return 1;
     endfunction
 
     // A background frame built before a step's event word and sent after the rewind of its stream

@@ -134,15 +134,16 @@ package stg_sb_pkg;
     logic [31:0]  launch_mark[int];
     bit           wire_gap[int][logic [31:0]];
 
-    // Background frames flushed at the head of their buffer, as the numbers of the frames sent show
-    // them. Frames built ahead of a received one are counted per port and stream. Numbers set aside
-    // for frames of an older copy that never came are counted per stream alone, as at least half
-    // of them when that copy skips numbers.
+    // Builds of background streams taken by background flushes, as the build state of the frames
+    // sent shows them, per port and stream. Frames that are built alike whatever was taken before
+    // them add what could have been taken to a per-stream allowance instead.
     int           be_flushed[MAX_PORTS];
     longint       be_flushed_stream[int];
-    longint       be_flushed_bad[int];
-    longint       be_held_lost[int];
+    longint       be_flush_unseen[int];
     longint       be_last_start[int];
+
+    // last word a slot of each port was given another stream
+    longint       slot_renamed_word[MAX_PORTS];
 
     // frames flushed by time steps, per port, as the step checks counted them
     longint       step_flushed[MAX_PORTS];
@@ -177,15 +178,18 @@ package stg_sb_pkg;
       for (int p = 0; p < MAX_PORTS; p++) begin
         restart_port(p);
         held[p] = null;
-        for (int k = 0; k < 8; k++) slot[p][k].en = 0;
+        for (int k = 0; k < 8; k++) begin
+          slot[p][k].en = 0;
+          slot[p][k].enable_word = 0;
+        end
         be_flushed[p] = 0;
+        slot_renamed_word[p] = -1;
         step_flushed[p] = 0;
         windows[p].delete();
         window_blind[p] = 0;
       end
       be_flushed_stream.delete();
-      be_flushed_bad.delete();
-      be_held_lost.delete();
+      be_flush_unseen.delete();
       be_last_start.delete();
       wire_seq.delete();
       wire_unread.delete();
@@ -198,6 +202,7 @@ package stg_sb_pkg;
     endfunction
 
     function void set_slot(int port, int k, slot_cfg_t cfg);
+      if (slot[port][k].en && slot[port][k].stream != cfg.stream) slot_renamed_word[port] = cfg.enable_word;
       slot[port][k] = cfg;
       slot[port][k].bytes = 0;
       slot[port][k].gap_word = cfg.enable_word;
@@ -418,9 +423,10 @@ package stg_sb_pkg;
             end
           end
         end
-        if (exp == null && options.size() != 0) begin
-          exp = flushed_before(port, stream, arrival, plain, raw.size(), 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)),
-                               start_word);
+        if (exp != null) begin
+          unseen_flush(port, stream, exp, start_word);
+        end else if (options.size() != 0) begin
+          exp = after_flush(port, stream, arrival, plain, raw.size(), start_word);
         end
         if (exp == null && options.size() != 0) exp = options[0];
         if (exp != null) model.accept_be(exp);
@@ -563,19 +569,7 @@ package stg_sb_pkg;
           c.fcs_inverted = (fcs_seen == ~fcs_calc);
           captured.push_back(c);
         end
-        foreach (exp.flushed_ahead[i]) begin
-          flushed_number(exp.stream, exp.flushed_ahead[i].seq);
-          if (exp.flushed_ahead[i].seq != exp.flushed_ahead[i].seq_before) begin
-            flushed_number(exp.stream, exp.flushed_ahead[i].seq_before);
-          end
-        end
         check_sequence(port, exp, has_sig, has_sig ? 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) : 32'h0);
-        if (has_sig && model.held_numbers.exists(exp.stream)) begin
-          logic [31:0] number;
-          number = 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4));
-          model.held_drop(exp.stream, number);
-          if (exp.seq != exp.seq_before) model.held_drop(exp.stream, number - 1);
-        end
         begin
           logic [31:0] number;
           number = has_sig ? 32'(get_be(body, sig_off + SIG_SEQ_OFF, 4)) : exp.seq;
@@ -721,42 +715,18 @@ package stg_sb_pkg;
         foreach (missing[k]) if (wire_seq[stream] - k > ahead_max) lost.push_back(k);
       end
       foreach (lost[i]) begin
-        if (!held_flushed(stream, lost[i])) begin
-          fail(port, $sformatf("stream %0d never sent sequence %0d, now at %0d", stream, lost[i], wire_seq[stream]));
-        end
+        fail(port, $sformatf("stream %0d never sent sequence %0d, now at %0d", stream, lost[i], wire_seq[stream]));
         wire_missing[stream].delete(lost[i]);
       end
     endfunction
 
-    // numbers of moved streams never sent, except those of older background frames, which were flushed
+    // numbers of moved streams never sent
     function void check_sequence_end();
       foreach (wire_missing[stream]) begin
         bit missing[logic [31:0]];
         missing = wire_missing[stream];
-        foreach (missing[k]) begin
-          if (held_flushed(stream, k)) wire_missing[stream].delete(k);
-          else fail(wire_port[stream], $sformatf("stream %0d never sent sequence %0d", stream, k));
-        end
+        foreach (missing[k]) fail(wire_port[stream], $sformatf("stream %0d never sent sequence %0d", stream, k));
       end
-    endfunction
-
-    // a number that a flushed frame took: never sent, and no longer awaited when it was set aside
-    function void flushed_number(int stream, logic [31:0] number);
-      if (wire_missing.exists(stream) && wire_missing[stream].exists(number)) wire_missing[stream].delete(number);
-      else wire_gap[stream][number] = 1;
-      if (model.held_numbers.exists(stream)) model.held_drop(stream, number);
-    endfunction
-
-    // A number set aside for a background frame of an older copy that was never sent belongs to a
-    // frame flushed at the head of its buffer. The older copy is let go once none of its numbers is
-    // left to come.
-    function bit held_flushed(int stream, logic [31:0] number);
-      if (!model.held_has(stream, number)) return 0;
-      model.held_drop(stream, number);
-      be_held_lost[stream] = (be_held_lost.exists(stream) ? be_held_lost[stream] : 0) + 1;
-      if (trace) $display("trace: stream %0d sequence %0d of an older background copy taken as flushed", stream, number);
-      if (model.held_numbers_left(stream) == 0) model.release_held(stream);
-      return 1;
     endfunction
 
     // A signature cut by the end of the frame carries only its sent bytes of the egress patch, and its
@@ -884,39 +854,70 @@ package stg_sb_pkg;
       return !(idle_from >= 0 && reach >= idle_from + WINDOW_MARGIN_WORDS);
     endfunction
 
-    // A background frame whose number runs ahead of the model can follow frames of its stream that
-    // were flushed at the head of the buffer. Such a frame reached the head after the stream's
-    // previous frame started and left it before this one started, and it is flushed only while its
-    // guard band duration plus 8 ns exceeds the window maximum.
-    function stg_frame flushed_before(int port, int stream, fixed_t arrival, const ref byte unsigned plain[$],
-                                      input int size, input logic [31:0] carried, input longint start_word);
-      stg_frame options[$];
-      stg_frame exp;
-      longint first;
-      model.be_flush_options(stream, arrival, carried, ahead_max, options);
-      exp = match_option(options, plain, size);
-      if (exp == null) return null;
-      first = be_last_start.exists(stream) ? be_last_start[stream] : 0;
-      foreach (exp.flushed_ahead[i]) begin
-        stg_frame f;
-        int threshold;
-        f = exp.flushed_ahead[i];
-        be_flushed[port]++;
-        be_flushed_stream[stream] = (be_flushed_stream.exists(stream) ? be_flushed_stream[stream] : 0) + 1;
-        if (f.bad_fcs) be_flushed_bad[stream] = (be_flushed_bad.exists(stream) ? be_flushed_bad[stream] : 0) + 1;
-        threshold = guard_ns(f.len) + FLUSH_MARGIN_NS + WINDOW_TOLERANCE_NS;
-        if (trace) begin
-          $display("trace: port %0d stream %0d sequence %0d of %0d bytes flushed between words %0d and %0d", port,
-                   stream, f.seq, f.len, first, start_word);
-        end
-        if (window_blind[port]) continue;
-        if (!window_below(port, threshold, first - WINDOW_MARGIN_WORDS, start_word, -1)) begin
-          fail(port, $sformatf({"stream %0d sequence %0d of %0d bytes was flushed between words %0d and %0d, where ",
-                                "the window maximum never fell below %0d ns, its guard band duration plus 8 ns"},
-                               stream, f.seq, f.len, first, start_word, threshold - WINDOW_TOLERANCE_NS));
+    // longest background frame that a copy of any stream can have built for a port
+    function int port_len_max(int port);
+      port_len_max = LEN_RUNT;
+      foreach (model.desc_hist[stream]) begin
+        for (int i = 0; i < model.desc_hist[stream].size(); i++) begin
+          stg_desc d;
+          d = model.desc_hist[stream][i].desc;
+          if (!d.be() || d.port() != port) continue;
+          if (d.len_min() > port_len_max) port_len_max = d.len_min();
+          if (d.len_max() > port_len_max) port_len_max = d.len_max();
+          if (d.inj_kind() == INJ_OVERSIZE) port_len_max = LEN_OVERSIZE;
         end
       end
+    endfunction
+
+    // Whether a background flush of a port can have started from word first to word last. One
+    // starts from the head only while the window maximum is below the guard band duration of the
+    // head frame plus 2 ns, which the longest frame of the port bounds, or when a slot of the port
+    // is disabled or given another stream.
+    function bit flush_possible(int port, longint first, longint last, longint idle_from);
+      if (window_blind[port] || slot_renamed_word[port] >= first - WINDOW_MARGIN_WORDS) return 1;
+      for (int k = 0; k < 8; k++) if (slot[port][k].enable_word != 0 && !slot[port][k].en) return 1;
+      return window_below(port, guard_ns(port_len_max(port)) + FLUSH_MARGIN_NS + WINDOW_TOLERANCE_NS,
+                          first - WINDOW_MARGIN_WORDS, last, idle_from);
+    endfunction
+
+    // A background frame that the model's state does not explain can follow builds of its stream
+    // taken by background flushes since its previous frame, which it shows by its build state and
+    // by carrying the next number all the same.
+    function stg_frame after_flush(int port, int stream, fixed_t arrival, const ref byte unsigned plain[$],
+                                   input int size, input longint start_word);
+      stg_frame exp;
+      longint first;
+      exp = model.be_after_flush(stream, arrival, plain, size);
+      if (exp == null) return null;
+      first = be_last_start.exists(stream) ? be_last_start[stream] : 0;
+      foreach (exp.lost_ports[i]) be_flushed[exp.lost_ports[i]]++;
+      be_flushed_stream[stream] = (be_flushed_stream.exists(stream) ? be_flushed_stream[stream] : 0) +
+                                  exp.lost_ports.size();
+      if (trace) begin
+        $display("trace: port %0d stream %0d sequence %0d follows %0d builds flushed between words %0d and %0d", port,
+                 stream, exp.seq, exp.lost_ports.size(), first, start_word);
+      end
+      foreach (exp.lost_ports[i]) begin
+        if (flush_possible(exp.lost_ports[i], first, start_word, -1)) continue;
+        fail(port, $sformatf({"stream %0d sequence %0d follows %0d builds flushed between words %0d and %0d, where no ",
+                              "background flush of port %0d could start"}, stream, exp.seq, exp.lost_ports.size(),
+                             first, start_word, exp.lost_ports[i]));
+        break;
+      end
       return exp;
+    endfunction
+
+    // A frame of a copy that builds every frame alike shows no build taken before it. Where a
+    // flush could have started since the stream's previous frame, the frames that a staging
+    // buffer and the pool hold go to the stream's allowance.
+    function void unseen_flush(int port, int stream, stg_frame exp, longint start_word);
+      longint first;
+      if (exp.old_copy || !model.copy_fixed(stream, exp.copy_key)) return;
+      first = be_last_start.exists(stream) ? be_last_start[stream] : 0;
+      if (!flush_possible(port, first, start_word, -1)) return;
+      be_flush_unseen[stream] = (be_flush_unseen.exists(stream) ? be_flush_unseen[stream] : 0) +
+                                ((model.lost_bytes_max / exp.len < model.staged_frames_max) ?
+                                 model.lost_bytes_max / exp.len : model.staged_frames_max);
     endfunction
 
     // ports that background copies of a stream have named
@@ -928,32 +929,26 @@ package stg_sb_pkg;
       end
     endfunction
 
-    // Frames of a background stream flushed after its last frame sent, which no number shows. There
-    // are none when each of its ports kept the window maximum above its longest frame's need from
-    // that start to now. Otherwise they are at most the port's pool and the shortest frames that
-    // admission lets wait, 4,000 ns of them.
+    // Builds of a background stream flushed after its last frame sent, which no frame shows. There
+    // are none when no flush of its ports can have started from that start to now. Otherwise one
+    // flush takes at most the port's pool and the shortest frames that admission lets wait,
+    // 4,000 ns of them.
     function longint be_tail_max(int stream, longint now_word);
       bit ports[int];
       int len_min;
-      int len_max;
       longint first;
       bit possible;
       be_ports(stream, ports);
       if (ports.size() == 0) return 0;
       len_min = LEN_MAX;
-      len_max = 0;
       for (int i = 0; i < model.desc_hist[stream].size(); i++) begin
         stg_desc d;
         d = model.desc_hist[stream][i].desc;
         if (!d.be()) continue;
         if (d.len_min() < len_min) len_min = d.len_min();
-        if (d.len_max() > len_max) len_max = d.len_max();
-        if (d.len_min() > len_max) len_max = d.len_min();
         if (d.inj_kind() == INJ_RUNT) len_min = LEN_RUNT;
-        if (d.inj_kind() == INJ_OVERSIZE) len_max = LEN_OVERSIZE;
       end
       if (len_min < LEN_RUNT) len_min = LEN_RUNT;
-      if (len_max < len_min) len_max = len_min;
       first = be_last_start.exists(stream) ? be_last_start[stream] : 0;
       possible = 0;
       foreach (ports[p]) begin
@@ -968,23 +963,16 @@ package stg_sb_pkg;
             idle_from = prev_start[p] + (8 + prev_len[p] + min_gap(prev_len[p], deficit[p], prev_be[p])) / 8;
           end
         end
-        if (window_blind[p] || window_below(p, guard_ns(len_max) + FLUSH_MARGIN_NS + WINDOW_TOLERANCE_NS,
-                                            first - WINDOW_MARGIN_WORDS, now_word, idle_from)) possible = 1;
+        if (flush_possible(p, first, now_word, idle_from)) possible = 1;
       end
       if (!possible) return 0;
       return BE_POOL_JOBS + (4_000 - 14) / guard_ns(len_min);
     endfunction
 
-    // flushed background frames of a stream since the core reset, at least and at most
+    // background builds of a stream flushed since the core reset, at least and at most
     function void be_flush_range(int stream, longint now_word, output longint low, output longint high);
-      longint exact;
-      longint lost;
-      longint waiting;
-      exact = be_flushed_stream.exists(stream) ? be_flushed_stream[stream] : 0;
-      lost = be_held_lost.exists(stream) ? be_held_lost[stream] : 0;
-      waiting = model.held_numbers_left(stream);
-      low = exact + (model.held_skips.exists(stream) ? (lost + 1) / 2 : lost);
-      high = exact + lost + waiting + be_tail_max(stream, now_word);
+      low = be_flushed_stream.exists(stream) ? be_flushed_stream[stream] : 0;
+      high = low + (be_flush_unseen.exists(stream) ? be_flush_unseen[stream] : 0) + be_tail_max(stream, now_word);
     endfunction
 
     // the same for the background frames of a port

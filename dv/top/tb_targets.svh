@@ -366,15 +366,8 @@
                                                                          sb.seen_skip[0]));
     expect_true(sb.seen_runt[1] == frames[5], $sformatf("port 1: %0d runts of %0d frames", sb.seen_runt[1],
                                                         frames[5]));
-    // background frames flushed at the head of their buffer took their turn in the injection
-    begin
-      longint flushed;
-      longint flushed_bad;
-      flushed = sb.be_flushed_stream.exists(6) ? sb.be_flushed_stream[6] : 0;
-      flushed_bad = sb.be_flushed_bad.exists(6) ? sb.be_flushed_bad[6] : 0;
-      expect_true(sb.seen_bad_fcs[1] == (frames[6] + flushed) / 2 - flushed_bad,
-                  $sformatf("port 1: %0d background bad fcs of %0d frames sent and %0d flushed, %0d of them bad",
-                            sb.seen_bad_fcs[1], frames[6], flushed, flushed_bad));
-    end
+    // a background flush rewinds the injection counters, so only the frames sent take turns
+    expect_true(sb.seen_bad_fcs[1] == frames[6] / 2,
+                $sformatf("port 1: %0d background bad fcs of %0d frames sent", sb.seen_bad_fcs[1], frames[6]));
     expect_true(frames[0] >= 10 && frames[2] >= 10 && frames[6] >= 10, "too few frames to judge the injection");
   endtask
