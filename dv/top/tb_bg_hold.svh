@@ -177,11 +177,12 @@
                 $sformatf("bg_calendar_after_jumbo: %0d jumbo frames started after S", jumbo_after));
 
     // Only the frame due at s can leave the pool and not start. Another jumbo job is admitted
-    // neither while that frame waits (two guard bands exceed 4,000 ns) nor after it is flushed
-    // (no window of this calendar holds a jumbo frame).
-    expect_true(port_flushed == 1 && stream_flushed == 1,
-                $sformatf("bg_calendar_after_jumbo: S_FLUSHED %0d and SS_FLUSHED %0d, 1 expected", port_flushed,
-                          stream_flushed));
+    // neither while that frame waits (two guard bands exceed 4,000 ns) nor after the flush (no
+    // window of this calendar holds a jumbo frame). The flush takes that frame and at most the
+    // slot's two pooled jobs, and the port also counts the slot 3 frames and jobs it takes.
+    expect_true(stream_flushed >= 1 && stream_flushed <= 3 && port_flushed >= stream_flushed,
+                $sformatf("bg_calendar_after_jumbo: S_FLUSHED %0d and SS_FLUSHED %0d, 1 to 3 of the stream expected",
+                          port_flushed, stream_flushed));
     expect_true(sb.tt_frames[0] >= tt_wanted,
                 $sformatf("bg_calendar_after_jumbo: %0d time-triggered frames, %0d wanted", sb.tt_frames[0], tt_wanted));
     expect_true(sb.late[0] == 0 && sb.exact[0] == sb.tt_frames[0],
@@ -206,10 +207,9 @@
   localparam longint AGAIN_OFF_NS = 3_000;
   localparam longint AGAIN_WINDOW_NS = 30_000;
 
-  // Once the slot is disabled, its two old jobs leave the pool one after the other, because two
-  // guard bands exceed 4,000 ns. Each is admitted within a few words, built in
-  // B = ceil(41 x (19 + 9,216 / 16) / 16) = 1,525 ns and flushed at the head. Another 500 ns for
-  // each covers the lane's time-triggered builds, the slot 2 frames staged ahead of it and the flush.
+  // The disable starts a background flush, which discards the slot's two old jobs without building
+  // them. The bound allows two builds of B = ceil(41 x (19 + 9,216 / 16) / 16) = 1,525 ns and
+  // another 500 ns each, far more than the flush takes.
   localparam longint AGAIN_BUILD_NS = (41 * (19 + LEN_MAX / 16) + 15) / 16;
   localparam longint AGAIN_FREE_NS = 2 * (AGAIN_BUILD_NS + 500);
 
@@ -370,10 +370,11 @@
                           ns_words(AGAIN_FREE_NS)));
     expect_true(resp == 2'b00, $sformatf("bg_reenable_other_stream: write to the retired template answered %0d", resp));
 
-    // both old jobs are flushed, and the slot makes no jumbo job once disabled
-    expect_true(port_flushed == 2 && stream_flushed == 2,
-                $sformatf("bg_reenable_other_stream: S_FLUSHED %0d and SS_FLUSHED %0d, 2 expected", port_flushed,
-                          stream_flushed));
+    // both old jobs are discarded, and the slot makes no jumbo job once disabled; the port also
+    // counts the slot 2 frames and jobs that the flush takes
+    expect_true(stream_flushed == 2 && port_flushed >= stream_flushed,
+                $sformatf("bg_reenable_other_stream: S_FLUSHED %0d and SS_FLUSHED %0d, 2 of the stream expected",
+                          port_flushed, stream_flushed));
     expect_true(sb.tt_frames[0] >= tt_wanted,
                 $sformatf("bg_reenable_other_stream: %0d time-triggered frames, %0d wanted", sb.tt_frames[0], tt_wanted));
     expect_true(sb.late[0] == 0 && sb.exact[0] == sb.tt_frames[0],
