@@ -334,24 +334,28 @@ module stg_strm
     end
   end
 
-  // stream rewinds taken in the last three cycles, whose rows are not yet written
+  // tt rewinds taken in the last three cycles, whose rows are not yet written
   logic [          2:0] rewind_taken;
   logic                 rewinds_open;
   logic [CFG.ports-1:0] rewind_replay;
+  logic [CFG.ports-1:0] rewind_be;
 
   for (genvar p = 0; p < CFG.ports; p++) begin : g_rewind_replay
     assign rewind_replay[p] = rewind[p].replay;
+    assign rewind_be[p] = rewind[p].be;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rewind_taken <= '0;
     end else begin
-      rewind_taken <= {rewind_taken[1:0], |(rewind_valid & rewind_ready & ~rewind_replay)};
+      rewind_taken <= {
+        rewind_taken[1:0], |(rewind_valid & rewind_ready & ~rewind_replay & ~rewind_be)
+      };
     end
   end
 
-  assign rewinds_open = (|rewind_valid) || (|rewind_taken);
+  assign rewinds_open = (|(rewind_valid & ~rewind_be)) || (|rewind_taken);
 
   always_comb begin
     inflight = 0;

@@ -97,11 +97,20 @@ module stg_strm_job
   logic [  STREAM_W-1:0] s0_stream;
   logic [ CFG.ports-1:0] replay_rewind;
   logic [ CFG.ports-1:0] stream_rewind;
+  logic [ CFG.ports-1:0] tt_rewind;
+  logic [ CFG.ports-1:0] be_rewind;
+  logic [ CFG.ports-1:0] step_rewind;
+  logic [ CFG.ports-1:0] rewind_eligible;
 
-  // a rewind of a replay frame has no stream state and is taken at once
+  // A rewind of a replay frame has no stream state and is taken at once. A background rewind
+  // needs no launch mark, so only time-triggered rewinds wait for the mark unit.
   for (genvar p = 0; p < CFG.ports; p++) begin : g_rewind_kind
     assign replay_rewind[p] = rewind_valid[p] && rewind[p].replay;
     assign stream_rewind[p] = rewind_valid[p] && !rewind[p].replay;
+    assign tt_rewind[p] = stream_rewind[p] && !rewind[p].be;
+    assign be_rewind[p] = stream_rewind[p] && rewind[p].be;
+    assign step_rewind[p] = rewind_valid[p] && !rewind[p].be;
+    assign rewind_eligible[p] = be_rewind[p] || (tt_rewind[p] && !mark_busy);
   end
 
   // rewinds round robin across ports, so one port's long rewind keeps no other waiting
@@ -110,29 +119,31 @@ module stg_strm_job
     rewind_port = '0;
     found = 1'b0;
     for (int p = 0; p < CFG.ports; p++) begin
-      if (stream_rewind[p] && (p > 32'(rewind_last)) && !found) begin
+      if (rewind_eligible[p] && (p > 32'(rewind_last)) && !found) begin
         rewind_port = PORT_SEL_W'(p);
         found = 1'b1;
       end
     end
     for (int p = 0; p < CFG.ports; p++) begin
-      if (stream_rewind[p] && !found) begin
+      if (rewind_eligible[p] && !found) begin
         rewind_port = PORT_SEL_W'(p);
         found = 1'b1;
       end
     end
   end
 
-  // Background and current tt work at the queue head waits for queued rewinds while no old tt
-  // item is held, because it may have been taken just before a rewind of its stream came. With
-  // old items held it takes turns instead, so that old work is never stuck behind it.
+  // Background and current tt work at the queue head waits for queued tt rewinds while no old
+  // tt item is held, because it may have been taken just before a rewind of its stream came. With
+  // old items held it takes turns instead, so that old work is never stuck behind it. Background
+  // rewinds hold no work. Work of another source that issues ahead of one changes the row's
+  // maker, which turns the rewind into a gap.
   logic work_current;
   logic work_hold;
   logic work_open;
   logic work_turn;
 
   assign work_current = work.be || ((work.epoch == epoch_cur) && !step_valid);
-  assign work_hold = work_current && (|stream_rewind) && !old_held;
+  assign work_hold = work_current && (|tt_rewind) && !old_held;
   assign work_open = work_valid && !work_hold;
 
   // The modifier definitions of the work at the queue head are read in the cycle before it
@@ -160,7 +171,7 @@ module stg_strm_job
   end
 
   assign take_work   = running && !phase && work_open && moddef_ready;
-  assign take_rewind = running && !phase && (|stream_rewind) && !take_work && !mark_busy;
+  assign take_rewind = running && !phase && (|rewind_eligible) && !take_work;
   assign work_ready  = take_work;
   assign s0_stream   = take_rewind ? rewind[rewind_port].stream : work.stream;
 
@@ -172,10 +183,15 @@ module stg_strm_job
   // pipeline registers
   logic                                  s1_valid;
   logic                                  s1_rewind;
+  logic                                  s1_rewind_be;
+  logic             [  PORT_W-1:0]       s1_rewind_port;
   strm_work_t                            s1_work;
   stg_seq_state_t                        s1_rewind_state;
   logic                                  s2_valid;
   logic                                  s2_rewind;
+  logic                                  s2_rewind_be;
+  logic             [  PORT_W-1:0]       s2_rewind_port;
+  strm_maker_t                           s2_maker;
   logic                                  s2_mark_known;
   logic             [   SEQ_W-1:0]       s2_mark;
   logic             [         1:0]       s2_restart_kept;
@@ -199,24 +215,33 @@ module stg_strm_job
   strm_moddef_row_t                      s2_moddef;
   logic                                  s3_valid;
   logic                                  s3_rewind;
+  logic                                  s3_rewind_be;
+  strm_maker_t                           s3_maker;
   logic             [STREAM_W-1:0]       s3_stream;
   logic                                  s3_replay;
   stg_seq_state_t                        s3_next_seq;
   strm_build_t                           s3_next_build;
 
-  // a rewind counts as pending from its offer until its row is written in stage 3
-  assign rewind_pending = (|rewind_valid) || (s1_valid && s1_rewind) || (s2_valid && s2_rewind) ||
-                          (s3_valid && s3_rewind);
+  // A tt rewind counts as pending from its offer until its row is written in stage 3. Background
+  // rewinds hold no request, because the flush itself holds those of their port.
+  assign rewind_pending = (|step_rewind) || (s1_valid && s1_rewind && !s1_rewind_be) ||
+                          (s2_valid && s2_rewind && !s2_rewind_be) ||
+                          (s3_valid && s3_rewind && !s3_rewind_be);
 
   // memories, left alone by replay work
-  stg_seq_state_t   seq_rdata;
-  strm_build_t      build_rdata;
-  strm_moddef_row_t moddef_rdata;
-  logic             take_stream_work;
-  logic             s3_write;
+  stg_seq_state_t                      seq_rdata;
+  strm_build_t                         build_rdata;
+  strm_maker_t                         maker_rdata;
+  strm_moddef_row_t                    moddef_rdata;
+  logic                                take_stream_work;
+  logic                                s3_write;
+  logic                                maker_write;
+  logic             [STREAM_IDX_W-1:0] row_addr;
 
   assign take_stream_work = take_work && !work.replay;
   assign s3_write = s3_valid && !s3_replay;
+  assign maker_write = s3_write && !s3_rewind;
+  assign row_addr = s3_write ? s3_stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0];
 
   stg_ram_sp #(
       .WIDTH($bits(stg_seq_state_t)),
@@ -225,9 +250,22 @@ module stg_strm_job
       .clk  (clk),
       .en   (take_stream_work || take_rewind || s3_write),
       .we   (s3_write),
-      .addr (s3_write ? s3_stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0]),
+      .addr (row_addr),
       .wdata(s3_next_seq),
       .rdata(seq_rdata)
+  );
+
+  // maker of each row, kept apart so the sequence state stays narrow in jobs and records
+  stg_ram_sp #(
+      .WIDTH($bits(strm_maker_t)),
+      .DEPTH(CFG.streams)
+  ) u_maker_ram (
+      .clk  (clk),
+      .en   (take_rewind || maker_write),
+      .we   (maker_write),
+      .addr (row_addr),
+      .wdata(s3_maker),
+      .rdata(maker_rdata)
   );
 
   stg_ram_sp #(
@@ -237,7 +275,7 @@ module stg_strm_job
       .clk  (clk),
       .en   (take_stream_work || (s3_write && !s3_rewind)),
       .we   (s3_write),
-      .addr (s3_write ? s3_stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0]),
+      .addr (row_addr),
       .wdata(s3_next_build),
       .rdata(build_rdata)
   );
@@ -266,11 +304,13 @@ module stg_strm_job
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid  <= 1'b0;
+      s1_valid <= 1'b0;
       s1_rewind <= 1'b0;
+      s1_rewind_be <= 1'b0;
     end else begin
-      s1_valid  <= take_rewind || take_work;
+      s1_valid <= take_rewind || take_work;
       s1_rewind <= take_rewind;
+      s1_rewind_be <= take_rewind && rewind[rewind_port].be;
     end
   end
 
@@ -283,6 +323,7 @@ module stg_strm_job
       s1_work.stream <= rewind[rewind_port].stream;
     end
     s1_rewind_state <= rewind[rewind_port].seq_state;
+    s1_rewind_port  <= PORT_W'(rewind_port);
   end
 
   // state values that restart from the seed are found here, a stage ahead of their use
@@ -368,7 +409,7 @@ module stg_strm_job
       .launch      (launch),
       .clear_valid (s1_valid && !s1_rewind && s1_work.be),
       .clear_stream(s1_work.stream),
-      .check_valid (take_rewind),
+      .check_valid (take_rewind && !rewind[rewind_port].be),
       .check_stream(rewind[rewind_port].stream),
       .check_known (mark_known),
       .check_mark  (mark),
@@ -381,6 +422,7 @@ module stg_strm_job
   // the restart to the stored row, where the next job on the new copy takes it. A rewind passes
   // the stored row on untouched.
   stg_seq_state_t       s1_stored;
+  strm_maker_t          s1_maker;
   stg_seq_state_t       s1_seq;
   stg_seq_state_t       s1_start_seq;
   logic                 s1_inj_restart;
@@ -393,6 +435,15 @@ module stg_strm_job
       s1_stored = seq_rdata;
     end else begin
       s1_stored = '0;
+    end
+
+    // a rewind leaves the maker as it was, so only a job ahead passes its own
+    if (s1_bypass && !s3_rewind) begin
+      s1_maker = s3_maker;
+    end else if (seq_valid[s1_index]) begin
+      s1_maker = maker_rdata;
+    end else begin
+      s1_maker = '0;
     end
     s1_inj_restart = !s1_rewind && (s1_fresh_copy || s1_stored.restart[s1_work.copy]);
     s1_seq = s1_stored;
@@ -411,11 +462,15 @@ module stg_strm_job
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid  <= 1'b0;
+      s2_valid <= 1'b0;
       s2_rewind <= 1'b0;
+      s2_rewind_be <= 1'b0;
+      s3_rewind_be <= 1'b0;
     end else begin
-      s2_valid  <= s1_valid;
+      s2_valid <= s1_valid;
       s2_rewind <= s1_rewind;
+      s2_rewind_be <= s1_rewind_be;
+      s3_rewind_be <= s2_rewind_be;
     end
   end
 
@@ -423,6 +478,8 @@ module stg_strm_job
     if (s1_valid) begin
       s2_work <= s1_work;
       s2_rewind_state <= s1_rewind_state;
+      s2_rewind_port <= s1_rewind_port;
+      s2_maker <= s1_maker;
       s2_moddef <= s1_moddef;
       s2_seed <= s1_seed;
       s2_len_restart <= s1_seed || outside(
@@ -476,6 +533,9 @@ module stg_strm_job
       .work        (s2_work),
       .rewind      (s2_rewind),
       .rewind_state(s2_rewind_state),
+      .rewind_be   (s2_rewind_be),
+      .rewind_port (s2_rewind_port),
+      .maker       (s2_maker),
       .mark_known  (s2_mark_known),
       .mark        (s2_mark),
       .seq         (s2_seq),
@@ -507,6 +567,12 @@ module stg_strm_job
       .mod_x       (mod_x),
       .mod_range   (mod_range)
   );
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s3_maker <= '{port: s2_work.port, be: s2_work.be};
+    end
+  end
 
   // stages 3 to 6: list reads, random draws and the job
   logic                  s6_valid;
@@ -653,7 +719,7 @@ module stg_strm_job
 
   gap_as_specified :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s2_valid && s2_rewind |->
+    s2_valid && s2_rewind && !s2_rewind_be |->
     (s2_spec_known && !spec_distance[SEQ_W-1]) == (s2_mark_known && !recorded_distance[SEQ_W-1]))
   else
     $error(
@@ -669,6 +735,12 @@ module stg_strm_job
     assert property (@(posedge clk) disable iff (!rst_n)
       rewind_valid[p] |-> ##[0:8*CFG.ports] rewind_ready[p])
     else $error("stg_strm_job: port %0d rewind waited too long", p);
+
+    // the flush holds the requests of its port until its rewinds are all taken
+    background_work_after_flush :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      take_work && work.be && (work.port == PORT_W'(p)) |-> !be_rewind[p])
+    else $error("stg_strm_job: background work of port %0d taken with its flush rewinds queued", p);
 
     replay_rewind_at_once :
     assert property (@(posedge clk) disable iff (!rst_n) replay_rewind[p] |-> rewind_ready[p])
@@ -699,7 +771,7 @@ module stg_strm_job
 
   current_work_after_rewinds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_work && work_current |-> !(|stream_rewind) || old_held)
+    take_work && work_current |-> !(|tt_rewind) || old_held)
   else $error("stg_strm_job: current work of port %0d taken with rewinds queued", work.port);
 
   // Old work waits while the mark unit's single port makes a read and a write for each held start

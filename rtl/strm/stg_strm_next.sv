@@ -2,42 +2,45 @@ module stg_strm_next
   import stg_pkg::*;
   import stg_strm_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         check,
-    input  strm_work_t                                   work,
-    input  logic                                         rewind,
-    input  stg_seq_state_t                               rewind_state,
-    input  logic                                         mark_known,
-    input  logic             [SEQ_W-1:0]                 mark,
-    input  stg_seq_state_t                               seq,
-    input  logic             [      1:0]                 restart_kept,
-    input  strm_build_t                                  build,
-    input  strm_moddef_row_t                             moddef,
-    input  logic                                         seed,
-    input  logic                                         len_restart,
-    input  logic             [ MODS-1:0]                 mod_restart,
-    input  logic             [ MODS-1:0][          32:0] inc_limit,
-    input  logic             [ MODS-1:0][          32:0] dec_limit,
-    input  logic             [ MODS-1:0][          31:0] addend,
-    input  logic             [ MODS-1:0]                 addend_carry,
-    input  logic             [ MODS-1:0]                 op_inc,
-    input  logic             [ MODS-1:0]                 op_dec,
-    input  logic             [ MODS-1:0]                 op_rand,
-    input  logic             [ MODS-1:0]                 op_list,
-    output stg_seq_state_t                               next_seq,
-    output strm_build_t                                  next_build,
-    output logic             [SEQ_W-1:0]                 frame_seq,
-    output strm_override_e                               len_override,
-    output logic                                         bad_fcs,
-    output logic             [LEN_W-1:0]                 len_base,
-    output logic                                         len_random,
-    output logic             [     31:0]                 len_x,
-    output logic             [     32:0]                 len_range,
-    output logic             [ MODS-1:0][          31:0] mod_value,
-    output logic             [ MODS-1:0][LIST_IDX_W-1:0] mod_index,
-    output logic             [ MODS-1:0][          31:0] mod_x,
-    output logic             [ MODS-1:0][          32:0] mod_range
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          check,
+    input  strm_work_t                                    work,
+    input  logic                                          rewind,
+    input  stg_seq_state_t                                rewind_state,
+    input  logic                                          rewind_be,
+    input  logic             [PORT_W-1:0]                 rewind_port,
+    input  strm_maker_t                                   maker,
+    input  logic                                          mark_known,
+    input  logic             [ SEQ_W-1:0]                 mark,
+    input  stg_seq_state_t                                seq,
+    input  logic             [       1:0]                 restart_kept,
+    input  strm_build_t                                   build,
+    input  strm_moddef_row_t                              moddef,
+    input  logic                                          seed,
+    input  logic                                          len_restart,
+    input  logic             [  MODS-1:0]                 mod_restart,
+    input  logic             [  MODS-1:0][          32:0] inc_limit,
+    input  logic             [  MODS-1:0][          32:0] dec_limit,
+    input  logic             [  MODS-1:0][          31:0] addend,
+    input  logic             [  MODS-1:0]                 addend_carry,
+    input  logic             [  MODS-1:0]                 op_inc,
+    input  logic             [  MODS-1:0]                 op_dec,
+    input  logic             [  MODS-1:0]                 op_rand,
+    input  logic             [  MODS-1:0]                 op_list,
+    output stg_seq_state_t                                next_seq,
+    output strm_build_t                                   next_build,
+    output logic             [ SEQ_W-1:0]                 frame_seq,
+    output strm_override_e                                len_override,
+    output logic                                          bad_fcs,
+    output logic             [ LEN_W-1:0]                 len_base,
+    output logic                                          len_random,
+    output logic             [      31:0]                 len_x,
+    output logic             [      32:0]                 len_range,
+    output logic             [  MODS-1:0][          31:0] mod_value,
+    output logic             [  MODS-1:0][LIST_IDX_W-1:0] mod_index,
+    output logic             [  MODS-1:0][          31:0] mod_x,
+    output logic             [  MODS-1:0][          32:0] mod_range
 );
 
   // next value after a restart, from min + step or max - step
@@ -73,6 +76,8 @@ module stg_strm_next
   logic [SEQ_W-1:0] rewind_distance;
   logic             rewind_older;
   logic [SEQ_W-1:0] mark_distance;
+  logic             mark_gap;
+  logic             moved_gap;
   logic             rewind_gap;
 
   assign rewind_distance = seq.seq - rewind_state.seq;
@@ -82,7 +87,13 @@ module stg_strm_next
   // gap, because a later number has already gone out on another port. The row is compared in
   // place of the frame's own number, which differs only by a skipped number that nobody carries.
   assign mark_distance = mark - rewind_state.seq;
-  assign rewind_gap = mark_known && !mark_distance[SEQ_W-1];
+  assign mark_gap = mark_known && !mark_distance[SEQ_W-1];
+
+  // A background rewind gives its number back only while the row was last advanced by a
+  // background job of the flushing port. Any other maker means a commit has moved the stream,
+  // and its later numbers may already be out, so the flushed ones become gaps.
+  assign moved_gap = (maker.port != rewind_port) || !maker.be;
+  assign rewind_gap = rewind_be ? moved_gap : mark_gap;
 
   always_comb begin
     logic [15:0] phase_next;
@@ -247,7 +258,7 @@ module stg_strm_next
 
   rewind_above_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rewind && mark_known |-> (counter_lead != '0) && !counter_lead[SEQ_W-1])
+    rewind && !rewind_be && mark_known |-> (counter_lead != '0) && !counter_lead[SEQ_W-1])
   else $error("stg_strm_next: rewind left counter %0d at or below mark %0d", next_seq.seq, mark);
 
   sequence_steps :

@@ -64,6 +64,12 @@ package stg_strm_pkg;
     logic [PRBS_W-1:0] offset;
   } strm_prbs_t;
 
+  // source of the last job that advanced a sequence row
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic              be;
+  } strm_maker_t;
+
   // request stage to job stage
   typedef struct packed {
     logic [PORT_W-1:0]   port;

@@ -110,9 +110,9 @@ module stg_strm_req
   logic [       WAIT_W-1:0]                  host_wait;
 
   // Background requests and current tt requests wait in their slots and calendar queues while
-  // any port runs its step sequence, has rewinds pending or holds old tt items. A commit may
-  // have moved a stream to another port or made it background, so a flush of any port can be
-  // for the stream taken, and a lane discard reaches the rewind queue a few cycles late.
+  // any port runs its step sequence, has tt rewinds pending or holds old tt items. A commit may
+  // have moved a stream, so a step flush of any port can be for the stream taken. Background
+  // flush rewinds are left out, since their port's own flush holds its requests.
   logic [    CFG.ports-1:0]                  tt_req_old;
   logic                                      rewind_hold;
 

@@ -238,12 +238,27 @@ module tb;
   longint be_take_cycle[PORTS];
   bit rewinds_open;
 
-  // rewinds of stream frames; the rewind of a replay frame holds nothing
+  // Rewinds of stream frames, as the rewind of a replay frame holds nothing. Only those of
+  // time-triggered frames hold requests and work.
   logic [PORTS-1:0] stream_rewinds;
+  logic [PORTS-1:0] tt_rewinds;
+  logic [PORTS-1:0] be_rewinds;
+  logic [PORTS-1:0] step_offers;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_stream_rewinds
     assign stream_rewinds[p] = rewind_valid[p] && !rewind[p].replay;
+    assign tt_rewinds[p] = stream_rewinds[p] && !rewind[p].be;
+    assign be_rewinds[p] = stream_rewinds[p] && rewind[p].be;
+    assign step_offers[p] = rewind_valid[p] && !rewind[p].be;
   end
+
+  // A background flush holds its port's requests in the engine until its rewinds are taken.
+  bit be_flush_hold[PORTS];
+  longint last_step_offer;
+  int cover_be_rewind_busy;
+  int cover_be_rewind_gap;
+  int cover_be_rewind_applied;
+  int flush_tt_taken;
 
   // jobs of two streams kept for the directed injection checks
   bit watching;
@@ -1082,14 +1097,33 @@ module tb;
 
       // Background and current tt requests of every port wait while a rewind of any port is
       // offered or not yet written, or an old tt item is held.
-      rewinds_open = (|rewind_valid) || (|strm_old_tt) ||
+      rewinds_open = (|step_offers) || (|strm_old_tt) ||
                      (longint'(cycle) - last_rewind_take <= REWIND_WRITE_CYCLES);
       if (rewinds_open && ((|(tt_req_valid & ~tt_req_ready)) || (|(be_req_valid & ~be_req_ready))))
       begin
         cover_request_hold++;
       end
-      if (|(stream_rewinds & rewind_ready)) begin
+      if (|(tt_rewinds & rewind_ready)) begin
         last_rewind_take = longint'(cycle);
+      end
+
+      // Background rewinds raise no request hold, need no launch mark and are taken while the
+      // mark unit records starts.
+      if (|step_offers) last_step_offer = longint'(cycle);
+      if (u_dut.rewind_pending &&
+          longint'(cycle) - last_step_offer > REWIND_WRITE_CYCLES + 1) begin
+        fail("request hold raised with only background rewinds in flight");
+      end
+      if ((|(be_rewinds & rewind_ready)) && u_dut.u_job.mark_busy) cover_be_rewind_busy++;
+      if (u_dut.u_job.s2_valid && u_dut.u_job.s2_rewind && u_dut.u_job.s2_rewind_be) begin
+        if (u_dut.u_job.u_next.rewind_gap) cover_be_rewind_gap++;
+        else if (u_dut.u_job.u_next.rewind_older) cover_be_rewind_applied++;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if ((|be_rewinds) && !be_rewinds[p] && tt_req_valid[p] && tt_req_ready[p] &&
+            tt_req[p].epoch == m_epoch && !step.valid) begin
+          flush_tt_taken++;
+        end
       end
       if (u_dut.tmpl_take_valid && u_dut.u_req.r4_work.replay) begin
         fail($sformatf("port %0d: replay request counted as a template job",
@@ -1121,7 +1155,7 @@ module tb;
       // there for queued rewinds, unless old tt work may be queued behind it.
       if (u_dut.u_job.take_work && (u_dut.u_job.work.be ||
           (u_dut.u_job.work.epoch == m_epoch && !step.valid)) &&
-          (|stream_rewinds) && !(|strm_old_tt)) begin
+          (|tt_rewinds) && !(|strm_old_tt)) begin
         fail($sformatf("port %0d: current work taken by the job stage with rewinds queued",
                        u_dut.u_job.work.port));
       end
@@ -1228,7 +1262,7 @@ module tb;
         end
         if ((be_req_valid[p] && be_req_ready[p]) || !be_req_valid[p]) begin
           if (be_queue[p].size() > 0 && $urandom_range(99) < valid_percent &&
-              be_outstanding[p] < BE_JOB_DEPTH &&
+              !be_flush_hold[p] && be_outstanding[p] < BE_JOB_DEPTH &&
               slot_outstanding[p][be_queue[p][0].slot] < BE_SLOT_JOBS) begin
             be_valid_next[p] = 1'b1;
             be_req[p] <= be_queue[p][0];
@@ -5008,6 +5042,151 @@ module tb;
     if (pool_passes == passes) fail("random admission: no job passed an older one");
   endtask
 
+  // A background flush of port 2 hands back the numbers of four jobs of one stream while the
+  // other ports start frames, which keeps the mark unit busy, and send requests that must not be
+  // held. The rewinds are applied while the stream's last job was a background job of port 2
+  // (mode 0). After a commit has moved the stream to background on port 1 (mode 1) or to the
+  // time-triggered class of port 2 (mode 2) and a job of the new copy was made, they are gaps and
+  // the row is kept. The port's requests wait in the engine until its last rewind is taken, and
+  // the next job of the stream follows at once.
+  task automatic background_flush(int mode);
+    localparam int unsigned FLUSH_PORT = 2;
+    localparam int unsigned JOBS = 6;
+    localparam int unsigned FLUSHED = 4;
+    strm_desc_t d;
+    strm_desc_t moved;
+    stg_job_t old_jobs[$];
+    stg_seq_state_t want;
+    int s;
+    int new_port;
+    int busy_before;
+    int gap_before;
+    int applied_before;
+    int tt_before;
+    string name;
+    name = $sformatf("background flush, mode %0d", mode);
+    s = pick_stream(FLUSH_PORT, 1'b1);
+    new_port = (mode == 1) ? 1 : FLUSH_PORT;
+    valid_percent = 100;
+    set_ready(100);
+    admit_percent = 100;
+    admit_mask = '1;
+    drain({name, ", before"});
+    d = m_desc[s][m_version[s]];
+    d.en = 1'b1;
+    d.be = 1'b1;
+    d.port = PORT_W'(FLUSH_PORT);
+    d.start = '0;
+    d.stop = '0;
+    d.len_mode = 2'd0;
+    d.len_min = 14'd64;
+    d.inj_kind = INJ_NONE;
+    write_desc(s, d);
+    mark_stream(s);
+    commit_soon();
+
+    // jobs of the old copy, the last four of which the flush discards
+    watching = 1'b1;
+    watch_stream[0] = s;
+    watch_stream[1] = -1;
+    watched[0].delete();
+    for (int i = 0; i < JOBS; i++) be_queue[FLUSH_PORT].push_back(be_request(s));
+    drain({name, ", old copy"});
+    old_jobs = watched[0];
+    if (old_jobs.size() != JOBS) begin
+      fail($sformatf("%s: %0d jobs of stream %0d, want %0d", name, old_jobs.size(), s, JOBS));
+      watching = 1'b0;
+      return;
+    end
+
+    // a commit moves the stream, and the new copy makes a job
+    if (mode != 0) begin
+      moved = d;
+      moved.port = PORT_W'(new_port);
+      moved.be = (mode == 1);
+      write_desc(s, moved);
+      mark_stream(s);
+      commit_soon();
+      if (mode == 1) begin
+        be_queue[new_port].push_back(be_request(s));
+      end else begin
+        if (time_before(sched_next[new_port], tl)) sched_next[new_port] = tl;
+        tt_queue[new_port].push_back(tt_request(new_port, s, 20));
+      end
+      drain({name, ", new copy"});
+    end
+    if (mode == 0) begin
+      want = old_jobs[JOBS-FLUSHED].seq_state;
+      want.restart = m_seq[s].restart;
+    end else begin
+      want = m_seq[s];
+    end
+
+    // the flush, with the other ports starting frames and sending requests
+    busy_before = cover_be_rewind_busy;
+    gap_before = cover_be_rewind_gap;
+    applied_before = cover_be_rewind_applied;
+    tt_before = flush_tt_taken;
+    be_flush_hold[FLUSH_PORT] = 1'b1;
+    filler_starts(40, 4'b1011);
+    for (int p = 0; p < PORTS; p++) begin
+      if (p == FLUSH_PORT) continue;
+      for (int n = 0; n < 30; n++) tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 20));
+    end
+    repeat (30) @(posedge clk);
+    for (int i = JOBS - FLUSHED; i < JOBS; i++) begin
+      rewind_queue[FLUSH_PORT].push_back('{stream: STREAM_W'(s), len: old_jobs[i].len,
+                                           seq_state: old_jobs[i].seq_state, replay: 1'b0,
+                                           be: 1'b1});
+    end
+    rewind_percent[FLUSH_PORT] = 60;
+    m_seq[s] = want;
+    while (rewind_queue[FLUSH_PORT].size() > 0 || rewind_valid[FLUSH_PORT]) @(posedge clk);
+    be_flush_hold[FLUSH_PORT] = 1'b0;
+    rewind_percent[FLUSH_PORT] = 100;
+
+    // the stream goes on from the row the flush left
+    watched[0].delete();
+    if (mode == 0) begin
+      be_queue[FLUSH_PORT].push_back(be_request(s));
+      be_queue[FLUSH_PORT].push_back(be_request(s));
+    end else if (mode == 1) begin
+      be_queue[new_port].push_back(be_request(s));
+    end else begin
+      if (time_before(sched_next[new_port], tl)) sched_next[new_port] = tl;
+      tt_queue[new_port].push_back(tt_request(new_port, s, 20));
+    end
+    drain({name, ", after"});
+    wait_starts();
+    watching = 1'b0;
+    if (watched[0].size() == 0 || watched[0][0].seq != want.seq) begin
+      fail($sformatf("%s: next job carries %0d, want %0d", name,
+                     (watched[0].size() == 0) ? 0 : watched[0][0].seq, want.seq));
+    end
+    if (cover_be_rewind_busy == busy_before) begin
+      fail($sformatf("%s: no background rewind taken while the mark unit was busy", name));
+    end
+    if (flush_tt_taken == tt_before) begin
+      fail($sformatf("%s: no tt request of another port taken during the flush", name));
+    end
+    if (mode == 0 && (cover_be_rewind_gap != gap_before ||
+                      cover_be_rewind_applied == applied_before)) begin
+      fail($sformatf("%s: %0d rewinds applied and %0d gaps, want gaps none", name,
+                     cover_be_rewind_applied - applied_before, cover_be_rewind_gap - gap_before));
+    end
+    if (mode != 0 && (cover_be_rewind_gap - gap_before != FLUSHED ||
+                      cover_be_rewind_applied != applied_before)) begin
+      fail($sformatf("%s: %0d gaps and %0d rewinds applied, want %0d gaps", name,
+                     cover_be_rewind_gap - gap_before, cover_be_rewind_applied - applied_before,
+                     FLUSHED));
+    end
+    $display("%s: stream %0d goes on at %0d", name, s, want.seq);
+
+    write_desc(s, d);
+    mark_stream(s);
+    commit_soon();
+  endtask
+
   task automatic commit_latency();
     commit_step_setup();
     meet_strict = 1'b1;
@@ -5040,6 +5219,7 @@ module tb;
     rewind_percent = '{default: 100};
     rewind_after_done = '{default: 1'b0};
     last_rewind_take = -100;
+    last_step_offer = -100;
     meet_armed = 1'b0;
     meet_watch = 1'b0;
     meet_step_word = -1;
@@ -5150,6 +5330,10 @@ module tb;
     old_work_behind_marks();
     pool_admission();
     pool_random_admit();
+    background_flush(0);
+    background_flush(1);
+    background_flush(2);
+    background_flush(0);
 `endif
 
     $display("requests %0d, jobs %0d, drops %0d %0d %0d %0d", taken_total, jobs_total,
@@ -5164,6 +5348,8 @@ module tb;
              cover_old_next, cover_request_hold);
     $display("covered: busy checks %0d, retired busy %0d, marked busy %0d", busy_checked,
              busy_retired_seen, busy_marked_seen);
+    $display("covered: background rewinds while marks busy %0d, gaps %0d, applied %0d",
+             cover_be_rewind_busy, cover_be_rewind_gap, cover_be_rewind_applied);
     $display("covered: replay jobs %0d, old replay jobs %0d, replay rewinds %0d", replay_jobs_seen,
              replay_old_jobs_seen, replay_rewinds_taken);
 `ifndef STRM_COMMIT_LATENCY_ALONE
