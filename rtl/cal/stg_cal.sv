@@ -30,7 +30,12 @@ module stg_cal
     output logic                 [CFG.ports-1:0]           cal_oper_nonzero,
     output logic                 [CFG.ports-1:0]           cal_admin_nonzero,
     // cycle time of each running walk, 0 when none runs, all ones while the port replays
-    output logic                 [CFG.ports-1:0][NS_W-1:0] cal_cycle
+    output logic                 [CFG.ports-1:0][NS_W-1:0] cal_cycle,
+    // One cycle, in the cycle in which cal_cycle shows the change, when the walk goes on with
+    // another calendar: a swap to a committed calendar (a start from idle and a stop among them),
+    // or a restart after a step's rewinds on another calendar than the one walked before the
+    // step. A swap cut back by a step is no switch. Never raised while the port replays.
+    output logic                 [CFG.ports-1:0]           cal_switch
 );
 
   localparam int unsigned INDEX_W = (CFG.entries > 1) ? $clog2(CFG.entries) : 1;
@@ -72,6 +77,7 @@ module stg_cal
   logic        [CFG.ports-1:0]              engine_req_ready;
   stg_next_t   [CFG.ports-1:0]              engine_next;
   logic        [CFG.ports-1:0][   NS_W-1:0] walk_cycle;
+  logic        [CFG.ports-1:0]              walk_switch;
 
   stg_cal_regs #(
       .CFG  (CFG),
@@ -125,6 +131,7 @@ module stg_cal
         .oper_count (oper_count[p]),
         .swap_time  (swap_time[p]),
         .cal_cycle  (walk_cycle[p]),
+        .cal_switch (walk_switch[p]),
         .host_valid (host_valid[p]),
         .host_write (host_write),
         .host_word  (host_word),
@@ -152,9 +159,11 @@ module stg_cal
     // a replay has no cycle, so the background unit gets the longest one
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cal_cycle[p] <= '0;
+        cal_cycle[p]  <= '0;
+        cal_switch[p] <= 1'b0;
       end else begin
-        cal_cycle[p] <= rp_active[p] ? '1 : walk_cycle[p];
+        cal_cycle[p]  <= rp_active[p] ? '1 : walk_cycle[p];
+        cal_switch[p] <= walk_switch[p] && !rp_active[p];
       end
     end
   end

@@ -29,6 +29,7 @@ module stg_cal_engine
     output logic      [COUNT_W-1:0] oper_count,
     output stg_time_t               swap_time,
     output logic      [   NS_W-1:0] cal_cycle,
+    output logic                    cal_switch,
 
     // host access to the administrative bank
     input  logic               host_valid,
@@ -163,6 +164,23 @@ module stg_cal_engine
     end
   end
 
+  // The bank flips at every swap and at every return to the old calendar at a step. A flip counts
+  // once the walk runs free again, so a step that takes the walk back to the calendar it ran
+  // before counts as no switch.
+  logic walked_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_bank <= 1'b0;
+      cal_switch  <= 1'b0;
+    end else begin
+      cal_switch <= !hold && (oper_bank != walked_bank);
+      if (!hold) begin
+        walked_bank <= oper_bank;
+      end
+    end
+  end
+
   stg_cal_bank #(
       .CFG(CFG)
   ) u_bank (
@@ -187,6 +205,10 @@ module stg_cal_engine
     cal_cycle == '0 || (cal_cycle >= NS_W'(stg_regmap_pkg::CYCLE_NS_MIN)
                         && cal_cycle <= NS_W'(stg_regmap_pkg::CYCLE_NS_MAX)))
   else $error("stg_cal_engine: cycle output %0d ns outside the cycle range", cal_cycle);
+
+  switch_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_switch |=> !cal_switch)
+  else $error("stg_cal_engine: calendar switch longer than one cycle");
 
   old_before_change :
   assert property (@(posedge clk) disable iff (!rst_n) emit && phase == PHASE_ANCHOR |-> time_lt(

@@ -52,6 +52,7 @@ module tb;
   logic [P-1:0] cal_oper_nonzero;
   logic [P-1:0] cal_admin_nonzero;
   logic [P-1:0][NS_W-1:0] cal_cycle;
+  logic [P-1:0] cal_switch;
 
   stg_cal #(
     .CFG(CFG)
@@ -79,7 +80,8 @@ module tb;
     .rp_next(rp_next),
     .cal_oper_nonzero(cal_oper_nonzero),
     .cal_admin_nonzero(cal_admin_nonzero),
-    .cal_cycle(cal_cycle)
+    .cal_cycle(cal_cycle),
+    .cal_switch(cal_switch)
   );
 
   initial begin
@@ -405,6 +407,37 @@ module tb;
   int cycle_checks;
   int cycle_checks_running;
 
+  // Calendar switches, counted from a commit's acceptance to a few words after its done. A
+  // commit with no step in between switches once, and with steps an odd number of times, since
+  // the walk ends on the new calendar. A change of cal_cycle away from steps and replays comes
+  // with a switch in its cycle.
+  localparam int unsigned SWITCH_TAIL = 4;
+  localparam int unsigned SWITCH_QUIET = 6;
+  bit switch_open[P];
+  bit switch_step[P];
+  int switch_count[P];
+  longint switch_close[P];
+  int switch_quiet[P];
+  int replay_quiet[P];
+  logic [NS_W-1:0] cycle_before[P];
+  bit replay_before[P];
+  bit switch_before[P];
+  int switch_pulses;
+  int switch_windows;
+  int switch_with_cycle;
+
+  task automatic switch_clear(int p);
+    switch_open[p] = 1'b0;
+    switch_step[p] = 1'b0;
+    switch_count[p] = 0;
+    switch_close[p] = NEVER;
+    switch_quiet[p] = 0;
+    replay_quiet[p] = 0;
+    cycle_before[p] = '0;
+    replay_before[p] = 1'b0;
+    switch_before[p] = 1'b0;
+  endtask
+
   // The word in which emission restarts is not seen at the ports, so it is taken from the
   // re-anchor state of each engine.
   logic [P-1:0] walk_held;
@@ -689,6 +722,44 @@ module tb;
         cycle_checks++;
         if (want != 0) cycle_checks_running++;
       end
+
+      // calendar switch
+      if (switch_open[p] && !pending[p] && switch_close[p] == NEVER) begin
+        switch_close[p] = cycle + SWITCH_TAIL;
+      end
+      if (switch_open[p] && (cycle > switch_close[p] || (pending[p] && switch_close[p] != NEVER))) begin
+        if (switch_step[p] ? (switch_count[p] % 2 == 0) : (switch_count[p] != 1)) begin
+          fail($sformatf("port %0d: %0d calendar switches for one commit, %0s", p, switch_count[p],
+                         switch_step[p] ? "with a step" : "with no step"));
+        end
+        switch_windows++;
+        switch_open[p] = 1'b0;
+      end
+      if (pending[p] && !switch_open[p]) begin
+        switch_open[p] = 1'b1;
+        switch_step[p] = walk_held[p] || step.valid;
+        switch_count[p] = 0;
+        switch_close[p] = NEVER;
+      end
+      if (switch_open[p] && step.valid) switch_step[p] = 1'b1;
+      if (cal_switch[p]) begin
+        switch_pulses++;
+        if (switch_before[p]) fail($sformatf("port %0d: cal_switch longer than one cycle", p));
+        if (switch_open[p]) switch_count[p]++;
+        else fail($sformatf("port %0d: cal_switch with no commit", p));
+      end
+      if (rp_active[p] != replay_before[p]) replay_quiet[p] = 0;
+      if (cal_cycle[p] != cycle_before[p] && switch_quiet[p] >= SWITCH_QUIET
+          && replay_quiet[p] >= SWITCH_QUIET) begin
+        if (cal_switch[p]) switch_with_cycle++;
+        else fail($sformatf("port %0d: cal_cycle %0d to %0d with no calendar switch", p,
+                            cycle_before[p], cal_cycle[p]));
+      end
+      switch_quiet[p] = (walk_held[p] || step.valid) ? 0 : switch_quiet[p] + 1;
+      replay_quiet[p]++;
+      cycle_before[p] = cal_cycle[p];
+      replay_before[p] = rp_active[p];
+      switch_before[p] = cal_switch[p];
     end
 
     if (step.valid) epoch_in_force = step.epoch;
@@ -1032,6 +1103,9 @@ module tb;
     done_after_restart = 0;
     cycle_checks = 0;
     cycle_checks_running = 0;
+    switch_pulses = 0;
+    switch_windows = 0;
+    switch_with_cycle = 0;
     reg_outstanding = 1'b0;
     reg_issued = 0;
     reg_answered = 0;
@@ -1061,6 +1135,7 @@ module tb;
       step_before[p] = 1'b0;
       switched_at_anchor[p] = 1'b0;
       restart_view[p] = null;
+      switch_clear(p);
     end
     rewind_mode = REWIND_RANDOM;
     rewind_with_next_step = 1'b0;
@@ -1432,6 +1507,7 @@ module tb;
       swap_passed_cycle[p] = NEVER;
       switched_at_anchor[p] = 1'b0;
       restart_view[p] = null;
+      switch_clear(p);
     end
     set_ready(1, 1'b0);
     begin
@@ -1552,6 +1628,11 @@ module tb;
              cycle_checks, cycle_checks_running);
     if (cycle_checks_running < 10_000 || cycle_checks - cycle_checks_running < 1_000) begin
       fail("cal_cycle not checked both with and without a calendar running");
+    end
+    $display("calendar switches %0d, commits checked %0d, changes of cal_cycle with their switch %0d",
+             switch_pulses, switch_windows, switch_with_cycle);
+    if (switch_windows < 10 || switch_with_cycle < 5) begin
+      fail("calendar switch not checked across enough commits and cycle changes");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
