@@ -174,6 +174,7 @@ module stg_top
   logic            [        PORTS-1:0]                  lane_be_idle;
   logic            [        PORTS-1:0]                  stage_be_quiet;
   logic            [        PORTS-1:0][       NS_W-1:0] cal_cycle;
+  logic            [        PORTS-1:0]                  cal_switch;
   logic            [        PORTS-1:0]                  frame_start;
   logic            [        PORTS-1:0][      LEN_W-1:0] frame_len;
   logic            [        PORTS-1:0]                  mac_start_ok;
@@ -336,7 +337,8 @@ module stg_top
       .tt_req_ready     (tt_req_ready),
       .cal_next         (cal_next),
       .skip_evt         (skip_evt),
-      .cal_cycle        (cal_cycle)
+      .cal_cycle        (cal_cycle),
+      .cal_switch       (cal_switch)
   );
 
   // capture replay, one engine for every port
@@ -406,6 +408,7 @@ module stg_top
       .strm_next     (strm_next),
       .cal_next      (cal_next),
       .cal_cycle     (cal_cycle),
+      .cal_switch    (cal_switch),
       .be_head_valid (be_head_valid),
       .be_head_len   (be_head_len),
       .be_head_slot  (be_head_slot),

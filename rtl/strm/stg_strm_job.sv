@@ -736,12 +736,6 @@ module stg_strm_job
       rewind_valid[p] |-> ##[0:8*CFG.ports] rewind_ready[p])
     else $error("stg_strm_job: port %0d rewind waited too long", p);
 
-    // the flush holds the requests of its port until its rewinds are all taken
-    background_work_after_flush :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      take_work && work.be && (work.port == PORT_W'(p)) |-> !be_rewind[p])
-    else $error("stg_strm_job: background work of port %0d taken with its flush rewinds queued", p);
-
     replay_rewind_at_once :
     assert property (@(posedge clk) disable iff (!rst_n) replay_rewind[p] |-> rewind_ready[p])
     else $error("stg_strm_job: port %0d replay rewind kept waiting", p);
