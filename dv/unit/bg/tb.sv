@@ -49,6 +49,8 @@ module tb;
   logic [P-1:0] be_dropped;
   logic [P-1:0][NS_W-1:0] cal_cycle;
   logic [NS_W-1:0] cal_cycle_0 = '0;
+  logic [P-1:0] cal_switch;
+  logic cal_switch_0 = 1'b0;
   logic [P-1:0] be_start;
   logic [P-1:0] frame_start;
   logic [P-1:0][LEN_W-1:0] frame_len;
@@ -88,6 +90,7 @@ module tb;
     .mac_start_ok(mac_start_ok),
     .step_valid(bg_step.valid),
     .cal_cycle(cal_cycle),
+    .cal_switch(cal_switch),
     .be_grant(be_grant),
     .be_purge(be_purge),
     .lane_be_idle(lane_be_idle),
@@ -132,6 +135,7 @@ module tb;
   // port 1 stands for a port whose wire is always free and runs no calendar
   assign mac_start_ok[1] = 1'b1;
   assign cal_cycle = {NS_W'(0), cal_cycle_0};
+  assign cal_switch = {1'b0, cal_switch_0};
 
   always #2 clk = ~clk;
   initial #1 rst_n = 1'b0;
@@ -903,8 +907,9 @@ module tb;
 
   // The first period of the window maximum starts in the word after its first sample and lasts
   // ceil(13 C / 32) words, or 1,625 with no calendar, and learning ends with it and is shown two
-  // words longer. The count starts again at a reset or a change of the calendar cycle, after which
-  // the samples of a lookahead (1,625 words) do not count. After a step the period is not checked.
+  // words longer. The count starts again at a reset, a change of the calendar cycle or a calendar
+  // switch, after which the samples of a lookahead (1,625 words) do not count. After a step the
+  // period is not checked.
   int learn_first = -1;
   int learn_period = 0;
   int learn_changed = -1_000_000;
@@ -931,7 +936,7 @@ module tb;
         if (cycle_seen_q == '0) learn_checked_idle++;
         learn_armed = 0;
       end
-      if (cal_cycle[0] != cycle_seen_q) begin
+      if (cal_cycle[0] != cycle_seen_q || cal_switch[0]) begin
         learn_armed = 1;
         learn_first = -1;
         learn_changed = cycle;
@@ -946,6 +951,15 @@ module tb;
       cycle_seen_q = cal_cycle[0];
     end
   end
+
+  // window floor checks
+  logic [P-1:0][12:0] max_seen_q = '0;
+  logic [P-1:0] in_sight_q = '0;
+  logic [P-1:0][2:0] replay_seen_q = '0;
+  int floor_checks = 0;
+  int floor_above_max = 0;
+  int replay_checks = 0;
+  int replay_floor_wrong = 0;
 
   // a job the lane discards during a flush counts as flushed
   int discarded_0 = 0;
@@ -2108,6 +2122,216 @@ module tb;
     wait_tt_done();
   endtask
 
+  // smallest group maximum of the current and the previous period, all ones with no group
+  function automatic int group_floor_0();
+    int low = 8191;
+    if (dut.g_port[0].u_engine.u_admit.floor_cur_valid_q &&
+        int'(dut.g_port[0].u_engine.u_admit.floor_cur_q) < low) begin
+      low = int'(dut.g_port[0].u_engine.u_admit.floor_cur_q);
+    end
+    if (dut.g_port[0].u_engine.u_admit.floor_prev_valid_q &&
+        int'(dut.g_port[0].u_engine.u_admit.floor_prev_q) < low) begin
+      low = int'(dut.g_port[0].u_engine.u_admit.floor_prev_q);
+    end
+    return low;
+  endfunction
+
+  // Windows that shrink under one calendar of 2,560 ns (a period of 1,040 words). Five 64-byte
+  // frames 1,000 words apart are followed by 9,216-byte frames 1,270 words apart, which leave
+  // about 290 ns between them and give one sample a period. The second group of four samples
+  // holds the last long window and three short ones. It completes once the long window has left
+  // M, so its maximum stays above M until the next period ends. A slot of 4,000-byte jobs
+  // (D + 2 = 1,294 ns) fits that group maximum but not M, and never fits the window in sight, so
+  // its jobs must stay in the pool.
+  task automatic floor_limit_case();
+    int slot = 1;
+    int len = 4000;
+    int long_frames = 5;
+    int short_frames = 12;
+    int first;
+    int index;
+    int last;
+    int admits_before;
+    int admits;
+    int stale_cycles = 0;
+    int stale_top = 0;
+    int short_top = 0;
+    wait_wire_idle();
+    first = ((cycle + 1700) / 25) * 25;
+    index = tt_list.size();
+    last = index + long_frames + short_frames - 1;
+    cal_cycle_0 <= 2560;
+    for (int i = 0; i < long_frames; i++) tt_list.push_back(tt_at(first + i * 1000, 64, 0));
+    for (int i = 0; i < short_frames; i++) begin
+      tt_list.push_back(tt_at(first + long_frames * 1000 + i * 1270, 9216, 0));
+    end
+
+    // enabled once the long windows are past
+    while (!tt_start_word.exists(index + long_frames)) @(posedge clk);
+    admits_before = admit_seen[0][slot];
+    pool_slot(slot, 0, 4000, 20_000, 0, 0, len, len);
+    while (!tt_start_word.exists(last)) begin
+      @(posedge clk);
+      if (jobs_of(slot) != 0 && group_floor_0() != 8191 &&
+          group_floor_0() > int'(dut.g_port[0].u_engine.u_admit.window_max)) begin
+        stale_cycles++;
+        if (group_floor_0() > stale_top) stale_top = group_floor_0();
+      end
+    end
+    admits = admit_seen[0][slot] - admits_before;
+    for (int i = index + long_frames; i < last; i++) begin
+      if (tt_window.exists(i) && tt_window[i] > short_top) short_top = tt_window[i];
+    end
+    $display("floor above the maximum: long window %0d ns, short windows up to %0d ns, a group maximum of %0d ns above M for %0d cycles, %0d-byte jobs with D + 2 = %0d ns: %0d admitted cycles",
+             tt_window.exists(index + long_frames - 1) ? tt_window[index + long_frames - 1] : -1,
+             short_top, stale_top, stale_cycles, len, dur_of(len) + 2, admits);
+    if (stale_cycles < 500 || stale_top < dur_of(len) + 2 || short_top == 0 ||
+        short_top >= dur_of(len) + 2) begin
+      $error("floor above the maximum: the case did not set up as planned");
+      errors++;
+    end
+    if (admits != 0) begin
+      $error("slot %0d admitted a job by a window floor above the window maximum", slot);
+      errors++;
+    end
+    pool_slot_off(slot, 0);
+    drain(slot, 20_000);
+    wait_tt_done();
+  endtask
+
+  // A replaying port (cal_cycle all ones) under 64-byte frames 1,000 words apart. Its period does
+  // not end, so M holds the window of about 2,535 ns, and groups of four samples complete. A slot
+  // of 6,000-byte jobs (D + 2 = 1,935 ns, B + D + 14 = 2,957 ns) fits M and the group maxima but
+  // no window in sight. The window floor is zero while the port replays, so its jobs must stay
+  // in the pool.
+  task automatic replay_floor_case();
+    int slot = 1;
+    int len = 6000;
+    int frames = 12;
+    int first;
+    int index;
+    int admits_before;
+    int admits;
+    int grouped_cycles = 0;
+    int widest = 0;
+    int checks_before = replay_checks;
+    wait_wire_idle();
+    first = ((cycle + 1700) / 25) * 25;
+    index = tt_list.size();
+    cal_cycle_0 <= '1;
+    for (int i = 0; i < frames; i++) tt_list.push_back(tt_at(first + i * 1000, 64, 0));
+
+    // enabled once the first frame has started, so that no window in sight fits the jobs
+    while (!tt_start_word.exists(index)) @(posedge clk);
+    admits_before = admit_seen[0][slot];
+    pool_slot(slot, 0, 4000, 20_000, 0, 0, len, len);
+    while (!tt_start_word.exists(index + frames - 1)) begin
+      @(posedge clk);
+      if (jobs_of(slot) != 0 && group_floor_0() >= dur_of(len) + 2 &&
+          int'(dut.g_port[0].u_engine.u_admit.window_max) >= dur_of(len) + 2) begin
+        grouped_cycles++;
+      end
+    end
+    admits = admit_seen[0][slot] - admits_before;
+    for (int i = index; i < index + frames - 1; i++) begin
+      if (tt_window.exists(i) && tt_window[i] > widest) widest = tt_window[i];
+    end
+    $display("replaying port: windows up to %0d ns, groups and M that fit D + 2 = %0d ns for %0d cycles, %0d replay floor checks, %0d-byte jobs: %0d admitted cycles",
+             widest, dur_of(len) + 2, grouped_cycles, replay_checks - checks_before, len, admits);
+    if (grouped_cycles < 2000 || widest == 0 || need_of(len) + 14 <= widest + 64 ||
+        replay_checks - checks_before < 2000) begin
+      $error("replaying port: the case did not set up as planned");
+      errors++;
+    end
+    if (admits != 0) begin
+      $error("slot %0d admitted a job by the window floor while the port replays", slot);
+      errors++;
+    end
+    pool_slot_off(slot, 0);
+    drain(slot, 20_000);
+    wait_tt_done();
+  endtask
+
+  // A calendar switch with the cycle time kept, under 64-byte frames 1,000 words apart, 300 words
+  // after the eighth of them starts. M and m start again from zero, learning is set again, the
+  // samples of the 1,625 words after the switch are not taken, and m stays zero until four
+  // samples after that. The learning monitor checks the end of the first period after the
+  // switch.
+  task automatic switch_restart_case();
+    int frames = 16;
+    int first;
+    int index;
+    int learnt_max;
+    int learnt_floor;
+    bit learnt;
+    int learn_before;
+    int wrong_settle = 0;
+    int settle_samples = 0;
+    int wrong_floor = 0;
+    int later_samples = 0;
+    int waited = 0;
+    int floor_after;
+    wait_wire_idle();
+    first = ((cycle + 1700) / 25) * 25;
+    index = tt_list.size();
+    cal_cycle_0 <= 2560;
+    for (int i = 0; i < frames; i++) tt_list.push_back(tt_at(first + i * 1000, 64, 0));
+    // the second group completes with the sample after the eighth frame
+    while (!tt_start_word.exists(index + 7)) @(posedge clk);
+    repeat (300) @(posedge clk);
+    learnt_max = int'(dut.g_port[0].u_engine.u_admit.window_max);
+    learnt_floor = int'(dut.g_port[0].u_engine.u_admit.window_floor);
+    learnt = !dut.g_port[0].u_engine.learning;
+    learn_before = learn_checked;
+
+    // one-cycle switch pulse
+    cal_switch_0 <= 1'b1;
+    @(posedge clk);
+    cal_switch_0 <= 1'b0;
+    repeat (4) @(posedge clk);
+    for (int i = 5; i < SETTLE_WORDS - 5; i++) begin
+      @(posedge clk);
+      if (dut.g_port[0].u_engine.u_admit.window_max != '0 ||
+          dut.g_port[0].u_engine.u_admit.window_floor != '0 || !dut.g_port[0].u_engine.learning) begin
+        wrong_settle++;
+      end
+      if (dut.g_port[0].u_engine.u_admit.sample_valid_q) settle_samples++;
+    end
+    repeat (10) @(posedge clk);
+
+    // no floor before the fourth sample after the settle
+    while (later_samples < 4 && waited < 6000) begin
+      @(posedge clk);
+      waited++;
+      if (dut.g_port[0].u_engine.u_admit.window_floor != '0) wrong_floor++;
+      if (dut.g_port[0].u_engine.u_admit.sample_valid_q) later_samples++;
+    end
+    repeat (4) @(posedge clk);
+    floor_after = int'(dut.g_port[0].u_engine.u_admit.window_floor);
+    while (!tt_start_word.exists(index + frames - 1)) @(posedge clk);
+    $display("calendar switch: M %0d ns and m %0d ns before it; %0d settle cycles off, %0d samples in the settle; m nonzero in %0d cycles before the fourth later sample, %0d ns after it; %0d first periods checked after it",
+             learnt_max, learnt_floor, wrong_settle, settle_samples, wrong_floor, floor_after,
+             learn_checked - learn_before);
+    if (!learnt || learnt_max != tt_window[index] || learnt_floor != learnt_max ||
+        settle_samples == 0 || later_samples != 4) begin
+      $error("calendar switch: the case did not set up as planned");
+      errors++;
+    end
+    if (wrong_settle != 0) begin
+      $error("M, m or learning not restarted by a calendar switch for %0d cycles", wrong_settle);
+      errors++;
+    end
+    if (wrong_floor != 0 || floor_after != learnt_floor) begin
+      $error("window floor after a calendar switch not from the groups after its settle");
+      errors++;
+    end
+    if (learn_checked != learn_before + 1) begin
+      $error("the first period after a calendar switch was not checked");
+      errors++;
+    end
+    wait_tt_done();
+  endtask
+
   // A control write to slot 7 of port 1, whose requests are answered by hand. The flush must
   // start in the cycle after the write exactly when one is expected, and not within 20 cycles
   // otherwise.
@@ -2262,6 +2486,12 @@ module tb;
              samples_checked, samples_wrong, samples_cancelled, cycle);
     if (samples_checked == 0) begin
       $error("no window sample checked");
+      errors++;
+    end
+    $display("window floor: %0d cycles checked against the window maximum, %0d above it; %0d cycles checked while replaying, %0d wrong",
+             floor_checks, floor_above_max, replay_checks, replay_floor_wrong);
+    if (floor_checks == 0) begin
+      $error("window floor not checked against the window maximum");
       errors++;
     end
   endtask
@@ -2660,6 +2890,9 @@ module tb;
     window_max_case();
     sample_gap_case();
     step_hold_case();
+    floor_limit_case();
+    replay_floor_case();
+    switch_restart_case();
 
     // A slot whose 9,216-byte frames never fit between time-triggered frames 2,500 ns apart
     // (2,963 ns by the guard band) is never admitted, and a slot of 64-byte frames beside it keeps
@@ -2810,6 +3043,59 @@ module tb;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
+  end
+
+  // The window floor is never above the window maximum of the cycle before, and while a port
+  // has replayed for three cycles it is zero, or 8,191 ns with nothing in sight. These checks
+  // stand after the stimulus, which keeps the random draws of the processes above unchanged.
+  function automatic logic [12:0] floor_of(int p);
+    return p == 0 ? dut.g_port[0].u_engine.u_admit.window_floor :
+        dut.g_port[1].u_engine.u_admit.window_floor;
+  endfunction
+
+  function automatic logic [12:0] max_of(int p);
+    return p == 0 ? dut.g_port[0].u_engine.u_admit.window_max :
+        dut.g_port[1].u_engine.u_admit.window_max;
+  endfunction
+
+  function automatic logic in_sight_of(int p);
+    return p == 0 ? dut.g_port[0].u_engine.u_admit.first_valid_q :
+        dut.g_port[1].u_engine.u_admit.first_valid_q;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      replay_seen_q <= '0;
+    end else begin
+      for (int p = 0; p < P; p++) begin
+        if (in_sight_q[p]) begin
+          floor_checks++;
+          if (floor_of(p) > max_seen_q[p]) begin
+            if (floor_above_max < 5) begin
+              $error("port %0d window floor %0d ns above the window maximum %0d ns", p,
+                     floor_of(p), max_seen_q[p]);
+            end
+            floor_above_max++;
+            errors++;
+          end
+        end
+        if (replay_seen_q[p] == 3'b111) begin
+          replay_checks++;
+          if (floor_of(p) != (in_sight_q[p] ? 13'd0 : 13'd8191)) begin
+            if (replay_floor_wrong < 5) begin
+              $error("port %0d window floor %0d ns while replaying", p, floor_of(p));
+            end
+            replay_floor_wrong++;
+            errors++;
+          end
+        end
+        replay_seen_q[p] <= {replay_seen_q[p][1:0], cal_cycle[p] == '1};
+      end
+    end
+    for (int p = 0; p < P; p++) begin
+      max_seen_q[p] <= max_of(p);
+      in_sight_q[p] <= rst_n && in_sight_of(p);
+    end
   end
 
 endmodule
