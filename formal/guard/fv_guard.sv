@@ -30,6 +30,8 @@ module fv_guard #(
   input logic                         other_start,
   // calendar cycle, which sets the period of the window maximum
   input logic [stg_pkg::NS_W-1:0]     cal_cycle,
+  // switch to another calendar, which restarts the window maximum like a change of cycle
+  input logic                         cal_switch,
   // lane and stage with no background work, which ends a background flush
   input logic                         lane_be_idle,
   input logic                         stage_be_quiet
@@ -190,6 +192,7 @@ module fv_guard #(
     .mac_start_ok(mac_start_ok),
     .step_valid(stepped),
     .cal_cycle(cal_cycle),
+    .cal_switch(cal_switch),
     .be_grant(be_grant),
     .be_purge(be_purge),
     .lane_be_idle(lane_be_idle),

@@ -28,6 +28,7 @@ module tb;
   logic                start_choice;
   logic                other_start;
   logic [NS_W-1:0]     cal_cycle;
+  logic                cal_switch;
   logic                lane_be_idle;
   logic                stage_be_quiet;
   int                  purge_cycles;
@@ -37,6 +38,7 @@ module tb;
   int                  steps;
   int                  falls;
   int                  grants_after_fall;
+  int                  switches;
 
   fv_guard u_harness (
     .clk(clk),
@@ -62,6 +64,7 @@ module tb;
     .start_choice(start_choice),
     .other_start(other_start),
     .cal_cycle(cal_cycle),
+    .cal_switch(cal_switch),
     .lane_be_idle(lane_be_idle),
     .stage_be_quiet(stage_be_quiet)
   );
@@ -157,6 +160,8 @@ module tb;
     start_choice = 1'b0;
     other_start = 1'b0;
     cal_cycle = '0;
+    cal_switch = 1'b0;
+    switches = 0;
     drops = 0;
     purge_cycles = 0;
     lane_be_idle = 1'b0;
@@ -201,6 +206,8 @@ module tb;
         wire_free = ($urandom_range(7) != 0);
         start_choice = ($urandom_range(1) == 0);
         other_start = ($urandom_range(39) == 0);
+        cal_switch = ($urandom_range(19_999) == 0);
+        if (cal_switch) switches++;
         be_req_ready = ($urandom_range(1) == 0);
         lane_be_idle = ($urandom_range(7) != 0);
         stage_be_quiet = ($urandom_range(7) != 0);
@@ -208,14 +215,15 @@ module tb;
       end
     end
 
+    $display("%0d background starts, %0d close to the tracked frame, %0d steps, %0d bound falls, %0d flush starts, %0d flush cycles, %0d calendar switches",
+             starts, close_starts, steps, falls, drops, purge_cycles, switches);
     if (starts < 100 || close_starts < 5 || steps < 20 || falls < 1000 || grants_after_fall < 100 ||
-        drops < 50 || purge_cycles < 2 * drops) begin
-      $error("%0d background starts, %0d of them close to the tracked frame, %0d steps, %0d falls, %0d flush starts, %0d flush cycles",
-             starts, close_starts, steps, falls, drops, purge_cycles);
+        drops < 50 || purge_cycles < 2 * drops || switches < 2) begin
+      $error("scenario too thin");
+      $display("TEST FAILED");
+    end else begin
+      $display("TEST PASSED");
     end
-    $display("%0d background starts, %0d close to the tracked frame, %0d steps, %0d bound falls, %0d flush starts, %0d flush cycles",
-             starts, close_starts, steps, falls, drops, purge_cycles);
-    $display("TEST PASSED");
     $finish;
   end
 
