@@ -517,8 +517,8 @@ Admission
 
 ``stg_bg_admit``, one per engine, forms the registered ``be_admit``. Per slot it keeps the guard
 band duration D, the build time and their sum for the slot's jobs in the pool, at most two, added
-by ``be_done`` and removed by ``be_take``, each with a stale mark, and the count of its frames
-taken and neither started nor flushed. Per port it keeps Q, the sum of D over those frames, and the
+by ``be_done`` and removed by ``be_take``, and the count of its frames taken and neither started
+nor flushed. Per port it keeps Q, the sum of D over those frames, and the
 words left of the frame last started on the wire, which ``mac_start_ok`` clears. ``stg_stage``
 reports every start, time-triggered or background, on ``frame_start`` with its length on
 ``frame_len``, and every flush of the background head on ``be_dropped``. Starts and flushes are
@@ -527,39 +527,67 @@ adders, and a background frame leaves Q in that same cycle, so Q never drops in 
 window takes the first present of the four guard band sources, and TL, into one register stage,
 and forms t - TL saturated to 13 bits in the next.
 
-Three paths admit a job. The window in sight: the build time plus D, and Q plus D, against the
-window less 14 ns and the window capped at the lookahead less 14 ns, as registered limits. A
-sampled window: D plus 2 ns against the window maximum, with Q plus D within the window in sight
-plus the window maximum, capped at the lookahead, less 14 ns, which keeps the queue for a later
-window short. A stale job: no fit at all, and Q plus D within the lookahead less 14 ns. The vector is registered, a take
-clears it for the next cycle, which gives the accounts that cycle to take the frame in, and
-``step_valid`` closes it in the event word.
+Two paths admit a job. The window in sight: the build time plus D, and Q plus D, against the
+window less 14 ns and the window capped at the lookahead less 14 ns, as registered limits. The
+window floor: D plus 2 ns against the floor, with Q plus D within the window in sight plus the
+floor, capped at the lookahead, less 14 ns, which keeps the queue for a later window short. The
+vector is registered, a take clears it for the next cycle, which gives the accounts that cycle to
+take the frame in, and ``step_valid`` closes it in the event word.
 
 The window maximum is sampled in the cycle after the first word with ``mac_start_ok`` that follows
 a start that is not background, when the window register shows the window from that word. Two
 13-bit maxima, of the current and the previous period, and a 31-bit period count make it, and the
 period length, ceil(13 C / 32) core cycles, is registered from ``cal_cycle``, which ``stg_cal``
 registers per port from the cycle time its walk uses (0 with no calendar, all ones while the port
-replays). A change of ``cal_cycle`` clears both maxima and takes no sample for 1,625 cycles, a
-lookahead, because the walk takes the new cycle time that long before the wire, and a step keeps
-them. Either stops the count, which starts again with the next sample, and the unit is learning
-until the period that starts there has ended, which the flush request sees two cycles later. The maximum, or 8,191 ns while no time-triggered frame is in sight, is
-registered with its fit limit.
+replays). A period ends when its count has reached the length and it holds a sample, so the
+maximum never falls for want of samples. A change of ``cal_cycle``, or a ``cal_switch`` pulse
+from ``stg_cal`` when the walk runs another calendar of the same cycle time, clears both maxima
+and takes no sample for 1,625 cycles, a lookahead, because the walk switches that long before the
+wire, and a step keeps them. Either stops the count, which starts again with the next sample, and
+the unit is learning until the period that starts there has ended, which the flush start sees
+two cycles later. The maximum, or 8,191 ns while no time-triggered frame is in sight, is
+registered.
 
-A write to ``B_CTRL`` that the decode accepts and that clears ``EN`` or names another stream marks
-the slot's pooled jobs stale, and sets a count of the slot's requests still to be answered, from
-the engine's outstanding count after that cycle. Requests are answered in order, so every job made
-while the count is not zero is stale too, and each answer, made or dropped, lowers it.
+The window floor groups the samples by four with a 2-bit count and a running group maximum. A
+completed group enters the minimum of the current period, and at the end of a period that minimum
+becomes the previous one, a group completed in that cycle going to the new period. A floor with no
+group holds all ones, so the smaller of the two needs no valid select. The floor used is that
+minimum, no higher than the registered maximum, zero with no group and while the port replays,
+and 8,191 ns with nothing in sight, registered with its fit limit. A step restarts the group, and
+a change of cycle or a switch clears it with the maxima.
 
-The engine registers whether the head's D plus 2 ns exceeds the window maximum, and asks for a
-flush on ``be_drop`` when that holds, the head is steady, the guard band does not fit it, the unit
-is not learning, and neither this word nor the one before is a step's event word. ``stg_stage``
-registers the request, which keeps the guard band compare off the record memory enable that a
-flush drives. The registered request holds back the start in its cycle, and is ignored in the
-cycle after any background pop, when the head it stood for has gone. The stage then flushes the
-head through the buffer's head flush when it is primed, the flush event FIFO takes an event, no
-lane discard or time-triggered flush is taken, and no step sequence runs. The event carries
-``be`` set, so the statistics count it and the rewind queue does not take it.
+Background flush
+~~~~~~~~~~~~~~~~
+
+The engine holds the port's flush state in one register, ``be_purge``. It is set by a head whose
+D plus 2 ns exceeds the window maximum, steady, not fitted by the guard band, with the unit not
+learning and neither this word nor the one before a step's event word, and by an accepted write
+to ``B_CTRL`` that clears ``EN`` or names another stream while the slot's outstanding count after
+that cycle is not zero. While it is set the engine makes no request and gives no grant, and the
+admission vector is all ones, so the pool hands its jobs to the lane in pool order. Jobs taken
+then do not enter Q or the per-slot counts, which are cleared when the flush ends.
+
+The lane discards a background job in its holding register that has not asked for lines,
+reporting it on the flush output with ``be`` set after any time-triggered discard and releasing its
+template generation, and a job that has asked is built. The stage flushes every primed background
+head through the buffer's head flush when the flush event FIFO takes an event, no lane discard or
+time-triggered flush is taken, and no step sequence runs. Background events now enter the rewind
+queue. The flush ends in the cycle after the engine's outstanding counts are all zero, the lane
+reports ``be_idle`` (no holding register and no background frame between its grant of lines and
+its record) and the stage reports ``be_quiet``, registered from an empty background buffer, no
+record or event entering, an empty event FIFO and an empty rewind queue. A take lowers the count
+in the cycle the job enters the holding register, a record leaves the lane's count in the cycle it
+enters the buffer, and an event enters the FIFO in the cycle the lane lets the job go, so no job is
+invisible to all three.
+
+``stg_strm_job`` keeps a 3-bit maker tag per stream, {port, background}, beside the sequence rows,
+written by every job at stage 3 and bypassed like the row. A background rewind is applied, keeping
+the oldest row, only when the tag is its own port's background tag, and otherwise keeps the row,
+which makes the flushed numbers gaps for a stream that a commit has moved. Background rewinds
+take no launch-mark lookup, do not wait for the mark unit and do not raise the request hold, so a
+flush on one port holds no time-triggered request on any port. Once the port's rewind queue is
+empty every rewind has issued ahead of the port's next request, and the job stage's bypass gives
+that request the rewound row.
 
 The build time is 19 cycles plus one per 16 bytes of the frame, from admission to a head that the
 guard band can grant with the lane free. It was measured in simulation of the top level, with

@@ -676,3 +676,105 @@ review showed, with the plan's answer, and rows R1 to R6 what a review of the RT
      - low
      - None. Synthesis of the full build and the layout of the reduced build meet the clock.
      - ``make synth``, ``make pnr``
+
+Background flush and window floor
+---------------------------------
+
+The head flush and the sampled window of the section above brought four faults, each shown by a
+directed case and fixed, with a test that failed before the fix (G1 to G4). The fix turns the head
+flush into a flush of all the port's background work with a rewind of every stream it touches,
+and admits by a window floor in place of the window maximum. It changes the architecture, so its
+plan was reviewed by working concrete cases through it before the RTL was written (P1 to P7), and
+the RTL was then read by a reviewer who had not written it (R rows).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 32 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - G1
+     - A background frame flushed at the head kept the number it was built with, so its stream
+       skipped that number: a slot of 9,216-byte frames disabled beside a running calendar, a
+       9,216-byte frame admitted before a calendar started, and random-length slots disabled
+       beside a steady calendar on four ports.
+     - high
+     - Every flush is a background flush of the port, which flushes every built background frame,
+       discards every pooled or outstanding job, and rewinds each stream to its oldest flushed
+       frame through the rewind queue.
+     - ``bg_flush_disable``, ``bg_flush_renumber``, ``bg_flush_steady``
+   * - G2
+     - A 5,000-ns calendar whose first frame is 9,600 bytes every second cycle. Two window samples
+       lay more than a period apart, a period passed with none, the window maximum fell to zero,
+       and 60 background frames of 64 bytes that fit every window were flushed in 150 us.
+     - high
+     - A period ends only once it holds a sample.
+     - ``bg_oversize_windows``, ``bg_random_tt_windows``, ``bg`` unit test (three periods with no
+       sample)
+   * - G3
+     - A 40-us calendar of 148 windows of 220 ns and one of 3,220 ns. A 9,216-byte frame was
+       admitted for the long window at any time and waited at the head of the in-order buffer, so
+       a 64-byte slot beside it sent 0.33 of its rate.
+     - high
+     - Admission for a later window uses the window floor, the smallest maximum of groups of four
+       samples, so a frame admitted for it starts within seven windows.
+     - ``bg_rare_window``, ``bg`` unit test (floor boundary)
+   * - G4
+     - Two slots named one stream of 9,216-byte frames, and one of them was given another stream.
+       Its old jobs waited in the pool behind the other slot's job of the stream, and its new
+       stream sent nothing.
+     - high
+     - A write that disables a slot or names another stream while the slot has requests
+       outstanding starts a background flush, which discards them. The stale marks are removed.
+     - ``bg_retire_shared_stream``, ``bg`` unit test (retire case)
+   * - P1
+     - A commit moved a background stream to another port or to the time-triggered class while
+       frames of its old copy waited on the old port. A flush there rewound the stream below
+       numbers that the new copy had taken, so numbers were sent twice.
+     - high
+     - A maker tag per stream, {port, background}, of the last job. A background rewind applies
+       only when the tag is that of its port, and is otherwise a gap.
+     - ``strm`` unit test (background flush cases)
+   * - P2
+     - Background rewinds raised the request hold that a step's rewinds use, which stops every
+       port's time-triggered requests, and waited for the launch-mark unit, which dense
+       time-triggered starts keep busy. A flush on one port made time-triggered frames late on all.
+     - high
+     - Background rewinds take no mark lookup, do not wait for the mark unit and do not raise the
+       hold. The flush holds only its own port's requests until its rewinds have issued.
+     - ``strm`` unit test (rewinds with the mark unit busy)
+   * - P3
+     - The end condition could see the last pooled job in the cycle of its take, in neither the
+       pool nor the lane, and end the flush while the job was then built.
+     - low
+     - The end uses the registered outstanding count, and the lane counts its holding register.
+     - ``bg`` unit test (end conditions), ``lane`` unit test
+   * - P4
+     - The engine's request register loaded from the pick and not from the request made, so a
+       request during a flush went out uncounted and its count wrapped.
+     - low
+     - The register loads only a request made.
+     - ``bg`` unit test (no request during a flush)
+   * - P5
+     - Sixteen discarded 9,216-byte jobs added their durations to the 14-bit queue sum.
+     - low
+     - Jobs taken during a flush are not counted, and the sums are cleared when it ends.
+     - ``bg`` unit test, assertion ``queue_still_in_purge``
+   * - P6
+     - Groups of samples running across periods kept the floor above a window maximum that had
+       fallen, so a frame could be admitted by the floor and flushed by the maximum, again and
+       again.
+     - low
+     - The floor is never above the maximum, and a group completed at the end of a period belongs
+       to the next one.
+     - ``bg`` unit test (floor above the maximum)
+   * - P7
+     - A calendar of the same cycle time, or a capture, kept an old floor, so frames admitted for
+       windows that no longer came blocked the buffer for up to two periods.
+     - low
+     - The calendar unit pulses ``cal_switch`` at every switch of the walk, which restarts the
+       maximum and the floor, and the floor is zero while the port replays.
+     - ``bg`` unit test (switch restart, replay floor), ``cal`` unit test (switch pulse)

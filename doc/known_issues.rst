@@ -11,17 +11,22 @@ Limitations
 * The guard band uses the worst-case gap after a background frame rather than the actual deficit
   idle count, and it compares bounds registered one word earlier, so background fill is up to one
   word per frame below the best possible.
-* The background buffer of a port is in order. A frame admitted for a sampled window waits at its
-  head for a window it fits, and the port's other background frames wait with it. A frame that
-  fits only a window that comes once in a calendar cycle can therefore hold the port's background
-  traffic for up to a cycle. The window in sight admits such a frame only when it fits there after
-  its build, but the sampled window admits it at any time.
-* A flushed background frame is not built again, so its number is missing from its stream at the
-  receiver, against the invariant that sequence numbers rise by one. No rewind of a background
-  stream is built, because the later frames of the stream may already be built or pooled. A flush
-  happens only to a stale job that fits no sampled window, and to a frame admitted for a window
-  that a new calendar, a step or a window that stopped coming has taken away (``bg_calendar_after_jumbo``,
-  ``bg_reenable_other_stream``). Each flush counts in ``S_FLUSHED`` and ``SS_FLUSHED``.
+* The background buffer of a port is in order, so a frame admitted by the window floor waits at its
+  head for up to seven windows and the port's other background frames wait with it. A frame that
+  fits only windows rarer than that is admitted only when the window in sight holds its build and
+  its guard band, so it may never be sent: in ``bg_rare_window`` the 9,216-byte frames of slot 5,
+  which fit the one 3,220-ns window of a 40-us cycle, stay in the pool.
+* A background flush takes every background frame and job of its port, not only those of the
+  stream that caused it, and it lasts at least until a frame being built is finished, up to about
+  600 core cycles for a 9,216-byte frame. The port's other streams pause meanwhile and are rebuilt
+  with their numbers, but with their length, payload and modifier state advanced by the builds that
+  were flushed, and the tokens of the discarded jobs are not returned to their buckets. A disable
+  of one slot with requests outstanding therefore interrupts the other slots of the port.
+* The maker tag of a stream remembers only the last job. A stream that two commits move off a
+  port's background class and back, while old frames of it still wait in that port's buffer, is
+  rewound by a flush below numbers that the other copy has already sent, so those numbers are sent
+  twice. Where another port's job of a moved stream comes between the rewinds of one flush, the
+  later rewinds become gaps. Both were found by reasoning and have no test.
 * Background building pauses while a step sequence runs and while the rewinds of any port are
   applied, because a commit may have moved a stream to another port or class. With four full TT
   buffers of 64-byte frames the rewinds take about 2,100 core cycles, so the first frames after
@@ -38,16 +43,15 @@ Limitations
   dropped until the old copy's frames below T have started or been flushed.
 * Writes to a retired template copy answer ``SLVERR`` for as long as a background job made from it
   waits in the pool or its lane. A job of an enabled slot that fits neither the window in sight
-  nor a sampled window waits in the pool, and with it the later jobs of its slot and stream, for
+  nor the window floor waits in the pool, and with it the later jobs of its slot and stream, for
   as long as the time-triggered frames run, until its slot is disabled or given another stream.
   A stream with variable lengths stops at its first such frame. Software waits for the template's
   bit in ``M_TMPL_BUSY`` to clear, or disables the slot.
 * Two slots that name one stream share its order in the pool, so a job of the stream that waits in
-  one slot holds back the stream's jobs of the other, also after the other is given another
-  stream, until the first slot's job leaves.
-* While a port replays, the period of its window maximum is about 4.5 s, so a frame admitted for a
-  gap of the capture waits at the head for a gap it fits and is flushed only after the capture's
-  gaps have stopped fitting it for that long.
+  one slot holds back the stream's jobs of the other for as long as both name it.
+* While a port replays, the window floor is zero, so background frames are admitted only when the
+  window in sight holds their build and guard band, and background fill between replay frames is
+  lower than beside a calendar. The period of the window maximum is then about 4.5 s.
 * The generator's counters clear only at core reset, because no clear register is defined for
   them. Software works with differences between snapshots. ``R_CLEAR`` clears the receive side
   only.
