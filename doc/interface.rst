@@ -2097,7 +2097,8 @@ Window floor
    calendar interrupts is started again.
 
    After a core reset, when C changes, and when the port switches to another calendar (a swap, a
-   start, a stop, or the restart after a step's rewinds), M and m start again from zero. A
+   start, a stop, or the return to the old calendar when a step's restart undoes a switch), M and
+   m start again from zero. A
    calendar switch reaches the walk a lookahead before its frames reach the wire, so after a
    switch no sample is taken for 1,625 core cycles. After a step M keeps its samples. In each case the period stops,
    the next one starts with the first sample that follows, and M is learning until that period
@@ -2135,8 +2136,10 @@ Admission
    While a background flush of the port runs, the jobs in the pool leave it without admission,
    in the order of the pool, to be discarded.
 
-   A frame admitted by the window floor waits at the head for at most seven windows, and the frames
-   behind it wait with it. A job of an enabled slot that fits neither the window in sight nor the
+   A frame admitted by the window floor waits at the head for at most seven windows of the calendar
+   it was admitted under, and the frames behind it wait with it. A frame admitted just before the
+   port switches to another calendar can wait until M has learnt the new calendar, and is then
+   sent or flushed. A job of an enabled slot that fits neither the window in sight nor the
    window floor waits in the pool. It holds back the later jobs of its slot, and of its stream in
    another slot, and its template stays busy, until it fits or a background flush discards it.
    Other slots are not held back.

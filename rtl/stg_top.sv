@@ -702,4 +702,33 @@ module stg_top
       .gmii_rxc (gmii_rxc)
   );
 
+`ifndef SYNTHESIS
+  // disable iff reads the reset as data, which the linter reports as a mixed use
+  /* verilator lint_off SYNCASYNCNET */
+  // Every background request ends in a drop, a start, or a flush event of a flushed frame or a
+  // discarded job, so a background flush ends with every request of its port answered.
+  for (genvar p = 0; p < PORTS; p++) begin : g_flush_check
+    longint unsigned asked;
+    longint unsigned answered;
+
+    always_ff @(posedge clk_core or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        asked <= '0;
+        answered <= '0;
+      end else begin
+        asked <= asked + 64'(be_req_valid[p] && be_req_ready[p]);
+        answered <= answered + 64'(be_done_valid[p] && be_done[p].dropped) + 64'(be_start[p]) +
+            64'(flush_evt_valid[p] && flush_evt_ready[p] && flush_evt[p].be);
+      end
+    end
+
+    flush_ends_answered :
+    assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      $fell(be_purge[p]) |-> !be_req_valid[p] && asked == answered)
+    else $error("stg_top: port %0d background flush ended with %0d requests asked and %0d answered",
+                p, asked, answered);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule

@@ -442,9 +442,9 @@ module stg_bg_admit #(
   end
 
   // Window floor, the smallest maximum of groups of four samples over the current and the previous
-  // period. A floor with no group holds all ones, so the minimum of both needs no valid select.
-  // The group maximum and the minimum are compared side by side, which keeps the two compares of
-  // the fourth sample out of series.
+  // period, and never above the maximum of the same cycle. A floor with no group holds all ones,
+  // so the minimum of both needs no valid select. The group maximum and the minimum are compared
+  // side by side, which keeps the two compares of the fourth sample out of series.
   assign group_done = sample_valid_q && group_count_q == 2'd3;
   assign group_top  = (sample_q > group_max_q) ? sample_q : group_max_q;
 
@@ -462,9 +462,11 @@ module stg_bg_admit #(
       logic [WINDOW_W-1:0] lowest;
       logic [WINDOW_W-1:0] floor_new;
       logic [WINDOW_W-1:0] effective;
+      logic [WINDOW_W-1:0] held;
+      held = (max_cur_q > max_prev_q) ? max_cur_q : max_prev_q;
       lowest = (floor_cur_q < floor_prev_q) ? floor_cur_q : floor_prev_q;
-      if (window_max < lowest) begin
-        lowest = window_max;
+      if (held < lowest) begin
+        lowest = held;
       end
       if (sample_q > group_max_q) begin
         floor_new = (sample_q < floor_cur_q) ? sample_q : floor_cur_q;
@@ -640,6 +642,10 @@ module stg_bg_admit #(
       group_top
   ))
   else $error("stg_bg_admit: group maximum %0d missing from the window floor", $past(group_top));
+
+  floor_within_maximum :
+  assert property (@(posedge clk) disable iff (!rst_n) window_floor <= window_max)
+  else $error("stg_bg_admit: window floor %0d above the maximum %0d", window_floor, window_max);
 
   empty_floor_all_ones :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -233,9 +233,10 @@ module stg_hdr_lane
   assign discard = tt_cand_valid && cand_old && !tt_asked && !release_wait && !be_flush_wait;
   assign discard_fire = discard && (flush_ready || tt_cand.replay);
 
-  // A background candidate that has not asked for lines is discarded while the port purges, after
-  // any tt discard. One that has asked is built, and the stage flushes it. A discard offered and
-  // not yet taken keeps the flush output until it is taken.
+  // A background candidate whose request for lines is not waiting is discarded while the port
+  // purges, after any tt discard. One whose request waits is built once granted, and the stage
+  // flushes it, unless a tt job takes the request over first. A discard offered and not yet taken
+  // keeps the flush output until it is taken.
   assign be_discard = be_cand_valid && be_purge && !be_asked && !release_wait &&
       (be_flush_wait || !discard);
   assign be_discard_fire = be_discard && flush_ready;
