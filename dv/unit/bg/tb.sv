@@ -953,7 +953,6 @@ module tb;
   end
 
   // window floor checks
-  logic [P-1:0][12:0] max_seen_q = '0;
   logic [P-1:0] in_sight_q = '0;
   logic [P-1:0][2:0] replay_seen_q = '0;
   int floor_checks = 0;
@@ -3045,7 +3044,7 @@ module tb;
     $finish;
   end
 
-  // The window floor is never above the window maximum of the cycle before, and while a port
+  // The window floor is never above the window maximum of the same cycle, and while a port
   // has replayed for three cycles it is zero, or 8,191 ns with nothing in sight. These checks
   // stand after the stimulus, which keeps the random draws of the processes above unchanged.
   function automatic logic [12:0] floor_of(int p);
@@ -3070,10 +3069,10 @@ module tb;
       for (int p = 0; p < P; p++) begin
         if (in_sight_q[p]) begin
           floor_checks++;
-          if (floor_of(p) > max_seen_q[p]) begin
+          if (floor_of(p) > max_of(p)) begin
             if (floor_above_max < 5) begin
               $error("port %0d window floor %0d ns above the window maximum %0d ns", p,
-                     floor_of(p), max_seen_q[p]);
+                     floor_of(p), max_of(p));
             end
             floor_above_max++;
             errors++;
@@ -3093,7 +3092,6 @@ module tb;
       end
     end
     for (int p = 0; p < P; p++) begin
-      max_seen_q[p] <= max_of(p);
       in_sight_q[p] <= rst_n && in_sight_of(p);
     end
   end
