@@ -5,12 +5,13 @@ module miter_bg_admit (
     input stg_pkg::stg_next_t    [stg_pkg::NEXT_SOURCES-1:0]              sources,
     input logic                                                           step_valid,
     input logic                  [        stg_pkg::NS_W-1:0]              cal_cycle,
+    input logic                                                           cal_switch,
     input logic                                                           be_done_valid,
     input stg_pkg::stg_be_done_t                                          be_done,
     input logic                                                           be_take_valid,
     input stg_pkg::stg_be_take_t                                          be_take,
-    input logic                  [stg_pkg::STG_CFG_FULL.be_slots-1:0]     retired,
-    input logic                  [stg_pkg::STG_CFG_FULL.be_slots-1:0][1:0] outstanding,
+    input logic                                                           be_purge,
+    input logic                                                           purge_clear,
     input logic                                                           be_start,
     input logic                                                           be_dropped,
     input logic                  [      stg_pkg::SLOT_W-1:0]              be_head_slot,
@@ -51,12 +52,13 @@ module miter_bg_admit (
       .sources      (sources),
       .step_valid   (step_valid),
       .cal_cycle    (cal_cycle),
+      .cal_switch   (cal_switch),
       .be_done_valid(be_done_valid),
       .be_done      (be_done),
       .be_take_valid(be_take_valid),
       .be_take      (be_take),
-      .retired      (retired),
-      .outstanding  (outstanding),
+      .be_purge     (be_purge),
+      .purge_clear  (purge_clear),
       .be_start     (be_start),
       .be_dropped   (be_dropped),
       .be_head_slot (be_head_slot),
@@ -84,12 +86,13 @@ module miter_bg_admit (
       .sources      (sources),
       .step_valid   (step_valid),
       .cal_cycle    (cal_cycle),
+      .cal_switch   (cal_switch),
       .be_done_valid(be_done_valid),
       .be_done      (be_done),
       .be_take_valid(be_take_valid),
       .be_take      (be_take),
-      .retired      (retired),
-      .outstanding  (outstanding),
+      .be_purge     (be_purge),
+      .purge_clear  (purge_clear),
       .be_start     (be_start),
       .be_dropped   (be_dropped),
       .be_head_slot (be_head_slot),
@@ -133,9 +136,6 @@ module miter_bg_admit (
     state_equal = u_ref.jobs == u_mut.jobs
                && u_ref.job_head == u_mut.job_head
                && u_ref.job_next == u_mut.job_next
-               && u_ref.head_stale == u_mut.head_stale
-               && u_ref.next_stale == u_mut.next_stale
-               && u_ref.old_left == u_mut.old_left
                && u_ref.queue_ns == u_mut.queue_ns
                && u_ref.inflight == u_mut.inflight
                && u_ref.started_q == u_mut.started_q
@@ -156,17 +156,26 @@ module miter_bg_admit (
                && u_ref.sample_q == u_mut.sample_q
                && u_ref.cal_cycle_q == u_mut.cal_cycle_q
                && u_ref.cycle_idle_q == u_mut.cycle_idle_q
+               && u_ref.replaying_q == u_mut.replaying_q
                && u_ref.twelve_less_one_q == u_mut.twelve_less_one_q
                && u_ref.cycle_once_q == u_mut.cycle_once_q
                && u_ref.counting_q == u_mut.counting_q
                && u_ref.period_count_q == u_mut.period_count_q
                && u_ref.period_last_q == u_mut.period_last_q
+               && u_ref.cur_sampled_q == u_mut.cur_sampled_q
                && u_ref.max_cur_q == u_mut.max_cur_q
                && u_ref.max_prev_q == u_mut.max_prev_q
                && u_ref.learning == u_mut.learning
                && u_ref.learning_q == u_mut.learning_q
                && u_ref.settle_q == u_mut.settle_q
                && u_ref.window_max == u_mut.window_max
+               && u_ref.group_count_q == u_mut.group_count_q
+               && u_ref.group_max_q == u_mut.group_max_q
+               && u_ref.floor_cur_valid_q == u_mut.floor_cur_valid_q
+               && u_ref.floor_cur_q == u_mut.floor_cur_q
+               && u_ref.floor_prev_valid_q == u_mut.floor_prev_valid_q
+               && u_ref.floor_prev_q == u_mut.floor_prev_q
+               && u_ref.window_floor == u_mut.window_floor
                && u_ref.fit_limit_q == u_mut.fit_limit_q
                && u_ref.window_q == u_mut.window_q
                && u_ref.admit_q == u_mut.admit_q;
