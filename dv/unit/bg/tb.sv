@@ -1931,6 +1931,67 @@ module tb;
     end
   endtask
 
+  // Windows of one length W only, so the window floor and the window maximum are both W. Jobs
+  // with D + 2 = W fit the window maximum exactly, so they are admitted and start, and no flush
+  // starts from their head while it waits for its window.
+  task automatic max_boundary(int window_1000);
+    int lost = 2560 - window_1000;
+    int free_words = 0;
+    int gap = 200;
+    int window;
+    int len = 0;
+    int base = 0;
+    int slot = 1;
+    int gaps[8] = '{gap, gap, gap, gap, gap, gap, gap, gap};
+    int period = period_cycles(8 * gap * 64 / 25);
+    int first_index;
+    int started_before;
+    int heads_before;
+    int max_seen;
+
+    // the window lost to the words from a start to the first free word, at the phase
+    while (int'(longint'(free_words) * PS_PER_CYCLE / 1000) != lost && free_words < 100) free_words++;
+    lost = int'(longint'(PATTERN_PHASE + free_words) * PS_PER_CYCLE / 1000) -
+        int'(longint'(PATTERN_PHASE) * PS_PER_CYCLE / 1000);
+    window = 64 * gap / 25 - lost;
+    for (int shift = 0; shift < 2 && len == 0; shift++) begin
+      len = len_for_dur(window + shift - 2);
+      base = shift;
+    end
+    if (len == 0) begin
+      $error("window maximum boundary: no length meets it");
+      errors++;
+      return;
+    end
+
+    tt_pattern(gaps, base, 10, first_index);
+    while (!tt_start_word.exists(first_index)) @(posedge clk);
+    repeat (2 * period + 20) @(posedge clk);
+    max_seen = int'(dut.g_port[0].u_engine.window_max);
+    if (max_seen != window + base) begin
+      $error("window maximum boundary: maximum %0d ns, %0d expected", max_seen, window + base);
+      errors++;
+    end
+    started_before = started_frames[slot];
+    heads_before = head_flushed[slot];
+    pool_slot(slot, 0, 4000, 20_000, 0, 0, len, len);
+    repeat (3 * period) @(posedge clk);
+    $display("window maximum %0d ns, %0d-byte frames with D + 2 = %0d: %0d started, %0d head flushes",
+             max_seen, len, dur_of(len) + 2, started_frames[slot] - started_before,
+             head_flushed[slot] - heads_before);
+    if (started_frames[slot] - started_before < 2) begin
+      $error("jobs with D + 2 equal to the window maximum did not start");
+      errors++;
+    end
+    if (head_flushed[slot] != heads_before) begin
+      $error("a flush started from a head with D + 2 equal to the window maximum");
+      errors++;
+    end
+    pool_slot_off(slot, 0);
+    drain(slot, 2 * period);
+    wait_tt_done();
+  endtask
+
   // A schedule of 64-byte frames every 1,000 words has a gap of three periods before its ninth
   // frame, and the calendar cycle stays. No sample comes in the gap, so M and m must keep their
   // values, and the period that runs past its length must take the first sample after the gap and
@@ -2032,6 +2093,7 @@ module tb;
       errors++;
     end
     floor_boundary(largest);
+    max_boundary(largest);
   endtask
 
   // A time step under a schedule of 64-byte frames every 1,000 words, two words after one of them
