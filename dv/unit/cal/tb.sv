@@ -489,6 +489,12 @@ module tb;
         continue;
       end
 
+      // outputs known from the first cycle after reset
+      if ($isunknown(cal_cycle[p]) || $isunknown(cal_switch[p])) begin
+        fail($sformatf("port %0d: cal_cycle %0h or cal_switch %0b unknown out of reset", p,
+                       cal_cycle[p], cal_switch[p]));
+      end
+
       // Done is due in the word after tl passes S. When that word falls in a step sequence it is
       // due in the first word after the sequence, as the engine registers done like any output.
       done_due = pending[p] && swap_passed_cycle[p] < cycle && !walk_held[p] && !step_before[p];
