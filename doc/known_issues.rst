@@ -22,11 +22,9 @@ Limitations
   with their numbers, but with their length, payload and modifier state advanced by the builds that
   were flushed, and the tokens of the discarded jobs are not returned to their buckets. A disable
   of one slot with requests outstanding therefore interrupts the other slots of the port.
-* The maker tag of a stream remembers only the last job. A stream that two commits move off a
-  port's background class and back, while old frames of it still wait in that port's buffer, is
-  rewound by a flush below numbers that the other copy has already sent, so those numbers are sent
-  twice. Where another port's job of a moved stream comes between the rewinds of one flush, the
-  later rewinds become gaps. Both were found by reasoning and have no test.
+* A frame admitted by the window floor just before its port switches to another calendar can wait
+  at the head, and hold the port's background frames, until the window maximum has learnt the new
+  calendar, about one period of its cycle, before it is flushed. Found by review, no test.
 * Background building pauses while a step sequence runs and while the rewinds of any port are
   applied, because a commit may have moved a stream to another port or class. With four full TT
   buffers of 64-byte frames the rewinds take about 2,100 core cycles, so the first frames after

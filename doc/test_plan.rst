@@ -574,8 +574,9 @@ Every test runs on seed 1 unless the table names other seeds.
        2,500 ns is committed with its change time 2,700, 2,800 or 2,900 ns (seeds 1 to 3) after
        the predicted start of a 9,216-byte frame, 4,400 ns after its change-time writes. Over
        25 us from 3 us after the change, slot 3 must send its credit less 6 frames, no 9,216-byte
-       frame may start, exactly one must count in ``S_FLUSHED`` and ``SS_FLUSHED``, and every
-       time-triggered frame must leave exactly.
+       frame may start, one to three jobs of the jumbo stream (the waiting frame and at most its
+       slot's two pooled jobs) must count in ``SS_FLUSHED`` and at least as many in ``S_FLUSHED``,
+       and every time-triggered frame must leave exactly.
      - passes
    * - ``bg_reenable_other_stream``
      - One 64-byte time-triggered frame every 2,500 ns, slot 2 of 64-byte frames and slot 5 of
@@ -583,8 +584,8 @@ Every test runs on seed 1 unless the table names other seeds.
        while its jobs are pooled. Slot 5 is disabled, and enabled again 3 us later with another
        64-byte stream. The new stream must send its credit less 6 frames over 30 us, slot 2 its
        credit before and after the write, the template's busy bit must clear within 4,050 ns of
-       the write and a write to its retired copy must answer OKAY, and exactly two frames must be
-       flushed.
+       the write and a write to its retired copy must answer OKAY, and the disable must discard
+       exactly the jumbo stream's two pooled jobs (``SS_FLUSHED``), with ``S_FLUSHED`` at least 2.
      - passes
    * - ``bg_flush_disable``
      - One 64-byte time-triggered frame every 2,500 ns, slot 3 of 64-byte frames at B_RATE 64 and
@@ -594,14 +595,14 @@ Every test runs on seed 1 unless the table names other seeds.
        stream must be at least 1 and ``S_FLUSHED`` at least the sum over the port's streams, the
        first frame of slot 5 after its return must carry the number after the last one received
        (0 if none), and every stream's numbers, read from the signature, must rise by one from 0.
-     - fails
+     - passes
    * - ``bg_flush_renumber``
      - As ``bg_calendar_after_jumbo`` (change time 2,800 ns after a predicted jumbo start), so a
        9,216-byte frame admitted with no time-triggered frame in sight is flushed at the head. An
        empty calendar then replaces the running one and the jumbo frames leave again. At least
        one flush must be counted in ``S_FLUSHED`` and ``SS_FLUSHED``, and every stream's numbers
        must rise by one across the run.
-     - fails
+     - passes
    * - ``bg_flush_steady``
      - Four ports, each with three time-triggered entries of 64 to 263 bytes in a cycle of 1,000
        to 1,500 ns and three token-bucket slots of B_RATE 512 and B_DEPTH 20,000 with frames of
@@ -610,7 +611,7 @@ Every test runs on seed 1 unless the table names other seeds.
        numbers must rise by one on every port, ``S_FLUSHED`` of each port must be at least 1 and
        equal the sum of ``SS_FLUSHED`` of its streams, and some background frame must start after
        the first write.
-     - fails
+     - passes
    * - ``bg_retire_shared_stream``
      - One 64-byte time-triggered frame every 2,500 ns, slot 2 of 64-byte frames at B_RATE 64, and
        slots 4 and 5 sharing one stream of 9,216-byte frames. After 15 us slot 5 is written to
@@ -618,7 +619,7 @@ Every test runs on seed 1 unless the table names other seeds.
        new stream must send its credit less 6 frames and slot 2 at least 95 % of its credit, no
        jumbo frame may start, the jumbo stream must count a flush, ``S_FLUSHED`` must equal the
        sum of ``SS_FLUSHED`` and every stream's numbers must rise by one.
-     - fails
+     - passes
    * - ``bg_fill_windows``
      - Eight 64-byte time-triggered frames in a cycle of 2,000 ns, one every 250 ns, and a slot
        of 400-byte frames (139 ns by the guard band) at 8 bytes a cycle. Of 160 windows measured
@@ -639,12 +640,12 @@ Every test runs on seed 1 unless the table names other seeds.
        numbers carried in the signatures of the background stream, A and B must rise by exactly
        one from 0, and from 5 us on the slot must send its credit less 36 frames (a full bucket
        and five frames made and not started).
-     - fails
+     - passes
    * - ``bg_random_tt_windows``
      - As ``bg_oversize_windows``, with A of uniform random lengths from 64 to 9,216 bytes and no
        injection. No background frame may be flushed, and the numbers and the slot's credit are
        checked as there.
-     - fails
+     - passes
    * - ``bg_rare_window``
      - A cycle of 40,000 ns with 148 time-triggered 64-byte frames 250 ns apart, which leaves 148
        windows of about 220 ns and one of about 3,220 ns. Slot 2 sends 64-byte frames from a token
@@ -654,7 +655,7 @@ Every test runs on seed 1 unless the table names other seeds.
        must again send at least 0.95 of its credit, with no stretch of more than 5 us without one
        of its frames, and the numbers of all three streams must rise by exactly one. Slot 5 need
        send nothing, and every time-triggered frame must leave exactly.
-     - fails
+     - passes
    * - ``bg_long_tt_hold``
      - One 9,216-byte TT frame every 5,800 ns, which leaves gaps of about 2,840 ns. Slot 3 sends
        64-byte frames from a token bucket of B_RATE 64, then slot 5 asks for 9,216-byte frames,
