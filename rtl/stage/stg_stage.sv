@@ -51,6 +51,7 @@ module stg_stage #(
     output logic                                          rewind_valid,
     output stg_pkg::stg_flush_evt_t                       rewind,
     input  logic                                          rewind_ready,
+    output logic                                          tt_rewinds_queued,
     output logic                                          rewind_done,
     output logic                                          step_busy
 );
@@ -328,7 +329,8 @@ module stg_stage #(
       .out_valid (rewind_valid),
       .out       (rewind),
       .out_ready (rewind_ready),
-      .empty     (rewind_empty)
+      .empty     (rewind_empty),
+      .tt_queued (tt_rewinds_queued)
   );
 
   // background quiet

@@ -11,7 +11,8 @@ module stg_stage_rewind #(
     output logic                    out_valid,
     output stg_pkg::stg_flush_evt_t out,
     input  logic                    out_ready,
-    output logic                    empty
+    output logic                    empty,
+    output logic                    tt_queued
 );
 
   import stg_pkg::*;
@@ -22,6 +23,8 @@ module stg_stage_rewind #(
   localparam int unsigned BANK_ADDR_W = ADDR_W - 1;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  // entries stored, in the read register and in the output stage
+  localparam int unsigned HELD_W = $clog2(DEPTH + OUT_DEPTH + 2);
 
   logic           [     ADDR_W-1:0] write_ptr;
   logic           [     ADDR_W-1:0] read_ptr;
@@ -39,6 +42,10 @@ module stg_stage_rewind #(
   logic           [      BANKS-1:0] bank_read;
   logic           [BANK_ADDR_W-1:0] bank_addr    [BANKS];
   stg_flush_evt_t                   bank_rdata   [BANKS];
+
+  logic           [     HELD_W-1:0] tt_count;
+  logic                             tt_push;
+  logic                             tt_pop;
 
   assign full = (32'(stored) >= DEPTH);
   assign empty = (stored == '0) && !read_q && !out_valid;
@@ -87,6 +94,20 @@ module stg_stage_rewind #(
     end
   end
 
+  // time-triggered entries, the offered one included
+  assign tt_push = push_valid && !push.be && !push.replay;
+  assign tt_pop  = out_valid && out_ready && !out.be && !out.replay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tt_count <= '0;
+    end else begin
+      tt_count <= tt_count + HELD_W'(tt_push) - HELD_W'(tt_pop);
+    end
+  end
+
+  assign tt_queued = (tt_count != '0);
+
   // output stage
   stg_fifo #(
       .T(stg_flush_evt_t),
@@ -122,6 +143,16 @@ module stg_stage_rewind #(
   stored_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(stored) <= DEPTH)
   else $error("stg_stage_rewind: %0d entries stored", stored);
+
+  tt_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(tt_count) <= 32'(stored) + 32'(read_q) + 32'(out_count))
+  else $error("stg_stage_rewind: %0d time-triggered entries counted", tt_count);
+
+  tt_offer_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out.be && !out.replay |-> tt_queued)
+  else $error("stg_stage_rewind: time-triggered rewind offered while none is counted");
 
   rewind_held :
   assert property (@(posedge clk) disable iff (!rst_n)

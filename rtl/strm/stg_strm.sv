@@ -62,6 +62,7 @@ module stg_strm
     input  logic           [CFG.ports-1:0] rewind_valid,
     input  stg_flush_evt_t [CFG.ports-1:0] rewind,
     output logic           [CFG.ports-1:0] rewind_ready,
+    input  logic           [CFG.ports-1:0] tt_rewinds_queued,
 
     // frame starts
     input logic            [CFG.ports-1:0] launch_evt_valid,
@@ -255,6 +256,7 @@ module stg_strm
       .rewind_valid     (rewind_valid),
       .rewind           (rewind),
       .rewind_ready     (rewind_ready),
+      .tt_rewinds_queued(tt_rewinds_queued),
       .launch_valid     (launch_evt_valid),
       .launch           (launch_evt),
       .epoch_cur        (epoch_cur),
@@ -355,7 +357,7 @@ module stg_strm
     end
   end
 
-  assign rewinds_open = (|(rewind_valid & ~rewind_be)) || (|rewind_taken);
+  assign rewinds_open = (|(rewind_valid & ~rewind_be)) || (|tt_rewinds_queued) || (|rewind_taken);
 
   always_comb begin
     inflight = 0;

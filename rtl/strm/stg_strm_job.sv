@@ -23,6 +23,7 @@ module stg_strm_job
     input  logic           [CFG.ports-1:0] rewind_valid,
     input  stg_flush_evt_t [CFG.ports-1:0] rewind,
     output logic           [CFG.ports-1:0] rewind_ready,
+    input  logic           [CFG.ports-1:0] tt_rewinds_queued,
 
     // frame starts, for the launch marks
     input logic            [CFG.ports-1:0] launch_valid,
@@ -98,9 +99,11 @@ module stg_strm_job
   logic [ CFG.ports-1:0] replay_rewind;
   logic [ CFG.ports-1:0] stream_rewind;
   logic [ CFG.ports-1:0] tt_rewind;
-  logic [ CFG.ports-1:0] be_rewind;
   logic [ CFG.ports-1:0] step_rewind;
-  logic [ CFG.ports-1:0] rewind_eligible;
+  logic                  rewind_any;
+  logic                  rewind_eligible;
+  logic                  rewind_blocked;
+  logic                  tt_queued;
 
   // A rewind of a replay frame has no stream state and is taken at once. A background rewind
   // needs no launch mark, so only time-triggered rewinds wait for the mark unit.
@@ -108,51 +111,60 @@ module stg_strm_job
     assign replay_rewind[p] = rewind_valid[p] && rewind[p].replay;
     assign stream_rewind[p] = rewind_valid[p] && !rewind[p].replay;
     assign tt_rewind[p] = stream_rewind[p] && !rewind[p].be;
-    assign be_rewind[p] = stream_rewind[p] && rewind[p].be;
     assign step_rewind[p] = rewind_valid[p] && !rewind[p].be;
-    assign rewind_eligible[p] = be_rewind[p] || (tt_rewind[p] && !mark_busy);
   end
 
-  // rewinds round robin across ports, so one port's long rewind keeps no other waiting
+  // Time-triggered rewinds can wait behind background ones in a port's queue, so the queue's own
+  // count is used beside the offered heads.
+  assign tt_queued = (|tt_rewinds_queued) || (|tt_rewind);
+
+  // Rewinds go round robin across ports, so one port's long rewind keeps no other waiting. The
+  // choice leaves out the mark unit, which only gates the chosen port, to keep it off the memory
+  // address. A slot lost to a busy mark unit still moves the pointer on, so a time-triggered
+  // rewind waiting for it holds back no other port.
   always_comb begin
     logic found;
     rewind_port = '0;
     found = 1'b0;
     for (int p = 0; p < CFG.ports; p++) begin
-      if (rewind_eligible[p] && (p > 32'(rewind_last)) && !found) begin
+      if (stream_rewind[p] && (p > 32'(rewind_last)) && !found) begin
         rewind_port = PORT_SEL_W'(p);
         found = 1'b1;
       end
     end
     for (int p = 0; p < CFG.ports; p++) begin
-      if (rewind_eligible[p] && !found) begin
+      if (stream_rewind[p] && !found) begin
         rewind_port = PORT_SEL_W'(p);
         found = 1'b1;
       end
     end
   end
 
+  assign rewind_any = |stream_rewind;
+  assign rewind_eligible = rewind_any && (rewind[rewind_port].be || !mark_busy);
+
   // Background and current tt work at the queue head waits for queued tt rewinds while no old
   // tt item is held, because it may have been taken just before a rewind of its stream came. With
   // old items held it takes turns instead, so that old work is never stuck behind it. Background
-  // rewinds hold no work. Work of another source that issues ahead of one changes the row's
-  // maker, which turns the rewind into a gap.
+  // rewinds hold no work. Work of another source that issues ahead of one ends the row's
+  // background run, which turns the rewind into a gap.
   logic work_current;
   logic work_hold;
   logic work_open;
   logic work_turn;
 
   assign work_current = work.be || ((work.epoch == epoch_cur) && !step_valid);
-  assign work_hold = work_current && (|tt_rewind) && !old_held;
+  assign work_hold = work_current && tt_queued && !old_held;
   assign work_open = work_valid && !work_hold;
 
   // The modifier definitions of the work at the queue head are read in the cycle before it
-  // issues, so stage 1 starts from a register. Work and rewinds take turns when both wait. A
-  // hold that starts in between gives the slot to a rewind, and the read is repeated.
+  // issues, so stage 1 starts from a register. Work and tt rewinds take turns when both wait. A
+  // background rewind only takes a slot that no work wants, so a flush costs the other ports no
+  // job rate. A hold that starts in between gives the slot to a rewind, and the read is repeated.
   logic moddef_read;
   logic moddef_ready;
 
-  assign moddef_read = running && phase && work_open && (!(|stream_rewind) || work_turn);
+  assign moddef_read = running && phase && work_open && (!(|tt_rewind) || work_turn);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,14 +178,17 @@ module stg_strm_job
         rewind_last <= rewind_port;
       end else if (take_work) begin
         work_turn <= 1'b0;
+      end else if (rewind_blocked) begin
+        rewind_last <= rewind_port;
       end
     end
   end
 
-  assign take_work   = running && !phase && work_open && moddef_ready;
-  assign take_rewind = running && !phase && (|rewind_eligible) && !take_work;
-  assign work_ready  = take_work;
-  assign s0_stream   = take_rewind ? rewind[rewind_port].stream : work.stream;
+  assign take_work = running && !phase && work_open && moddef_ready;
+  assign take_rewind = running && !phase && rewind_eligible && !take_work;
+  assign rewind_blocked = running && !phase && rewind_any && !rewind_eligible && !take_work;
+  assign work_ready = take_work;
+  assign s0_stream = take_work ? work.stream : rewind[rewind_port].stream;
 
   always_comb begin
     rewind_ready = replay_rewind;
@@ -224,7 +239,8 @@ module stg_strm_job
 
   // A tt rewind counts as pending from its offer until its row is written in stage 3. Background
   // rewinds hold no request, because the flush itself holds those of their port.
-  assign rewind_pending = (|step_rewind) || (s1_valid && s1_rewind && !s1_rewind_be) ||
+  assign rewind_pending = (|step_rewind) || (|tt_rewinds_queued) ||
+                          (s1_valid && s1_rewind && !s1_rewind_be) ||
                           (s2_valid && s2_rewind && !s2_rewind_be) ||
                           (s3_valid && s3_rewind && !s3_rewind_be);
 
@@ -235,12 +251,10 @@ module stg_strm_job
   strm_moddef_row_t                    moddef_rdata;
   logic                                take_stream_work;
   logic                                s3_write;
-  logic                                maker_write;
   logic             [STREAM_IDX_W-1:0] row_addr;
 
   assign take_stream_work = take_work && !work.replay;
   assign s3_write = s3_valid && !s3_replay;
-  assign maker_write = s3_write && !s3_rewind;
   assign row_addr = s3_write ? s3_stream[STREAM_IDX_W-1:0] : s0_stream[STREAM_IDX_W-1:0];
 
   stg_ram_sp #(
@@ -261,8 +275,8 @@ module stg_strm_job
       .DEPTH(CFG.streams)
   ) u_maker_ram (
       .clk  (clk),
-      .en   (take_rewind || maker_write),
-      .we   (maker_write),
+      .en   (take_stream_work || take_rewind || s3_write),
+      .we   (s3_write),
       .addr (row_addr),
       .wdata(s3_maker),
       .rdata(maker_rdata)
@@ -437,8 +451,7 @@ module stg_strm_job
       s1_stored = '0;
     end
 
-    // a rewind leaves the maker as it was, so only a job ahead passes its own
-    if (s1_bypass && !s3_rewind) begin
+    if (s1_bypass) begin
       s1_maker = s3_maker;
     end else if (seq_valid[s1_index]) begin
       s1_maker = maker_rdata;
@@ -513,6 +526,7 @@ module stg_strm_job
 
   // stage 2: sequence, injection, length and modifier state
   stg_seq_state_t                             next_seq;
+  strm_maker_t                                next_maker;
   strm_build_t                                next_build;
   logic           [SEQ_W-1:0]                 frame_seq;
   strm_override_e                             len_override;
@@ -554,6 +568,7 @@ module stg_strm_job
       .op_rand     (s2_op_rand),
       .op_list     (s2_op_list),
       .next_seq    (next_seq),
+      .next_maker  (next_maker),
       .next_build  (next_build),
       .frame_seq   (frame_seq),
       .len_override(len_override),
@@ -570,7 +585,7 @@ module stg_strm_job
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3_maker <= '{port: s2_work.port, be: s2_work.be};
+      s3_maker <= next_maker;
     end
   end
 
@@ -730,11 +745,42 @@ module stg_strm_job
         s2_mark
     );
 
+  // Every issue slot in which no work is open goes to a rewind or moves the round robin on, so a
+  // background rewind is taken within one slot a port of such cycles in a row. Work can delay it
+  // without a bound, which the job rate keeps to a share of the slots.
+  localparam int unsigned BE_REWIND_WAIT = 2 * CFG.ports;
+  localparam int unsigned WAIT_W = $clog2(BE_REWIND_WAIT + 1);
+
+  logic [CFG.ports-1:0]             be_rewind;
+  logic [CFG.ports-1:0][WAIT_W-1:0] be_rewind_wait;
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_be_rewind
+    assign be_rewind[p] = stream_rewind[p] && rewind[p].be;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_rewind_wait <= '0;
+    end else begin
+      for (int p = 0; p < CFG.ports; p++) begin
+        if (be_rewind[p] && !rewind_ready[p] && !work_open) begin
+          be_rewind_wait[p] <= be_rewind_wait[p] + 1'b1;
+        end else begin
+          be_rewind_wait[p] <= '0;
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < CFG.ports; p++) begin : g_port
     rewind_served :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rewind_valid[p] |-> ##[0:8*CFG.ports] rewind_ready[p])
+      rewind_valid[p] && !rewind[p].be |-> ##[0:8*CFG.ports] rewind_ready[p])
     else $error("stg_strm_job: port %0d rewind waited too long", p);
+
+    background_rewind_served :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(be_rewind_wait[p]) < BE_REWIND_WAIT)
+    else $error("stg_strm_job: port %0d background rewind waited with no work open", p);
 
     replay_rewind_at_once :
     assert property (@(posedge clk) disable iff (!rst_n) replay_rewind[p] |-> rewind_ready[p])
@@ -765,7 +811,7 @@ module stg_strm_job
 
   current_work_after_rewinds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_work && work_current |-> !(|tt_rewind) || old_held)
+    take_work && work_current |-> !tt_queued || old_held)
   else $error("stg_strm_job: current work of port %0d taken with rewinds queued", work.port);
 
   // Old work waits while the mark unit's single port makes a read and a write for each held start

@@ -29,6 +29,7 @@ module stg_strm_next
     input  logic             [  MODS-1:0]                 op_rand,
     input  logic             [  MODS-1:0]                 op_list,
     output stg_seq_state_t                                next_seq,
+    output strm_maker_t                                   next_maker,
     output strm_build_t                                   next_build,
     output logic             [ SEQ_W-1:0]                 frame_seq,
     output strm_override_e                                len_override,
@@ -73,12 +74,18 @@ module stg_strm_next
   end
 
 
-  logic [SEQ_W-1:0] rewind_distance;
-  logic             rewind_older;
-  logic [SEQ_W-1:0] mark_distance;
-  logic             mark_gap;
-  logic             moved_gap;
-  logic             rewind_gap;
+  logic [      SEQ_W-1:0] rewind_distance;
+  logic                   rewind_older;
+  logic                   within_run;
+  logic [      SEQ_W-1:0] mark_distance;
+  logic                   mark_gap;
+  logic                   moved_gap;
+  logic                   rewind_gap;
+  logic                   rewind_applied;
+  logic                   same_maker;
+  logic [MAKER_RUN_W-1:0] run_after_job;
+  logic [  MAKER_RUN_W:0] run_sum;
+  logic [            1:0] advance;
 
   assign rewind_distance = seq.seq - rewind_state.seq;
   assign rewind_older = (rewind_distance != '0) && !rewind_distance[SEQ_W-1];
@@ -89,11 +96,14 @@ module stg_strm_next
   assign mark_distance = mark - rewind_state.seq;
   assign mark_gap = mark_known && !mark_distance[SEQ_W-1];
 
-  // A background rewind gives its number back only while the row was last advanced by a
-  // background job of the flushing port. Any other maker means a commit has moved the stream,
-  // and its later numbers may already be out, so the flushed ones become gaps.
-  assign moved_gap = (maker.port != rewind_port) || !maker.be;
+  // A background rewind gives its number back only if background jobs of the flushing port took
+  // every number from it up to the row. Otherwise a commit has moved the stream, and later
+  // numbers may already be out, so the flushed one becomes a gap.
+  assign within_run = (rewind_distance[SEQ_W-1:MAKER_RUN_W] == '0) &&
+      (rewind_distance[MAKER_RUN_W-1:0] <= maker.run);
+  assign moved_gap = (maker.port != rewind_port) || !maker.be || (rewind_older && !within_run);
   assign rewind_gap = rewind_be ? moved_gap : mark_gap;
+  assign rewind_applied = rewind && rewind_older && !rewind_gap;
 
   always_comb begin
     logic [15:0] phase_next;
@@ -120,7 +130,7 @@ module stg_strm_next
     // A rewind writes its row only over a later one, so the row of the oldest flushed frame stays
     // whatever order the rewinds come in. Later means ahead by 1 to 2^31 - 1, modulo 2^32. Every
     // rewind, gap or not, hands back the injection restart its frame used.
-    if (rewind && rewind_older && !rewind_gap) begin
+    if (rewind_applied) begin
       next_seq = rewind_state;
     end else if (rewind) begin
       next_seq = seq;
@@ -136,6 +146,27 @@ module stg_strm_next
       len_override = OVERRIDE_OVERSIZE;
     end else begin
       len_override = OVERRIDE_NONE;
+    end
+  end
+
+  // The run counts the numbers a job takes, two for a skipped one. A rewind that moves the row
+  // takes the numbers it hands back off the run, and a time-triggered one that moves the row
+  // below the run leaves none of it.
+  assign advance = (inject && work.inj_kind == INJ_SKIP_SEQ) ? 2'd2 : 2'd1;
+  assign same_maker = (maker.port == work.port) && (maker.be == work.be);
+  assign run_sum = {1'b0, maker.run} + (MAKER_RUN_W + 1)'(advance);
+  assign run_after_job = run_sum[MAKER_RUN_W] ? '1 : run_sum[MAKER_RUN_W-1:0];
+
+  always_comb begin
+    next_maker = maker;
+    if (rewind) begin
+      if (rewind_applied) begin
+        next_maker.run = within_run ? maker.run - rewind_distance[MAKER_RUN_W-1:0] : '0;
+      end
+    end else begin
+      next_maker.port = work.port;
+      next_maker.be   = work.be;
+      next_maker.run  = same_maker ? run_after_job : MAKER_RUN_W'(advance);
     end
   end
 

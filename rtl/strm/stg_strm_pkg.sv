@@ -64,10 +64,16 @@ package stg_strm_pkg;
     logic [PRBS_W-1:0] offset;
   } strm_prbs_t;
 
-  // source of the last job that advanced a sequence row
+  // Numbers a flush can hand back, below the row. The pool's jobs, a lane job and the records of
+  // the staging buffer are fewer than 300, and every one of them may skip a number.
+  localparam int unsigned MAKER_RUN_W = 10;
+
+  // source of the last job that advanced a sequence row, and how many numbers below the row it
+  // took in a row, saturating
   typedef struct packed {
-    logic [PORT_W-1:0] port;
-    logic              be;
+    logic [PORT_W-1:0]      port;
+    logic                   be;
+    logic [MAKER_RUN_W-1:0] run;
   } strm_maker_t;
 
   // request stage to job stage

@@ -67,6 +67,7 @@ module tb;
   logic rewind_valid;
   stg_flush_evt_t rewind;
   logic rewind_ready = 1'b1;
+  logic tt_rewinds_queued;
   logic rewind_done;
   logic step_busy;
 
@@ -114,6 +115,7 @@ module tb;
     .rewind_valid(rewind_valid),
     .rewind(rewind),
     .rewind_ready(rewind_ready),
+    .tt_rewinds_queued(tt_rewinds_queued),
     .rewind_done(rewind_done),
     .step_busy(step_busy)
   );
@@ -202,6 +204,8 @@ module tb;
   int be_discards = 0;
   int be_events = 0;
   int be_rewinds = 0;
+  int tt_queued_count = 0;
+  int tt_behind_be = 0;
   int purges = 0;
   int drop_waits_tt = 0;
   int drop_waits_lane = 0;
@@ -771,6 +775,16 @@ module tb;
         errors++;
       end
       if (rewind_valid && rewind_ready && rewind.be) be_rewinds++;
+
+      // time-triggered rewinds queued or offered, counted from the events of the cycles before
+      if (tt_rewinds_queued !== (tt_queued_count != 0)) begin
+        $error("tt_rewinds_queued %b with %0d time-triggered rewinds queued", tt_rewinds_queued,
+               tt_queued_count);
+        errors++;
+      end
+      if (tt_rewinds_queued && tt_queued_count > 0 && rewind_valid && rewind.be) tt_behind_be++;
+      tt_queued_count += int'(flush_evt_valid && flush_evt_ready && !flush_evt.be &&
+                              !flush_evt.replay) - int'(rewind_valid && rewind_ready && !rewind.be);
       if (rewind_valid && rewind_ready) begin
         automatic int id = int'(rewind.seq_state.seq);
         if (!rewind_owed.exists(id)) begin
@@ -1063,6 +1077,7 @@ module tb;
     while (sequence_flushes < 50) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
+    tt_queued_count = 0;
     #1;
     if (step_busy || rewind_done || rewind_valid || flush_evt_valid || lane_flush_ready) begin
       $error("step outputs not cleared by reset");
@@ -1296,6 +1311,8 @@ module tb;
              purges, be_drops, be_discards, be_events, be_rewinds);
     $display("purges: %0d waits for a step flush, %0d for a discard, quiet %0d cycles",
              drop_waits_tt, drop_waits_lane, quiet_cycles);
+    $display("purges: %0d cycles with a time-triggered rewind queued behind a background one",
+             tt_behind_be);
     if (be_events != be_drops + be_discards || be_rewinds != be_events || drop_waits_tt == 0 ||
         drop_waits_lane == 0 || be_drops < 50 || be_discards == 0 || quiet_cycles == 0) begin
       $error("purges: %0d events for %0d flushes and %0d discards, %0d rewinds, %0d and %0d waits",
@@ -1373,6 +1390,7 @@ module tb;
     wait (cur_word >= 0);
     @(negedge clk);
     rst_n = 1'b0;
+    tt_queued_count = 0;
     #1;
     if (launch_valid || word_valid || alloc_ready || stage_next.valid || be_head_valid) begin
       $error("outputs not cleared by reset");

@@ -79,6 +79,7 @@ module tb;
   logic [PORTS-1:0] rewind_valid;
   stg_flush_evt_t [PORTS-1:0] rewind;
   logic [PORTS-1:0] rewind_ready;
+  logic [PORTS-1:0] tt_rewinds_queued;
   logic [PORTS-1:0] strm_old_tt;
   logic [PORTS-1:0] launch_evt_valid;
   stg_launch_evt_t [PORTS-1:0] launch_evt;
@@ -132,6 +133,7 @@ module tb;
     .rewind_valid(rewind_valid),
     .rewind(rewind),
     .rewind_ready(rewind_ready),
+    .tt_rewinds_queued(tt_rewinds_queued),
     .launch_evt_valid(launch_evt_valid),
     .launch_evt(launch_evt),
     .strm_old_tt(strm_old_tt),
@@ -259,6 +261,11 @@ module tb;
   int cover_be_rewind_gap;
   int cover_be_rewind_applied;
   int flush_tt_taken;
+  int cover_hold_behind_be;
+  int cover_be_rewind_contended;
+  bit work_open_now;
+  bit work_open_last;
+  bit tt_offer_last;
 
   // jobs of two streams kept for the directed injection checks
   bit watching;
@@ -1033,6 +1040,14 @@ module tb;
   logic [PORTS-1:0] be_valid_next;
   logic [PORTS-1:0] rewind_valid_next;
 
+  // The stage's count of time-triggered rewinds, queued or offered, seen a cycle after a push.
+  // Rows held back with no chance of an offer stand for frames still staged, which the count
+  // leaves out. Background rewinds ahead of them are offered in order while rewind_in_order is
+  // set.
+  stg_flush_evt_t offer_next[PORTS];
+  bit rewind_in_order[PORTS];
+  logic [PORTS-1:0] tt_queued_next;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       tt_req_valid <= '0;
@@ -1093,11 +1108,22 @@ module tb;
       end
       if (u_dut.u_job.work_valid && u_dut.u_job.work_hold) begin
         cover_work_hold++;
+        if (!(|tt_rewinds) && (|tt_rewinds_queued)) cover_hold_behind_be++;
       end
+
+      // A background rewind takes only an issue slot that no work wants, one whose work was open
+      // in this cycle and the one before, unless that slot was a time-triggered rewind's turn.
+      work_open_now = u_dut.u_job.work_valid && !u_dut.u_job.work_hold;
+      if (work_open_now && (|be_rewinds)) cover_be_rewind_contended++;
+      if ((|(be_rewinds & rewind_ready)) && work_open_now && work_open_last && !tt_offer_last) begin
+        fail("background rewind taken in an issue slot that work wanted");
+      end
+      work_open_last = work_open_now;
+      tt_offer_last = |tt_rewinds;
 
       // Background and current tt requests of every port wait while a rewind of any port is
       // offered or not yet written, or an old tt item is held.
-      rewinds_open = (|step_offers) || (|strm_old_tt) ||
+      rewinds_open = (|step_offers) || (|tt_rewinds_queued) || (|strm_old_tt) ||
                      (longint'(cycle) - last_rewind_take <= REWIND_WRITE_CYCLES);
       if (rewinds_open && ((|(tt_req_valid & ~tt_req_ready)) || (|(be_req_valid & ~be_req_ready))))
       begin
@@ -1109,7 +1135,7 @@ module tb;
 
       // Background rewinds raise no request hold, need no launch mark and are taken while the
       // mark unit records starts.
-      if (|step_offers) last_step_offer = longint'(cycle);
+      if ((|step_offers) || (|tt_rewinds_queued)) last_step_offer = longint'(cycle);
       if (u_dut.rewind_pending &&
           longint'(cycle) - last_step_offer > REWIND_WRITE_CYCLES + 1) begin
         fail("request hold raised with only background rewinds in flight");
@@ -1155,7 +1181,7 @@ module tb;
       // there for queued rewinds, unless old tt work may be queued behind it.
       if (u_dut.u_job.take_work && (u_dut.u_job.work.be ||
           (u_dut.u_job.work.epoch == m_epoch && !step.valid)) &&
-          (|tt_rewinds) && !(|strm_old_tt)) begin
+          ((|tt_rewinds) || (|tt_rewinds_queued)) && !(|strm_old_tt)) begin
         fail($sformatf("port %0d: current work taken by the job stage with rewinds queued",
                        u_dut.u_job.work.port));
       end
@@ -1209,6 +1235,7 @@ module tb;
       be_valid_next = be_req_valid;
       rewind_valid_next = rewind_valid;
       for (int p = 0; p < PORTS; p++) begin
+        offer_next[p] = rewind[p];
         pool_checks(p);
 
         // the engine's count of outstanding requests, from the take to the pool take or drop
@@ -1377,9 +1404,10 @@ module tb;
           if (rewind_queue[p].size() > 0 &&
               (rewind_after_done[p] || $urandom_range(99) < rewind_percent[p])) begin
             int i;
-            i = $urandom_range(rewind_queue[p].size() - 1);
+            i = rewind_in_order[p] ? 0 : $urandom_range(rewind_queue[p].size() - 1);
             rewind_valid_next[p] = 1'b1;
             rewind[p] <= rewind_queue[p][i];
+            offer_next[p] = rewind_queue[p][i];
             rewind_queue[p].delete(i);
           end else begin
             rewind_valid_next[p] = 1'b0;
@@ -1398,6 +1426,14 @@ module tb;
       tt_req_valid <= tt_valid_next;
       be_req_valid <= be_valid_next;
       rewind_valid <= rewind_valid_next;
+      for (int p = 0; p < PORTS; p++) begin
+        tt_queued_next[p] = rewind_valid_next[p] && !offer_next[p].be && !offer_next[p].replay;
+        for (int i = 0; i < rewind_queue[p].size(); i++) begin
+          tt_queued_next[p] |= (rewind_percent[p] > 0 || rewind_after_done[p]) &&
+                               !rewind_queue[p][i].be && !rewind_queue[p][i].replay;
+        end
+      end
+      tt_rewinds_queued <= tt_queued_next;
 
     end
   end
@@ -5048,11 +5084,18 @@ module tb;
   // (mode 0). After a commit has moved the stream to background on port 1 (mode 1) or to the
   // time-triggered class of port 2 (mode 2) and a job of the new copy was made, they are gaps and
   // the row is kept. The port's requests wait in the engine until its last rewind is taken, and
-  // the next job of the stream follows at once.
+  // the next job of the stream follows at once. In mode 3 a third commit brings the stream back
+  // to port 2's background class and one job is made there, so the four old numbers lie below
+  // another maker's run and stay gaps, while the new job's number is handed back. Mode 4 is mode
+  // 0 with every frame skipping a number. Mode 5 flushes twenty jobs while the other ports keep
+  // the job stage busy, whose work must not wait for the background rewinds.
   task automatic background_flush(int mode);
     localparam int unsigned FLUSH_PORT = 2;
-    localparam int unsigned JOBS = 6;
-    localparam int unsigned FLUSHED = 4;
+    int jobs;
+    int flushed;
+    int gaps;
+    int contended_before;
+    stg_job_t back_job;
     strm_desc_t d;
     strm_desc_t moved;
     stg_job_t old_jobs[$];
@@ -5067,6 +5110,8 @@ module tb;
     name = $sformatf("background flush, mode %0d", mode);
     s = pick_stream(FLUSH_PORT, 1'b1);
     new_port = (mode == 1) ? 1 : FLUSH_PORT;
+    jobs = (mode == 5) ? 24 : 6;
+    flushed = (mode == 5) ? 20 : 4;
     valid_percent = 100;
     set_ready(100);
     admit_percent = 100;
@@ -5080,27 +5125,29 @@ module tb;
     d.stop = '0;
     d.len_mode = 2'd0;
     d.len_min = 14'd64;
-    d.inj_kind = INJ_NONE;
+    d.inj_kind = (mode == 4) ? INJ_SKIP_SEQ : INJ_NONE;
+    d.inj_n = 16'd1;
+    d.inj_count = 16'd0;
     write_desc(s, d);
     mark_stream(s);
     commit_soon();
 
-    // jobs of the old copy, the last four of which the flush discards
+    // jobs of the old copy, the last of which the flush discards
     watching = 1'b1;
     watch_stream[0] = s;
     watch_stream[1] = -1;
     watched[0].delete();
-    for (int i = 0; i < JOBS; i++) be_queue[FLUSH_PORT].push_back(be_request(s));
+    for (int i = 0; i < jobs; i++) be_queue[FLUSH_PORT].push_back(be_request(s));
     drain({name, ", old copy"});
     old_jobs = watched[0];
-    if (old_jobs.size() != JOBS) begin
-      fail($sformatf("%s: %0d jobs of stream %0d, want %0d", name, old_jobs.size(), s, JOBS));
+    if (old_jobs.size() != jobs) begin
+      fail($sformatf("%s: %0d jobs of stream %0d, want %0d", name, old_jobs.size(), s, jobs));
       watching = 1'b0;
       return;
     end
 
     // a commit moves the stream, and the new copy makes a job
-    if (mode != 0) begin
+    if (mode >= 1 && mode <= 3) begin
       moved = d;
       moved.port = PORT_W'(new_port);
       moved.be = (mode == 1);
@@ -5115,11 +5162,28 @@ module tb;
       end
       drain({name, ", new copy"});
     end
-    if (mode == 0) begin
-      want = old_jobs[JOBS-FLUSHED].seq_state;
+    if (mode == 3) begin
+      write_desc(s, d);
+      mark_stream(s);
+      commit_soon();
+      watched[0].delete();
+      be_queue[FLUSH_PORT].push_back(be_request(s));
+      drain({name, ", back to background"});
+      if (watched[0].size() != 1) begin
+        fail($sformatf("%s: %0d jobs back in the background class", name, watched[0].size()));
+        watching = 1'b0;
+        return;
+      end
+      back_job = watched[0][0];
+    end
+    if (mode == 1 || mode == 2) begin
+      want = m_seq[s];
+    end else if (mode == 3) begin
+      want = back_job.seq_state;
       want.restart = m_seq[s].restart;
     end else begin
-      want = m_seq[s];
+      want = old_jobs[jobs-flushed].seq_state;
+      want.restart = m_seq[s].restart;
     end
 
     // the flush, with the other ports starting frames and sending requests
@@ -5127,19 +5191,27 @@ module tb;
     gap_before = cover_be_rewind_gap;
     applied_before = cover_be_rewind_applied;
     tt_before = flush_tt_taken;
+    contended_before = cover_be_rewind_contended;
     be_flush_hold[FLUSH_PORT] = 1'b1;
     filler_starts(40, 4'b1011);
     for (int p = 0; p < PORTS; p++) begin
       if (p == FLUSH_PORT) continue;
-      for (int n = 0; n < 30; n++) tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 20));
+      for (int n = 0; n < ((mode == 5) ? 90 : 30); n++) begin
+        tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 20));
+      end
     end
     repeat (30) @(posedge clk);
-    for (int i = JOBS - FLUSHED; i < JOBS; i++) begin
+    for (int i = jobs - flushed; i < jobs; i++) begin
       rewind_queue[FLUSH_PORT].push_back('{stream: STREAM_W'(s), len: old_jobs[i].len,
                                            seq_state: old_jobs[i].seq_state, replay: 1'b0,
                                            be: 1'b1});
     end
-    rewind_percent[FLUSH_PORT] = 60;
+    if (mode == 3) begin
+      rewind_queue[FLUSH_PORT].push_back('{stream: STREAM_W'(s), len: back_job.len,
+                                           seq_state: back_job.seq_state, replay: 1'b0,
+                                           be: 1'b1});
+    end
+    rewind_percent[FLUSH_PORT] = (mode == 5) ? 100 : 60;
     m_seq[s] = want;
     while (rewind_queue[FLUSH_PORT].size() > 0 || rewind_valid[FLUSH_PORT]) @(posedge clk);
     be_flush_hold[FLUSH_PORT] = 1'b0;
@@ -5147,7 +5219,7 @@ module tb;
 
     // the stream goes on from the row the flush left
     watched[0].delete();
-    if (mode == 0) begin
+    if (mode == 0 || mode >= 3) begin
       be_queue[FLUSH_PORT].push_back(be_request(s));
       be_queue[FLUSH_PORT].push_back(be_request(s));
     end else if (mode == 1) begin
@@ -5159,32 +5231,157 @@ module tb;
     drain({name, ", after"});
     wait_starts();
     watching = 1'b0;
-    if (watched[0].size() == 0 || watched[0][0].seq != want.seq) begin
+    // with a skip in every frame the next one carries the number after the row
+    if (watched[0].size() == 0 || watched[0][0].seq != want.seq + 32'(mode == 4)) begin
       fail($sformatf("%s: next job carries %0d, want %0d", name,
-                     (watched[0].size() == 0) ? 0 : watched[0][0].seq, want.seq));
+                     (watched[0].size() == 0) ? 0 : watched[0][0].seq, want.seq + 32'(mode == 4)));
     end
-    if (cover_be_rewind_busy == busy_before) begin
+
+    // in mode 5 the work leaves the rewinds few slots, which need not meet a busy mark unit
+    if (mode != 5 && cover_be_rewind_busy == busy_before) begin
       fail($sformatf("%s: no background rewind taken while the mark unit was busy", name));
     end
     if (flush_tt_taken == tt_before) begin
       fail($sformatf("%s: no tt request of another port taken during the flush", name));
     end
-    if (mode == 0 && (cover_be_rewind_gap != gap_before ||
+    gaps = (mode == 1 || mode == 2 || mode == 3) ? 4 : 0;
+    if (gaps == 0 && (cover_be_rewind_gap != gap_before ||
                       cover_be_rewind_applied == applied_before)) begin
       fail($sformatf("%s: %0d rewinds applied and %0d gaps, want gaps none", name,
                      cover_be_rewind_applied - applied_before, cover_be_rewind_gap - gap_before));
     end
-    if (mode != 0 && (cover_be_rewind_gap - gap_before != FLUSHED ||
-                      cover_be_rewind_applied != applied_before)) begin
-      fail($sformatf("%s: %0d gaps and %0d rewinds applied, want %0d gaps", name,
+    if (gaps != 0 && (cover_be_rewind_gap - gap_before != gaps ||
+                      cover_be_rewind_applied - applied_before != int'(mode == 3))) begin
+      fail($sformatf("%s: %0d gaps and %0d rewinds applied, want %0d gaps and %0d applied", name,
                      cover_be_rewind_gap - gap_before, cover_be_rewind_applied - applied_before,
-                     FLUSHED));
+                     gaps, int'(mode == 3)));
+    end
+    if (mode == 5 && cover_be_rewind_contended == contended_before) begin
+      fail($sformatf("%s: no background rewind offered while work was open", name));
     end
     $display("%s: stream %0d goes on at %0d", name, s, want.seq);
 
     write_desc(s, d);
     mark_stream(s);
     commit_soon();
+  endtask
+
+  // Port 2's rewind queue holds twelve background rewinds of one stream and, behind them, two
+  // time-triggered rewinds of another, offered in that order. Current requests and work of every
+  // port, the rewound stream's own among them, wait until the time-triggered rewinds are written,
+  // and both streams go on from their oldest flushed rows.
+  task automatic tt_rewind_behind_background();
+    localparam int unsigned FLUSH_PORT = 2;
+    localparam int unsigned BE_JOBS = 12;
+    localparam int unsigned TT_JOBS = 4;
+    localparam int unsigned TT_FLUSHED = 2;
+    strm_desc_t d_be;
+    strm_desc_t d_tt;
+    stg_job_t be_jobs[$];
+    stg_job_t tt_jobs[$];
+    stg_job_t tt_flushed[$];
+    stg_seq_state_t want_be;
+    stg_seq_state_t want_tt;
+    int x;
+    int y;
+    int held_before;
+    string name;
+    name = "tt rewind behind background rewinds";
+    x = pick_stream(FLUSH_PORT, 1'b1);
+    y = pick_stream(FLUSH_PORT, 1'b0);
+    valid_percent = 100;
+    set_ready(100);
+    admit_percent = 100;
+    admit_mask = '1;
+    drain({name, ", before"});
+    d_be = m_desc[x][m_version[x]];
+    d_be.en = 1'b1;
+    d_be.be = 1'b1;
+    d_be.port = PORT_W'(FLUSH_PORT);
+    d_be.start = '0;
+    d_be.stop = '0;
+    d_be.inj_kind = INJ_NONE;
+    d_tt = m_desc[y][m_version[y]];
+    d_tt.en = 1'b1;
+    d_tt.be = 1'b0;
+    d_tt.port = PORT_W'(FLUSH_PORT);
+    d_tt.start = '0;
+    d_tt.stop = '0;
+    d_tt.inj_kind = INJ_NONE;
+    write_desc(x, d_be);
+    write_desc(y, d_tt);
+    mark_stream(x);
+    mark_stream(y);
+    commit_soon();
+
+    watching = 1'b1;
+    watch_stream[0] = x;
+    watch_stream[1] = y;
+    watched[0].delete();
+    watched[1].delete();
+    for (int i = 0; i < BE_JOBS; i++) be_queue[FLUSH_PORT].push_back(be_request(x));
+    if (time_before(sched_next[FLUSH_PORT], tl)) sched_next[FLUSH_PORT] = tl;
+    for (int i = 0; i < TT_JOBS; i++) tt_queue[FLUSH_PORT].push_back(tt_request(FLUSH_PORT, y, 20));
+    drain({name, ", jobs"});
+    be_jobs = watched[0];
+    tt_jobs = watched[1];
+    if (be_jobs.size() != BE_JOBS || tt_jobs.size() != TT_JOBS) begin
+      fail($sformatf("%s: %0d and %0d jobs, want %0d and %0d", name, be_jobs.size(),
+                     tt_jobs.size(), BE_JOBS, TT_JOBS));
+      watching = 1'b0;
+      return;
+    end
+    for (int i = TT_JOBS - TT_FLUSHED; i < TT_JOBS; i++) tt_flushed.push_back(tt_jobs[i]);
+    want_tt = rewound_row(y, tt_flushed);
+    want_be = be_jobs[0].seq_state;
+    want_be.restart = m_seq[x].restart;
+
+    // work of the other ports in flight when the rewinds are queued
+    held_before = cover_hold_behind_be;
+    be_flush_hold[FLUSH_PORT] = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      if (p == FLUSH_PORT) continue;
+      if (time_before(sched_next[p], tl)) sched_next[p] = tl;
+      for (int n = 0; n < 20; n++) tt_queue[p].push_back(tt_request(p, pick_stream(p, 1'b0), 20));
+    end
+    repeat (6) @(posedge clk);
+    rewind_in_order[FLUSH_PORT] = 1'b1;
+    rewind_percent[FLUSH_PORT] = 50;
+    foreach (be_jobs[i]) begin
+      rewind_queue[FLUSH_PORT].push_back('{stream: STREAM_W'(x), len: be_jobs[i].len,
+                                           seq_state: be_jobs[i].seq_state, replay: 1'b0,
+                                           be: 1'b1});
+    end
+    foreach (tt_flushed[i]) begin
+      rewind_queue[FLUSH_PORT].push_back('{stream: STREAM_W'(y), len: tt_flushed[i].len,
+                                           seq_state: tt_flushed[i].seq_state, replay: 1'b0,
+                                           be: 1'b0});
+    end
+    m_seq[x] = want_be;
+    m_seq[y] = want_tt;
+    watched[0].delete();
+    watched[1].delete();
+    for (int i = 0; i < 3; i++) tt_queue[FLUSH_PORT].push_back(tt_request(FLUSH_PORT, y, 20));
+    while (rewind_queue[FLUSH_PORT].size() > 0 || rewind_valid[FLUSH_PORT]) @(posedge clk);
+    be_flush_hold[FLUSH_PORT] = 1'b0;
+    rewind_in_order[FLUSH_PORT] = 1'b0;
+    rewind_percent[FLUSH_PORT] = 100;
+    be_queue[FLUSH_PORT].push_back(be_request(x));
+    drain({name, ", after"});
+    watching = 1'b0;
+    if (watched[1].size() == 0 || watched[1][0].seq != want_tt.seq) begin
+      fail($sformatf("%s: next tt job carries %0d, want %0d", name,
+                     (watched[1].size() == 0) ? 0 : watched[1][0].seq, want_tt.seq));
+    end
+    if (watched[0].size() == 0 || watched[0][0].seq != want_be.seq) begin
+      fail($sformatf("%s: next background job carries %0d, want %0d", name,
+                     (watched[0].size() == 0) ? 0 : watched[0][0].seq, want_be.seq));
+    end
+    if (cover_hold_behind_be == held_before) begin
+      fail($sformatf("%s: no current work held behind background rewinds", name));
+    end
+    $display("%s: streams %0d and %0d go on at %0d and %0d", name, x, y, want_be.seq,
+             want_tt.seq);
   endtask
 
   task automatic commit_latency();
@@ -5213,6 +5410,8 @@ module tb;
     cal_next = '0;
     rewind_valid = '0;
     rewind = '0;
+    tt_rewinds_queued = '0;
+    rewind_in_order = '{default: 1'b0};
     m_epoch = '0;
     m_loose = 1'b0;
     check_old = 1'b0;
@@ -5334,6 +5533,10 @@ module tb;
     background_flush(1);
     background_flush(2);
     background_flush(0);
+    background_flush(3);
+    background_flush(4);
+    background_flush(5);
+    tt_rewind_behind_background();
 `endif
 
     $display("requests %0d, jobs %0d, drops %0d %0d %0d %0d", taken_total, jobs_total,
@@ -5350,6 +5553,8 @@ module tb;
              busy_retired_seen, busy_marked_seen);
     $display("covered: background rewinds while marks busy %0d, gaps %0d, applied %0d",
              cover_be_rewind_busy, cover_be_rewind_gap, cover_be_rewind_applied);
+    $display("covered: work held behind background rewinds %0d, background rewinds beside work %0d",
+             cover_hold_behind_be, cover_be_rewind_contended);
     $display("covered: replay jobs %0d, old replay jobs %0d, replay rewinds %0d", replay_jobs_seen,
              replay_old_jobs_seen, replay_rewinds_taken);
 `ifndef STRM_COMMIT_LATENCY_ALONE
