@@ -2049,9 +2049,11 @@ The sequence number and injection counters of each stream with a flushed frame o
 rewound to the values the oldest of them started from, as after a time step, so the next frame of
 the stream carries that number and no number is missing at the receiver. The length, modifier,
 random and PRBS state are not rewound, and the next frame continues from the last frame built.
-A stream whose latest job was not a background job of this port, because a commit has moved it
-to another port or to the time-triggered class, keeps its counters instead. Its flushed numbers
-are gaps, never sent, and count like any flushed frame. A background flush holds no request of
+A flushed frame or discarded job gives its number back only if background jobs of this port took
+every number from its own up to the stream's counter, a skipped number counting as taken and a
+number already given back as not taken. Otherwise, because a commit has moved the stream to
+another port or to the time-triggered class, its number is a gap, never sent, the counters are
+kept, and it counts like any flushed frame. A background flush holds no request of
 another port and no time-triggered request. The
 tokens that the discarded jobs took from their buckets are not returned.
 
