@@ -379,7 +379,8 @@ module stg_bg_engine #(
   // Gap count. The rest of a slot's gap, in bytes, falls by 8 every word from the start of its
   // frame, which sets it to the frame's wire bytes, or from a write to its registers, which sets
   // it to zero. The drawn gap is added when the draw ends, so a cause that meets a draw of the
-  // same slot shares it.
+  // same slot shares it. The start comes late in the cycle from the launch decision, so both
+  // outcomes are formed first and the start only selects between them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_ready  <= '0;
@@ -387,31 +388,42 @@ module stg_bg_engine #(
       gap_passed <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        logic signed [REST_W-1:0] rest;
-        logic                     ready;
+        logic signed [REST_W-1:0] added;
+        logic signed [REST_W-1:0] rest_kept;
+        logic signed [REST_W-1:0] rest_started;
+        logic                     ready_kept;
         logic                     started;
         logic                     written;
         logic                     placed;
         started = be_start && (be_head_slot == SLOT_W'(s));
         written = cfg_write && (cfg_slot == SLOT_W'(s));
-        placed  = draw_place && (draw_slot == SLOT_W'(s));
-        rest    = $signed(gap_rest[s]);
-        ready   = gap_ready[s];
-        if (started) begin
-          rest  = $signed(REST_W'(be_head_len) + REST_W'(WIRE_EXTRA));
-          ready = 1'b0;
-        end else if (written) begin
-          rest  = '0;
-          ready = 1'b0;
-        end
-        rest = (rest < REST_FLOOR + WORD_BYTES) ? REST_FLOOR : rest - WORD_BYTES;
+        placed = draw_place && (draw_slot == SLOT_W'(s));
+        added = $signed(REST_W'(slot_gap_min[s]) + REST_W'(draw_acc));
+
+        // no start
+        rest_kept = written ? '0 : $signed(gap_rest[s]);
+        ready_kept = gap_ready[s] && !written;
+        rest_kept = (rest_kept < REST_FLOOR + WORD_BYTES) ? REST_FLOOR : rest_kept - WORD_BYTES;
         if (placed) begin
-          rest  = rest + $signed(REST_W'(slot_gap_min[s]) + REST_W'(draw_acc));
-          ready = 1'b1;
+          rest_kept  = rest_kept + added;
+          ready_kept = 1'b1;
         end
-        gap_rest[s]   <= rest;
-        gap_ready[s]  <= ready;
-        gap_passed[s] <= ready && rest <= 0;
+
+        // a start of the slot's frame
+        rest_started = $signed(REST_W'(be_head_len) + REST_W'(WIRE_EXTRA)) - WORD_BYTES;
+        if (placed) begin
+          rest_started = rest_started + added;
+        end
+
+        if (started) begin
+          gap_rest[s]   <= rest_started;
+          gap_ready[s]  <= placed;
+          gap_passed[s] <= placed && rest_started <= 0;
+        end else begin
+          gap_rest[s]   <= rest_kept;
+          gap_ready[s]  <= ready_kept;
+          gap_passed[s] <= ready_kept && rest_kept <= 0;
+        end
       end
     end
   end
