@@ -11,9 +11,8 @@ jitter figures from their signatures. Each port can also replay a capture of fra
 memory over an AXI4 read master, in place of its calendar, with every frame sent in the word of its
 scheduled time. This is release 1.2, which adds capture replay. The reduced build with its replay
 port is laid out with no negative slack and proved equal to its RTL, and the full build meets the
-clock by both figures of synthesis. CI takes longer than its half-hour aim, and a background frame
-flushed at the head of its buffer leaves a gap in its stream's sequence numbers. These are
-described in the Seim-TG known issues with the other limitations.
+clock by both figures of synthesis. CI takes longer than its half-hour aim. This and the other
+limitations are described in the Seim-TG known issues.
 
 ```
  AXI4-Lite ──► stg_host ──► register bus, commits, IRQ_STEP_DONE ──────────┐
@@ -58,10 +57,11 @@ described in the Seim-TG known issues with the other limitations.
   signature carries.
 - Eight background slots per port, paced by token bucket or by a random gap counted from the
   slot's own previous start. Their jobs wait in a pool, two places per slot, until the slot admits
-  them for the window in sight or for a window of the calendar sampled in its last cycle, and
-  start only where they end before the next time-triggered launch. A job that fits no window
-  holds back no other slot, and a staged frame that a new calendar leaves without a window is
-  flushed and counted.
+  them for the window in sight or for the window floor, a window that recurs at least once in
+  seven, and start only where they end before the next time-triggered launch. A job that fits no
+  window holds back no other slot. A staged frame that no window fits any more, or a slot disabled
+  with requests outstanding, starts a background flush of the port, which flushes and counts its
+  background frames and rewinds their streams, so their numbers still rise by one.
 - Error injection per stream (bad FCS, runt, oversize, skipped sequence) every Nth frame up to a
   set count.
 - Per-stream and per-port 64-bit counters (frames, bytes, late, flushed) with an atomic snapshot,
