@@ -620,6 +620,17 @@ Every test runs on seed 1 unless the table names other seeds.
        jumbo frame may start, the jumbo stream must count a flush, ``S_FLUSHED`` must equal the
        sum of ``SS_FLUSHED`` and every stream's numbers must rise by one.
      - passes
+   * - ``bg_flush_step``
+     - Sixteen 64-byte time-triggered entries 50 ns apart in a cycle of 2,000 ns on port 0, and
+       slots 1, 4 and 6 of 64-byte frames at B_RATE 2,048 and B_DEPTH 20,000, which fill the
+       window after the entries. Slot 4 is written off 1,400 ns into a cycle (``+into_ns``), and a
+       step of -5,013 ns (``+step_ns``) is commanded four core cycles after the write's response,
+       so its event word comes within 160 words of the response. Every stream's numbers, read from
+       the signature, must rise by one, ``S_FLUSHED`` must equal the sum of ``SS_FLUSHED`` with
+       both classes flushing at least one frame, the step must pass every check of the step
+       tests, no frame of slot 4 may start after the write, slots 1 and 6 must send again after
+       ``IRQ_STEP_DONE``, and every time-triggered frame must leave exactly.
+     - passes
    * - ``bg_fill_windows``
      - Eight 64-byte time-triggered frames in a cycle of 2,000 ns, one every 250 ns, and a slot
        of 400-byte frames (139 ns by the guard band) at 8 bytes a cycle. Of 160 windows measured

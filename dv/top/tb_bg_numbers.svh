@@ -12,6 +12,9 @@
 `ifndef STG_TB_SKIP_bg_retire_shared_stream
       if (chosen(name, "bg_retire_shared_stream")) test_bg_retire_shared_stream();
 `endif
+`ifndef STG_TB_SKIP_bg_flush_step
+      if (chosen(name, "bg_flush_step")) test_bg_flush_step();
+`endif
     join
   endtask
 
@@ -570,4 +573,194 @@
                 $sformatf("bg_retire_shared_stream: S_FLUSHED %0d, the SS_FLUSHED of the port's streams sum to %0d",
                           port_flushed, tt_flushed + small_flushed + jumbo_flushed + new_flushed));
     numbers_tt_exact("bg_retire_shared_stream", 0, tt_wanted);
+  endtask
+
+  // Port 0 sends sixteen 64-byte time-triggered frames 50 ns apart from 100 ns into a 2,000 ns
+  // cycle, so background frames fit only the window of about 1,200 ns after them. Slots 1, 4 and 6
+  // ask for 64-byte frames at four times line rate each. Slot 4 is written off about 500 ns into
+  // that window, and a time step is commanded a few core cycles after the write's response, so the
+  // frames the step flushes rewind behind those of the background flush.
+  localparam int     STEPPED_FIRST_STREAM = 120;
+  localparam int     STEPPED_TT_STREAMS = 4;
+  localparam int     STEPPED_ENTRIES = 16;
+  localparam int     STEPPED_SLOT[3] = '{1, 4, 6};
+  localparam int     STEPPED_OFF_SLOT = 1;
+  localparam int     STEPPED_RATE = 2_048;
+  localparam int     STEPPED_DEPTH = 20_000;
+  localparam longint STEPPED_CYCLE_NS = 2_000;
+  localparam longint STEPPED_FIRST_NS = 100;
+  localparam longint STEPPED_SPACING_NS = 50;
+  localparam longint STEPPED_SETTLE_NS = 6_000;
+  localparam longint STEPPED_LEAD_NS = 2_000;
+  localparam longint STEPPED_INTO_NS = 1_400;
+  localparam longint STEPPED_STEP_NS = -5_013;
+  localparam longint STEPPED_TAIL_NS = 12_000;
+  localparam int     STEPPED_DELAY_CYCLES = 4;
+
+  // the step must reach the clock while the flush runs, a few hundred ns after the write's response
+  localparam longint STEPPED_EVENT_WORDS_MAX = 160;
+
+  function automatic int stepped_stream(int k);
+    return STEPPED_FIRST_STREAM + k;
+  endfunction
+
+  // numbers read from the signatures of the captured frames of one port
+  function automatic void numbers_from_captured(int port);
+    carried[port].delete();
+    unreadable[port] = 0;
+    foreach (sb.captured[i]) begin
+      stg_frame f;
+      logic [15:0] flags;
+      carried_t c;
+      f = sb.captured[i];
+      if (f.port != port) continue;
+      flags = 16'(get_be(f.data, NUMBERS_SIG_OFF, 2));
+      if (f.data.size() < NUMBERS_SIG_OFF + SIG_BYTES || flags[3:0] != 4'h5) begin
+        unreadable[port]++;
+        continue;
+      end
+      c.stream = int'(get_be(f.data, NUMBERS_SIG_OFF + SIG_STREAM_OFF, 2));
+      c.number = 32'(get_be(f.data, NUMBERS_SIG_OFF + SIG_SEQ_OFF, 4));
+      c.be = flags[14];
+      c.start_word = f.start_word;
+      carried[port].push_back(c);
+    end
+  endfunction
+
+  task automatic test_bg_flush_step();
+    mod_cfg_t none[$];
+    longint offset[$];
+    int stream[$];
+    carried_t list[$];
+    fixed_t base;
+    fixed_t swap;
+    fixed_t write_at;
+    logic [31:0] previous;
+    longint step_ns;
+    longint into_ns;
+    longint issued;
+    longint answered;
+    longint event_at;
+    longint done_word;
+    longint port_flushed;
+    longint again;
+    longint flushed[STEPPED_TT_STREAMS + 3];
+    longint tt_flushed;
+    longint be_flushed;
+    int resumed[3];
+    int off_after;
+    int tt_after;
+    int tt_wanted;
+    int gaps;
+    if (!$value$plusargs("step_ns=%d", step_ns)) step_ns = STEPPED_STEP_NS;
+    if (!$value$plusargs("into_ns=%d", into_ns)) into_ns = STEPPED_INTO_NS;
+    watchdog_words = 1_000_000;
+    sb.strict_on_time = 1;
+    boot();
+    template_l2(0, none);
+    for (int k = 0; k < STEPPED_TT_STREAMS; k++) write_stream_desc(stream_default(stepped_stream(k), 0, 0, 64));
+    for (int i = 0; i < 3; i++) write_stream_desc(be_stream_cfg(stepped_stream(STEPPED_TT_STREAMS + i), 0, 0, 64, 64));
+    for (int k = 0; k < STEPPED_TT_STREAMS + 3; k++) sb.capture_stream[stepped_stream(k)] = 1;
+    for (int j = 0; j < STEPPED_ENTRIES; j++) begin
+      offset.push_back(STEPPED_FIRST_NS + j * STEPPED_SPACING_NS);
+      stream.push_back(stepped_stream(j % STEPPED_TT_STREAMS));
+    end
+    base = to_fixed('{sec: 11, ns: 0});
+    write_calendar(0, base, STEPPED_CYCLE_NS, offset, stream);
+    start_traffic(1, swap);
+
+    run_until(swap);
+    for (int i = 0; i < 3; i++) begin
+      enable_slot(0, STEPPED_SLOT[i], stepped_stream(STEPPED_TT_STREAMS + i), 0, STEPPED_RATE, STEPPED_DEPTH, 0, 0,
+                  64);
+    end
+    run_until(now() + ns_fixed(STEPPED_SETTLE_NS));
+
+    // slot off inside the background window, then the step
+    step_prepare();
+    gm.step_magnitude(step_ns);
+    gm.event_count(previous);
+    write_at = first_boundary(base, STEPPED_CYCLE_NS, word_time(now()) + ns_fixed(STEPPED_LEAD_NS)) +
+               ns_fixed(into_ns);
+    wait_until(write_at);
+    sb.slot[0][STEPPED_SLOT[STEPPED_OFF_SLOT]].en = 0;
+    write_slot_ctrl(0, STEPPED_SLOT[STEPPED_OFF_SLOT], 0, 0, 0, issued);
+    answered = word;
+    repeat (STEPPED_DELAY_CYCLES) @(posedge clk_core);
+    gm.step_command(step_ns < 0);
+    gm.locate_step(previous, step_ns, event_at);
+    if (event_at < 0) begin
+      expect_true(0, "bg_flush_step: step event not found on the time line");
+      checking = 1;
+      step_irq_armed = 0;
+      return;
+    end
+    $display("tb: bg_flush_step slot %0d off in words %0d to %0d, step of %0d ns at word %0d",
+             STEPPED_SLOT[STEPPED_OFF_SLOT], issued, answered, step_ns, event_at);
+    step_finish("bg_flush_step", event_at, event_at, 1);
+    done_word = step_irq_word;
+    run_until(now() + ns_fixed(STEPPED_TAIL_NS));
+    check_received();
+    void'(sb.check_missing(0, now() - ns_fixed(5_000)));
+
+    // flushed counters at rest, the port read on both sides of the snapshot
+    port_counter(0, S_FLUSHED, port_flushed);
+    host.write_ok(22'(WIN_STAT_PORT_BASE + S_SNAPSHOT), 32'd1);
+    port_counter(0, S_FLUSHED, again);
+    tt_flushed = 0;
+    be_flushed = 0;
+    for (int k = 0; k < STEPPED_TT_STREAMS + 3; k++) begin
+      stream_flushed(stepped_stream(k), flushed[k]);
+      if (k < STEPPED_TT_STREAMS) tt_flushed += flushed[k];
+      else be_flushed += flushed[k];
+    end
+
+    // numbers from the signatures, and the background after the step
+    numbers_from_captured(0);
+    gaps = numbers_check("bg_flush_step", 0);
+    for (int i = 0; i < 3; i++) begin
+      carried_of(0, stepped_stream(STEPPED_TT_STREAMS + i), done_word < 0 ? event_at : done_word, word, list);
+      resumed[i] = list.size();
+    end
+    carried_of(0, stepped_stream(STEPPED_TT_STREAMS + STEPPED_OFF_SLOT), answered + LAUNCH_LATENCY, word, list);
+    off_after = list.size();
+    tt_after = 0;
+    for (int k = 0; k < STEPPED_TT_STREAMS; k++) begin
+      carried_of(0, stepped_stream(k), event_at, word, list);
+      tt_after += list.size();
+    end
+    tt_wanted = STEPPED_ENTRIES * int'(STEPPED_TAIL_NS / STEPPED_CYCLE_NS - 2);
+
+    $display("FIGURE bg_flush_step slot %0d off in words %0d to %0d, step of %0d ns at word %0d, %0d words after the response",
+             STEPPED_SLOT[STEPPED_OFF_SLOT], issued, answered, step_ns, event_at, event_at - answered);
+    $display("FIGURE bg_flush_step background flushed %0d (%0d %0d %0d of slots %0d %0d %0d), time-triggered flushed %0d, S_FLUSHED %0d",
+             be_flushed, flushed[STEPPED_TT_STREAMS], flushed[STEPPED_TT_STREAMS + 1], flushed[STEPPED_TT_STREAMS + 2],
+             STEPPED_SLOT[0], STEPPED_SLOT[1], STEPPED_SLOT[2], tt_flushed, port_flushed);
+    $display("FIGURE bg_flush_step after the step %0d time-triggered frames, background %0d and %0d of the slots left on, %0d of slot %0d",
+             tt_after, resumed[0], resumed[2], off_after, STEPPED_SLOT[STEPPED_OFF_SLOT]);
+    $display("FIGURE bg_flush_step numbers out of order %0d, frames with numbers %0d of %0d, time-triggered %0d late %0d exact %0d",
+             gaps, carried[0].size(), sb.tt_frames[0] + sb.be_frames[0], sb.tt_frames[0], sb.late[0], sb.exact[0]);
+
+    expect_true(event_at - answered <= STEPPED_EVENT_WORDS_MAX,
+                $sformatf("bg_flush_step: step event %0d words after the slot write's response, %0d at most",
+                          event_at - answered, STEPPED_EVENT_WORDS_MAX));
+    expect_true(carried[0].size() == sb.tt_frames[0] + sb.be_frames[0],
+                $sformatf("bg_flush_step: numbers read from %0d frames, port 0 received %0d", carried[0].size(),
+                          sb.tt_frames[0] + sb.be_frames[0]));
+    expect_true(port_flushed == again,
+                $sformatf("bg_flush_step: S_FLUSHED moved from %0d to %0d around the snapshot", port_flushed, again));
+    expect_true(port_flushed == tt_flushed + be_flushed,
+                $sformatf("bg_flush_step: S_FLUSHED %0d, the SS_FLUSHED of the port's streams sum to %0d",
+                          port_flushed, tt_flushed + be_flushed));
+    expect_true(be_flushed >= 1, "bg_flush_step: the slot write flushed no background frame or job");
+    expect_true(tt_flushed >= 1, "bg_flush_step: the step flushed no time-triggered frame");
+    expect_true(off_after == 0,
+                $sformatf("bg_flush_step: slot %0d sent %0d frames after its write", STEPPED_SLOT[STEPPED_OFF_SLOT],
+                          off_after));
+    expect_true(resumed[0] > 0 && resumed[2] > 0,
+                $sformatf("bg_flush_step: slots %0d and %0d sent %0d and %0d frames after the step", STEPPED_SLOT[0],
+                          STEPPED_SLOT[2], resumed[0], resumed[2]));
+    expect_true(tt_after >= tt_wanted,
+                $sformatf("bg_flush_step: %0d time-triggered frames after the step, %0d wanted", tt_after, tt_wanted));
+    numbers_tt_exact("bg_flush_step", 0, tt_wanted);
   endtask
