@@ -225,9 +225,13 @@ def main():
         pool += [(unit,) + item for item in candidates(unit, args.changed_since)]
     pool = [item for item in shuffled(pool, args.seed) if (item[1], item[3]) not in taken]
 
+    # a group too short for its half is filled from the other, in the same shuffled order
+    control_pool = [item for item in pool if item[4]]
+    data_pool = [item for item in pool if not item[4]]
     control_share = args.count if args.control else (args.count + 1) // 2
-    control = [item for item in pool if item[4]][:control_share]
-    data = [item for item in pool if not item[4]][: args.count - len(control)]
+    control_share = max(control_share, args.count - len(data_pool))
+    control = control_pool[:control_share]
+    data = data_pool[: args.count - len(control)]
     if len(control) + len(data) < args.count:
         sys.exit(f"only {len(control)} control and {len(data)} data lines to draw from")
 
