@@ -8,7 +8,7 @@ reference flow with the regular threshold cells. Memories over 4,096 bits are bu
 PDK's fakeram macros behind the RAM wrapper (``STG_ASAP7_MACROS``). Which program runs each step,
 and its version, is listed in the Tools document of the tools folder.
 
-The release figures below were measured on commit 7a3fb25, whose RTL is the release RTL.
+The release figures below were measured on commit 8156ac0, whose RTL is the release RTL.
 Older figures name their commits. Each figure names the make target that produced it.
 
 Constraints
@@ -101,10 +101,10 @@ Synthesis runs the constraint file as commands of its script, so a line that it 
 ``make synth`` instead of being passed over with a warning. ``make synth`` lists the worst crossing
 paths of each direction in ``host_to_core.rpt`` and ``core_to_host.rpt``.
 
-``make pnr`` on commit 7a3fb25 laid out the reduced build with these constraints, and its
+``make pnr`` on commit 8156ac0 laid out the reduced build with these constraints, and its
 synthesis step, which fails on a constraint line it passes over, passed. In the full build of
-``make synth`` the worst crossing paths of commit 7a3fb25 have +1,280 ps from ``clk_host`` to
-``clk_core`` and +2,243 ps the other way. The crossing paths of the routed reduced build were not
+``make synth`` the worst crossing paths of commit 8156ac0 have +825 ps from ``clk_host`` to
+``clk_core`` and +2,248 ps the other way. The crossing paths of the routed reduced build were not
 listed on that commit.
 
 Full build
@@ -114,8 +114,8 @@ Full build
 threshold) and writes its reports to ``build/synth/``. Synthesis gives two setup figures. The
 estimate of the layout counts the buffers, wires and clock tree that layout will add. The static
 timing report takes ideal clocks and wires by fan-out alone, before any buffer is placed, so it is
-the pessimistic one. The table gives both for commit 7a3fb25, the release RTL with the
-background admission by sampled windows and the flush of the head background frame, for commit
+the pessimistic one. The table gives both for commit 8156ac0, the release RTL with the background
+flush and the window floor, for commit 7a3fb25, with the background admission by sampled windows and the flush of the head background frame, for commit
 c0fb8ac, the RTL of release 1.2 with the background job pool, the reset handshake of the register crossing and the stream commit check by
 the calendar's bound, for commit 07a2c6d, the first RTL of release 1.2, for commit
 a503da9, with capture replay before the fixes of this release, for the RTL of
@@ -127,6 +127,7 @@ before the calendar and stream paths were pipelined.
    :header-rows: 1
 
    * - Figure
+     - 8156ac0
      - 7a3fb25
      - c0fb8ac
      - 07a2c6d
@@ -137,6 +138,7 @@ before the calendar and stream paths were pipelined.
      - ccc9e0b
      - Target
    * - Cells
+     - 1,388,514
      - 1,383,362
      - 1,372,693
      - 1,241,886
@@ -147,6 +149,7 @@ before the calendar and stream paths were pipelined.
      - 643,834
      - ``synth``
    * - Registers
+     - 339,041
      - 338,780
      - 337,063
      - 303,778
@@ -157,6 +160,7 @@ before the calendar and stream paths were pipelined.
      - 149,791
      - ``synth``
    * - Area, all cells (um\ :sup:`2`)
+     - 1,503,172
      - 1,495,811
      - 1,494,317
      - 1,474,231
@@ -167,6 +171,7 @@ before the calendar and stream paths were pipelined.
      - 946,639
      - ``synth``
    * - Worst setup slack at the slow corner, layout estimate (ps)
+     - +116
      - +114
      - +102
      - +71
@@ -177,6 +182,7 @@ before the calendar and stream paths were pipelined.
      - +85
      - ``synth``
    * - Worst setup slack at the slow corner, ideal clocks and no buffers (ps)
+     - +17.96
      - +26.14
      - +32.46
      - -49.43
@@ -189,6 +195,7 @@ before the calendar and stream paths were pipelined.
    * - Total negative setup slack, ideal clocks and no buffers (ps)
      - 0
      - 0
+     - 0
      - -78.58 (5 endpoints)
      - 0
      - 0
@@ -197,6 +204,7 @@ before the calendar and stream paths were pipelined.
      - -2,381
      - ``synth``
    * - Worst crossing path, ``clk_host`` to ``clk_core`` and back (ps, against 2,560)
+     - +825, +2,248
      - +1,280, +2,243
      - +1,227, +2,244
      - +1,275, +2,160
@@ -206,6 +214,14 @@ before the calendar and stream paths were pipelined.
      - not bounded
      - not bounded
      - ``synth``
+
+Commit 8156ac0 meets the clock by both figures. Its worst endpoint with ideal clocks is the free
+line count of a time-triggered staging buffer (+17.96 ps), and the latest path of the layout
+estimate is the update stage of ``stg_rx_stream``. Synthesis of the first RTL of this change
+(commit 1d9ad7a) missed by 35.79 ps on the fetch counters of a replay port, logic the change did
+not touch, and a later one (commit b2b497b) by 88.76 ps from the time base through a background
+start into the gap count of a slot. The gap count now forms the count after a start and the count
+without one side by side, and the start only selects between them.
 
 Commit 7a3fb25 meets the clock by both figures. Its worst endpoint with ideal clocks is the
 accumulator of the time base in ``stg_ptc`` (+26.14 ps), and the latest path of the layout estimate
@@ -420,7 +436,8 @@ Results
 ~~~~~~~
 
 ``make pnr`` runs the steps below in order, and fails if any of them fails. The figures are those
-of commit 7a3fb25, the release RTL, of commit c0fb8ac, the RTL before the background admission by
+of commit 8156ac0, the release RTL, of commit 7a3fb25, with the admission by sampled windows, of
+commit c0fb8ac, the RTL before the background admission by
 sampled windows, of commit 07a2c6d, the first RTL of release 1.2, whose reduced
 build has the replay port and the AXI4 read master beside the transmit and receive ports, and of
 release 1.1 (commit 501af8c).
@@ -429,36 +446,42 @@ release 1.1 (commit 501af8c).
    :header-rows: 1
 
    * - Figure
+     - 8156ac0
      - 7a3fb25
      - c0fb8ac
      - 07a2c6d
      - 501af8c
      - Target
    * - Cells after synthesis
+     - 425,141, of them 104,317 registers
      - 424,742, of them 104,264 registers
      - 422,339, of them 103,802 registers
      - 386,986, of them 94,837 registers
      - 351,275, of them 85,148 registers
      - ``pnr-synth``
    * - Memory macros
+     - 274 (80 fakeram7_2048x39, 40 fakeram7_256x256, 154 fakeram7_256x32)
      - 272 (80 fakeram7_2048x39, 40 fakeram7_256x256, 152 fakeram7_256x32)
      - 272 (80 fakeram7_2048x39, 40 fakeram7_256x256, 152 fakeram7_256x32)
      - 272 (80 fakeram7_2048x39, 40 fakeram7_256x256, 152 fakeram7_256x32)
      - 268 (80 fakeram7_2048x39, 36 fakeram7_256x256, 152 fakeram7_256x32)
      - ``pnr-synth``
    * - Setup slack by the synthesis estimate (ps)
+     - +3
      - +73
      - +105
      - +31
      - +5
      - ``pnr-synth``
    * - Design area after layout, utilization
+     - 513,055 um\ :sup:`2`, 56 %
      - 512,366 um\ :sup:`2`, 56 %
      - 511,981 um\ :sup:`2`, 56 %
      - 505,088 um\ :sup:`2`, 56 %
      - 487,452 um\ :sup:`2`, 56 %
      - ``pnr-layout``
    * - Signal nets, unrouted nets
+     - 544,113, 0
      - 535,120, 0
      - 537,032, 0
      - 494,549, 0
@@ -469,14 +492,17 @@ release 1.1 (commit 501af8c).
      - 0
      - 0
      - 0
+     - 0
      - ``pnr-layout``
    * - Worst setup slack, WC and BC (ps)
+     - +223.38, +935.76
      - +357.45, +945.44
      - +302.42, +984.81
      - +181.25, +715.38
      - +233.37, +1,222.04
      - ``pnr-layout``
    * - Worst hold slack, WC and BC (ps)
+     - +33.37, +1.42
      - +28.34, +11.59
      - +38.02, +13.68
      - +30.72, +14.02
@@ -487,8 +513,10 @@ release 1.1 (commit 501af8c).
      - 0
      - 0
      - 0
+     - 0
      - ``pnr-layout``
    * - Ports without both a minimum and a maximum delay
+     - 0
      - 0
      - 0
      - 0
@@ -499,14 +527,17 @@ release 1.1 (commit 501af8c).
      - equivalent, register by register
      - equivalent, register by register
      - equivalent, register by register
+     - equivalent, register by register
      - ``pnr-equivalence``
    * - Routed netlist against RTL
      - equivalent
      - equivalent
      - equivalent
      - equivalent
+     - equivalent
      - ``pnr-equivalence``
    * - Synthesized netlist from X through both resets
+     - passed
      - passed
      - passed
      - passed
@@ -517,21 +548,27 @@ release 1.1 (commit 501af8c).
      - passed
      - passed
      - passed
+     - passed
      - ``pnr-top-test``
    * - Top-level test ``rx_one_port`` on the synthesized netlist
+     - PNR_RX
      - passed
      - passed
      - passed
      - passed
      - ``pnr-top-test``
    * - Top-level test ``rp_short_period`` on the synthesized netlist
+     - PNR_RP
      - passed
      - passed
      - passed
      - not built then
      - ``pnr-top-test``
 
-On commit 7a3fb25 the hold repair after the clock tree found 3,858 endpoints short of hold and
+On commit 8156ac0 the hold repair after the clock tree found 4,169 endpoints short of hold and
+inserted 14,263 buffers, and the repair after global routing found 1,061 and inserted 10,947 more.
+The best-case hold slack of +1.42 ps is the smallest of the layouts so far. On commit 7a3fb25 the
+hold repair after the clock tree found 3,858 endpoints short of hold and
 inserted 11,088 buffers, and the repair after global routing found 896 and inserted 5,618 more.
 ``make pnr`` took 27 minutes with eight threads, on a machine whose cores also ran simulations.
 
