@@ -551,14 +551,14 @@ release 1.1 (commit 501af8c).
      - passed
      - ``pnr-top-test``
    * - Top-level test ``rx_one_port`` on the synthesized netlist
-     - PNR_RX
+     - passed
      - passed
      - passed
      - passed
      - passed
      - ``pnr-top-test``
    * - Top-level test ``rp_short_period`` on the synthesized netlist
-     - PNR_RP
+     - passed
      - passed
      - passed
      - passed
@@ -567,7 +567,9 @@ release 1.1 (commit 501af8c).
 
 On commit 8156ac0 the hold repair after the clock tree found 4,169 endpoints short of hold and
 inserted 14,263 buffers, and the repair after global routing found 1,061 and inserted 10,947 more.
-The best-case hold slack of +1.42 ps is the smallest of the layouts so far. On commit 7a3fb25 the
+The best-case hold slack of +1.42 ps is the smallest of the layouts so far. ``make pnr`` took 26
+minutes with six threads, on a machine whose cores also ran simulations, a mutant run and the
+formal and coverage steps. On commit 7a3fb25 the
 hold repair after the clock tree found 3,858 endpoints short of hold and
 inserted 11,088 buffers, and the repair after global routing found 896 and inserted 5,618 more.
 ``make pnr`` took 27 minutes with eight threads, on a machine whose cores also ran simulations.
