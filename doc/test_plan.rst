@@ -1310,9 +1310,12 @@ Each mutant is a one-line RTL fault from ``dv/mutants/table.csv``, applied to a 
 and run against the test named in its row. The first 30 rows were drawn once across the units,
 half in control logic. Rows 31 to 40 were drawn later over the lines changed for the step
 sequence, rows 41 to 52 over the receive analyzer, rows 53 to 64 over ``stg_replay`` and rows 65
-to 76 over the background admission, the job pool and the stream commit check, and rows 77 to 88
-over the window maximum, the stale marks and the head flush. Rows 3, 4, 15, 27, 29 and 67 left
-the table because their lines are gone. A survivor gets a new test or is proved equivalent,
+to 76 over the background admission, the job pool and the stream commit check, rows 77 to 88
+over the window maximum, the stale marks and the head flush, rows 89 to 102 over the background
+flush, the window floor, the maker tag and the calendar switch, rows 103 to 110 over the rewind
+count and the run length of the maker memory, and rows 111 to 114 over the gap count of the
+background engine. Rows 3, 4, 15, 27, 29, 67, 72, 78, 81 and 95 left the table because their
+lines are gone. A survivor gets a new test or is proved equivalent,
 and at most two may be waived. ``make mutants``, a step of ``make ci``, gave these results in
 one ``.ci/run`` of commit 0bc95f9.
 
@@ -1328,6 +1331,16 @@ one ``.ci/run`` of commit 0bc95f9.
      - 8 (rows 7, 8, 13, 26, 49, 53, 76 and 84)
    * - Waived
      - none
+
+Rows 88, 92, 97 and 114 survived their first run. Row 88, the flush compare of the head made
+inclusive, is killed by a case of the ``bg`` unit test whose windows are all as long as the
+frame's duration plus 2 ns. Row 97, a reset removed from ``cal_switch``, is killed by the ``cal``
+unit test's check that the switch and the cycle time are known after reset, which relies on the
+simulator starting registers unknown. Row 92, a reset removed from the background flag of the job
+stage's third stage, is proved equivalent. Row 114 is waived: it sets a slot's gap as passed for
+one cycle after a start that meets the end of its gap draw, where no grant reads it because the
+head is not steady for three cycles after a start. A miter of the whole background engine was not
+built for it.
 
 Rows 53 and 64 survived their first run. Row 64, a reset removed from ``RP_REFUSAL``, is killed by
 the check of every replay register's reset value that the ``replay`` unit test gained for it. Row
