@@ -778,3 +778,57 @@ the RTL was then read by a reviewer who had not written it (R rows).
      - The calendar unit pulses ``cal_switch`` at every switch of the walk, which restarts the
        maximum and the floor, and the floor is zero while the port replays.
      - ``bg`` unit test (switch restart, replay floor), ``cal`` unit test (switch pulse)
+   * - R1
+     - A time step during a background flush. The step's time-triggered rewinds queued behind the
+       flush's background rewinds, which the request hold did not see, so requests of the new time
+       line were let through before those rewinds and a number could be sent twice.
+     - high
+     - The rewind queue counts its time-triggered entries, and the count holds requests and work.
+     - ``strm`` unit test (rewinds behind background ones), ``stage`` unit test, ``bg_flush_step``
+   * - R2
+     - A stream moved off a port's background class and back by two commits while a job of it
+       waited in the pool. A flush then rewound it below numbers sent meanwhile, because the tag
+       held only the last maker.
+     - high
+     - The maker memory keeps the length of the maker's run of numbers, and a background rewind
+       applies only within that run.
+     - ``strm`` unit test (double move)
+   * - R3
+     - Background rewinds took turns with all work, so a flush halved the job stage's rate for
+       time-triggered work on every port.
+     - low
+     - A background rewind issues only in a slot that no work wants.
+     - ``strm`` unit test (work beside background rewinds)
+   * - R4
+     - The floor was compared with the maximum of the cycle before, so for one cycle after a
+       period ended a frame could be admitted that the flush start then rejected.
+     - low
+     - The floor is compared with the maximum of the same cycle, and an assertion checks it.
+     - ``bg`` unit test (floor against the maximum), assertion ``floor_within_maximum``
+   * - R5
+     - Most new assertions of the flush restated the logic they checked, so they could not fail,
+       and no check counted the work of a port across a flush.
+     - low
+     - A check in ``stg_top`` counts every background request against its drop, start or flush
+       event, and requires them equal when a flush ends.
+     - every top-level run, assertion ``flush_ends_answered``
+   * - R6
+     - The launch-mark unit's busy flag fed the rewind arbiter ahead of the memory addresses, and
+       the flush level reached the lane's space request and the record memory enable.
+     - low
+     - The arbiter runs on the offers alone and the busy flag only gates the chosen take. The flush
+       level stays as it is, and synthesis of the full build and the layout meet the clock.
+     - ``make synth``, ``make pnr``
+   * - R7
+     - A frame admitted by the floor just before a switch to another calendar can wait at the head
+       until the maximum has learnt the new calendar.
+     - low
+     - None. The specification states it, and the known issues list it.
+     - none
+   * - R8
+     - A lane comment said that a job that had asked for lines is always built, which a
+       time-triggered job taking the request over makes false, and the specification counted
+       every restart after a step as a switch of calendar.
+     - low
+     - The comment and the specification were corrected.
+     - none

@@ -63,22 +63,25 @@ about twenty edges of each clock.
      - pass
      - ``afifo``
    * - Guard band: every word of a granted BE frame and its gap comes before the word of any
-       pending TT frame, and no flush of the BE head is asked for in a granted word or around a
-       step's event word
+       pending TT frame, no background flush starts from a granted head or around a step's event
+       word, no grant or request is made while a flush runs, and a flush ends only with the lane
+       idle, the stage quiet and no request outstanding
      - ``stg_bg_engine`` (1 slot)
      - prove (k-induction)
      - pass
      - ``guard``
    * - Background flush: a flushed BE head never reaches the wire, gives exactly one flush event
-       with its length and sequence row and never a rewind, is flushed only on a request of the
-       word before, never with a start or another flush, and every flush of the three kinds gives
-       one event
+       with its length and sequence row, which enters the rewind queue, is flushed only while the
+       port's flush runs, never with a start or another flush, no BE frame starts during a flush,
+       a quiet stage holds no BE record, event or rewind, and every flush of the three kinds
+       gives one event
      - ``stg_stage`` (8 lines a buffer, rewind queue of 4)
      - bmc, depth 24
      - pass
      - ``drop_integrity``
    * - Background flush reach: a watched head flushed and its event sent, a start after a flush,
-       a flush request waiting behind a time-triggered flush and behind a lane discard
+       a flush waiting behind a time-triggered flush and behind a lane discard, and the end of a
+       flush
      - ``stg_stage`` (8 lines a buffer)
      - cover, depth 32
      - pass
