@@ -1560,8 +1560,10 @@ module tb;
   // A background flush while background jobs wait for space: the jobs that asked for lines are
   // built, the others are discarded and reported, and tt jobs go on. The purge ends on a port
   // once its lane holds no background job and none is offered. With a step inside the purge the
-  // old tt discards come first.
-  task automatic background_purge(int delay, bit with_step);
+  // old tt discards come first. With grant_waiting the background requests get no lines before
+  // the purge and all the lines they ask for in its first cycle, so that each port builds the job
+  // that had asked before the new tt jobs reach the lane and take the request over.
+  task automatic background_purge(int delay, bit with_step, bit grant_waiting = 1'b0);
     int discards;
     int grants;
     int waited;
@@ -1569,7 +1571,7 @@ module tb;
     discards = 0;
     for (int p = 0; p < PORTS; p++) discards -= be_discarded[p];
     grants = be_purge_grants;
-    grant_percent = '{60, 15};
+    grant_percent = '{60, grant_waiting ? 0 : 15};
     release_delay_max = 30;
     flush_percent = 40;
     source_percent = 70;
@@ -1581,6 +1583,7 @@ module tb;
     repeat (delay) @(posedge clk);
     @(negedge clk);
     be_purge = '1;
+    if (grant_waiting) grant_percent[1] = 100;
     for (int i = 0; i < 40; i++) begin
       push_job(i % PORTS, make_job(i % PORTS, 1'b0, $urandom_range(TEMPLATES - 2), 1'($urandom),
                                    $urandom_range(LEN_RUNT, 300), random_mode()));
@@ -1619,6 +1622,10 @@ module tb;
     $display("purge: %0d background jobs discarded, %0d that had asked built while purging",
              discards, be_purge_grants - grants);
     if (discards == 0) fail("purge: no background job discarded");
+    if (grant_waiting && be_purge_grants - grants != PORTS) begin
+      fail($sformatf("purge: %0d waiting background requests granted at the start, %0d expected",
+                     be_purge_grants - grants, PORTS));
+    end
     grant_percent = '{100, 100};
     release_delay_max = 0;
     flush_percent = 100;
@@ -1923,6 +1930,7 @@ module tb;
     background_purge(40, 1'b0);
     background_purge(200, 1'b1);
     background_purge(3, 1'b0);
+    background_purge(40, 1'b0, 1'b1);
     if (be_idle_cycles == 0) fail("be_idle never seen");
     if (be_purge_grants == 0) fail("purge: no background job that had asked was built");
 

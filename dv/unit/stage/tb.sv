@@ -862,8 +862,10 @@ module tb;
     @(negedge clk);
   endtask
 
+  // The lane model takes a job from its queue before it builds it, so a long frame can still be
+  // in the lane while the one before it has already left the wire. Wait for the lane as well.
   task automatic wait_drained();
-    while (tt_jobs.size() != 0 || be_jobs.size() != 0 || tt_staged.size() != 0 ||
+    while (tt_jobs.size() != 0 || be_jobs.size() != 0 || lane_busy || tt_staged.size() != 0 ||
            be_staged.size() != 0 || cur_word >= 0 || be_flushed.size() != 0) begin
       @(posedge clk);
     end
