@@ -1605,9 +1605,21 @@ module tb;
   // The calendar cycle changes, which clears the window maximum, and no frame starts until the
   // trial's own frames.
   task automatic clear_window_max();
+    logic [NS_W-1:0] next_cycle;
     wait_wire_idle();
-    cal_cycle_0 <= (cal_cycle_0 == 7000) ? 7100 : 7000;
+
+    // Wait a word so that a calendar stop written in this time step lands first. Verilator 5.052
+    // keeps the first of two nonblocking writes to a variable from one process in a time step,
+    // not the last.
+    @(posedge clk);
+    next_cycle = (cal_cycle_0 == 7000) ? 7100 : 7000;
+    cal_cycle_0 <= next_cycle;
     repeat (10) @(posedge clk);
+    if (dut.g_port[0].u_engine.u_admit.cal_cycle_q != next_cycle) begin
+      $error("window maximum: cycle time %0d not taken, the engine holds %0d", next_cycle,
+             dut.g_port[0].u_engine.u_admit.cal_cycle_q);
+      errors++;
+    end
   endtask
 
   // A slot of 9,216-byte jobs is enabled while a 9,216-byte time-triggered frame is on the wire,
