@@ -82,6 +82,14 @@ Limitations
 Checks with limits
 ------------------
 
+* Verilator keeps the first of two nonblocking writes to one variable in a time step where the
+  language gives the last. The ``bg`` unit test's build trial met this when a stop and a new cycle
+  time came in one time step, and now waits a clock between them and checks the new cycle time.
+  Five other cases of that test set a new cycle time soon after the wire goes idle
+  (``tt_periodic``, ``tt_pattern``, ``sample_gap_case``, ``floor_limit_case``,
+  ``replay_floor_case``) and ``switch_restart_case`` too. They pass in both simulators, but they
+  were not checked to run under Verilator with the cycle time they intend.
+
 * ``two_step_four_ports`` does not reach the nine-cycle wait of old time-triggered work behind the
   launch marks of four ports, for which ``old_work_served`` used to fire. The ``strm`` unit test
   reaches it, with every port starting a frame in the word before a step's event word.
