@@ -726,10 +726,16 @@ module stg_top
     end
 
     flush_ends_answered :
-    assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      $fell(be_purge[p]) |-> !be_req_valid[p] && asked == answered)
-    else $error("stg_top: port %0d background flush ended with %0d requests asked and %0d answered",
-                p, asked, answered);
+    assert property (@(posedge clk_core) disable iff (!core_rst_n) $fell(
+        be_purge[p]
+    ) |-> !be_req_valid[p] && asked == answered)
+    else
+      $error(
+          "stg_top: port %0d background flush ended with %0d requests asked and %0d answered",
+          p,
+          asked,
+          answered
+      );
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -463,7 +463,7 @@ module stg_bg_admit #(
       logic [WINDOW_W-1:0] floor_new;
       logic [WINDOW_W-1:0] effective;
       logic [WINDOW_W-1:0] held;
-      held = (max_cur_q > max_prev_q) ? max_cur_q : max_prev_q;
+      held   = (max_cur_q > max_prev_q) ? max_cur_q : max_prev_q;
       lowest = (floor_cur_q < floor_prev_q) ? floor_cur_q : floor_prev_q;
       if (held < lowest) begin
         lowest = held;
