@@ -142,8 +142,8 @@ four pinned cores with four jobs. Synthesis of the full build and the layout ste
 | Line and branch coverage | 90 % | 97.6 % of lines (1,111/1,138), 98.9 % of branches (1,585/1,602), 85 of 85 cover points, every unit testbench and the seven top-level runs of `dv/coverage/top_runs` passing | `make coverage` |
 | Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity, background flush, swap boundary and replay buffer bounded (depths 40, 20, 24, 15, 24 for a swap between two running calendars under one fixed stimulus, and 20), covers reached | `make formal` |
 | Mutants | all killed, at most two waived | 82 rows (12 over `stg_replay`, 23 over the background admission, the job pool, the head flush and the stream commit check), 74 killed, 8 proved equivalent, none waived | `make mutants` |
-| Full build, cells and registers | | 1,383,362 cells, 338,780 registers, 1,495,811 um2 | `make synth` |
-| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns by both figures | +26.14 ps with ideal clocks before repair (the accumulator of the time base), total 0, +114 ps by the layout estimate | `make synth` |
-| Reduced build with its replay port, layout | every net routed, no DRC, no negative slack at WC and BC, min and max delay on every port | 535,120 nets, 0 unrouted, 0 DRC violations, setup +357.45 and +945.44 ps, hold +28.34 and +11.59 ps at WC and BC, no port without both delays, port delays against virtual clocks that follow the tree | `make pnr` (`pnr-layout`) |
+| Full build, cells and registers | | 1,388,514 cells, 339,041 registers, 1,503,172 um2 | `make synth` |
+| Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns by both figures | +17.96 ps with ideal clocks before repair (the free line count of a staging buffer), total 0, +116 ps by the layout estimate | `make synth` |
+| Reduced build with its replay port, layout | every net routed, no DRC, no negative slack at WC and BC, min and max delay on every port | 544,113 nets, 0 unrouted, 0 DRC violations, setup +223.38 and +935.76 ps, hold +33.37 and +1.42 ps at WC and BC, no port without both delays, port delays against virtual clocks that follow the tree | `make pnr` (`pnr-layout`) |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one replay test passes | routed netlist equivalent to the synthesized netlist and to the RTL; every control output known after reset from X on the synthesized netlist; `one_port_one_stream`, `rx_one_port` and `rp_short_period` pass on it | `make pnr` (`pnr-equivalence`, `pnr-reset-check`, `pnr-top-test`) |
 | CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | 3,995 s (67 minutes) on four pinned cores with four jobs: `make test` 3,990 s, `make coverage` 2,741 s, `make formal` 1,607 s, `make mutants` 1,573 s, `make lint` 197 s, `make elab` 6 s, side by side, with a two-core run of the same commit beside it; over the aim. The same commit on two pinned cores alone passed in 7,122 s (119 minutes: `make test` 5,248 s, `make coverage` 3,528 s, `make formal` 1,869 s, `make mutants` 1,343 s), over the limit of 60 minutes (known issues) | `.ci/run`, `make ci` |
