@@ -217,10 +217,12 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` as a step of one ``.ci/run`` of commit
-0bc95f9, with four jobs on four pinned cores, over every unit testbench but ``replay_models`` and
+f75db41, with two jobs on two pinned cores, over every unit testbench but ``replay_models`` and
 the seven top-level runs of the list. Every build and every run passed. In that run
-``stg_bg_admit.sv`` reached 40 of 40 lines and 73 of 74 branches, and ``stg_bg_engine.sv``,
-``stg_stage.sv``, ``stg_cal.sv`` and ``stg_cal_engine.sv`` every line and branch. The builds and
+``stg_bg_admit.sv`` reached 42 of 42 lines and 103 of 104 branches, ``stg_hdr_lane.sv`` 37 of 37
+lines and 92 of 94 branches, ``stg_strm_job.sv`` 36 of 36 lines and 57 of 58 branches, and
+``stg_bg_engine.sv``, ``stg_stage.sv``, ``stg_stage_rewind.sv``, ``stg_cal.sv`` and
+``stg_cal_engine.sv`` every line and branch. The builds and
 runs were not timed one by one in that run, and the other figures per file and the times below
 come from the runs of commits 07a2c6d and e46c7e9.
 
@@ -233,10 +235,10 @@ come from the runs of commits 07a2c6d and e46c7e9.
      - Result
    * - RTL lines
      - 90 %
-     - 97.6 % (1,111 of 1,138)
+     - 97.7 % (1,127 of 1,154)
    * - RTL branches
      - 90 %
-     - 98.9 % (1,585 of 1,602)
+     - 99.0 % (1,661 of 1,678)
    * - Test plan cover points
      - all hit
      - 85 of 85 hit

@@ -34,9 +34,8 @@ Results
 -------
 
 Every task and simulation twin below passed in ``make formal`` as a step of the ``.ci/run`` of
-commit 0bc95f9 on four pinned cores (1,607 s of wall time beside the other steps, with a second
-run on two other cores of the machine). ``drop_integrity`` took 261 s and ``drop_reach`` 12 s
-there. The times of the
+commit f75db41 on two pinned cores (821 s of wall time beside the other steps). ``guard`` took
+158 s, ``drop_integrity`` 68 s and ``drop_reach`` 20 s there. The times of the
 table were taken in the run of commit 07a2c6d, except where a row says otherwise. A depth counts
 solver steps from reset. The asynchronous FIFO runs with both clocks free, so its 40 steps hold
 about twenty edges of each clock.
@@ -584,9 +583,14 @@ A mutant of the mutant table that no test can kill is recorded as equivalent onl
    * - 84
      - SymbiYosys k-induction on a miter of ``stg_bg_admit`` and its mutant, from reset, with a
        reset allowed at any later step (``miter_bg_admit.sv``)
-     - The mutant leaves the queue bound of the sampled window without a reset. The bound is
+     - The mutant leaves the queue bound of the window floor without a reset. The bound is
        loaded at every edge out of reset from registers that are reset, and in the cycle after a
        reset the pool is empty, so admission never reads the value it held.
+   * - 92
+     - SymbiYosys k-induction on the mutated job stage alone, from reset, with a reset allowed at
+       any later step, against a reset copy of the flag (``miter_strm_job.sv``)
+     - The background flag of the job stage's third stage is read only together with its valid
+       bit, which is reset and loaded at the same edges, so its value out of reset is never read.
 
 Limits
 ------

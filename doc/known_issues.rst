@@ -168,20 +168,16 @@ Checks with limits
   expects bad frames and does not tell which frames they are. The scoreboard still checks every
   byte of every frame.
 * CI misses the requirements' aim of half an hour, and on two cores its limit of 60 minutes. One
-  ``.ci/run`` of commit 0bc95f9 in a fresh clone with an empty HOME, on four pinned cores with four
-  jobs, passed in 3,995 s: ``make test`` 3,990 s, ``make coverage`` 2,741 s, ``make formal``
-  1,607 s, ``make mutants`` 1,573 s, ``make lint`` 197 s and ``make elab`` 6 s, side by side,
-  while another run of the same commit used two other cores of the machine. The same commit on
-  two pinned cores with two jobs, alone on the machine, passed in 7,122 s (119 minutes):
-  ``make test`` 5,248 s, ``make coverage`` 3,528 s, ``make formal`` 1,869 s, ``make mutants``
-  1,343 s, ``make lint`` 142 s and ``make elab`` 6 s, 59 minutes over the limit and one minute
-  under CI's own limit of 120 minutes. ``make lint`` of commit 0f8e8e0,
-  which took 87 s in the four-core run of that commit, took 92 s on two pinned cores of this
-  machine, so the machine is not slower than then. The change of the background admission added
-  seven top-level runs, twelve mutant rows, two formal tasks and a longer background unit test.
-  The simulator's time per top-level run is most of ``make test``, and a split of one run
-  found the design and the host accesses, not the testbench models, to be most of it.
-  ``swap_all``, ``guard`` and ``replay_buffer`` take most of ``make formal``.
+  ``.ci/run`` of commit f75db41 in a fresh clone with an empty HOME, on two pinned cores with two
+  jobs, alone on the machine, took 4,506 s (75 minutes): ``make test`` 3,681 s, ``make coverage``
+  2,105 s, ``make mutants`` 1,139 s, ``make formal`` 821 s, ``make lint`` 105 s and ``make elab``
+  3 s, side by side. Every step passed but ``make lint``, whose format check found two RTL files
+  (``stg_bg_admit.sv``, ``stg_top.sv``) not in their formatted form. Commit 1c1be47 formats them,
+  with whitespace alone and no other change to the RTL, and a ``.ci/run`` of that commit was
+  started but had not ended when these figures were written, so no CI figure of the release
+  commit itself is given. The simulator's time per top-level run is most of ``make test``, and a
+  split of one run found the design and the host accesses, not the testbench models, to be most
+  of it. ``swap_all`` and ``guard`` take most of ``make formal``.
 * The receive top-level tests feed the reference model each receive word 2,048 cycles after it
   arrives, because the testbench learns the time line of a set or step only when it reads the
   event latch back. Every receive test ends with a check that the model has taken every word.

@@ -23,9 +23,9 @@ give the outcome of ``make test``, and ``dv/known_failing.txt`` lists no test. `
 when an earlier one fails.
 
 The steps run side by side on one budget of jobs, the one with the longest chain first and the
-mutant rows last. One ``.ci/run`` of commit 0bc95f9 on four pinned cores with four jobs, in a fresh
-clone with an empty HOME, passed in 3,995 s, against the requirements' aim of half an hour, while a
-run of the same commit on two other cores of the machine went on beside it, as the known issues
+mutant rows last. One ``.ci/run`` of commit f75db41 on two pinned cores with two jobs, in a fresh
+clone with an empty HOME and alone on the machine, took 4,506 s, against the requirements' aim of
+half an hour, and every step passed but the format check of ``make lint``, as the known issues
 describe. The wall time of each step in that run is given below.
 
 .. list-table::
@@ -35,17 +35,17 @@ describe. The wall time of each step in that run is given below.
    * - Make target
      - Wall time (s)
    * - ``test``
-     - 3,990, 173 runs and checks passed
+     - 3,681, 181 runs and checks passed
    * - ``coverage``
-     - 2,741
+     - 2,105
    * - ``formal``
-     - 1,607
+     - 821
    * - ``mutants``
-     - 1,573
+     - 1,139
    * - ``lint``
-     - 197
+     - 105, failed on the format of two RTL files
    * - ``elab``
-     - 6
+     - 3
 
 Testbench
 ---------
@@ -1280,7 +1280,7 @@ Coverage and mutants
 
 Line and branch coverage of the RTL must reach 90 %, with every exclusion given a reason.
 ``make coverage`` measures it with Verilator over every unit testbench and the top-level runs of
-``dv/coverage/top_runs``, and gave the figures below in one ``.ci/run`` of commit 0bc95f9. The
+``dv/coverage/top_runs``, and gave the figures below in one ``.ci/run`` of commit f75db41. The
 Seim-TG coverage document gives them per file and lists the runs.
 
 .. list-table::
@@ -1292,10 +1292,10 @@ Seim-TG coverage document gives them per file and lists the runs.
      - Result
    * - RTL lines
      - 90 %
-     - 97.6 % (1,111 of 1,138)
+     - 97.7 % (1,127 of 1,154)
    * - RTL branches
      - 90 %
-     - 98.9 % (1,585 of 1,602)
+     - 99.0 % (1,661 of 1,678)
    * - Plan cover points
      - all hit
      - 85 hit
@@ -1317,7 +1317,7 @@ count and the run length of the maker memory, and rows 111 to 114 over the gap c
 background engine. Rows 3, 4, 15, 27, 29, 67, 72, 78, 81 and 95 left the table because their
 lines are gone. A survivor gets a new test or is proved equivalent,
 and at most two may be waived. ``make mutants``, a step of ``make ci``, gave these results in
-one ``.ci/run`` of commit 0bc95f9.
+one ``.ci/run`` of commit f75db41.
 
 .. list-table::
    :header-rows: 1
@@ -1326,11 +1326,11 @@ one ``.ci/run`` of commit 0bc95f9.
    * - Result (``make mutants``)
      - Rows
    * - Killed
-     - 74 of 82
+     - 94 of 104
    * - Proved equivalent
-     - 8 (rows 7, 8, 13, 26, 49, 53, 76 and 84)
+     - 9 (rows 7, 8, 13, 26, 49, 53, 76, 84 and 92)
    * - Waived
-     - none
+     - 1 (row 114)
 
 Rows 88, 92, 97 and 114 survived their first run. Row 88, the flush compare of the head made
 inclusive, is killed by a case of the ``bg`` unit test whose windows are all as long as the

@@ -11,8 +11,8 @@ jitter figures from their signatures. Each port can also replay a capture of fra
 memory over an AXI4 read master, in place of its calendar, with every frame sent in the word of its
 scheduled time. This is release 1.2, which adds capture replay. The reduced build with its replay
 port is laid out with no negative slack and proved equal to its RTL, and the full build meets the
-clock by both figures of synthesis. CI takes longer than its half-hour aim. This and the other
-limitations are described in the Seim-TG known issues.
+clock by both figures of synthesis. CI takes longer than its half-hour aim and, on two cores, than
+its limit of 60 minutes. This and the other limitations are described in the Seim-TG known issues.
 
 ```
  AXI4-Lite ──► stg_host ──► register bus, commits, IRQ_STEP_DONE ──────────┐
@@ -122,9 +122,11 @@ simulation.
 ## Measured results
 
 Each figure was measured by the make target named beside it. The test, coverage, formal, mutant
-and CI figures come from one `.ci/run` of commit 0bc95f9 in a fresh clone with an empty HOME, on
-four pinned cores with four jobs. Synthesis of the full build and the layout steps ran on commit
-7a3fb25, whose RTL and constraints the CI commit keeps.
+and CI figures come from one `.ci/run` of commit f75db41 in a fresh clone with an empty HOME, on
+two pinned cores with two jobs, alone on the machine. Its lint step failed on the formatting of two
+RTL files, which the next commit mends with whitespace alone (the known issues give the details).
+Synthesis of the full build and the layout steps ran on commit 8156ac0, whose RTL differs from
+the release RTL only in that whitespace.
 
 | Figure | Target | Result | Make target |
 | --- | --- | --- | --- |
@@ -138,12 +140,12 @@ four pinned cores with four jobs. Synthesis of the full build and the layout ste
 | Replay, four ports of 64-byte frames at line rate, 1 us read latency, stalls and interleaved read data | every frame in its word, stamped with that word's time, byte-exact, none late | 2,000 frames a port, 0 late, 2,000 exact, average gap 11.998 bytes; 4,980 of 10,000 beats interleaved, 297 bursts completed out of order | `make test` (`rp_line_rate`) |
 | Replay, lengths 60 to 9,600 bytes at line rate, 4 us read latency | none late | 100 frames a port from 60 to 9,600 bytes, 0 late, 100 exact | `make test` (`rp_mixed_lengths`) |
 | Replay with loops, background load, two time steps and a stop | 20,000 frames a port, every frame, counter and timestamp entry equal to the model | 20,105 to 20,217 frames a port, 0 late, every frame exact, 33 to 35 flushed a port, every counter and timestamp entry equal | `make test` (`rp_exact`, `+long` line) |
-| Unit and top-level tests | all pass | 173 test runs and checks passed, none listed as known failing | `make test` |
-| Line and branch coverage | 90 % | 97.6 % of lines (1,111/1,138), 98.9 % of branches (1,585/1,602), 85 of 85 cover points, every unit testbench and the seven top-level runs of `dv/coverage/top_runs` passing | `make coverage` |
+| Unit and top-level tests | all pass | 181 test runs and checks passed, none listed as known failing | `make test` |
+| Line and branch coverage | 90 % | 97.7 % of lines (1,127/1,154), 99.0 % of branches (1,661/1,678), 85 of 85 cover points, every unit testbench and the seven top-level runs of `dv/coverage/top_runs` passing | `make coverage` |
 | Formal proofs | proved | every property passes: FIFO order proved by PDR, guard band and receive record queues by k-induction, crossing FIFO, staging integrity, background flush, swap boundary and replay buffer bounded (depths 40, 20, 24, 15, 24 for a swap between two running calendars under one fixed stimulus, and 20), covers reached | `make formal` |
-| Mutants | all killed, at most two waived | 82 rows (12 over `stg_replay`, 23 over the background admission, the job pool, the head flush and the stream commit check), 74 killed, 8 proved equivalent, none waived | `make mutants` |
+| Mutants | all killed, at most two waived | 104 rows (12 over `stg_replay`, 47 over the background admission, the job pool, the background flush, the rewinds and the stream commit check), 94 killed, 9 proved equivalent, 1 waived with its reason | `make mutants` |
 | Full build, cells and registers | | 1,388,514 cells, 339,041 registers, 1,503,172 um2 | `make synth` |
 | Full build, worst setup slack at the slow corner | 0 or more at 2.56 ns by both figures | +17.96 ps with ideal clocks before repair (the free line count of a staging buffer), total 0, +116 ps by the layout estimate | `make synth` |
 | Reduced build with its replay port, layout | every net routed, no DRC, no negative slack at WC and BC, min and max delay on every port | 544,113 nets, 0 unrouted, 0 DRC violations, setup +223.38 and +935.76 ps, hold +33.37 and +1.42 ps at WC and BC, no port without both delays, port delays against virtual clocks that follow the tree | `make pnr` (`pnr-layout`) |
 | Reduced build, equivalence and netlist | proved, outputs known after reset, one replay test passes | routed netlist equivalent to the synthesized netlist and to the RTL; every control output known after reset from X on the synthesized netlist; `one_port_one_stream`, `rx_one_port` and `rp_short_period` pass on it | `make pnr` (`pnr-equivalence`, `pnr-reset-check`, `pnr-top-test`) |
-| CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | 3,995 s (67 minutes) on four pinned cores with four jobs: `make test` 3,990 s, `make coverage` 2,741 s, `make formal` 1,607 s, `make mutants` 1,573 s, `make lint` 197 s, `make elab` 6 s, side by side, with a two-core run of the same commit beside it; over the aim. The same commit on two pinned cores alone passed in 7,122 s (119 minutes: `make test` 5,248 s, `make coverage` 3,528 s, `make formal` 1,869 s, `make mutants` 1,343 s), over the limit of 60 minutes (known issues) | `.ci/run`, `make ci` |
+| CI run, all steps | aim half an hour; CI's limit on two cores 60 minutes | 4,506 s (75 minutes) on two pinned cores with two jobs, alone on the machine: `make test` 3,681 s, `make coverage` 2,105 s, `make mutants` 1,139 s, `make formal` 821 s, `make lint` 105 s (failed on formatting, mended by whitespace in the next commit), `make elab` 3 s, side by side; over the aim and over the limit of 60 minutes (known issues) | `.ci/run`, `make ci` |
